@@ -1,0 +1,157 @@
+Unit interfaces
+===============
+
+This page fixes the channels between the units of ``ist_top``. The types are in
+``ist_pkg``, the sizes in ``ist_cfg_pkg``, and ``ist_top`` shows every connection.
+The architecture page explains why the units are cut this way.
+
+General rules
+-------------
+
+Every ``valid``/``ready`` pair follows the AMBA rule: a transfer happens in a cycle
+where both are high, ``valid`` and the payload stay stable until the transfer, and
+``ready`` never depends combinationally on ``valid`` of the same channel. A channel
+without ``ready`` must be taken in the cycle it is valid. A ``_start`` signal is a
+one-cycle pulse that carries ``i_fence_op``, and the unit answers with exactly one
+one-cycle ``_done`` pulse, at the earliest in the cycle after the start. Every unit
+resets its control state with the synchronous active-low ``i_rst_n`` and comes out of
+reset with every queue empty and every valid low.
+
+Entries
+-------
+
+``ist_entry_t`` is one cached translation. ``vpn`` holds the input page number as it
+was requested (address bits 49:12), ``ppn`` the page base with the bits below the page
+size cleared, and ``size`` the effective page size that lookups compare at. The walker
+normalises both fields, so a lookup builds the physical address with
+``ist_entry_pa``. ``leaf_size`` is the first-stage leaf size (the G-stage leaf size for
+G-only entries) that address fences compare at. In the native build ``leaf_size``
+equals ``size``, ``stage`` is ``STG_S`` and the VMID fields are zero. A NAPOT leaf is
+stored with ``size = SZ_64K`` and ``napot`` set in the L1s, and as the walked 4 KiB
+piece (``size = SZ_4K``, ``napot`` set) in a slice.
+
+``ist_key_match`` decides whether an entry answers a key. The page number is compared
+above the entry size, the ASID unless the entry is global or G-only, the stage kind,
+the modes of the stages that the entry has, the VMID (or its slot in slice words), and
+the core number unless global mode is set. ``ist_fence_covers`` decides whether a fence
+covers an entry.
+
+Core port and router
+--------------------
+
+Each port shows, for every slice, whether it holds a miss-queue entry that waits for
+that slice (``o_probe_req[s]``) and which probe it would send there (``o_probe[s]``,
+the oldest waiting entry for that slice). The router runs one request, grant and
+accept iteration per cycle and raises at most one bit of ``i_probe_accept`` per port.
+The accepted entry is issued in that cycle. The port may change ``o_probe[s]`` in any
+cycle, and the router samples it only together with the accept.
+
+The router answers each port through ``i_res_valid``, ``i_res`` and ``o_res_ready``.
+``o_res_ready`` is low only while the port's two-entry response buffer is full.
+A result names the port and miss-queue entry that it answers. ``RES_ENTRY`` carries a
+translation, which the port checks with ``ist_check_perm`` before it answers the core
+and fills the L1. ``RES_FAULT`` carries the cause and, for guest-page faults, the GPA
+and implicit-access flags. ``RES_RETRY`` tells the port to issue the same probe again.
+
+The walker pool reads a miss-queue entry's full context through ``o_ctx_mq``, which
+every port sees, and each port's ``o_ctx`` answers in the same cycle. A miss-queue
+entry's context must stay unchanged until its result has been consumed.
+
+Router and slices
+-----------------
+
+The router sends a probe to slice ``ist_slice_hash(vpn)`` (the low bits of it when
+there are fewer than eight slices) over ``o_slice_probe_valid``, ``o_slice_probe`` and
+``i_slice_probe_ready``. The probe is compared with the giant array's stored bits in
+the router, and a matching giant word travels with it uncorrected. The slice decodes
+and confirms it in S2 and S3 like a ninth way. When it finds a correctable error in
+the giant word it uses the corrected word and sends ``ist_giant_fix_t`` with
+``drop = 0``, and the router rewrites the entry from its own copy corrected. When the
+word is uncorrectable, or the corrected word no longer matches the key, it sends
+``drop = 1`` and the router invalidates the entry.
+
+A slice answers hits on ``o_res_valid``, ``o_res`` and ``i_res_ready`` toward the router
+and sends misses on ``o_miss_valid``, ``o_miss`` and ``i_miss_ready`` to the walker pool.
+A probe with ``force_walk`` set is a miss without a lookup. A slice accepts a probe only
+when it has room for the outcome, so the lookup pipeline never stalls.
+
+The walker pool sends fills to the router on ``i_walk_fill_valid``, ``i_walk_fill`` and
+``o_walk_fill_ready``. The router writes 1 GiB and 512 GiB leaves into the giant array
+and sends the rest to the slice of their page number. A slice raises ``o_fill_busy``
+from the cycle it accepts a fill until the fill's word has been written. The router's
+``o_fill_idle`` is high when neither the router nor any slice holds an unwritten fill.
+
+Walker pool
+-----------
+
+Slice misses enter the requester table, which has one slot per miss-queue entry
+(``port * MISSQ_ENTRIES + mq``), so ``o_miss_ready`` may be low only for a cycle of
+arbitration and never for lack of space. Answers leave on ``o_res_valid``, ``o_res``
+and ``i_res_ready``, one per cycle.
+
+The walk cache takes one lookup per cycle on ``i_lookup_valid`` and ``i_lookup`` and
+answers exactly two cycles later on ``o_result_valid`` and ``o_result`` with the deepest
+cached table. ``level`` is the level of the table that ``ppn`` points to (3 is the Sv48
+root level, 0 the last). Fills arrive on ``i_fill_valid`` and ``i_fill`` and are never
+refused.
+
+ist_pmp takes one request per cycle and answers exactly two cycles later. ``ok`` is
+low when the access is denied by PMP for an S-mode access of that core, or when the
+address lies outside every memory region of the PMA table, or when a write goes to a
+region without atomics.
+
+ist_mem takes reads on ``i_rd_valid``, ``i_rd`` and ``o_rd_ready`` and AtomicCompares
+on ``i_amo_valid``, ``i_amo`` and ``o_amo_ready``. Ready is low while no AXI ID is
+free. Responses leave on ``o_rsp_valid`` and ``o_rsp`` and are always taken.
+``o_busy[w]`` is high while walk context ``w`` has an AXI transaction whose responses
+have not all arrived. A read answers with the 8-byte PTE, or with ``err`` set for
+SLVERR and DECERR.
+
+``o_walk_active[w]`` is high while walk context ``w`` holds a walk, and
+``o_walk_restart[w]`` pulses when the walk starts or restarts. ist_ras raises
+``i_watchdog_expire[w]`` for one cycle when an active walk has run for the programmed
+limit since its last start. The walker then answers every requester of that walk with
+an access fault, frees the requesters, and keeps the context out of use until
+``i_mem_busy[w]`` is low. A memory response for a context that no longer holds its walk
+is dropped.
+
+Fences
+------
+
+ist_shoot runs one fence at a time in three phases and drives ``o_fence_op`` stable
+from the first start pulse until the last done.
+
+1. ``o_walk_fence_start`` goes to the walker pool and the walk cache. The pool marks
+   every walk that the fence could cover. A marked walk neither fills nor answers and
+   restarts from the root once its outstanding memory responses have returned. Every
+   covering fence marks a walk again, so a walk restarts once for each covering fence.
+   The pool holds back every fill from the start pulse until its done pulse, and it
+   pulses ``o_fence_done`` once no fill of its own is pending and ``i_fill_idle`` is
+   high. The walk cache invalidates what the fence covers, and every entry whose check
+   bits show an error, and pulses its done.
+2. ``o_array_fence_start`` goes to the router and the slices. The router invalidates the
+   covered giant entries and every giant entry with a check-bit error. A slice first
+   lets its pipeline drain of fills, then holds probes and fills and invalidates the
+   covered words (one read and one write of the 4 KiB and 2 MiB sets for an address
+   fence, a blind write of every word for a fence without address or ASID, and a read
+   and write of every set for a fence with an ASID and no address).
+3. ``o_port_fence_start`` goes to every port. A port invalidates its covered L1 entries
+   when the fence is a broadcast or was issued by its own core, and marks every
+   miss-queue entry in flight that the fence could cover. A marked entry drops its
+   result, whatever it is, when it consumes it, and issues its probe again. Ports that
+   are not targets pulse done at once.
+
+A walk could cover an address fence when the fence page agrees with the walk's page at
+the page size of the level that the walk is reading, and a miss-queue entry when they
+agree at the largest page size of the entry's translation mode. Both also need the
+stage kind and the ASID and VMID filters of ``ist_fence_covers`` to agree.
+
+Errors and injection
+--------------------
+
+Every array reports each detection on its ``ist_err_t`` output for one cycle. A word
+with a correctable error is reported once until its scrub has been written. ist_ras
+drives one ``ist_inj_t`` per array kind. When ``armed`` is set and ``inst`` names the
+instance, the next word that the instance writes has codeword bit ``bit0`` (and
+``bit1`` when ``two`` is set) inverted, and the instance pulses its ``inj_taken``.
+Codeword bits count the data bits first and then the check bits.
