@@ -1,0 +1,348 @@
+Isiolo-TLB interface specification
+==================================
+
+Isiolo-TLB translates the virtual addresses of eight RV64 cores. Each core has a
+request channel for translations, a fence channel and a PMP channel. Page-table reads
+leave on one AXI4 master, and software reaches the registers, error logs and error
+injection through an APB4 slave. This page specifies everything that can be seen at
+those ports, which is what the testbench checks. Types and widths are those of
+``ist_pkg``, and the sizes are the parameters of ``ist_top``.
+
+Builds
+------
+
+Two builds share the RTL and the ports. The native build (``rtl/ist_native.f``) has one
+stage of translation, Sv39 and Sv48, Svade, and issues no AXI writes. The full build
+adds two-stage translation, VMIDs and Svadu, and is not built yet. Everything below
+describes the native build unless it says otherwise.
+
+Clock and reset
+---------------
+
+The block has one clock ``i_clk`` and one synchronous active-low reset ``i_rst_n``, so
+a reset always resets the whole block. A reset abandons every accepted request and
+fence. No response and no fence done is given for them, and the core issues again what
+it still needs. The AXI partner must be reset with the block, as AMBA requires,
+because responses to reads issued before the reset must not arrive afterwards.
+
+While ``i_rst_n`` is low, and afterwards until initialization ends, ``o_core_init`` is
+high and ``o_core_req_ready`` is low for every core. Initialization ends for a core in
+the first cycle in which the slices have cleared their arrays (256 cycles after reset)
+and the core has answered its PMP resynchronization (below). A request presented in the
+first cycle after ``o_core_init`` falls is accepted and served. APB accesses are served
+from the first cycle after ``i_rst_n`` rises.
+
+Core translation channel
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``i_core_req_valid[c]``, ``o_core_req_ready[c]``, ``i_core_req[c]``
+     - in, out, in
+     - one request per cycle, accepted when valid and ready are high together
+   * - ``o_core_rsp_valid[c]``, ``o_core_rsp[c]``
+     - out
+     - one response per cycle, no backpressure
+   * - ``o_core_init[c]``
+     - out
+     - the port is in reset or initializing
+
+A request (``ist_core_req_t``) carries a tag chosen by the core, the 64-bit VA, the
+access type, the effective privilege, V, the core's satp, vsatp and hgatp, and the
+status bits that translation reads (``ist_status_t``). The core computes the effective
+privilege (MPRV and the like are its business). A tag must not be reused until its
+response has been given. Every accepted request is answered exactly once, with its tag,
+in any order relative to other requests.
+
+``o_core_req_ready`` does not depend on ``i_core_req_valid``. It is low during reset and
+initialization, while the core's blocking fence is outstanding (see fences), while the
+port's miss queue (16 entries) could not take a request that misses, and for one cycle
+at a time while a miss response waits for the answer slot. The core must keep a request
+stable while it waits for ready.
+
+A request that hits in the core's L1 TLB is answered exactly two cycles after it was
+accepted. ACC_FETCH requests use the ITLB and every other access type uses the DTLB.
+
+The response (``ist_core_rsp_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``tag``
+     - the request's tag
+   * - ``fault``, ``cause``
+     - set for an exception, with its RISC-V exception code
+   * - ``pa``
+     - physical address of the access when ``fault`` is clear, zero otherwise
+   * - ``size``
+     - size of the page that produced ``pa`` (``SZ_4K`` for untranslated requests)
+   * - ``pbmt``
+     - PBMT of the leaf, passed through (zero for untranslated requests)
+   * - ``gpa``, ``implicit_access``, ``implicit_write``
+     - guest-page faults of the full build; zero in the native build
+
+Translation
+-----------
+
+A request is not translated when its privilege is M, or when satp.MODE is neither Sv39
+(8) nor Sv48 (9). satp is WARL and cores that use this block hold no other mode, so
+every other value is treated as Bare. An untranslated request answers ``pa = va[55:0]``,
+or an access fault of its access type when ``va[63:56]`` is not zero. In the native
+build V, vsatp and hgatp are ignored and every request is treated as V = 0.
+
+A translated request follows the privileged specification's "Virtual Address
+Translation Process" with the extensions below. The root table is ``satp.PPN``, and
+the ASID is ``satp.ASID`` (16 bits).
+
+* A VA that is not canonical for the mode (Sv39: bits 63:39 equal to bit 38; Sv48:
+  bits 63:48 equal to bit 47) takes a page fault.
+* Each PTE is read as an 8-byte S-mode read, checked by the walking core's PMP
+  entries and by the PMA table (below) before it is read. A denial, or an AXI SLVERR or
+  DECERR on the read, is an access fault of the request's access type.
+* A page fault of the request's access type is taken for: V = 0; W = 1 with R = 0;
+  any of bits 60:54 set; PBMT = 3; PBMT not zero while menvcfg.PBMTE is clear; N set
+  on a non-leaf PTE, or on a leaf that is not at level 0, or with PPN[3:0] other than
+  ``1000``; a non-leaf PTE with D, A or U set; a non-leaf PTE at level 0; a misaligned
+  superpage; A clear (Svade); a store or AMO with D clear (Svade); and a permission
+  failure of the leaf.
+* Leaf permissions: a fetch needs X, a load needs R (or X with sstatus.MXR), an HLVX
+  read needs X, and a store or AMO needs W. A U-mode access needs U = 1. An S-mode
+  fetch needs U = 0. An S-mode load or store to a page with U = 1 needs sstatus.SUM.
+* Page sizes are 4 KiB, 2 MiB, 1 GiB and, in Sv48, 512 GiB, plus 64 KiB pages of
+  Svnapot. The response's ``size`` is the leaf's size (``SZ_64K`` for a NAPOT leaf), and
+  ``pa`` combines the leaf PPN above the page size with the VA below it.
+
+The exception codes are those of the privileged specification:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Access fault
+     - Page fault
+     - Guest-page fault (full build)
+   * - ACC_FETCH
+     - 1
+     - 12
+     - 20
+   * - ACC_LOAD, ACC_HLVX
+     - 5
+     - 13
+     - 21
+   * - ACC_STORE, ACC_AMO
+     - 7
+     - 15
+     - 23
+
+A walk that runs longer than the watchdog limit (a register, 4096 cycles after reset)
+ends with an access fault of the request's access type. That only happens when memory
+stalls.
+
+The PMA table of the native configuration (``ist_cfg_pkg``) has two memory regions.
+Addresses from 0 to ``0x7F_FFFF_FFFF`` are memory with atomics, addresses from
+``0x80_0000_0000`` to ``0xBF_FFFF_FFFF`` are memory without atomics, and every other
+address is I/O, where a page-table read takes an access fault.
+
+Which answer is correct
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The block caches translations, so a response may reflect memory as it stood earlier.
+Every response must equal the walk of memory, as described above, at some point
+between the completion of the last fence that covers the request (issued by the
+requesting core, or covering every core) and the response. A fence covers a request
+under the rules of the privileged specification for SFENCE.VMA: a fence with an
+address covers requests to that page, a fence with an ASID covers non-global
+translations of that ASID, and a fence without either covers everything. A walk reads
+each PTE at some point during the walk, so changes that software makes to page tables
+while a request is outstanding may or may not be seen by it. Software that changes a
+NAPOT mapping must fence every 4 KiB region of the range (or fence without address), as
+the Svnapot extension requires, before the old translation is certain to be gone from
+every region. PMP and PMA checks apply to the PTE reads that a walk makes; the block
+may answer from a translation cached under older PMP settings until the core fences
+with neither address nor ASID, as the privileged specification allows.
+
+Hart-local and global modes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ASIDs are local to a hart in the privileged specification. In hart-local mode, the
+reset state, a translation walked for one core is never used for another core, even
+when both run the same ASID with the same page tables. Software that gives out ASIDs
+across the whole cluster may set global mode (the control register) after a fence of
+every entry. In global mode, cores running the same ASID share translations, so they
+must use the same page tables and agree on the PMP settings that cover page-table
+memory. The mode changes what is shared, never whether a response is correct for the
+core that receives it.
+
+Core fence channel
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``i_core_fence_valid[c]``, ``o_core_fence_ready[c]``, ``i_core_fence[c]``
+     - in, out, in
+     - one fence per transfer
+   * - ``o_core_fence_done[c]``
+     - out
+     - one pulse per accepted fence, in the order the core's fences were accepted
+
+A fence (``ist_core_fence_t``) names the instruction, an optional address (the VA, or
+for the G forms the guest physical address itself, not shifted), an optional ASID and
+an optional VMID. SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA are blocking. From the
+cycle the fence is accepted until its done pulse, the core's request channel is not
+ready, and once done has been given every request accepted afterwards is answered as
+the previous section requires. SINVAL.VMA, HINVAL.VVMA and HINVAL.GVMA are
+acknowledged when queued and carried out later, in order with the core's other fences.
+SFENCE.W.INVAL is acknowledged when queued. SFENCE.INVAL.IR is acknowledged once every
+earlier operation of that core has been carried out, so it plays the role of the
+blocking fence for a batch of SINVAL operations. The core must hold SINVAL batches
+with an SFENCE.INVAL.IR before it relies on them. In the native build the H forms are
+accepted and acknowledged and affect nothing that is cached, because every translation
+is a V = 0 translation.
+
+Fences from different cores are carried out one at a time, in an order that is free.
+A request that was accepted before a covering fence may be answered with the old or
+the new translation. A local fence orders only the issuing core's translations:
+another core may keep using a cached translation until it fences itself. A fence that
+covers more than the instruction requires is allowed.
+
+Core PMP channel
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``o_core_pmp_resync[c]``
+     - out
+     - the block asks the core to send all its PMP entries
+   * - ``i_core_pmp_wr_valid[c]``, ``i_core_pmp_wr[c]``
+     - in
+     - one PMP entry per cycle: index, pmpcfg byte, pmpaddr (bits 55:2), never refused
+   * - ``i_core_pmp_done[c]``
+     - in
+     - one pulse after the resynchronization writes
+
+After reset ``o_core_pmp_resync`` is high. The core sends every PMP entry that it
+implements (values as its CSRs hold them, after its own lock and WARL rules) and then
+pulses ``i_core_pmp_done``, which ends the request. The core also sends each later
+PMP CSR write on the same channel. The block checks every page-table read as an
+S-mode 8-byte read against the walking core's entries: the lowest-numbered entry that
+matches any byte decides, it must cover all 8 bytes, and its R bit decides (W for the
+A/D updates of the full build). The L bit does not change an S-mode check. A read that
+no entry matches is denied. A write takes effect for checks two cycles later. The
+walking core is the core whose request started the walk, which matters only in global
+mode.
+
+AXI4 master
+-----------
+
+Page-table reads are single-beat 8-byte reads: ``arlen = 0``, ``arsize = 3``,
+``arburst = INCR``, ``arlock = 0``, ``arprot = 3'b001`` (privileged, non-secure, data),
+and an 8-byte aligned ``araddr``. The ID is one of 16, and no ID is reused while a read
+with that ID is outstanding, so at most 16 reads are in flight. Responses may arrive in
+any order across IDs. ``rready`` is always high. ``rresp`` SLVERR or DECERR is an access
+fault of the request that caused the read. ``rlast`` must be high on every beat.
+
+In the native build ``awvalid`` and ``wvalid`` are always low and ``bready`` is high.
+The full build will issue A/D updates as AXI5 AtomicCompare writes (``awatop``).
+
+The memory is coherent with the cores: a PTE that a core writes before it issues a
+fence is seen by every read that the block issues after the fence is accepted.
+
+APB4 slave and interrupts
+-------------------------
+
+The APB4 slave has 12 address bits and 32-bit data. Every access completes with zero
+wait states. ``o_apb_pslverr`` is raised for an unmapped offset, a write to a read-only
+register and a write whose ``pstrb`` is not ``4'hF``, and a faulted write changes
+nothing. ``pprot`` is ignored. ``o_irq_ras`` and ``o_irq_shoot`` are level interrupts,
+high while an enabled status bit is set. The registers are listed below.
+
+Errors
+------
+
+Every array is protected, and every entry is a clean copy of memory. An error that
+SEC-DED can correct is used and scrubbed. Any other error drops the entry, and the
+request that found it is served from another level or by a walk, so a request never
+receives a wrong translation because of an error. Each recovery costs at most one walk.
+Software sees each detection in the error log, counters and interrupts, and injects
+errors through the injection registers: the next word written into the chosen array
+instance has the chosen one or two codeword bits inverted. The codeword of each array
+numbers its data bits first and then its check bits; the bit numbers are given with
+each array's injection register.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two cores miss on one page at once
+     - In hart-local mode each core gets a translation walked for itself. In global
+       mode the misses may share one walk. Each request is answered once.
+   * - Several requests of one core miss on one page
+     - They may share one walk. Each is checked against its own access type and
+       privilege, so one may fault while another succeeds.
+   * - A fill of a walk that started before a fence, against that fence
+     - The fence's done is given only after no structure can return the old
+       translation to a covered request accepted after the done.
+   * - A fence against a walk in flight that it covers
+     - The walk restarts from the root after the fence and answers from the new walk.
+       Each covering fence can restart it once, so a request may wait one walk longer
+       per covering fence.
+   * - A miss response and an L1 hit due in the same cycle
+     - The hit is answered on time. The miss response waits in a buffer and the port
+       refuses one request, so it is answered within two cycles.
+   * - A full miss queue
+     - The request channel is not ready until an entry frees.
+   * - A PMP write against a walk in flight
+     - The order is free: the read may be checked against the old or the new entry.
+   * - Fences from two cores in the same cycle
+     - Both are accepted when ready. They run one after the other in a free order.
+   * - An injected error against traffic
+     - The next written word of that instance carries it. The request that reads the
+       word gets a correct answer.
+
+Bounds
+------
+
+Absent memory stalls, every accepted request is answered within the time of two walks
+plus the wait for a free walker, plus one walk for each covering fence that arrives
+while it is outstanding. A walk makes at most 4 reads in Sv48. The testbench treats a
+request that is still unanswered 20,000 cycles after acceptance, with memory answering
+every read within 200 cycles, as a hang.
+
+Performance targets
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - L1 hit, acceptance to response
+     - 2 cycles, one per cycle per port
+   * - L1 miss that hits in its slice, no contention, 40-cycle memory
+     - at most 9 cycles
+   * - Eight cores missing every cycle on random pages resident in the slices
+     - at least 5 translations per cycle over 10,000 cycles
+   * - Broadcast invalidation of one address with 16 walks in flight (not built yet)
+     - at most 60 cycles
+   * - Broadcast invalidation of every ASID (not built yet)
+     - at most 400 cycles
+
+.. include:: registers.rst

@@ -1,0 +1,18 @@
+#!/usr/bin/env bash
+# Yosys elaboration check: no latch, combinational loop, undriven or multiply driven net
+set -euo pipefail
+flist=$1
+top=$2
+out=$3
+mkdir -p "$out"
+export TMPDIR=/tmp
+yosys -q -l "$out/elab.log" -p "
+  read_slang -F $flist --top $top;
+  hierarchy -check -top $top;
+  proc;
+  flatten;
+  opt_clean;
+  select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr;
+  check -assert
+" >/dev/null
+echo "elab: $top passed (no latch, loop, undriven or multiply driven net)"

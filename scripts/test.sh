@@ -1,0 +1,83 @@
+#!/usr/bin/env bash
+# Runs the unit and top-level suites in parallel and sums their results.
+# A failing test named in dv/known_failures.txt is reported but does not fail the run.
+set -uo pipefail
+build=${1:-build}
+which=${2:-all}
+root=$(cd "$(dirname "$0")/.." && pwd)
+logs="$build/test-logs"
+mkdir -p "$logs"
+
+suites=()
+if [[ $which == all || $which == unit ]]; then
+  for s in "$root"/dv/unit/*/run.sh; do suites+=("$s"); done
+fi
+if [[ $which == all || $which == top ]]; then
+  suites+=("$root/dv/run_top.sh")
+fi
+if [[ ${#suites[@]} -eq 0 ]]; then
+  echo "test: no suites found"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+jobs=$(nproc)
+printf '%s\n' "${suites[@]}" | xargs -P "$jobs" -I{} bash -c '
+  s={}
+  name=$(basename "$(dirname "$s")")
+  [[ $s == */run_top.sh ]] && name=top
+  "$s" > "'"$logs"'/$name.log" 2>&1
+  echo $? > "'"$logs"'/$name.rc"
+'
+
+known=()
+if [[ -f $root/dv/known_failures.txt ]]; then
+  mapfile -t known < <(grep -v '^\s*#' "$root/dv/known_failures.txt" | awk 'NF {print $1}')
+fi
+
+total_pass=0
+total_fail=0
+total_known=0
+status=0
+for s in "${suites[@]}"; do
+  name=$(basename "$(dirname "$s")")
+  [[ $s == */run_top.sh ]] && name=top
+  log="$logs/$name.log"
+  rc=$(cat "$logs/$name.rc" 2>/dev/null || echo 99)
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  if [[ -z $summary ]]; then
+    echo "suite $name: no result line (exit $rc), see $log"
+    tail -n 20 "$log"
+    total_fail=$((total_fail + 1))
+    status=1
+    continue
+  fi
+  pass=$(echo "$summary" | awk '{print $1}')
+  fail=$(echo "$summary" | awk '{print $3}')
+  unexpected=0
+  while read -r t; do
+    [[ -z $t ]] && continue
+    if printf '%s\n' "${known[@]}" | grep -qx "$name:$t"; then
+      echo "suite $name: known failure $t"
+      total_known=$((total_known + 1))
+    else
+      echo "suite $name: FAIL $t"
+      unexpected=$((unexpected + 1))
+    fi
+  done < <(grep -E '^FAIL[: ]' "$log" | sed -E 's/^FAIL[: ]+//' | awk '{print $1}' | sort -u)
+  if (( fail > 0 && unexpected == 0 && $(grep -cE '^FAIL[: ]' "$log") == 0 )); then
+    unexpected=$fail
+  fi
+  if (( rc != 0 && unexpected == 0 && fail == 0 )); then
+    echo "suite $name: exit $rc with no failing test named"
+    unexpected=1
+  fi
+  echo "suite $name: $summary"
+  total_pass=$((total_pass + pass))
+  total_fail=$((total_fail + unexpected))
+  (( unexpected > 0 )) && status=1
+done
+
+echo "known failures (listed in the README): $total_known"
+echo "$total_pass passed, $total_fail failed"
+exit $status
