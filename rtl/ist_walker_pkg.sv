@@ -1,0 +1,127 @@
+// Walker pool internal types
+package ist_walker_pkg;
+  import ist_pkg::*;
+
+  // Requester slot states
+  typedef enum logic [2:0] {
+    SLOT_FREE   = 3'd0,
+    SLOT_WAIT   = 3'd1,
+    SLOT_MERGED = 3'd2,
+    SLOT_PARKED = 3'd3,
+    SLOT_RETRY  = 3'd4,
+    SLOT_ABORT  = 3'd5,
+    SLOT_BADVA  = 3'd6
+  } ist_slot_state_e;
+
+  // Walk context states. The GPA and AMO states belong to the two-stage walk and the
+  // hardware A/D update of the full build, and the native build never enters them.
+  typedef enum logic [3:0] {
+    WS_IDLE     = 4'd0,
+    WS_WC_REQ   = 4'd1,
+    WS_WC_WAIT  = 4'd2,
+    WS_PMP_REQ  = 4'd3,
+    WS_PMP_WAIT = 4'd4,
+    WS_MEM_REQ  = 4'd5,
+    WS_MEM_WAIT = 4'd6,
+    WS_FILL     = 4'd7,
+    WS_ANSWER   = 4'd8,
+    WS_DRAIN    = 4'd9,
+    WS_GPA_REQ  = 4'd10,
+    WS_GPA_WAIT = 4'd11,
+    WS_AMO_REQ  = 4'd12,
+    WS_AMO_WAIT = 4'd13
+  } ist_walk_state_e;
+
+  typedef enum logic [1:0] {
+    OUT_LEAF   = 2'd0,
+    OUT_PAGE   = 2'd1,
+    OUT_ACCESS = 2'd2,
+    OUT_GUEST  = 2'd3
+  } ist_walk_outcome_e;
+
+  // Merge key of a walk
+  typedef struct packed {
+    logic [VPN_W-1:0]  vpn;
+    ist_stage_e        stage;
+    logic              s_mode;
+    logic              g_mode;
+    logic [ASID_W-1:0] asid;
+    logic [VMID_W-1:0] vmid;
+    logic [CORE_W-1:0] core;
+  } ist_walk_key_t;
+
+  // Walk start, from the requester table
+  typedef struct packed {
+    ist_walk_key_t    key;
+    logic [PPN_W-1:0] root_ppn;
+    logic             pbmte;
+  } ist_walk_start_t;
+
+  // One walk context
+  typedef struct packed {
+    ist_walk_state_e    state;
+    logic               marked;
+    logic               decided;
+    ist_walk_outcome_e  outcome;
+    ist_walk_key_t      key;
+    logic [PPN_W-1:0]   root_ppn;
+    logic               pbmte;
+    logic [LEVEL_W-1:0] level;
+    logic [PPN_W-1:0]   table_ppn;
+    logic               glob;
+    logic [PPN_W-1:0]   leaf_ppn;
+    ist_size_e          leaf_size;
+    logic               napot;
+    ist_perm_t          perm;
+    logic [1:0]         pbmt;
+    logic               wc_pend;
+    logic               pmp_pend;
+    logic               mem_pend;
+  } ist_walk_t;
+
+  // What the answer path reads from a walk
+  typedef struct packed {
+    ist_walk_outcome_e outcome;
+    ist_entry_t        entry;
+  } ist_walk_answer_t;
+
+  // Does a probe key ask for the page that a walk translates. Slice words keep a VMID
+  // slot, but walks compare the VMID itself, so the key's slot field is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic ist_walk_key_match(input ist_walk_key_t w, input ist_key_t k, input logic global_mode);
+    logic asid_ok;
+    logic vmid_ok;
+    logic mode_ok;
+    asid_ok = (w.stage == STG_G) || (w.asid == k.asid);
+    vmid_ok = (w.stage == STG_S) || (w.vmid == k.vmid);
+    mode_ok = ((w.stage == STG_G) || (w.s_mode == k.s_mode)) &&
+        ((w.stage == STG_S) || (w.stage == STG_VS) || (w.g_mode == k.g_mode));
+    return (w.vpn == k.vpn) && (w.stage == k.stage) && asid_ok && vmid_ok && mode_ok &&
+        (global_mode || (w.core == k.core));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Page size that a leaf at a level maps
+  function automatic ist_size_e ist_level_size(input logic [LEVEL_W-1:0] level);
+    case (level)
+      2'd0: return SZ_4K;
+      2'd1: return SZ_2M;
+      2'd2: return SZ_1G;
+      default: return SZ_512G;
+    endcase
+  endfunction
+
+  // Address of the PTE for a VPN in a table at a level
+  function automatic logic [PA_W-1:0] ist_pte_addr(input logic [PPN_W-1:0] table_ppn, input logic [35:0] vpn,
+                                                   input logic [LEVEL_W-1:0] level);
+    logic [8:0] index;
+    case (level)
+      2'd0: index = vpn[8:0];
+      2'd1: index = vpn[17:9];
+      2'd2: index = vpn[26:18];
+      default: index = vpn[35:27];
+    endcase
+    return {table_ppn, index, 3'b000};
+  endfunction
+
+endpackage

@@ -1,0 +1,476 @@
+// Requester table of the walker pool.
+// Every port miss-queue entry owns one slot, so a slice miss is always taken. A new miss
+// merges into a walk for the same page, parks behind one that has already decided its
+// leaf, or waits in arrival order for a free walk context. We answer one slot per cycle,
+// checking the walk's leaf against that slot's own access type and privilege.
+module ist_walker_req
+  import ist_pkg::*;
+  import ist_walker_pkg::*;
+#(
+    parameter int NUM_PORTS = 8,
+    parameter int NUM_SLICES = 8,
+    parameter int MISSQ_ENTRIES = 16,
+    parameter int NUM_WALKERS = 16,
+    parameter int SLOTS = NUM_PORTS * MISSQ_ENTRIES,
+    parameter int SLOT_IDX_W = $clog2(SLOTS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_global_mode,
+
+    // Slice misses
+    input  logic       i_miss_valid[NUM_SLICES],
+    input  ist_probe_t i_miss      [NUM_SLICES],
+    output logic       o_miss_ready[NUM_SLICES],
+
+    // Context read
+    output logic     [MQ_W-1:0] o_ctx_mq,
+    input  ist_ctx_t            i_ctx   [NUM_PORTS],
+
+    // Walk start
+    output logic                         o_start_valid,
+    output logic            [WALK_W-1:0] o_start_walk,
+    output ist_walk_start_t              o_start,
+
+    // Walk status
+    input  ist_walk_key_t                      i_walk_key       [NUM_WALKERS],
+    input  logic             [NUM_WALKERS-1:0] i_walk_live,
+    input  logic             [NUM_WALKERS-1:0] i_walk_decided,
+    input  logic             [NUM_WALKERS-1:0] i_walk_answerable,
+    input  logic             [NUM_WALKERS-1:0] i_walk_kill,
+    input  logic             [NUM_WALKERS-1:0] i_walk_end,
+    input  logic             [NUM_WALKERS-1:0] i_walk_free,
+    input  ist_walk_answer_t                   i_walk_answer    [NUM_WALKERS],
+    output logic             [NUM_WALKERS-1:0] o_merged_any,
+
+    input logic i_fence_start,
+
+    // Answers
+    output logic        o_res_valid,
+    output ist_result_t o_res,
+    input  logic        i_res_ready
+);
+
+  localparam int ANSWER_DEPTH = 4;
+  localparam int ANSWER_CNT_W = $clog2(ANSWER_DEPTH + 1);
+  localparam int COUNT_W = SLOT_IDX_W + 1;
+  localparam int RES_W = $bits(ist_result_t);
+
+  // Slot position helpers, compares against constants only
+  function automatic logic [PORT_W-1:0] slot_port(input logic [SLOT_IDX_W-1:0] slot);
+    logic [PORT_W-1:0] port;
+    port = '0;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      if (32'(slot) >= p * MISSQ_ENTRIES) port = PORT_W'(p);
+    end
+    return port;
+  endfunction
+
+  function automatic logic [MQ_W-1:0] slot_mq(input logic [SLOT_IDX_W-1:0] slot);
+    logic [MQ_W-1:0] mq;
+    mq = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (32'(slot) >= p * MISSQ_ENTRIES) mq = MQ_W'(32'(slot) - p * MISSQ_ENTRIES);
+    end
+    return mq;
+  endfunction
+
+  function automatic logic [SLOT_IDX_W-1:0] ptr_add(input logic [SLOT_IDX_W-1:0] ptr, input logic [COUNT_W-1:0] step);
+    logic [COUNT_W:0] sum;
+    sum = (COUNT_W + 1)'(ptr) + (COUNT_W + 1)'(step);
+    if (sum >= (COUNT_W + 1)'(SLOTS)) sum = sum - (COUNT_W + 1)'(SLOTS);
+    return sum[SLOT_IDX_W-1:0];
+  endfunction
+
+  // Slot table
+  ist_slot_state_e                    slot_state_r     [     SLOTS];
+  ist_slot_state_e                    slot_state_nxt   [     SLOTS];
+  logic            [      WALK_W-1:0] slot_walk_r      [     SLOTS];
+  logic            [      WALK_W-1:0] slot_walk_nxt    [     SLOTS];
+  ist_req_attr_t                      slot_attr_r      [     SLOTS];
+
+  // Arrival stage
+  logic                               ready_r;
+  logic                               arrive_valid_r   [NUM_SLICES];
+  ist_probe_t                         arrive_r         [NUM_SLICES];
+  logic            [  SLOT_IDX_W-1:0] arrive_slot      [NUM_SLICES];
+  logic            [     COUNT_W-1:0] arrive_pos       [NUM_SLICES];
+  logic            [     COUNT_W-1:0] push_count;
+
+  // Arrival-order queue of waiting slots
+  logic            [  SLOT_IDX_W-1:0] queue_r          [     SLOTS];
+  logic            [  SLOT_IDX_W-1:0] head_r;
+  logic            [  SLOT_IDX_W-1:0] tail_r;
+  logic            [     COUNT_W-1:0] count_r;
+
+  // Context read and walk start
+  logic                               fetch_valid_r;
+  logic            [  SLOT_IDX_W-1:0] fetch_slot_r;
+  logic                               start_valid_r;
+  logic            [  SLOT_IDX_W-1:0] start_slot_r;
+  logic            [       XLEN-1:12] start_va_r;
+  logic            [        XLEN-1:0] start_satp_r;
+  logic                               fetch_take;
+  logic                               start_take;
+  logic                               start_done;
+  ist_walk_key_t                      start_key;
+  logic            [ NUM_WALKERS-1:0] start_match;
+  logic                               start_merge;
+  logic                               start_park;
+  logic                               start_new;
+  logic                               start_bad;
+  logic            [      WALK_W-1:0] start_merge_walk;
+  logic            [      WALK_W-1:0] start_park_walk;
+  logic            [      WALK_W-1:0] start_free_walk;
+  logic                               start_free_any;
+  ist_slot_state_e                    start_state;
+  logic            [      WALK_W-1:0] start_walk;
+
+  // Answer path
+  logic            [       SLOTS-1:0] answer_cand;
+  logic            [       SLOTS-1:0] answer_grant;
+  logic            [  SLOT_IDX_W-1:0] answer_idx;
+  logic                               answer_any;
+  logic                               answer_take;
+  logic                               sel_valid_r;
+  logic            [  SLOT_IDX_W-1:0] sel_slot_r;
+  ist_slot_state_e                    sel_state_r;
+  logic            [      WALK_W-1:0] sel_walk_r;
+  ist_result_t                        sel_res;
+  logic                               out_push_ready;
+  logic            [ANSWER_CNT_W-1:0] out_count;
+  logic            [       RES_W-1:0] out_data;
+
+  // Arrival capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+      for (int k = 0; k < NUM_SLICES; k++) arrive_valid_r[k] <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+      for (int k = 0; k < NUM_SLICES; k++) arrive_valid_r[k] <= i_miss_valid[k] && ready_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_SLICES; k++) begin
+      if (i_miss_valid[k] && ready_r) arrive_r[k] <= i_miss[k];
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_SLICES; k++) o_miss_ready[k] = ready_r;
+  end
+
+  // Arrival positions in the waiting queue
+  always_comb begin
+    logic [COUNT_W-1:0] pos;
+    pos = '0;
+    for (int k = 0; k < NUM_SLICES; k++) begin
+      arrive_slot[k] = SLOT_IDX_W'(32'(arrive_r[k].port) * MISSQ_ENTRIES + 32'(arrive_r[k].mq));
+      arrive_pos[k]  = pos;
+      if (arrive_valid_r[k]) pos = pos + 1'b1;
+    end
+    push_count = pos;
+  end
+
+  // Context read for the queue head
+  assign fetch_take = (count_r != '0) && (!fetch_valid_r || start_take);
+  assign start_take = fetch_valid_r && (!start_valid_r || start_done);
+  assign o_ctx_mq   = slot_mq(fetch_slot_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_valid_r <= 1'b0;
+      start_valid_r <= 1'b0;
+    end else begin
+      if (fetch_take) fetch_valid_r <= 1'b1;
+      else if (start_take) fetch_valid_r <= 1'b0;
+      if (start_take) start_valid_r <= 1'b1;
+      else if (start_done) start_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_take) fetch_slot_r <= queue_r[head_r];
+    if (start_take) begin
+      start_slot_r <= fetch_slot_r;
+      start_va_r   <= i_ctx[slot_port(fetch_slot_r)].va[XLEN-1:12];
+      start_satp_r <= i_ctx[slot_port(fetch_slot_r)].satp;
+    end
+  end
+
+  // Merge, park or start a walk for the head slot. A non-canonical address or an
+  // unknown mode faults here without a walk, because its page number alone would let it
+  // merge with a good walk of the same VPN.
+  always_comb begin
+    logic [PORT_W-1:0] port;
+    logic [3:0] mode;
+    ist_key_t key;
+    port = slot_port(start_slot_r);
+    mode = start_satp_r[63:60];
+    start_bad = ((mode != SATP_SV39) && (mode != SATP_SV48)) ||
+        ((mode == SATP_SV48) ? !((&start_va_r[63:47]) || (start_va_r[63:47] == '0)) :
+         !((&start_va_r[63:38]) || (start_va_r[63:38] == '0)));
+    start_key.vpn = start_va_r[49:12];
+    start_key.stage = STG_S;
+    start_key.s_mode = mode == SATP_SV48;
+    start_key.g_mode = 1'b0;
+    start_key.asid = start_satp_r[59:44];
+    start_key.vmid = '0;
+    start_key.core = CORE_W'(port);
+    key = '0;
+    key.vpn = start_key.vpn;
+    key.stage = start_key.stage;
+    key.s_mode = start_key.s_mode;
+    key.asid = start_key.asid;
+    key.core = start_key.core;
+    start_merge = 1'b0;
+    start_park = 1'b0;
+    start_merge_walk = '0;
+    start_park_walk = '0;
+    start_free_any = 1'b0;
+    start_free_walk = '0;
+    for (int w = NUM_WALKERS - 1; w >= 0; w--) begin
+      start_match[w] = i_walk_live[w] && ist_walk_key_match(i_walk_key[w], key, i_global_mode);
+      if (start_match[w] && !i_walk_decided[w]) begin
+        start_merge = 1'b1;
+        start_merge_walk = WALK_W'(w);
+      end
+      if (start_match[w] && i_walk_decided[w]) begin
+        start_park = 1'b1;
+        start_park_walk = WALK_W'(w);
+      end
+      if (i_walk_free[w]) begin
+        start_free_any  = 1'b1;
+        start_free_walk = WALK_W'(w);
+      end
+    end
+    start_new  = !start_bad && !start_merge && !start_park && start_free_any;
+    start_done = start_valid_r && (start_bad || start_merge || start_park || start_free_any);
+    start_walk = start_free_walk;
+    if (start_bad) start_state = SLOT_BADVA;
+    else if (start_merge) begin
+      start_state = SLOT_MERGED;
+      start_walk  = start_merge_walk;
+    end else if (start_park) begin
+      start_state = SLOT_PARKED;
+      start_walk  = start_park_walk;
+    end else start_state = SLOT_MERGED;
+  end
+
+  assign o_start_valid = start_valid_r && start_new;
+  assign o_start_walk = start_free_walk;
+  assign o_start.key = start_key;
+  assign o_start.root_ppn = start_satp_r[PPN_W-1:0];
+  assign o_start.pbmte = slot_attr_r[start_slot_r].status.m_pbmte;
+
+  // Waiting queue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
+    end else begin
+      if (fetch_take) head_r <= ptr_add(head_r, COUNT_W'(1));
+      tail_r  <= ptr_add(tail_r, push_count);
+      count_r <= count_r + push_count - COUNT_W'(fetch_take);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_SLICES; k++) begin
+      if (arrive_valid_r[k]) begin
+        queue_r[ptr_add(tail_r, arrive_pos[k])] <= arrive_slot[k];
+      end
+    end
+  end
+
+  // Answer selection
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      answer_cand[s] = ((slot_state_r[s] == SLOT_MERGED) && i_walk_answerable[slot_walk_r[s]] &&
+                        !i_fence_start) || (slot_state_r[s] == SLOT_RETRY) ||
+          (slot_state_r[s] == SLOT_ABORT) || (slot_state_r[s] == SLOT_BADVA);
+    end
+  end
+
+  ist_rr_arb #(
+      .N(SLOTS)
+  ) u_answer_arb (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(answer_cand),
+      .i_advance(answer_take),
+      .o_grant(answer_grant),
+      .o_grant_idx(answer_idx),
+      .o_valid(answer_any)
+  );
+
+  assign answer_take = answer_any && ((32'(out_count) + 32'(sel_valid_r)) < ANSWER_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sel_valid_r <= 1'b0;
+    else sel_valid_r <= answer_take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (answer_take) begin
+      sel_slot_r  <= answer_idx;
+      sel_state_r <= slot_state_r[answer_idx];
+      sel_walk_r  <= slot_walk_r[answer_idx];
+    end
+  end
+
+  // Answer of the selected slot
+  always_comb begin
+    ist_req_attr_t attr;
+    ist_walk_answer_t walk;
+    ist_pc_t check;
+    attr = slot_attr_r[sel_slot_r];
+    walk = i_walk_answer[sel_walk_r];
+    check = ist_check_perm(walk.entry, attr, ist_cfg_pkg::FULL_BUILD);
+    sel_res = '0;
+    sel_res.port = slot_port(sel_slot_r);
+    sel_res.mq = slot_mq(sel_slot_r);
+    sel_res.kind = RES_FAULT;
+    case (sel_state_r)
+      SLOT_RETRY: sel_res.kind = RES_RETRY;
+      SLOT_BADVA: sel_res.cause = ist_page_cause(attr.access);
+      SLOT_MERGED: begin
+        case (walk.outcome)
+          OUT_LEAF: begin
+            if (check.verdict == PC_OK) begin
+              sel_res.kind  = RES_ENTRY;
+              sel_res.entry = walk.entry;
+            end else begin
+              sel_res.cause = check.cause;
+            end
+          end
+          OUT_PAGE:  sel_res.cause = ist_page_cause(attr.access);
+          OUT_GUEST: sel_res.cause = ist_guest_cause(attr.access);
+          default:   sel_res.cause = ist_access_cause(attr.access);
+        endcase
+      end
+      default: sel_res.cause = ist_access_cause(attr.access);
+    endcase
+  end
+
+  ist_fifo #(
+      .WIDTH(RES_W),
+      .DEPTH(ANSWER_DEPTH)
+  ) u_answer_fifo (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(sel_valid_r),
+      .o_push_ready(out_push_ready),
+      .i_push_data(sel_res),
+      .o_pop_valid(o_res_valid),
+      .i_pop_ready(i_res_ready),
+      .o_pop_data(out_data),
+      .o_count(out_count)
+  );
+
+  assign o_res = ist_result_t'(out_data);
+
+  // Slot updates. Walk events are applied after the writes of this cycle, so a slot that
+  // merges or parks on a walk that ends in the same cycle is not left behind.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      ist_slot_state_e state;
+      logic [WALK_W-1:0] walk;
+      state = slot_state_r[s];
+      walk  = slot_walk_r[s];
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        if (arrive_valid_r[k] && (32'(arrive_slot[k]) == s)) state = SLOT_WAIT;
+      end
+      if (start_done && (32'(start_slot_r) == s)) begin
+        state = start_state;
+        walk  = start_walk;
+      end
+      if (answer_take && answer_grant[s]) state = SLOT_FREE;
+      if ((state == SLOT_MERGED) && i_walk_kill[walk]) state = SLOT_ABORT;
+      if ((state == SLOT_PARKED) && (i_walk_kill[walk] || i_walk_end[walk])) state = SLOT_RETRY;
+      slot_state_nxt[s] = state;
+      slot_walk_nxt[s]  = walk;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!i_rst_n) slot_state_r[s] <= SLOT_FREE;
+      else slot_state_r[s] <= slot_state_nxt[s];
+      slot_walk_r[s] <= slot_walk_nxt[s];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_SLICES; k++) begin
+      if (arrive_valid_r[k]) slot_attr_r[arrive_slot[k]] <= arrive_r[k].attr;
+    end
+  end
+
+  always_comb begin
+    o_merged_any = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_state_r[s] == SLOT_MERGED) o_merged_any[slot_walk_r[s]] = 1'b1;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [SLOTS-1:0] outstanding_r;
+  logic [COUNT_W+1:0] wait_count;
+  logic [SLOT_IDX_W-1:0] res_slot;
+
+  assign res_slot = SLOT_IDX_W'(32'(o_res.port) * MISSQ_ENTRIES + 32'(o_res.mq));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) outstanding_r <= '0;
+    else begin
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        if (arrive_valid_r[k]) outstanding_r[arrive_slot[k]] <= 1'b1;
+      end
+      if (o_res_valid && i_res_ready) outstanding_r[res_slot] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    wait_count = '0;
+    for (int s = 0; s < SLOTS; s++) wait_count += (COUNT_W + 2)'(slot_state_r[s] == SLOT_WAIT);
+  end
+
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_arrive_chk
+    a_accept_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        arrive_valid_r[k] |-> !outstanding_r[arrive_slot[k]] &&
+        (slot_state_r[arrive_slot[k]] == SLOT_FREE));
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_chk
+    a_slot_walk_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((slot_state_r[s] == SLOT_MERGED) || (slot_state_r[s] == SLOT_PARKED)) |->
+        i_walk_live[slot_walk_r[s]]);
+    a_slot_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_state_r[s] != SLOT_FREE) |-> outstanding_r[s]);
+  end
+
+  a_answer_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid && i_res_ready |-> outstanding_r[res_slot]);
+  a_wait_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(wait_count) == 32'(count_r) + 32'(fetch_valid_r) + 32'(start_valid_r));
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= SLOTS);
+  a_answer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid_r |-> out_push_ready);
+  a_res_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid && !i_res_ready |=> o_res_valid && $stable(
+      o_res
+  ));
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start_valid |-> i_walk_free[o_start_walk]);
+`endif
+
+endmodule

@@ -1,0 +1,568 @@
+// Walk contexts and their shared step pipeline.
+// Each context holds one walk and asks for its next step: a walk-cache lookup at the
+// start, then a PMP check and a memory read per level. Each resource has its own
+// round-robin arbiter, so every cycle one walk can look up, one can be checked, one can
+// read and one PTE can be checked, and all sixteen walks progress together.
+module ist_walker_step
+  import ist_pkg::*;
+  import ist_walker_pkg::*;
+#(
+    parameter int NUM_WALKERS = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Walk start and requester status
+    input logic                              i_start_valid,
+    input logic            [     WALK_W-1:0] i_start_walk,
+    input ist_walk_start_t                   i_start,
+    input logic            [NUM_WALKERS-1:0] i_merged_any,
+
+    // Walk status
+    output ist_walk_key_t                      o_walk_key       [NUM_WALKERS],
+    output logic             [NUM_WALKERS-1:0] o_walk_live,
+    output logic             [NUM_WALKERS-1:0] o_walk_decided,
+    output logic             [NUM_WALKERS-1:0] o_walk_answerable,
+    output logic             [NUM_WALKERS-1:0] o_walk_kill,
+    output logic             [NUM_WALKERS-1:0] o_walk_end,
+    output logic             [NUM_WALKERS-1:0] o_walk_free,
+    output ist_walk_answer_t                   o_walk_answer    [NUM_WALKERS],
+
+    // Leaf fill
+    output logic       o_fill_valid,
+    output ist_entry_t o_fill,
+    input  logic       i_fill_ready,
+    input  logic       i_fill_idle,
+
+    // Walk cache
+    output logic           o_wc_lookup_valid,
+    output ist_wc_lookup_t o_wc_lookup,
+    input  logic           i_wc_result_valid,
+    input  ist_wc_result_t i_wc_result,
+    output logic           o_wc_fill_valid,
+    output ist_wc_fill_t   o_wc_fill,
+
+    // PMP
+    output logic         o_pmp_req_valid,
+    output ist_pmp_req_t o_pmp_req,
+    input  logic         i_pmp_rsp_valid,
+    input  ist_pmp_rsp_t i_pmp_rsp,
+
+    // Memory reads
+    output logic                           o_mem_rd_valid,
+    output ist_mem_rd_t                    o_mem_rd,
+    input  logic                           i_mem_rd_ready,
+    input  logic                           i_mem_rsp_valid,
+    input  ist_mem_rsp_t                   i_mem_rsp,
+    input  logic         [NUM_WALKERS-1:0] i_mem_busy,
+
+    // Fences
+    input  logic          i_fence_start,
+    input  ist_fence_op_t i_fence_op,
+    output logic          o_fence_done,
+
+    // Watchdog
+    output logic [NUM_WALKERS-1:0] o_walk_active,
+    output logic [NUM_WALKERS-1:0] o_walk_restart,
+    input  logic [NUM_WALKERS-1:0] i_watchdog_expire
+);
+
+  ist_walk_t                         walk_r       [NUM_WALKERS];
+  ist_walk_t                         walk_nxt     [NUM_WALKERS];
+  logic            [NUM_WALKERS-1:0] restart_r;
+  logic            [NUM_WALKERS-1:0] restart_nxt;
+  logic            [NUM_WALKERS-1:0] live;
+  logic            [NUM_WALKERS-1:0] covered;
+  ist_entry_t                        walk_entry   [NUM_WALKERS];
+
+  // Arbiters
+  logic            [NUM_WALKERS-1:0] wc_req;
+  logic            [NUM_WALKERS-1:0] wc_grant;
+  logic            [     WALK_W-1:0] wc_idx;
+  logic                              wc_any;
+  logic            [NUM_WALKERS-1:0] pmp_req;
+  logic            [NUM_WALKERS-1:0] pmp_grant;
+  logic            [     WALK_W-1:0] pmp_idx;
+  logic                              pmp_any;
+  logic            [NUM_WALKERS-1:0] mem_req;
+  logic            [NUM_WALKERS-1:0] mem_grant;
+  logic            [     WALK_W-1:0] mem_idx;
+  logic                              mem_any;
+  logic                              mem_take;
+  logic            [NUM_WALKERS-1:0] fill_req;
+  logic            [NUM_WALKERS-1:0] fill_grant;
+  logic            [     WALK_W-1:0] fill_idx;
+  logic                              fill_any;
+  logic                              fill_take;
+
+  // Output registers
+  logic                              wc_valid_r;
+  ist_wc_lookup_t                    wc_lookup_r;
+  logic                              pmp_valid_r;
+  ist_pmp_req_t                      pmp_req_r;
+  logic                              mem_valid_r;
+  ist_mem_rd_t                       mem_rd_r;
+  logic                              fill_valid_r;
+  logic            [     WALK_W-1:0] fill_walk_r;
+  ist_entry_t                        fill_r;
+  logic                              fill_done;
+  logic                              fill_cancel;
+  ist_entry_t                        fill_pick;
+
+  // Memory response stage
+  logic                              rsp_valid_r;
+  ist_mem_rsp_t                      rsp_r;
+  ist_walk_state_e                   rsp_state;
+  logic                              rsp_marked;
+  logic            [    LEVEL_W-1:0] rsp_level;
+  logic                              rsp_pbmte;
+  logic                              rsp_glob;
+  logic                              rsp_use;
+  logic                              pte_fault;
+  logic                              pte_leaf;
+  logic            [      PPN_W-1:0] pte_next_ppn;
+  logic            [      PPN_W-1:0] pte_leaf_ppn;
+  ist_size_e                         pte_size;
+  logic                              pte_napot;
+  ist_perm_t                         pte_perm;
+  logic            [            1:0] pte_pbmt;
+  logic                              pte_glob;
+
+  // Fence handshake
+  logic                              fence_busy_r;
+  logic                              fence_wait_r;
+  logic                              fence_done_r;
+  logic                              fill_hold;
+
+  function automatic logic [LEVEL_W-1:0] root_level(input logic s_mode);
+    return s_mode ? LEVEL_W'(3) : LEVEL_W'(2);
+  endfunction
+
+  // Leaf entries and fence cover. A walk could be covered when the fence page agrees with
+  // its own at the size of the level that it reads, or at the leaf size once decided.
+  always_comb begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      ist_entry_t probe;
+      walk_entry[w] = '0;
+      walk_entry[w].vpn = walk_r[w].key.vpn;
+      walk_entry[w].ppn = walk_r[w].leaf_ppn;
+      walk_entry[w].size = walk_r[w].leaf_size;
+      walk_entry[w].leaf_size = walk_r[w].leaf_size;
+      walk_entry[w].napot = walk_r[w].napot;
+      walk_entry[w].stage = walk_r[w].key.stage;
+      walk_entry[w].s_mode = walk_r[w].key.s_mode;
+      walk_entry[w].g_mode = walk_r[w].key.g_mode;
+      walk_entry[w].asid = walk_r[w].key.asid;
+      walk_entry[w].glob = walk_r[w].glob;
+      walk_entry[w].vmid = walk_r[w].key.vmid;
+      walk_entry[w].core = walk_r[w].key.core;
+      walk_entry[w].perm = walk_r[w].perm;
+      walk_entry[w].pbmt = walk_r[w].pbmt;
+      probe = '0;
+      probe.vpn = walk_r[w].key.vpn;
+      probe.stage = walk_r[w].key.stage;
+      probe.asid = walk_r[w].key.asid;
+      probe.vmid = walk_r[w].key.vmid;
+      probe.leaf_size = (walk_r[w].decided && (walk_r[w].outcome == OUT_LEAF)) ? walk_r[w].leaf_size :
+          ist_level_size(walk_r[w].level);
+      probe.size = probe.leaf_size;
+      covered[w] = ist_fence_covers(probe, i_fence_op, 1'b0, '0);
+    end
+  end
+
+  // Status toward the requester table
+  always_comb begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      live[w] = (walk_r[w].state != WS_IDLE) && (walk_r[w].state != WS_DRAIN);
+      o_walk_key[w] = walk_r[w].key;
+      o_walk_decided[w] = walk_r[w].decided;
+      o_walk_answerable[w] = (walk_r[w].state == WS_ANSWER) && !walk_r[w].marked;
+      o_walk_kill[w] = i_watchdog_expire[w] && live[w];
+      o_walk_end[w] = o_walk_answerable[w] && !i_merged_any[w];
+      o_walk_free[w] = (walk_r[w].state == WS_IDLE) && !i_mem_busy[w];
+      o_walk_answer[w].outcome = walk_r[w].outcome;
+      o_walk_answer[w].entry = walk_entry[w];
+    end
+  end
+
+  assign o_walk_live = live;
+  assign o_walk_active = live;
+  assign o_walk_restart = restart_r;
+
+  // Step requests
+  always_comb begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      wc_req[w]   = (walk_r[w].state == WS_WC_REQ) && !walk_r[w].marked;
+      pmp_req[w]  = (walk_r[w].state == WS_PMP_REQ) && !walk_r[w].marked;
+      mem_req[w]  = (walk_r[w].state == WS_MEM_REQ) && !walk_r[w].marked;
+      fill_req[w] = (walk_r[w].state == WS_FILL) && !walk_r[w].marked && !(fill_valid_r && (32'(fill_walk_r) == w));
+    end
+  end
+
+  ist_rr_arb #(
+      .N(NUM_WALKERS)
+  ) u_wc_arb (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(wc_req),
+      .i_advance(1'b1),
+      .o_grant(wc_grant),
+      .o_grant_idx(wc_idx),
+      .o_valid(wc_any)
+  );
+
+  ist_rr_arb #(
+      .N(NUM_WALKERS)
+  ) u_pmp_arb (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(pmp_req),
+      .i_advance(1'b1),
+      .o_grant(pmp_grant),
+      .o_grant_idx(pmp_idx),
+      .o_valid(pmp_any)
+  );
+
+  ist_rr_arb #(
+      .N(NUM_WALKERS)
+  ) u_mem_arb (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(mem_req),
+      .i_advance(mem_take),
+      .o_grant(mem_grant),
+      .o_grant_idx(mem_idx),
+      .o_valid(mem_any)
+  );
+
+  ist_rr_arb #(
+      .N(NUM_WALKERS)
+  ) u_fill_arb (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(fill_req),
+      .i_advance(fill_take),
+      .o_grant(fill_grant),
+      .o_grant_idx(fill_idx),
+      .o_valid(fill_any)
+  );
+
+  assign mem_take = mem_any && (!mem_valid_r || i_mem_rd_ready);
+
+  // Walk-cache lookup, PMP check and memory read issue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wc_valid_r  <= 1'b0;
+      pmp_valid_r <= 1'b0;
+      mem_valid_r <= 1'b0;
+    end else begin
+      wc_valid_r  <= wc_any;
+      pmp_valid_r <= pmp_any;
+      if (mem_take) mem_valid_r <= 1'b1;
+      else if (i_mem_rd_ready) mem_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wc_lookup_r.walk <= wc_idx;
+    wc_lookup_r.vpn <= walk_r[wc_idx].key.vpn;
+    wc_lookup_r.stage <= walk_r[wc_idx].key.stage;
+    wc_lookup_r.s_mode <= walk_r[wc_idx].key.s_mode;
+    wc_lookup_r.asid <= walk_r[wc_idx].key.asid;
+    wc_lookup_r.vmid <= walk_r[wc_idx].key.vmid;
+    wc_lookup_r.core <= walk_r[wc_idx].key.core;
+    pmp_req_r.walk <= pmp_idx;
+    pmp_req_r.core <= walk_r[pmp_idx].key.core;
+    pmp_req_r.addr <= ist_pte_addr(walk_r[pmp_idx].table_ppn, walk_r[pmp_idx].key.vpn[35:0], walk_r[pmp_idx].level);
+    pmp_req_r.write <= 1'b0;
+    if (mem_take) begin
+      mem_rd_r.walk <= mem_idx;
+      mem_rd_r.addr <= ist_pte_addr(walk_r[mem_idx].table_ppn, walk_r[mem_idx].key.vpn[35:0], walk_r[mem_idx].level);
+    end
+  end
+
+  assign o_wc_lookup_valid = wc_valid_r;
+  assign o_wc_lookup = wc_lookup_r;
+  assign o_pmp_req_valid = pmp_valid_r;
+  assign o_pmp_req = pmp_req_r;
+  assign o_mem_rd_valid = mem_valid_r;
+  assign o_mem_rd = mem_rd_r;
+
+  // Memory response and PTE check
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rsp_valid_r <= 1'b0;
+    else rsp_valid_r <= i_mem_rsp_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_mem_rsp_valid) rsp_r <= i_mem_rsp;
+  end
+
+  assign rsp_state = walk_r[rsp_r.walk].state;
+  assign rsp_marked = walk_r[rsp_r.walk].marked;
+  assign rsp_level = walk_r[rsp_r.walk].level;
+  assign rsp_pbmte = walk_r[rsp_r.walk].pbmte;
+  assign rsp_glob = walk_r[rsp_r.walk].glob;
+  assign rsp_use = rsp_valid_r && !rsp_r.amo && (rsp_state == WS_MEM_WAIT) && !rsp_marked;
+
+  ist_walker_pte u_pte (
+      .i_pte(rsp_r.data),
+      .i_level(rsp_level),
+      .i_pbmte(rsp_pbmte),
+      .o_fault(pte_fault),
+      .o_leaf(pte_leaf),
+      .o_next_ppn(pte_next_ppn),
+      .o_leaf_ppn(pte_leaf_ppn),
+      .o_size(pte_size),
+      .o_napot(pte_napot),
+      .o_perm(pte_perm),
+      .o_pbmt(pte_pbmt),
+      .o_glob(pte_glob)
+  );
+
+  // Non-leaf PTEs fill the walk cache. A fill in the cycle of a fence start is dropped,
+  // because the cache may apply it after the invalidation.
+  always_comb begin
+    o_wc_fill_valid = rsp_use && !rsp_r.err && !pte_fault && !pte_leaf && !i_fence_start;
+    o_wc_fill.vpn = walk_r[rsp_r.walk].key.vpn;
+    o_wc_fill.stage = walk_r[rsp_r.walk].key.stage;
+    o_wc_fill.s_mode = walk_r[rsp_r.walk].key.s_mode;
+    o_wc_fill.asid = walk_r[rsp_r.walk].key.asid;
+    o_wc_fill.glob = rsp_glob || pte_glob;
+    o_wc_fill.vmid = walk_r[rsp_r.walk].key.vmid;
+    o_wc_fill.core = walk_r[rsp_r.walk].key.core;
+    o_wc_fill.level = rsp_level - 1'b1;
+    o_wc_fill.ppn = pte_next_ppn;
+  end
+
+  // Leaf fill
+  assign fill_hold = i_fence_start || fence_busy_r || fence_done_r;
+  assign o_fill_valid = fill_valid_r && !fill_hold && !walk_r[fill_walk_r].marked;
+  assign o_fill = fill_r;
+  assign fill_done = o_fill_valid && i_fill_ready;
+  assign fill_cancel = fill_valid_r && (walk_r[fill_walk_r].marked || o_walk_kill[fill_walk_r]);
+  assign fill_take = fill_any && (!fill_valid_r || fill_done || fill_cancel);
+
+  always_comb begin
+    fill_pick = '0;
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      if (fill_grant[w]) fill_pick = fill_pick | walk_entry[w];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fill_valid_r <= 1'b0;
+    else if (fill_take) fill_valid_r <= 1'b1;
+    else if (fill_done || fill_cancel) fill_valid_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_take) begin
+      fill_walk_r <= fill_idx;
+      fill_r <= fill_pick;
+    end
+  end
+
+  // Walk contexts
+  always_comb begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      ist_walk_t walk;
+      logic restart;
+      walk = walk_r[w];
+      restart = 1'b0;
+
+      // Issued steps
+      if (wc_grant[w]) begin
+        walk.state   = WS_WC_WAIT;
+        walk.wc_pend = 1'b1;
+      end
+      if (pmp_grant[w]) begin
+        walk.state = WS_PMP_WAIT;
+        walk.pmp_pend = 1'b1;
+      end
+      if (mem_take && mem_grant[w]) begin
+        walk.state = WS_MEM_WAIT;
+        walk.mem_pend = 1'b1;
+      end
+      if (fill_done && (32'(fill_walk_r) == w)) walk.state = WS_ANSWER;
+
+      // Walk-cache result
+      if (i_wc_result_valid && (32'(i_wc_result.walk) == w)) begin
+        walk.wc_pend = 1'b0;
+        if (walk_r[w].state == WS_WC_WAIT) begin
+          if (walk_r[w].marked) restart = 1'b1;
+          else begin
+            if (i_wc_result.hit) begin
+              walk.level = i_wc_result.level;
+              walk.table_ppn = i_wc_result.ppn;
+            end
+            walk.state = WS_PMP_REQ;
+          end
+        end
+      end
+
+      // PMP result
+      if (i_pmp_rsp_valid && (32'(i_pmp_rsp.walk) == w)) begin
+        walk.pmp_pend = 1'b0;
+        if (walk_r[w].state == WS_PMP_WAIT) begin
+          if (walk_r[w].marked) restart = 1'b1;
+          else if (i_pmp_rsp.ok) walk.state = WS_MEM_REQ;
+          else begin
+            walk.state   = WS_ANSWER;
+            walk.outcome = OUT_ACCESS;
+            walk.decided = 1'b1;
+          end
+        end
+      end
+
+      // PTE
+      if (rsp_valid_r && !rsp_r.amo && (32'(rsp_r.walk) == w)) begin
+        walk.mem_pend = 1'b0;
+        if (walk_r[w].state == WS_MEM_WAIT) begin
+          if (walk_r[w].marked) restart = 1'b1;
+          else if (rsp_r.err) begin
+            walk.state   = WS_ANSWER;
+            walk.outcome = OUT_ACCESS;
+            walk.decided = 1'b1;
+          end else if (pte_fault) begin
+            walk.state   = WS_ANSWER;
+            walk.outcome = OUT_PAGE;
+            walk.decided = 1'b1;
+          end else if (pte_leaf) begin
+            walk.state = WS_FILL;
+            walk.outcome = OUT_LEAF;
+            walk.decided = 1'b1;
+            walk.leaf_ppn = pte_leaf_ppn;
+            walk.leaf_size = pte_size;
+            walk.napot = pte_napot;
+            walk.perm = pte_perm;
+            walk.pbmt = pte_pbmt;
+            walk.glob = walk_r[w].glob || pte_glob;
+          end else begin
+            walk.state = WS_PMP_REQ;
+            walk.level = walk_r[w].level - 1'b1;
+            walk.table_ppn = pte_next_ppn;
+            walk.glob = walk_r[w].glob || pte_glob;
+          end
+        end
+      end
+
+      // Restart of a marked walk once nothing of it is outstanding
+      if (walk_r[w].marked && ((walk_r[w].state == WS_WC_REQ) || (walk_r[w].state == WS_PMP_REQ) ||
+                               (walk_r[w].state == WS_MEM_REQ) || (walk_r[w].state == WS_FILL) ||
+                               (walk_r[w].state == WS_ANSWER))) begin
+        restart = 1'b1;
+      end
+      if (restart) begin
+        walk.state = WS_WC_REQ;
+        walk.decided = 1'b0;
+        walk.level = root_level(walk_r[w].key.s_mode);
+        walk.table_ppn = walk_r[w].root_ppn;
+        walk.glob = 1'b0;
+        walk.marked = 1'b0;
+      end
+
+      // Answered
+      if (o_walk_end[w]) walk.state = WS_IDLE;
+
+      // Fence mark
+      if (i_fence_start && live[w] && covered[w]) walk.marked = 1'b1;
+
+      // Watchdog expiry
+      if (o_walk_kill[w]) walk.state = WS_DRAIN;
+      if ((walk_r[w].state == WS_DRAIN) && !walk.wc_pend && !walk.pmp_pend && !walk.mem_pend && !i_mem_busy[w]) begin
+        walk.state = WS_IDLE;
+      end
+      if ((walk.state == WS_IDLE) || (walk.state == WS_DRAIN)) begin
+        walk.marked  = 1'b0;
+        walk.decided = 1'b0;
+      end
+
+      // New walk
+      if (i_start_valid && (32'(i_start_walk) == w)) begin
+        walk.key = i_start.key;
+        walk.root_ppn = i_start.root_ppn;
+        walk.pbmte = i_start.pbmte;
+        walk.state = WS_WC_REQ;
+        walk.decided = 1'b0;
+        walk.marked = 1'b0;
+        walk.level = root_level(i_start.key.s_mode);
+        walk.table_ppn = i_start.root_ppn;
+        walk.glob = 1'b0;
+        restart = 1'b1;
+      end
+
+      walk_nxt[w] = walk;
+      restart_nxt[w] = restart;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      if (!i_rst_n) begin
+        walk_r[w] <= '0;
+      end else begin
+        walk_r[w] <= walk_nxt[w];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) restart_r <= '0;
+    else restart_r <= restart_nxt;
+  end
+
+  // Fence done waits one cycle for the router to show a fill handed over before the start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_busy_r <= 1'b0;
+      fence_wait_r <= 1'b0;
+      fence_done_r <= 1'b0;
+    end else begin
+      fence_done_r <= 1'b0;
+      if (i_fence_start) begin
+        fence_busy_r <= 1'b1;
+        fence_wait_r <= 1'b0;
+      end else if (fence_busy_r) begin
+        fence_wait_r <= 1'b1;
+        if (fence_wait_r && i_fill_idle) begin
+          fence_busy_r <= 1'b0;
+          fence_done_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_fence_done = fence_done_r;
+
+  // Assertions
+  a_no_fill_in_fence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_fence_start || fence_busy_r) |-> !o_fill_valid);
+  a_fence_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fence_start |-> !fence_busy_r);
+  a_mem_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_rd_valid && !i_mem_rd_ready |=> o_mem_rd_valid && $stable(
+      o_mem_rd
+  ));
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start_valid |-> (walk_r[i_start_walk].state == WS_IDLE) && !i_mem_busy[i_start_walk]);
+  a_one_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_valid |-> (walk_r[fill_walk_r].state == WS_FILL));
+
+  for (genvar w = 0; w < NUM_WALKERS; w++) begin : g_walk_chk
+    a_drain_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (walk_r[w].state == WS_IDLE) |-> !walk_r[w].mem_pend && !walk_r[w].wc_pend &&
+        !walk_r[w].pmp_pend);
+    a_one_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(walk_r[w].mem_pend) + 32'(walk_r[w].wc_pend) + 32'(walk_r[w].pmp_pend) <= 1);
+    a_native_states :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        walk_r[w].state inside {WS_IDLE, WS_WC_REQ, WS_WC_WAIT, WS_PMP_REQ, WS_PMP_WAIT,
+                                WS_MEM_REQ, WS_MEM_WAIT, WS_FILL, WS_ANSWER, WS_DRAIN});
+  end
+
+endmodule
