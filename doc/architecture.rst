@@ -1,0 +1,432 @@
+Architecture
+============
+
+Isiolo-TLB translates addresses for a cluster of eight RV64 cores. Each core has its
+own port with a private instruction TLB and data TLB. A miss crosses a router to one of
+eight L2 slices, a slice miss goes to a pool of sixteen walkers, and the walkers read
+page tables over one AXI4 master. A shoot engine carries out the cores' fences and a
+memory-mapped broadcast invalidation, and a RAS unit logs errors and drives recovery.
+The block has one clock (2.5 ns, 400 MHz on ASAP7) and one synchronous active-low
+reset.
+
+This page explains how the block works and why it is cut this way. The ports and
+registers are specified in ``interface.rst``, the channels between units in
+``microarchitecture.rst``, and the fence protocol's model-checked rules in
+``protocol_model.rst``.
+
+Block diagram
+-------------
+
+::
+
+    core 0..7
+      |  request, fence, PMP            ^ response
+      v                                 |
+   +------------------+  probes   +------------+  probe   +-------------+
+   | ist_core_port x8 |---------->| ist_router |--------->| ist_slice   |
+   |  ITLB 32, DTLB 48|<----------|  allocator |<---------|  x8         |
+   |  miss queue 16   |  results  |  giant 16  |  hits    |  8 ways x   |
+   +------------------+           |  crossbar  |<--+      |  256 sets   |
+            ^                     +------------+   |      +-------------+
+            | marks, L1 fence         ^  fills     |             | misses
+            |                         |            |             v
+   +------------------+          +--------------------------------------+
+   | ist_shoot        |--------->| ist_walker (16 walk contexts,        |
+   |  fence sources   |  marks   |  128 requester slots)                |
+   |  broadcast queue |          +--------------------------------------+
+   |  VMID slots      |             |  ^          |  ^          |  ^
+   +------------------+             v  |          v  |          v  |
+            ^                  ist_walk_cache   ist_pmp      ist_mem ---> AXI4 master
+            |                  (S1 32, G 32,    (PMP copy    (16 IDs,
+   APB4 --> ist_regs <--> ist_ras  GPA 64)       per core)    reorder)
+                          (logs, counters, injection, watchdog, recovery)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 36 40
+
+   * - Unit
+     - Count
+     - Holds
+     - Job
+   * - ist_core_port
+     - 8
+     - 32-entry ITLB, 48-entry DTLB, 16-entry miss queue
+     - L1 lookup, permission check of every response, miss issue, L1 fill
+   * - ist_router
+     - 1
+     - 16-entry array of 1 GiB and 512 GiB leaves
+     - probe allocation to slices, giant-page lookup, response crossbar, fill routing
+   * - ist_slice
+     - 8
+     - 8 ways of 256 sets in single-port RAMs
+     - three-stage lookup, fill, scrub, drop, fence, slot sweep
+   * - ist_walker
+     - 1
+     - 16 walk contexts, 128 requester slots
+     - merge, walk, A/D updates, fill, answer every requester
+   * - ist_walk_cache
+     - 1
+     - first-stage non-leaf (32), G-stage non-leaf (32), GPA-to-HPA (64)
+     - table-address caching for the walks
+   * - ist_mem
+     - 1
+     - AXI ID pool and response table
+     - PTE reads and AtomicCompare writes, error responses
+   * - ist_pmp
+     - 1
+     - PMP copy per core, PMA table
+     - check of every implicit access
+   * - ist_shoot
+     - 1
+     - fence sources, broadcast command queue, VMID slot table
+     - runs every fence through its three phases
+   * - ist_ras
+     - 1
+     - error log, counters, retire lists, injection, watchdogs
+     - logging, thresholds, injection, recovery sequencing
+   * - ist_regs
+     - 1
+     - APB4 register file
+     - software view of all of the above
+
+Every size is a parameter of ``ist_top``, so the block also elaborates at two ports,
+two slices and four entries per structure, which is what the formal proofs use.
+Every RAM sits behind the single-port wrapper ``ist_ram_sp``.
+
+Entries
+-------
+
+An entry maps one page of the input address to a PPN. The input address is the VA for
+a single-stage translation, the guest VA for a two-stage one, and the GPA when only
+the G-stage is active. Besides the page number and PPN, an entry carries V, the ASID,
+G, its effective page size, the first-stage leaf size, its stage kind (S, VS only,
+G only, or VS and G), the modes of its stages, and in the full build the VMID (the
+14-bit VMID in flop arrays, a 5-bit VMID slot in slice words). A two-stage entry keeps
+the VS-stage permissions apart from the G-stage R, W, X and D, so a fault can report
+the right cause. The tag is the whole page number above the page offset, so a match
+never depends on where the entry was found.
+
+The effective size of a two-stage entry is the smaller of its two leaves. If a guest
+maps a 2 MiB page onto 4 KiB G-stage pages, the entry covers 4 KiB but keeps the VS
+leaf size of 2 MiB in ``leaf_size``, and an address fence compares at that size. That
+way an HFENCE.VVMA for any address in the 2 MiB page removes every 4 KiB piece.
+
+The slices hold 4 KiB, 64 KiB and 2 MiB pages, the router's giant array holds 1 GiB
+and 512 GiB pages, and an L1 holds any size. A 64 KiB Svnapot page is stored in a slice
+as the 4 KiB piece that was walked, marked as NAPOT, and the L1 that receives it keeps
+the whole 64 KiB. A leaf with A clear is never cached. A leaf with D clear is cached,
+and a store that finds it either needs a walk (hardware A/D updating) or takes a store
+page fault.
+
+Hart-local and global modes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The privileged specification makes ASIDs and VMIDs local to a hart, and a shared TLB
+must look private to each hart. So every entry and every merge key also carries the
+number of the core whose request caused the walk, and lookups compare it while the
+block is in hart-local mode, which is the reset state. Two cores that both run ASID 0
+with different page tables then never see each other's translations. Software that
+hands out ASIDs and VMIDs across the whole cluster can switch to global mode after a
+fence of every entry, and cores then share entries. Broadcast invalidation works the
+same way in both modes. In global mode a translation walked for one core is served to
+others, so the cores must agree on the PMP settings that cover page-table memory.
+
+Core port
+---------
+
+A port accepts one request per cycle and answers each one, in any order, with the
+core's tag. The L1s are fully associative with tree pseudo-LRU, and an L1 hit is
+answered two cycles after the request is accepted. Every L1 entry carries SEC-DED
+check bits that are used for detection only, because the injection campaign puts
+double-bit errors into every array and parity would pass them. A lookup that finds an
+error drops the entry and treats the request as a miss.
+
+A fill searches the L1 through a second search port and invalidates every entry that
+overlaps the new one. Without that, an L1 could hold a 4 KiB entry and a new 2 MiB
+entry that both match one address after software promoted the page.
+
+A miss takes a miss-queue entry and is offered to the router in the next cycle. We
+have sixteen entries per port where the requirements name four. By Little's law, five
+translations per cycle across eight ports at an eight-cycle miss latency need more
+than five misses in flight per port, and four entries would cap the block at
+32 / 8 = 4 per cycle. The extra entries also give the allocator a choice of slices.
+The full context of each request (root pointers and status bits) is held once per
+entry and read by the walker when a walk starts, so probes carry only what a slice
+compares.
+
+Every response, from a slice or a walk, is checked at the port against the
+requester's access type and privilege, with the same permission function the walker
+uses, and then fills the L1. A guest-page fault found on a cached two-stage entry is
+not answered from the entry, because the entry holds no GPA. The request goes to the
+walker as a forced walk, which reports the GPA. The core has one answer slot per
+cycle, so a result from the router waits in a two-entry buffer and the port refuses
+one new request while it waits. L1 hits therefore never starve a miss response.
+
+Router
+------
+
+The router sends each probe to slice ``hash(A[49:21])``, an XOR fold of the 2 MiB
+region number, so the 4 KiB and 2 MiB probes for one address meet in one slice. The
+allocation runs one request, grant and accept iteration per cycle in the manner of
+iSLIP: each port shows which slices it has waiting misses for, each slice grants one
+port, and each port accepts one grant, with round-robin pointers. A port that holds
+misses for a busy slice still issues to the others, which the throughput target
+needs.
+
+On its way each probe is compared with the 16-entry giant array. A matching giant
+word travels with the probe and is decoded and confirmed in the slice's S2 and S3
+like a ninth way, so every probe has exactly one response path and a fence meets every
+entry in one place. The response crossbar has nine sources (eight slices and the
+walker pool) and gives each port one result per cycle. Fills from the walker pool
+also pass through the router, which writes giant leaves itself and sends the rest to
+the slice of their page.
+
+Slice
+-----
+
+A slice has eight ways of 256 sets, one ``ist_ram_sp`` per way, and each word holds
+the valid bit, the entry and SEC-DED check bits over both.
+
+Two way groups
+~~~~~~~~~~~~~~
+
+The ways form two groups of four that are addressed separately. For an address in
+2 MiB region R, the 2 MiB entries of R live in group ``g(R)`` (a hash bit of R that is
+not one of the slice bits) and its 4 KiB and NAPOT entries live in the other group. A
+probe therefore reads the 4 KiB set in one group and the 2 MiB set in the other in the
+same cycle, and a translation costs one slice cycle whatever its size. If a probe had
+to try the 4 KiB set and then the 2 MiB set, eight slices would manage only four
+translations per cycle.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - S1
+     - arbitrate, form both set indices, read all eight ways
+   * - S2
+     - decode and correct all eight words and any giant word
+   * - S3
+     - compare the corrected tags, choose the result, queue any scrub or drop, update
+       the pseudo-LRU bits
+
+The pipeline takes a new probe every cycle and never stalls. A slice accepts a probe
+only when its outcome queue has room for the result, hit or miss, counting the probes
+already in S2 and S3. Writes take the S1 slot from a new probe, in the priority
+initialization, fence, fill, scrub and drop, slot sweep, probe.
+
+A fill passes the pipeline as a read and then a write. The read finds a way that holds
+the same page, else an invalid way, else the pseudo-LRU victim (skipping retired
+ways), and the write goes into that way. Only one fill is in a slice at a time, from
+its read until its write. With two, each could read the set before the other wrote
+and the same page could land in two ways.
+
+The slice's rules against its own hazards are these, and the slice pipeline model
+checks them cycle by cycle:
+
+* A fence enters S1 only when no fill is between its read and its write, and from
+  then on it holds probes and fills until its last write is done. New fills are held
+  from the fence's start so the wait always ends.
+* A scrub or drop is cancelled by any other write to its way after the probe read
+  it, even one that lands while the probe is still in S2 or S3, and by a fence
+  entering S1.
+* A fence also invalidates every word with an uncorrectable error.
+
+After reset a slice writes every word invalid (256 cycles, both groups at once)
+before it accepts probes.
+
+Walker pool and walk caches
+---------------------------
+
+The pool has sixteen walk contexts that share one step pipeline (walk-cache lookup,
+PMP check, memory issue, PTE check). Its requester table has one slot for each
+miss-queue entry of every port, 128 slots, so a miss can always be taken and the
+table never overflows. A slot is waiting for a walker, merged into a walk, or parked
+until a walk ends. A new miss merges into a walk of the same page, V, ASID, VMID,
+stage kind and modes (and core, in hart-local mode) until that walk has read its
+leaf, and is parked after that. When the walk ends it answers its merged requesters
+one per cycle and tells each parked one to probe again (``RES_RETRY``), which then
+finds the new slice entry.
+
+A walk follows the privileged specification's translation process for Sv39, Sv48,
+Sv39x4 and Sv48x4, up to 24 reads for Sv48 over Sv48x4. At each level it consults the
+walk caches. The first-stage non-leaf cache keeps the next table address as the PTE
+gives it (a GPA in a nested walk), so G-stage fences never need to touch it. Table
+GPAs are translated through the GPA-to-HPA cache or a G-stage walk, which checks
+those accesses as implicit loads. The caches are flop arrays with SEC-DED per entry.
+Lookups and fences compare the stored bits, and a stored match is confirmed against
+the corrected word in the next stage, where a mismatch or an uncorrectable error
+drops the entry. The giant array follows the same rule.
+
+At the leaf the walk checks the PTE (reserved bits, misaligned superpage, NAPOT
+encoding, PBMT) and then the leaf again for every merged requester, because merged
+loads, stores and fetches can have different outcomes. Where hardware A/D updating
+applies, every PTE that needs A or D gets its own AtomicCompare at the point where the
+need is known, in walk order. In a nested walk the G-stage leaf of each VS table page
+gets A when it is first used, the G-stage leaf of the VS leaf's table page is checked
+for W and gets D before the VS leaf is written (that write is an implicit store), then
+the VS leaf gets A and, for a store, D, and last the G-stage leaf of the final GPA. A
+nested walk can need six of them, and a compare that fails restarts the walk.
+
+Memory and PMP
+--------------
+
+ist_mem gives each AXI transaction a free ID from sixteen and maps the response back
+to its walk, so responses can return in any order. An ID is never reused while a
+response is outstanding. PTE reads are single 8-byte beats, and an A/D update is an
+AXI5 AtomicCompare that is complete when both its R and B responses have arrived.
+SLVERR or DECERR becomes an access fault of the original access, and an AtomicCompare
+that fails this way updates and fills nothing. ist_pmp checks every implicit access
+against the PMP entries of the core whose request started the walk, and against the
+PMA table, in two pipeline stages.
+
+Fences
+------
+
+ist_shoot takes the cores' fences (SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA, the Svinval
+forms and SFENCE.INVAL.IR) and the broadcast commands that software queues over APB,
+and runs them one at a time through three phases. Each phase starts every target at
+once and waits for all of their done pulses.
+
+1. **Walks.** The pool marks every walk that the fence could cover, and the walk
+   caches invalidate what the fence covers in the same cycle. A marked walk writes
+   nothing (no fill, no walk-cache fill) and answers nobody, and it restarts from the
+   root once its outstanding reads have returned. Every covering fence marks again,
+   even a walk that an earlier fence has restarted, so a walk restarts once for each
+   covering fence. From the start until its done the pool presents no new fill, and
+   its done waits until every fill it presented earlier has been written into its
+   slice or the giant array.
+2. **Shared arrays.** The giant array invalidates by compare. A slice first lets any
+   fill in its pipeline finish, then reads the 4 KiB and 2 MiB sets of an address
+   fence once and writes the matches. A fence with neither address nor ASID writes
+   every word invalid without reading (256 cycles), and a fence with an ASID and no
+   address reads and writes every set (at most 512 cycles). A fence limited to one
+   VMID retires that VMID's slot instead (see below).
+3. **Ports.** The covered L1s invalidate, which is the issuing core's L1 for a local
+   fence and every L1 for a broadcast. Each target port marks its covered miss-queue
+   entries that have a probe out, and a marked entry drops its next result and
+   probes again.
+
+Then the fence completes. A local fence is acknowledged to its core, and a broadcast
+command advances the completed sequence number and raises its interrupt if asked.
+
+The order is what makes this work. The walks go first, so no fill that was read
+before the fence can land in a slice after the slice has been cleaned. The slices go
+before the ports, so a probe that a port reissues can never find a stale slice entry.
+The ports go last, so a result that was already on its way when the slices were
+cleaned is thrown away rather than put into an L1. For example, suppose a walk has
+just read the old leaf when a broadcast arrives. Phase 1 marks it and it restarts, and
+if it had already presented its fill, phase 1 waits until that fill is written.
+Phase 2 then removes the fill from the slice, and phase 3 drops the old answer if it
+had already gone out. Over-invalidation is always allowed. Every fence also
+invalidates flop-array entries whose check bits show an error, because a single-bit
+error in a compared field could otherwise hide an entry from the fence and the next
+lookup would correct and use it.
+
+An Svinval operation is acknowledged when it is queued, and SFENCE.INVAL.IR completes
+when all of that core's earlier operations have. For a NAPOT page the Svnapot
+extension requires software to fence every 4 KiB region of the range (or fence with
+rs1 = x0) when it changes the mapping, and until it has, either translation may be
+used. The block relies on that, so an L1 may rebuild a fenced NAPOT page from a piece
+in another set.
+
+VMID slots
+~~~~~~~~~~
+
+A fence limited to one VMID would otherwise be a read-and-write sweep of every set,
+far beyond the 60-cycle target. This includes HFENCE.GVMA with a GPA, because
+two-stage entries are not tagged by GPA. Instead, slice words carry a 5-bit VMID slot.
+ist_shoot keeps 32 slots, each free, live (holding a VMID) or retired, and every port
+keeps a copy of the live mappings. A port asks for a slot when its core runs a VMID
+that has none. Retiring a slot unmaps it in every copy at once, so no new probe
+carries it, and the VMID gets a new slot on its next request. Each slice then sweeps
+the retired slot in the background. A fill that carries a retired slot is discarded,
+and a slot is freed only when no walk, parked request, probe or miss-queue entry
+carries it, so a late fill can never land in a reused slot. When no slot is free, the
+least recently used slot that no core is running is retired and the asking port
+waits. An address fence on a slot that holds split superpages (entries whose VS leaf
+is larger than their size) becomes a slot retirement too.
+
+Errors and recovery
+-------------------
+
+Every entry is a clean copy of memory, so recovery is always a drop and a re-walk.
+
+* A corrected error is used at once and the word is scrubbed.
+* An uncorrectable error drops the word, and the probe is a miss unless another way
+  hits cleanly.
+* An L1 error drops the entry and the request misses.
+* SLVERR, DECERR, a PMP or PMA denial, or a watchdog expiry becomes an access fault of
+  the request's access type.
+
+Every array reports each detection to ist_ras with its array, instance, index and way.
+ist_ras keeps a first-error record with an overflow flag, a correctable-error counter
+per array with a threshold interrupt, and per-array injection that flips one or two
+chosen bits of the next word written. A word counts once until its scrub lands. The
+threshold only raises an interrupt. A word whose correctable error comes back after its
+scrub has a stuck bit, so the recovery sequencer puts it on a short per-array retire
+list that fills skip and lookups ignore. Flushing the array instead would cost
+thousands of walks and repeat, because the bit stays stuck. On a watchdog expiry the
+sequencer ends the walk, answers its requesters with access faults, and keeps the walk
+context out of use until ist_mem reports that its AXI transactions have ended.
+
+Builds and reset
+----------------
+
+The full build has two-stage translation, VMIDs and VMID slots, and Svadu. The native
+build has one stage, no VMIDs, Svade only, no G-stage or GPA-to-HPA cache, and no AXI
+writes. Both use the same RTL and top-level ports, chosen by the configuration package
+in ``rtl/ist_full.f`` or ``rtl/ist_native.f``.
+
+A reset abandons every accepted request and fence. Each port shows its core that it is
+in reset or initializing, and the core reissues what it still needs. The AXI partner is
+reset with the block. After reset each port asks its core to resend its PMP entries and
+stays not ready until the core has done so and the slices have initialized.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Figure
+     - Budget
+     - How it is met
+   * - L1 hit
+     - 2 cycles, one per cycle per port
+     - CAM lookup, then check and answer
+   * - L1 miss that hits in its slice, no contention
+     - at most 9 cycles (8 planned)
+     - L1 lookup 2, router 1, slice 3, response crossbar 1, port answer 1
+   * - Eight ports missing every cycle
+     - at least 5 translations per cycle
+     - 8 slices at one probe per cycle, both page sizes in one slice cycle, iSLIP
+       allocation, 128 misses in flight
+   * - Address broadcast invalidation, 16 walks in flight
+     - at most 60 cycles (about 30 planned)
+     - marks and slot retirement take a cycle, phase 2 is one read and one write, and
+       no fence waits for a walk to answer
+   * - Invalidation of every ASID
+     - at most 400 cycles
+     - 256-cycle blind write of every slice word, or a slot retirement for one VMID
+   * - Walk, Sv48 over Sv48x4, 40-cycle memory
+     - about 1,400 cycles
+     - 24 reads and up to 6 AtomicCompares with no walk-cache hits
+   * - Answer bound without memory stalls
+     - two walks plus the wait for a walker, plus one walk per covering fence
+     - a fence restarts a walk at most once, and only covered misses are reissued
+   * - Recovery from an injected error
+     - at most one walk
+     - every error is a drop and a re-walk, and stuck words are retired
+   * - Clock
+     - 2.5 ns at the slow ASAP7 corner
+     - SEC-DED decode and compare in separate stages, PMP check in two stages

@@ -1,0 +1,390 @@
+Protocol models
+===============
+
+Two Murphi models check the fence protocol before its RTL is written. The first,
+``model/ist_fence.m``, follows the messages among ist_shoot, the walker pool, the walk
+cache, the router, a slice and the core ports, one atomic action per rule. The second,
+``model/ist_slice_pipe.m``, follows the slice lookup pipeline one clock cycle per rule,
+with the RAM words, the S2 and S3 registers, the fill, fence and scrub state and the
+outcome queue. Both are checked with rumur. ``make model`` runs ``model/run.sh``, which
+generates each verifier, compiles it with ``cc -O2 -mcx16`` and runs it. The script
+fails when a tool is missing, when a clean run reports anything, or when a run that
+removes one rule of the design no longer finds the fault that the rule prevents.
+
+Each design rule is a constant at the top of its model (``FIX_...``), set to 1. A
+second set of runs clears one of them at a time. Those runs are how we know that every
+rule below is needed and that the properties can fail.
+
+The rules that the models fixed
+-------------------------------
+
+These are the rules the RTL must follow. Most of them restate the unit interfaces, and
+the ones marked *new* were settled while writing the models.
+
+#. A marked walk writes nothing. It sends no fill to a slice or the giant array,
+   writes nothing into the walk cache (*new*), and answers no requester. It restarts
+   from the root once its outstanding reads have returned, or at once when none is
+   outstanding.
+#. Every covering fence marks every walk that it could cover, even a walk that an
+   earlier fence has restarted, and nothing waits for a walk to answer. A request can
+   therefore wait one extra walk for each covering fence.
+#. The walk cache invalidates in the cycle of ``o_walk_fence_start``, the same cycle
+   in which the walks are marked. A walk whose walk-cache lookup is in flight in that
+   cycle counts as a walk in flight and is marked (*new*). The model makes the lookup
+   and the mark atomic, so it relies on this rule rather than checking it.
+#. From the start pulse of phase 1 until its done, the pool presents no new fill. A
+   fill that was already valid on ``o_fill_valid`` at the start must still be
+   delivered, because valid cannot drop before the transfer. The pool's done waits
+   until that fill has been taken and ``i_fill_idle`` is high, which means the router
+   queue, the slice fill queue and the slice pipeline hold no unwritten fill.
+#. A new miss merges into a walk until the walk has read its leaf and is parked after
+   that. When a walk restarts, it becomes open to merges again and its parked
+   requesters stay parked. When a walk ends it answers its merged requesters, then
+   sends ``RES_RETRY`` to each parked requester (*new*, the order).
+#. In phase 3 a target port marks each covered miss-queue entry that has a probe out.
+   A marked entry drops the next result it consumes, whatever its kind, and issues
+   its probe again. An entry that is still waiting to issue needs no mark, because its
+   probe will meet the slices after phase 2.
+#. A slice holds new fills from its fence start pulse, not only from the fence's
+   entry into S1, so that the drain of fills always ends (*new*). It holds new probes
+   from the fence's entry into S1 until its last write.
+#. A fence enters S1 only when no fill is between its read and its write. One fill is
+   in a slice at a time, from its S1 read until its word has been written, and
+   ``o_fill_busy`` covers exactly that time plus the wait in the fill input buffer.
+#. A scrub or drop is cancelled by any write to its way after the probe's S1 read,
+   including a write that lands while the probe is still in S2 or S3 (*new*, the
+   window). The entry cancel at a fence's start is kept, but the pipeline model shows
+   that the write cancel alone suffices, because a fence writes every word it covers.
+#. A fence invalidates every slice word with an uncorrectable error as well as the
+   covered words, because an uncorrectable word cannot be compared. In the flop arrays
+   (walk cache and giant array) a fence also invalidates every entry whose check bits
+   show an error, because the fence compares stored bits.
+#. A slice accepts a probe only while the probes in S2 and S3 plus the outcomes in its
+   queue are fewer than the queue depth, counted from registers at the start of the
+   cycle.
+
+The fence model
+---------------
+
+The model holds one page. Its translation is read through a non-leaf PTE that points
+at a leaf table, and software changes it in one of two ways: it writes a new leaf
+table and moves the non-leaf PTE to it, or it rewrites the leaf in place. Each write
+makes a new version of the translation, and old tables keep their old leaf, as they
+would until software frees them. A walk reads the non-leaf PTE (or hits the walk cache)
+and then the leaf. A memory read samples memory when it is issued and returns later,
+so a read can carry a value from before a change into the time after a fence has
+started.
+
+A fence can be local to either core or a broadcast, and it is issued only while no
+other fence runs. The fence's floor is the memory version when it is issued, since
+software changes the page before it fences. When a fence completes, the floor of every
+covered core rises to it, and a request accepted later must be answered with a version
+at or above its core's floor.
+
+.. list-table:: Model contents
+   :header-rows: 1
+
+   * - Unit
+     - Held in the model
+   * - Core ports
+     - per port one L1 entry, one miss-queue entry (state, fence mark, floor) and one
+       result on its way from the response crossbar
+   * - ist_shoot
+     - the phase, each target's pending done, and the core blocked by a local fence
+   * - Walker pool
+     - one walk context, one requester slot per port (waiting, merged, parked), the
+       fill hold, and the fill presented to the router
+   * - Walk cache
+     - one non-leaf entry with its error state
+   * - Router and slice
+     - one fill queue standing for the router and slice fill queues, one fill between
+       its read and its write, one set of two ways, one scrub or drop queue entry
+   * - Giant array
+     - one entry, used instead of the slice when the page is a 1 GiB leaf
+   * - Errors
+     - at most one injected error, correctable or uncorrectable, in a slice word, the
+       walk cache or the giant entry
+
+A correctable error in a flop-array entry is modelled as the worst case, an error in a
+compared field that hides the entry from a fence's stored-bit compare while a lookup,
+which confirms against the corrected word, still finds it.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checked as
+   * - No structure returns a covered translation after the fence completes
+     - invariants on every slice word, the giant entry and the walk-cache entry
+       against the last floor, on each L1 against its core's floor, and on every
+       unmarked walk and every fill in flight once the fence is done
+   * - Every response equals memory at some point between the last covering fence and
+       the request
+     - each response that a port consumes is checked against the floor of its request,
+       and each L1 hit against its core's floor
+   * - No deadlock, and every request and fence completes
+     - rumur's deadlock check and a liveness property: from every state, a state with
+       no fence running and every miss-queue entry idle can be reached
+   * - Every request is answered exactly once
+     - a second result for one miss-queue entry, a result for an entry with no probe
+       out, and a requester slot that outlives its miss are errors
+   * - One key never has two usable copies that differ
+     - an invariant over the slice words
+
+Left out
+~~~~~~~~
+
+The model has one walk context, so walks never wait for a walker and never run in
+parallel. It has one page, so there are no fences that miss the page and no ASID,
+VMID or core filters, and hart-local mode is not modelled, since it only narrows
+sharing. A nested walk is not modelled separately, because its G-stage reads are more
+reads of the same kind and a mark treats them the same way. A/D updates, the
+watchdog, VMID slots and their sweeps, L1 errors, pseudo-LRU, reset, Svinval batches
+and the fence queue are left out. Software does not change memory while a fence runs.
+Only two versions are explored, because three versions ran past five minutes.
+Repeated fences without a change still exercise the second mark. The router's repair
+of a giant entry is atomic. The models check that every request and fence can
+finish, not the cycle bound on the answer, which the top-level tests measure. Errors in slice words are explored with one port, because
+two ports with an error come to about twelve million states and their liveness check
+does not finish in five minutes.
+
+The slice pipeline model
+------------------------
+
+Each rule firing is one clock cycle with these inputs: a probe for page A or B or
+none, a fill offered (A with the new translation, A with the old one, B, or none), a
+fence start (address or blind), the pseudo-LRU victim and the outcome queue's ready. A
+separate rule flips a stored bit between cycles. Page A is the page the fence covers.
+An old fill of A is never offered once the fence has started and never waits in the
+input buffer at the start, which is what phase 1 promises, but it can be inside the
+pipeline at the start.
+
+In each cycle S3 works first on the words that its operation read in S1. A probe
+compares and chooses, and it queues a scrub for a correctable word or a drop for an
+uncorrectable one. A fill chooses the match way, else an invalid way, else the victim.
+A fence marks the covered words for writing. Then S1 grants one operation in the
+order initialization, fence write, fence read (or blind write), fill write, fill read,
+scrub or drop, probe, and the RAM is read or written. Every write goes through one
+procedure that marks the way as written for the operations in S2 and S3 and cancels a
+queued scrub or drop of that way.
+
+The table is one set of two ways. The two way groups are not separate, because each
+way is its own RAM and every hazard here is between operations on one way. The fence is
+an address fence (read, compare, write the matches) or a blind fence (write every
+word). A fence by ASID behaves like an address fence on one set.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checked as
+   * - A covered entry never survives the fence's done
+     - an invariant after done over every word and any queued scrub, and an error
+       when a probe that entered S1 after done hits the old translation
+   * - A stale scrub never rewrites a word that a later write changed
+     - an error when a scrub or drop is written and the word no longer holds what it
+       read
+   * - No word is written by two writers in a cycle
+     - an error when more than one writer is granted in a cycle. Every RAM write in
+       the model comes from the S1 grant, so this holds by construction, and it stays
+       in the model to catch a later change that writes from another stage
+   * - No deadlock, and every probe, fill and fence finishes
+     - a liveness property: from every state, a state with nothing in flight and no
+       fence running can be reached
+   * - Each probe gets exactly one outcome
+     - an outcome needs a probe in flight, the in-flight count must equal the probes in
+       S2 and S3, and S3 must find room in the outcome queue
+   * - One key never has two usable words
+     - an invariant over the two ways, and an error when two ways answer one key
+       differently in S3
+
+Left out
+~~~~~~~~
+
+The set hashes, the giant entry that travels with a probe, the slot sweep, the
+difference between a hit and a miss outcome, and the pseudo-LRU state are left out.
+The victim is chosen freely, which covers every pseudo-LRU state. There is one fence
+per run, and initialization takes one cycle.
+
+Results
+-------
+
+Every run below is made by ``model/run.sh`` on rumur v2025.02.02 with eight threads.
+The runs that clear a rule stop at their first error, so their state count is the
+count explored when the error was found, and the threads can report a different
+property of the same fault from one run to the next. Times were taken on a shared
+machine and vary with its load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 24 10 10
+
+   * - Run
+     - Configuration
+     - Result
+     - States
+     - Time
+   * - ``fence_base``
+     - 2 ports, 2 versions, no errors, slice page
+     - no error
+     - 2,184,303
+     - 60 s
+   * - ``fence_ecc``
+     - 1 port, 2 versions, 1 error, slice page
+     - no error
+     - 265,966
+     - 5 s
+   * - ``fence_giant``
+     - 2 ports, 2 versions, 1 error, giant page
+     - no error
+     - 4,022,282
+     - 115 s
+   * - ``slice_pipe``
+     - 1 set, 2 ways, 2 pages, 1 error, outcome queue of 2
+     - no error
+     - 119,166
+     - 46 s
+   * - ``fence_no_mark_nofill``
+     - as fence_base, rule 1 (walk fills and answers) cleared
+     - fails as expected: "no L1 holds a translation older than its core's last fence"
+     - 118,610
+     - 1 s
+   * - ``fence_no_mark_nowc``
+     - as fence_base, rule 1 (walk-cache fill) cleared
+     - fails as expected: "no shared structure holds a translation older than the last fence"
+     - 42,648
+     - 1 s
+   * - ``fence_no_fill_idle``
+     - as fence_base, rule 4 cleared
+     - fails as expected: "no fill in flight is older than the last fence"
+     - 85,604
+     - 1 s
+   * - ``fence_no_port_mark``
+     - as fence_base, rule 6 cleared
+     - fails as expected: "no L1 holds a translation older than its core's last fence"
+     - 87,863
+     - 1 s
+   * - ``fence_no_remark``
+     - as fence_base, rule 2 cleared
+     - fails as expected: "deadlock"
+     - 2,418
+     - 0 s
+   * - ``fence_no_err_fence``
+     - as fence_ecc, rule 10 cleared
+     - fails as expected: "no shared structure holds a translation older than the last fence"
+     - 12,738
+     - 0 s
+   * - ``fence_no_scrub_cancel``
+     - as fence_ecc, rule 9 (fence cancel) cleared
+     - fails as expected: "no shared structure holds a translation older than the last fence"
+     - 191,458
+     - 2 s
+   * - ``slice_no_fence_nofill``
+     - as slice_pipe, rule 8 (fence entry) cleared
+     - fails as expected: "a covered word never survives the fence"
+     - 6,524
+     - 0 s
+   * - ``slice_no_one_fill``
+     - as slice_pipe, rule 8 (one fill) cleared
+     - fails as expected: "one key never has two usable words"
+     - 6,666
+     - 0 s
+   * - ``slice_no_cancel_write``
+     - as slice_pipe, rule 9 (write cancel) cleared
+     - fails as expected: "scrub rewrites a word changed after its read"
+     - 3,011
+     - 1 s
+   * - ``slice_no_credit``
+     - as slice_pipe, rule 11 cleared
+     - fails as expected: "outcome queue full at S3, the pipeline would stall"
+     - 1,913
+     - 0 s
+
+Counterexamples
+---------------
+
+Each run that clears a rule found the fault below. Each fault is also a test case for
+the simulation testbench, under the name in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Run
+     - What happens without the rule
+     - Test case
+   * - ``fence_no_mark_nofill``
+     - A walk reads the non-leaf PTE, then software moves it and a fence marks the walk
+       and completes. A request accepted after the completion misses, merges into the
+       marked walk, and the walk answers it from the old leaf table, so the port's L1
+       takes the old translation. Fixed by rule 1.
+     - ``fence_merge_into_marked_walk``
+   * - ``fence_no_mark_nowc``
+     - A walk's non-leaf read is outstanding while software moves the PTE and a fence
+       invalidates the walk cache and completes. The read then returns the old pointer
+       and the walk writes it into the walk cache, where later walks find the old leaf
+       table. Fixed by rule 1.
+     - ``fence_marked_walk_wc_fill``
+   * - ``fence_no_fill_idle``
+     - A walk that read the old leaf presents its fill just as a fence starts. The
+       router takes it, the pool gives its done because its own output is empty, the
+       slice invalidates before the fill arrives, and the old fill is written after
+       completion. Fixed by rule 4.
+     - ``fence_fill_in_router``
+   * - ``fence_no_port_mark``
+     - A walk answers a port with the old translation, and the result waits in the
+       response crossbar while a broadcast fence runs all three phases. The port then
+       takes it and fills its L1, which holds the old translation after the fence.
+       Fixed by rule 6.
+     - ``fence_result_in_crossbar``
+   * - ``fence_no_remark``
+     - A first fence marks a walk, which restarts. A second fence finds it restarted
+       and waits in phase 1 for its answer, but the pool holds back the walk's fill
+       from the phase-1 start until its done, so neither can move. Fixed by rule 2.
+     - ``fence_second_fence_on_restarted_walk``
+   * - ``fence_no_err_fence``
+     - A walk-cache entry that points at the old leaf table takes a single-bit error
+       in a compared field. The fence's stored-bit compare misses it, and after
+       completion a lookup confirms it against the corrected word and uses it. Fixed
+       by rule 10.
+     - ``fence_wc_error_hides_entry``
+   * - ``fence_no_scrub_cancel``
+     - A probe finds a correctable error in a slice word and queues its scrub. Software
+       changes the page and fences, the slice invalidates the word and the fence
+       completes, and then the queued scrub writes the old word back. Fixed by rule 9
+       (cancel at the fence).
+     - ``fence_scrub_after_fence``
+   * - ``slice_no_fence_nofill``
+     - An old fill of A is in S3 when a blind fence enters S1 and writes both ways
+       invalid. The fill writes its word in the next cycle and survives the done
+       (review row R3). Fixed by rule 8.
+     - ``slice_fence_behind_fill``
+   * - ``slice_no_one_fill``
+     - Fills of A and B are in the pipeline together and each reads the set before
+       the other writes, so both choose the invalid way 0 and B overwrites A. A second
+       fill of B reads while the first one's write is pending, finds no match and takes
+       way 1, so B is in both ways. Fixed by rule 8.
+     - ``slice_fills_back_to_back``
+   * - ``slice_no_cancel_write``
+     - A probe reads a word of A with a correctable error. While the probe is in S2
+       and S3 a fill writes the new translation into that way, and S3 then queues a
+       scrub that would write the old word over the fill. Fixed by rule 9 (the window
+       starts at the read).
+     - ``slice_scrub_behind_fill``
+   * - ``slice_no_credit``
+     - Probes are accepted in back-to-back cycles while the outcome queue is not
+       drained, and a probe reaches S3 with the queue full, so S3 would have to stall.
+       Fixed by rule 11.
+     - ``slice_outcome_queue_full``
+
+The test cases are written for the testbench as follows. The fence cases run at the
+top level, with the memory model's latency and the fence's start chosen to reproduce
+the order of events above, and they check the scoreboard's floor rule on every
+response. The slice cases run in the slice testbench, driving fills, probes, fence
+starts and injections in the cycles above.

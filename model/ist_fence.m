@@ -1,0 +1,774 @@
+-- Fence, walk fill and ECC drop among ist_shoot, ist_walker, ist_walk_cache,
+-- ist_router, ist_slice and the core ports, at the level of messages.
+
+const
+  NP      : 2;  -- ports, one miss-queue entry each
+  NWAY    : 2;  -- ways of the one slice set
+  MAXV    : 2;  -- page-table versions written by software
+  MAXERR  : 1;  -- injected errors per run
+  GIANT   : 0;  -- 1: the page is a 1 GiB leaf held in the giant array
+
+  -- Design rules, each cleared alone by run.sh to show the fault it prevents
+  FIX_MARK_NOFILL  : 1;  -- a marked walk neither fills nor answers, and restarts
+  FIX_MARK_NOWC    : 1;  -- a marked walk does not fill the walk cache
+  FIX_FILL_IDLE    : 1;  -- the pool's done waits until every earlier fill is written
+  FIX_ERR_FENCE    : 1;  -- a fence also drops flop-array entries with check-bit errors
+  FIX_SCRUB_CANCEL : 1;  -- a fence entering the slice cancels pending scrubs and drops
+  FIX_PORT_MARK    : 1;  -- phase 3 marks miss-queue entries in flight
+  FIX_REMARK       : 1;  -- every covering fence marks again (0: wait for the answer)
+
+type
+  port_t : scalarset(NP);
+  ver_t  : 0..MAXV;
+  way_t  : 0..NWAY-1;
+  nerr_t : 0..MAXERR;
+
+  -- E_HIDE is a corrected error that hides a flop-array entry from stored-bit
+  -- compares. In a slice word it is a correctable error that a probe scrubs.
+  ecc_t : enum { E_OK, E_HIDE, E_UE };
+
+  word_t : record
+    valid : boolean;
+    ver   : ver_t;
+    ecc   : ecc_t;
+  end;
+
+  wc_t : record
+    valid : boolean;
+    tbl   : ver_t;
+    ecc   : ecc_t;
+  end;
+
+  fphase_t : enum { F_IDLE, F_P1, F_P2, F_P3 };
+
+  mq_state_t : enum { M_IDLE, M_WAIT, M_ISSUED };
+  mq_t : record
+    st     : mq_state_t;
+    marked : boolean;
+    floor  : ver_t;
+  end;
+
+  l1_t : record
+    valid : boolean;
+    ver   : ver_t;
+  end;
+
+  res_kind_t : enum { R_ENTRY, R_RETRY };
+  res_t : record
+    valid : boolean;
+    kind  : res_kind_t;
+    ver   : ver_t;
+  end;
+
+  rq_t : enum { Q_NONE, Q_WAIT, Q_MERGED, Q_PARKED };
+
+  walk_state_t : enum { W_IDLE, W_NL, W_LF, W_FILL, W_ANS };
+  walk_t : record
+    st        : walk_state_t;
+    rd_out    : boolean;  -- memory read outstanding
+    rd_val    : ver_t;    -- value the read sampled
+    tbl       : ver_t;    -- leaf table from the non-leaf PTE
+    ver       : ver_t;    -- leaf version
+    marked    : boolean;
+    restarted : boolean;  -- restarted by a fence (FIX_REMARK = 0 only)
+    awaited   : boolean;  -- the running fence waits for its answer (FIX_REMARK = 0 only)
+  end;
+
+  fill_t : record
+    valid : boolean;
+    ver   : ver_t;
+  end;
+
+  sfp_t : record  -- fill between its read and its write in the slice pipeline
+    valid : boolean;
+    ver   : ver_t;
+    way   : way_t;
+  end;
+
+  scrub_kind_t : enum { SC_SCRUB, SC_DROP };
+  scrub_t : record
+    valid : boolean;
+    kind  : scrub_kind_t;
+    way   : way_t;
+    ver   : ver_t;
+  end;
+
+var
+  -- Memory: the non-leaf PTE points at a leaf table, and each table holds a leaf
+  mem_nl   : ver_t;
+  mem_leaf : array [ver_t] of ver_t;
+  mem_cur  : ver_t;  -- newest translation written
+
+  -- Shoot engine
+  fphase      : fphase_t;
+  f_bcast     : boolean;
+  f_core      : port_t;
+  f_floor     : ver_t;   -- memory version when the fence was issued
+  f_walk_pend : boolean;
+  f_arr_pend  : boolean; -- slice or giant array
+  f_port_pend : array [port_t] of boolean;
+  core_floor  : array [port_t] of ver_t;  -- oldest version a new request may see
+  glob_floor  : ver_t;   -- oldest version a shared structure may hold
+  core_block  : array [port_t] of boolean;
+
+  -- Ports
+  mq  : array [port_t] of mq_t;
+  l1  : array [port_t] of l1_t;
+  res : array [port_t] of res_t;  -- result travelling toward the port
+
+  -- Walker pool and walk cache
+  rq       : array [port_t] of rq_t;
+  wk       : walk_t;
+  hold     : boolean;
+  fill_out : fill_t;  -- fill presented to the router, must stay until taken
+  wc       : wc_t;
+
+  -- Router and slice
+  rfq   : fill_t;  -- router and slice fill queues
+  giant : word_t;
+  sfp   : sfp_t;
+  words : array [way_t] of word_t;
+  scq   : scrub_t;
+  s_fence_wait : boolean;  -- slice fence started, waiting for fills to drain
+
+  nerr : nerr_t;
+
+-- Helpers
+
+procedure clear_word(var w : word_t);
+begin
+  w.valid := false;
+  undefine w.ver;
+  undefine w.ecc;
+end;
+
+procedure clear_fill(var f : fill_t);
+begin
+  f.valid := false;
+  undefine f.ver;
+end;
+
+procedure clear_scrub();
+begin
+  scq.valid := false;
+  undefine scq.kind;
+  undefine scq.way;
+  undefine scq.ver;
+end;
+
+procedure clear_sfp();
+begin
+  sfp.valid := false;
+  undefine sfp.ver;
+  undefine sfp.way;
+end;
+
+procedure clear_res(p : port_t);
+begin
+  res[p].valid := false;
+  undefine res[p].kind;
+  undefine res[p].ver;
+end;
+
+procedure send_res(p : port_t; k : res_kind_t; v : ver_t);
+begin
+  if res[p].valid then
+    error "second result for one miss-queue entry";
+  end;
+  if mq[p].st != M_ISSUED then
+    error "result for a miss-queue entry that has no probe out";
+  end;
+  res[p].valid := true;
+  res[p].kind := k;
+  if k = R_ENTRY then
+    res[p].ver := v;
+  else
+    undefine res[p].ver;
+  end;
+end;
+
+procedure walk_clear();
+begin
+  wk.st := W_IDLE;
+  wk.rd_out := false;
+  undefine wk.rd_val;
+  undefine wk.tbl;
+  undefine wk.ver;
+  wk.marked := false;
+  wk.restarted := false;
+  wk.awaited := false;
+end;
+
+procedure walk_restart();
+begin
+  wk.st := W_NL;
+  wk.rd_out := false;
+  undefine wk.rd_val;
+  undefine wk.tbl;
+  undefine wk.ver;
+  wk.marked := false;
+  if FIX_REMARK = 0 then
+    wk.restarted := true;
+  end;
+end;
+
+function fill_idle() : boolean;
+begin
+  return !rfq.valid & !sfp.valid;
+end;
+
+function core_covered(p : port_t) : boolean;
+begin
+  return f_bcast | p = f_core;
+end;
+
+-- A slice word or giant entry that a lookup can use
+function usable(w : word_t) : boolean;
+begin
+  return w.valid & w.ecc != E_UE;
+end;
+
+-- Miss from the slice into the requester table
+procedure to_walker(p : port_t);
+begin
+  if rq[p] != Q_NONE then
+    error "requester slot already in use";
+  end;
+  if wk.st = W_IDLE then
+    rq[p] := Q_WAIT;
+  elsif wk.st = W_NL | wk.st = W_LF then
+    rq[p] := Q_MERGED;
+  else
+    rq[p] := Q_PARKED;
+  end;
+end;
+
+startstate
+begin
+  mem_nl := 0;
+  for t : ver_t do
+    undefine mem_leaf[t];
+  end;
+  mem_leaf[0] := 0;
+  mem_cur := 0;
+
+  fphase := F_IDLE;
+  undefine f_bcast;
+  undefine f_core;
+  undefine f_floor;
+  f_walk_pend := false;
+  f_arr_pend := false;
+  glob_floor := 0;
+  for p : port_t do
+    f_port_pend[p] := false;
+    core_floor[p] := 0;
+    core_block[p] := false;
+    mq[p].st := M_IDLE;
+    mq[p].marked := false;
+    undefine mq[p].floor;
+    l1[p].valid := false;
+    undefine l1[p].ver;
+    clear_res(p);
+    rq[p] := Q_NONE;
+  end;
+
+  walk_clear();
+  hold := false;
+  clear_fill(fill_out);
+  wc.valid := false;
+  undefine wc.tbl;
+  undefine wc.ecc;
+
+  clear_fill(rfq);
+  clear_word(giant);
+  clear_sfp();
+  for w : way_t do
+    clear_word(words[w]);
+  end;
+  clear_scrub();
+  s_fence_wait := false;
+  nerr := 0;
+end;
+
+-- Software
+
+rule "software moves the non-leaf PTE to a new leaf table"
+  mem_cur < MAXV & fphase = F_IDLE
+==>
+begin
+  mem_cur := mem_cur + 1;
+  mem_leaf[mem_cur] := mem_cur;
+  mem_nl := mem_cur;
+end;
+
+rule "software rewrites the leaf PTE in place"
+  mem_cur < MAXV & fphase = F_IDLE
+==>
+begin
+  mem_cur := mem_cur + 1;
+  mem_leaf[mem_nl] := mem_cur;
+end;
+
+ruleset c : port_t; b : boolean do
+  rule "fence issued"
+    fphase = F_IDLE & !core_block[c]
+  ==>
+  begin
+    fphase := F_P1;
+    f_bcast := b;
+    f_core := c;
+    f_floor := mem_cur;
+    if !b then
+      core_block[c] := true;
+    end;
+
+    -- Phase 1: marks, walk cache and the fill hold start in the same cycle
+    if wk.st != W_IDLE then
+      if FIX_REMARK = 1 | !wk.restarted then
+        wk.marked := true;
+      else
+        wk.awaited := true;
+      end;
+    end;
+    if wc.valid & (wc.ecc = E_OK | wc.ecc = E_UE | FIX_ERR_FENCE = 1) then
+      wc.valid := false;
+      undefine wc.tbl;
+      undefine wc.ecc;
+    end;
+    hold := true;
+    f_walk_pend := true;
+  end;
+end;
+
+-- Shoot engine phases
+
+rule "phase 1 done: walker pool"
+  fphase = F_P1 & f_walk_pend & !fill_out.valid &
+  (fill_idle() | FIX_FILL_IDLE = 0) &
+  !(wk.st != W_IDLE & wk.awaited)
+==>
+begin
+  f_walk_pend := false;
+  hold := false;
+  fphase := F_P2;
+  f_arr_pend := true;
+  s_fence_wait := (GIANT = 0);
+end;
+
+-- Giant array invalidates by compare in the cycle of its start
+rule "phase 2: giant array"
+  fphase = F_P2 & f_arr_pend & GIANT = 1
+==>
+begin
+  if giant.valid & (giant.ecc != E_HIDE | FIX_ERR_FENCE = 1) then
+    clear_word(giant);
+  end;
+  f_arr_pend := false;
+end;
+
+-- The slice fence enters only with no fill between its read and its write
+rule "phase 2: slice"
+  fphase = F_P2 & f_arr_pend & GIANT = 0 & !sfp.valid
+==>
+begin
+  if FIX_SCRUB_CANCEL = 1 then
+    clear_scrub();
+  end;
+  for w : way_t do
+    clear_word(words[w]);
+  end;
+  s_fence_wait := false;
+  f_arr_pend := false;
+end;
+
+rule "phase 2 done"
+  fphase = F_P2 & !f_arr_pend
+==>
+begin
+  fphase := F_P3;
+  for p : port_t do
+    f_port_pend[p] := true;
+  end;
+end;
+
+ruleset p : port_t do
+  rule "phase 3: port"
+    fphase = F_P3 & f_port_pend[p]
+  ==>
+  begin
+    if core_covered(p) then
+      l1[p].valid := false;
+      undefine l1[p].ver;
+      if FIX_PORT_MARK = 1 & mq[p].st = M_ISSUED then
+        mq[p].marked := true;
+      end;
+    end;
+    f_port_pend[p] := false;
+  end;
+end;
+
+rule "fence complete"
+  fphase = F_P3 & forall p : port_t do !f_port_pend[p] end
+==>
+begin
+  for p : port_t do
+    if core_covered(p) & core_floor[p] < f_floor then
+      core_floor[p] := f_floor;
+    end;
+  end;
+  if glob_floor < f_floor then
+    glob_floor := f_floor;
+  end;
+  core_block[f_core] := false;
+  fphase := F_IDLE;
+  undefine f_bcast;
+  undefine f_core;
+  undefine f_floor;
+end;
+
+-- Core requests and the L1
+
+ruleset p : port_t do
+  rule "request hits the L1"
+    mq[p].st = M_IDLE & !core_block[p] & l1[p].valid
+  ==>
+  begin
+    if l1[p].ver < core_floor[p] then
+      error "L1 hit older than the last covering fence";
+    end;
+  end;
+
+  rule "request misses the L1"
+    mq[p].st = M_IDLE & !core_block[p] & !l1[p].valid
+  ==>
+  begin
+    mq[p].st := M_WAIT;
+    mq[p].floor := core_floor[p];
+  end;
+
+  -- Probe crosses the router (giant compare) and is looked up in its slice
+  rule "probe looked up"
+    mq[p].st = M_WAIT
+  ==>
+  var hit : boolean;
+  var hv : ver_t;
+  begin
+    mq[p].st := M_ISSUED;
+    hit := false;
+    if GIANT = 1 then
+      if usable(giant) then
+        hit := true;
+        hv := giant.ver;
+        giant.ecc := E_OK;
+      elsif giant.valid then
+        clear_word(giant);
+      end;
+    else
+      for w : way_t do
+        if words[w].valid then
+          if words[w].ecc = E_UE then
+            if !scq.valid then
+              scq.valid := true;
+              scq.kind := SC_DROP;
+              scq.way := w;
+              undefine scq.ver;
+            end;
+          elsif !hit then
+            hit := true;
+            hv := words[w].ver;
+            if words[w].ecc = E_HIDE & !scq.valid then
+              scq.valid := true;
+              scq.kind := SC_SCRUB;
+              scq.way := w;
+              scq.ver := words[w].ver;
+            end;
+          end;
+        end;
+      end;
+    end;
+    if hit then
+      send_res(p, R_ENTRY, hv);
+    else
+      to_walker(p);
+    end;
+  end;
+
+  rule "result consumed by the port"
+    res[p].valid
+  ==>
+  begin
+    if mq[p].st != M_ISSUED then
+      error "result for an idle miss-queue entry";
+    end;
+    if mq[p].marked then
+      mq[p].marked := false;
+      mq[p].st := M_WAIT;
+    elsif res[p].kind = R_RETRY then
+      mq[p].st := M_WAIT;
+    else
+      if res[p].ver < mq[p].floor then
+        error "response older than the last covering fence before the request";
+      end;
+      l1[p].valid := true;
+      l1[p].ver := res[p].ver;
+      mq[p].st := M_IDLE;
+      undefine mq[p].floor;
+    end;
+    clear_res(p);
+  end;
+end;
+
+-- Walker pool
+
+rule "walk starts"
+  wk.st = W_IDLE & exists p : port_t do rq[p] = Q_WAIT end
+==>
+begin
+  for p : port_t do
+    if rq[p] = Q_WAIT then
+      rq[p] := Q_MERGED;
+    end;
+  end;
+  wk.st := W_NL;
+end;
+
+rule "non-leaf step: walk cache hit"
+  wk.st = W_NL & !wk.rd_out & wc.valid & wc.ecc != E_UE
+==>
+begin
+  wk.tbl := wc.tbl;
+  wc.ecc := E_OK;
+  wk.st := W_LF;
+end;
+
+rule "non-leaf step: read issued"
+  wk.st = W_NL & !wk.rd_out & !(wc.valid & wc.ecc != E_UE)
+==>
+begin
+  if wc.valid then
+    -- uncorrectable: dropped and counted as a miss
+    wc.valid := false;
+    undefine wc.tbl;
+    undefine wc.ecc;
+  end;
+  wk.rd_out := true;
+  wk.rd_val := mem_nl;
+end;
+
+rule "non-leaf read returns"
+  wk.st = W_NL & wk.rd_out
+==>
+begin
+  if !wk.marked | FIX_MARK_NOWC = 0 then
+    wc.valid := true;
+    wc.tbl := wk.rd_val;
+    wc.ecc := E_OK;
+  end;
+  if wk.marked & FIX_MARK_NOFILL = 1 then
+    walk_restart();
+  else
+    wk.tbl := wk.rd_val;
+    wk.rd_out := false;
+    undefine wk.rd_val;
+    wk.st := W_LF;
+  end;
+end;
+
+rule "leaf read issued"
+  wk.st = W_LF & !wk.rd_out
+==>
+begin
+  wk.rd_out := true;
+  wk.rd_val := mem_leaf[wk.tbl];
+end;
+
+rule "leaf read returns"
+  wk.st = W_LF & wk.rd_out
+==>
+begin
+  if wk.marked & FIX_MARK_NOFILL = 1 then
+    walk_restart();
+  else
+    wk.ver := wk.rd_val;
+    wk.rd_out := false;
+    undefine wk.rd_val;
+    undefine wk.tbl;
+    wk.st := W_FILL;
+  end;
+end;
+
+-- A marked walk with nothing outstanding restarts at once
+rule "marked walk restarts"
+  (wk.st = W_FILL | wk.st = W_ANS) & wk.marked & FIX_MARK_NOFILL = 1
+==>
+begin
+  walk_restart();
+end;
+
+rule "walk sends its fill"
+  wk.st = W_FILL & !hold & !fill_out.valid &
+  !(wk.marked & FIX_MARK_NOFILL = 1)
+==>
+begin
+  if !wk.marked then
+    fill_out.valid := true;
+    fill_out.ver := wk.ver;
+  end;
+  wk.st := W_ANS;
+end;
+
+ruleset p : port_t do
+  rule "walk answers a merged requester"
+    wk.st = W_ANS & rq[p] = Q_MERGED & !(wk.marked & FIX_MARK_NOFILL = 1)
+  ==>
+  begin
+    send_res(p, R_ENTRY, wk.ver);
+    rq[p] := Q_NONE;
+  end;
+
+  rule "walk retries a parked requester"
+    wk.st = W_ANS & rq[p] = Q_PARKED &
+    !(exists q : port_t do rq[q] = Q_MERGED end) &
+    !(wk.marked & FIX_MARK_NOFILL = 1)
+  ==>
+  begin
+    send_res(p, R_RETRY, 0);
+    rq[p] := Q_NONE;
+  end;
+end;
+
+rule "walk ends"
+  wk.st = W_ANS & !(wk.marked & FIX_MARK_NOFILL = 1) &
+  forall p : port_t do rq[p] != Q_MERGED & rq[p] != Q_PARKED end
+==>
+begin
+  walk_clear();
+end;
+
+-- Fill path: router queue, giant array or slice fill queue, slice pipeline
+
+rule "router takes the fill"
+  fill_out.valid & !rfq.valid
+==>
+begin
+  rfq := fill_out;
+  clear_fill(fill_out);
+end;
+
+rule "router writes the giant array"
+  rfq.valid & GIANT = 1
+==>
+begin
+  giant.valid := true;
+  giant.ver := rfq.ver;
+  giant.ecc := E_OK;
+  clear_fill(rfq);
+end;
+
+-- Fill read: match way, else an invalid way, else the victim
+ruleset v : way_t do
+  rule "fill read in the slice"
+    rfq.valid & GIANT = 0 & !sfp.valid & !s_fence_wait &
+    ((exists w : way_t do usable(words[w]) end & usable(words[v])) |
+     (!exists w : way_t do usable(words[w]) end & !words[v].valid) |
+     (!exists w : way_t do usable(words[w]) | !words[w].valid end))
+  ==>
+  begin
+    sfp.valid := true;
+    sfp.ver := rfq.ver;
+    sfp.way := v;
+    clear_fill(rfq);
+  end;
+end;
+
+rule "fill write in the slice"
+  sfp.valid
+==>
+begin
+  words[sfp.way].valid := true;
+  words[sfp.way].ver := sfp.ver;
+  words[sfp.way].ecc := E_OK;
+  if scq.valid then
+    if scq.way = sfp.way then
+      clear_scrub();
+    end;
+  end;
+  clear_sfp();
+end;
+
+rule "scrub or drop written"
+  scq.valid & !sfp.valid & !(fphase = F_P2 & f_arr_pend)
+==>
+begin
+  if scq.kind = SC_SCRUB then
+    words[scq.way].valid := true;
+    words[scq.way].ver := scq.ver;
+    words[scq.way].ecc := E_OK;
+  else
+    clear_word(words[scq.way]);
+  end;
+  clear_scrub();
+end;
+
+-- Error injection
+
+ruleset w : way_t; e : ecc_t do
+  rule "error in a slice word"
+    nerr < MAXERR & GIANT = 0 & words[w].valid & words[w].ecc = E_OK & e != E_OK
+  ==>
+  begin
+    words[w].ecc := e;
+    nerr := nerr + 1;
+  end;
+end;
+
+ruleset e : ecc_t do
+  rule "error in the walk cache"
+    nerr < MAXERR & wc.valid & wc.ecc = E_OK & e != E_OK
+  ==>
+  begin
+    wc.ecc := e;
+    nerr := nerr + 1;
+  end;
+
+  rule "error in the giant array"
+    nerr < MAXERR & GIANT = 1 & giant.valid & giant.ecc = E_OK & e != E_OK
+  ==>
+  begin
+    giant.ecc := e;
+    nerr := nerr + 1;
+  end;
+end;
+
+-- Properties
+
+invariant "no shared structure holds a translation older than the last fence"
+  (forall w : way_t do usable(words[w]) -> words[w].ver >= glob_floor end) &
+  (usable(giant) -> giant.ver >= glob_floor) &
+  ((wc.valid & wc.ecc != E_UE) -> mem_leaf[wc.tbl] >= glob_floor | wc.tbl = mem_nl);
+
+invariant "no L1 holds a translation older than its core's last fence"
+  forall p : port_t do l1[p].valid -> l1[p].ver >= core_floor[p] end;
+
+invariant "no unmarked walk carries an old translation after a fence"
+  (fphase = F_IDLE & !wk.marked & (wk.st = W_FILL | wk.st = W_ANS)) ->
+  wk.ver >= glob_floor;
+
+invariant "no fill in flight is older than the last fence"
+  (fphase = F_IDLE ->
+   ((fill_out.valid -> fill_out.ver >= glob_floor) &
+    (rfq.valid -> rfq.ver >= glob_floor) &
+    (sfp.valid -> sfp.ver >= glob_floor)));
+
+invariant "one page never has two usable slice words that differ"
+  forall a : way_t do forall b : way_t do
+    (a != b & usable(words[a]) & usable(words[b])) -> words[a].ver = words[b].ver
+  end end;
+
+invariant "a requester slot is used only by a miss waiting for its result"
+  forall p : port_t do
+    rq[p] != Q_NONE -> (mq[p].st = M_ISSUED & !res[p].valid)
+  end;
+
+liveness "every request and fence can complete"
+  fphase = F_IDLE & forall p : port_t do mq[p].st = M_IDLE end;

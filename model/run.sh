@@ -1,0 +1,119 @@
+#!/usr/bin/env bash
+# Check the protocol models with rumur. Fails on a missing tool, a build error,
+# a violation in a clean run, or a rule removal that no longer breaks anything.
+set -euo pipefail
+
+here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
+out="${1:-$here/../build/model}"
+limit="${MODEL_TIMEOUT:-300}"
+mkdir -p "$out"
+
+for tool in rumur cc timeout; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "run.sh: $tool not found (Debian package rumur, and a C compiler)" >&2
+    exit 1
+  fi
+done
+
+failures=0
+
+# run NAME MODEL EXPECT [CONST=VALUE ...]
+# EXPECT is "pass", or an extended regular expression that the reported error or
+# property must match.
+run() {
+  local name="$1" model="$2" expect="$3"
+  shift 3
+  local src="$out/$name.m"
+  cp "$here/$model" "$src"
+  local setting key value
+  for setting in "$@"; do
+    key="${setting%%=*}"
+    value="${setting#*=}"
+    if ! grep -Eq "^  $key +: [0-9]+;" "$src"; then
+      echo "FAIL $name: constant $key not in $model" >&2
+      failures=$((failures + 1))
+      return
+    fi
+    sed -Ei "s/^(  $key +: )[0-9]+;/\1$value;/" "$src"
+  done
+
+  if ! rumur --quiet --deadlock-detection stuck --output "$out/$name.c" "$src" ||
+    ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread; then
+    echo "FAIL $name: does not build" >&2
+    failures=$((failures + 1))
+    return
+  fi
+
+  local start end status=0
+  start=$(date +%s)
+  timeout "$limit" "$out/$name" >"$out/$name.log" 2>&1 || status=$?
+  end=$(date +%s)
+  local states
+  states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$out/$name.log" | tail -1 || true)
+
+  if [ "$status" -eq 124 ]; then
+    echo "FAIL $name: no result within ${limit} s" >&2
+    failures=$((failures + 1))
+  elif [ "$expect" = pass ]; then
+    if [ "$status" -eq 0 ] && grep -q 'No error found' "$out/$name.log"; then
+      echo "PASS $name: $states, $((end - start)) s"
+    else
+      echo "FAIL $name: see $out/$name.log" >&2
+      failures=$((failures + 1))
+    fi
+  else
+    local found
+    found=$(grep -A3 'error trace for' "$out/$name.log" | sed -n '2,4p' | sed 's/^[[:space:]]*//' |
+      grep -v '^$' | head -1 || true)
+    if [ "$status" -ne 0 ] && echo "$found" | grep -Eq "$expect"; then
+      echo "PASS $name: finds '$found', $states, $((end - start)) s"
+    else
+      echo "FAIL $name: expected \"$expect\", see $out/$name.log" >&2
+      failures=$((failures + 1))
+    fi
+  fi
+}
+
+small=(NP=2 MAXV=1 MAXERR=0 GIANT=0)
+ecc=(NP=1 MAXV=1 MAXERR=1 GIANT=0)
+giant=(NP=2 MAXV=1 MAXERR=1 GIANT=1)
+
+# Any report of an old translation after a fence
+stale='older than'
+
+
+# Clean runs
+run fence_base ist_fence.m pass "${small[@]}"
+run fence_ecc ist_fence.m pass "${ecc[@]}"
+run fence_giant ist_fence.m pass "${giant[@]}"
+run slice_pipe ist_slice_pipe.m pass
+
+# Each rule removed alone must break a property
+run fence_no_mark_nofill ist_fence.m "$stale" \
+  "${small[@]}" FIX_MARK_NOFILL=0
+run fence_no_mark_nowc ist_fence.m "$stale" \
+  "${small[@]}" FIX_MARK_NOWC=0
+run fence_no_fill_idle ist_fence.m "$stale" \
+  "${small[@]}" FIX_FILL_IDLE=0
+run fence_no_port_mark ist_fence.m "$stale" \
+  "${small[@]}" FIX_PORT_MARK=0
+run fence_no_remark ist_fence.m "deadlock|can complete" \
+  "${small[@]}" FIX_REMARK=0
+run fence_no_err_fence ist_fence.m "$stale" \
+  "${ecc[@]}" FIX_ERR_FENCE=0
+run fence_no_scrub_cancel ist_fence.m "$stale" \
+  "${ecc[@]}" FIX_SCRUB_CANCEL=0
+run slice_no_fence_nofill ist_slice_pipe.m "covered" \
+  FIX_FENCE_NOFILL=0
+run slice_no_one_fill ist_slice_pipe.m "two usable words|one key differently" \
+  FIX_ONE_FILL=0
+run slice_no_cancel_write ist_slice_pipe.m "changed after its read" \
+  FIX_CANCEL_WRITE=0
+run slice_no_credit ist_slice_pipe.m "outcome queue full at S3" \
+  FIX_CREDIT=0
+
+if [ "$failures" -ne 0 ]; then
+  echo "$failures model run(s) failed" >&2
+  exit 1
+fi
+echo "all model runs passed"
