@@ -7,7 +7,7 @@ out=$3
 mkdir -p "$out"
 export TMPDIR=/tmp
 yosys -q -l "$out/elab.log" -p "
-  read_slang -F $flist --top $top;
+  read_slang --ignore-assertions -F $flist --top $top;
   hierarchy -check -top $top;
   proc;
   flatten;

@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Unit tests of ist_router: builds into build/router and runs every test on fixed seeds
+set -u
+ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
+BUILD=$ROOT/build/router
+RTL=$ROOT/rtl
+mkdir -p "$BUILD"
+
+SOURCES=(
+  "$RTL/ist_pkg.sv"
+  "$RTL/ist_ecc_syn.sv"
+  "$RTL/ist_ecc_enc.sv"
+  "$RTL/ist_ecc_dec.sv"
+  "$RTL/ist_rr_arb.sv"
+  "$RTL/ist_plru.sv"
+  "$RTL/ist_router_alloc.sv"
+  "$RTL/ist_router_giant.sv"
+  "$RTL/ist_router_xbar.sv"
+  "$RTL/ist_router.sv"
+  "$ROOT/dv/unit/router/tb_router.sv"
+)
+
+passed=0
+failed=0
+
+# Build one configuration: name, ports, slices, giant entries
+build() {
+  local name=$1
+  if verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique \
+      --top-module tb_router -GNP="$2" -GNS="$3" -GNG="$4" \
+      --Mdir "$BUILD/$name" -o tb "${SOURCES[@]}" >"$BUILD/$name.build.log" 2>&1; then
+    return 0
+  fi
+  echo "build $name failed, see $BUILD/$name.build.log"
+  failed=$((failed + 1))
+  return 1
+}
+
+# Run one test: configuration, test, seed, extra arguments
+run() {
+  local name=$1 test=$2 seed=$3
+  shift 3
+  local log="$BUILD/${name}_${test}_${seed}.log"
+  "$BUILD/$name/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 +test="$test" "$@" >"$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "^PASS $test" "$log" && ! grep -q "Assertion failed\|%Error" "$log"; then
+    passed=$((passed + 1))
+    echo "PASS ${name} ${test} seed ${seed} $(grep -h '^THROUGHPUT' "$log")"
+  else
+    failed=$((failed + 1))
+    echo "FAIL ${name} ${test} seed ${seed} (log $log)"
+    grep -m 5 "ERROR\|Assertion\|%Error\|FAIL" "$log"
+  fi
+}
+
+if build full 8 8 16; then
+  for seed in 1 2 3; do run full random "$seed"; done
+  run full random 4 +global
+  for seed in 1 2; do run full giant "$seed"; done
+  run full giant 3 +global
+  run full throughput 1
+  run full reset 1
+fi
+
+if build small 2 2 4; then
+  for seed in 1 2; do run small random "$seed"; done
+  run small giant 1
+  run small reset 1
+fi
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
