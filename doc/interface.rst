@@ -249,7 +249,7 @@ AXI4 master
 -----------
 
 Page-table reads are single-beat 8-byte reads: ``arlen = 0``, ``arsize = 3``,
-``arburst = INCR``, ``arlock = 0``, ``arprot = 3'b001`` (privileged, non-secure, data),
+``arburst = INCR``, ``arlock = 0``, ``arprot = 3'b011`` (privileged, non-secure, data), ``arcache = 4'b1111`` (write-back, allocating, so a PTE that a core has just stored is seen),
 and an 8-byte aligned ``araddr``. The ID is one of 16, and no ID is reused while a read
 with that ID is outstanding, so at most 16 reads are in flight. Responses may arrive in
 any order across IDs. ``rready`` is always high. ``rresp`` SLVERR or DECERR is an access

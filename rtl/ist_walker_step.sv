@@ -103,6 +103,7 @@ module ist_walker_step
   logic                              mem_valid_r;
   ist_mem_rd_t                       mem_rd_r;
   logic                              fill_valid_r;
+  logic                              fill_shown_r;
   logic            [     WALK_W-1:0] fill_walk_r;
   ist_entry_t                        fill_r;
   logic                              fill_done;
@@ -337,10 +338,13 @@ module ist_walker_step
 
   // Leaf fill
   assign fill_hold = i_fence_start || fence_busy_r || fence_done_r;
-  assign o_fill_valid = fill_valid_r && !fill_hold && !walk_r[fill_walk_r].marked;
+  // A fill once shown stays valid until taken, even across a fence start, and the fence
+  // done then waits for it to be written
+  assign o_fill_valid = fill_valid_r && (fill_shown_r || (!fill_hold && !walk_r[fill_walk_r].marked));
   assign o_fill = fill_r;
   assign fill_done = o_fill_valid && i_fill_ready;
-  assign fill_cancel = fill_valid_r && (walk_r[fill_walk_r].marked || o_walk_kill[fill_walk_r]);
+  assign fill_cancel = fill_valid_r && !fill_shown_r &&
+      (walk_r[fill_walk_r].marked || o_walk_kill[fill_walk_r]);
   assign fill_take = fill_any && (!fill_valid_r || fill_done || fill_cancel);
 
   always_comb begin
@@ -354,6 +358,11 @@ module ist_walker_step
     if (!i_rst_n) fill_valid_r <= 1'b0;
     else if (fill_take) fill_valid_r <= 1'b1;
     else if (fill_done || fill_cancel) fill_valid_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fill_shown_r <= 1'b0;
+    else fill_shown_r <= o_fill_valid && !i_fill_ready;
   end
 
   always_ff @(posedge i_clk) begin
@@ -384,7 +393,7 @@ module ist_walker_step
         walk.state = WS_MEM_WAIT;
         walk.mem_pend = 1'b1;
       end
-      if (fill_done && (32'(fill_walk_r) == w)) walk.state = WS_ANSWER;
+      if (fill_done && (32'(fill_walk_r) == w) && (walk_r[w].state == WS_FILL)) walk.state = WS_ANSWER;
 
       // Walk-cache result
       if (i_wc_result_valid && (32'(i_wc_result.walk) == w)) begin
@@ -449,8 +458,9 @@ module ist_walker_step
 
       // Restart of a marked walk once nothing of it is outstanding
       if (walk_r[w].marked && ((walk_r[w].state == WS_WC_REQ) || (walk_r[w].state == WS_PMP_REQ) ||
-                               (walk_r[w].state == WS_MEM_REQ) || (walk_r[w].state == WS_FILL) ||
-                               (walk_r[w].state == WS_ANSWER))) begin
+                               (walk_r[w].state == WS_MEM_REQ) || (walk_r[w].state == WS_ANSWER) ||
+                               ((walk_r[w].state == WS_FILL) &&
+                                !(fill_shown_r && (32'(fill_walk_r) == w))))) begin
         restart = 1'b1;
       end
       if (restart) begin
@@ -525,7 +535,7 @@ module ist_walker_step
         fence_wait_r <= 1'b0;
       end else if (fence_busy_r) begin
         fence_wait_r <= 1'b1;
-        if (fence_wait_r && i_fill_idle) begin
+        if (fence_wait_r && i_fill_idle && !fill_shown_r) begin
           fence_busy_r <= 1'b0;
           fence_done_r <= 1'b1;
         end
@@ -537,7 +547,11 @@ module ist_walker_step
 
   // Assertions
   a_no_fill_in_fence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_fence_start || fence_busy_r) |-> !o_fill_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_fence_start || fence_busy_r) && !fill_shown_r |-> !o_fill_valid);
+  a_fill_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(o_fill));
   a_fence_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fence_start |-> !fence_busy_r);
   a_mem_stable :
@@ -549,7 +563,8 @@ module ist_walker_step
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start_valid |-> (walk_r[i_start_walk].state == WS_IDLE) && !i_mem_busy[i_start_walk]);
   a_one_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_valid |-> (walk_r[fill_walk_r].state == WS_FILL));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fill_valid && !fill_shown_r |-> (walk_r[fill_walk_r].state == WS_FILL));
 
   for (genvar w = 0; w < NUM_WALKERS; w++) begin : g_walk_chk
     a_drain_quiet :

@@ -577,6 +577,7 @@ module tb_walker;
   } fence_rec_t;
   fence_rec_t fence_log[$];
   bit fence_active = 0;
+  int fill_shown_t = -1;
   longint fence_t_start;
   longint fence_t_next = 200;
   int fence_pending_change = -1;
@@ -689,7 +690,9 @@ module tb_walker;
     ok = 0;
     any_ctx = 0;
     fills++;
-    if (fence_active || fence_start) fail("fill during a fence");
+    // Only a fill shown before the fence started may still transfer during it
+    if ((fence_active || fence_start) && !(fill_shown_t >= 0 && fill_shown_t <= fence_t_start))
+      fail("fill during a fence");
     for (int c = 0; c < NCTX; c++) begin
       longint unsigned satp;
       longint unsigned va;
@@ -701,7 +704,9 @@ module tb_walker;
       any_ctx = 1;
       va = sext_va({26'd0, e.vpn, 12'd0}, levels_of(satp));
       attr = '0;
-      candidate_times(va, c, cycle, cycle, times);
+      // A fill held across a fence start was produced when it was first shown
+      candidate_times(va, c, fill_shown_t >= 0 ? longint'(fill_shown_t) : cycle,
+                      fill_shown_t >= 0 ? longint'(fill_shown_t) : cycle, times);
       foreach (times[i]) begin
         model_t m;
         m = model_walk(va, satp, ctxs[c].pbmte, attr, 0, times[i]);
@@ -939,8 +944,10 @@ module tb_walker;
 
     // Answers and fills
     if (res_valid && res_ready) check_answer(res);
+    if (fill_valid && !fill_ready && fill_shown_t < 0) fill_shown_t = cycle;
     if (fill_valid && fill_ready) begin
       check_fill(fill);
+      fill_shown_t = -1;
       fill_written.push_back(cycle + 1 + $urandom % 6);
     end
     while (fill_written.size() > 0 && fill_written[0] < cycle - 10) void'(fill_written.pop_front());
