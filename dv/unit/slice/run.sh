@@ -1,0 +1,92 @@
+#!/usr/bin/env bash
+# Builds the slice testbench at two sizes and runs every test on fixed seeds
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${SLICE_BUILD:-$root/build/slice}
+mkdir -p "$build"
+
+rtl=(
+  "$root/rtl/ist_pkg.sv"
+  "$root/rtl/ist_cfg_native_pkg.sv"
+  "$root/rtl/ist_slice_pkg.sv"
+  "$root/rtl/ist_ecc_syn.sv"
+  "$root/rtl/ist_ecc_enc.sv"
+  "$root/rtl/ist_ecc_dec.sv"
+  "$root/rtl/ist_ram_sp.sv"
+  "$root/rtl/ist_fifo.sv"
+  "$root/rtl/ist_slice_lookup.sv"
+  "$root/rtl/ist_slice.sv"
+)
+
+# Test name, sets, seed
+tests=(
+  "init_probe 16 1" "init_probe 256 1"
+  "fill_fence 16 1" "fill_fence 256 1"
+  "scrub_cancel 16 1"
+  "drop 16 1"
+  "scrub_once 16 1" "scrub_once 256 1"
+  "giant 16 1"
+  "napot 16 1" "napot 256 1"
+  "4k_2m 16 1" "4k_2m 256 1"
+  "fence_timing 16 1" "fence_timing 256 1"
+  "overlap 16 1"
+  "evict 16 1" "evict 256 1"
+  "global_mode 16 1"
+  "slice_fence_behind_fill 16 1" "slice_fence_behind_fill 256 1"
+  "slice_fills_back_to_back 16 1"
+  "slice_scrub_behind_fill 16 1" "slice_scrub_behind_fill 256 1"
+  "slice_outcome_queue_full 16 1" "slice_outcome_queue_full 16 2"
+  "reset_mid 16 7" "reset_mid 256 8"
+  "random 16 1" "random 16 2" "random 256 3"
+  "random_reset 16 4" "random_reset 256 5"
+)
+
+pass=0
+fail=0
+declare -A built
+build_one() {
+  local sets=$1
+  verilator --binary -j 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" --timing --assert \
+    -Wno-fatal -Wno-lint -Wno-style \
+    -GNUM_SETS="$sets" --top-module tb_slice -Mdir "$build/sets$sets" -o tb_slice \
+    "${rtl[@]}" "$root/dv/unit/slice/tb_slice.sv" > "$build/build_sets$sets.log" 2>&1
+}
+build_one 16 &
+pid16=$!
+build_one 256 &
+pid256=$!
+for sets in 16 256; do
+  pid_var=pid$sets
+  if wait "${!pid_var}"; then
+    built[$sets]=1
+  else
+    echo "build for $sets sets failed, see $build/build_sets$sets.log"
+    tail -n 20 "$build/build_sets$sets.log"
+    built[$sets]=0
+  fi
+done
+
+for t in "${tests[@]}"; do
+  read -r name sets seed <<< "$t"
+  id="${name}_s${sets}_seed${seed}"
+  if [[ ${built[$sets]} != 1 ]]; then
+    echo "FAIL: $id (no build)"
+    fail=$((fail + 1))
+    continue
+  fi
+  log="$build/$id.log"
+  timeout 600 "$build/sets$sets/tb_slice" +test="$name" +seed="$seed" > "$log" 2>&1
+  rc=$?
+  if [[ $rc -eq 0 ]] && grep -q "^PASS $name" "$log" && ! grep -qE "^ERROR|%Error|Assertion failed" "$log"; then
+    echo "PASS: $id"
+    grep '^INFO' "$log" | sed 's/^/  /'
+    pass=$((pass + 1))
+  else
+    echo "FAIL: $id (exit $rc), see $log"
+    grep -E "^ERROR|%Error|Assertion|^FAIL" "$log" | head -n 5 | sed 's/^/  /'
+    fail=$((fail + 1))
+  fi
+done
+
+echo "$pass passed, $fail failed"
+[[ $fail -eq 0 ]]

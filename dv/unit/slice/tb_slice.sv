@@ -1,0 +1,1510 @@
+// Slice unit testbench with its own reference model
+module tb_slice
+  import ist_pkg::*;
+#(
+    parameter int NUM_SETS = 16
+);
+
+  localparam int SLICE_ID = 5;
+  localparam int IDX_W = $clog2(NUM_SETS);
+  localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
+  localparam int WATCHDOG = 200000;
+  localparam int PROBE_LIMIT = 4000;
+
+  // Codeword layout of a slice word, from the word fields: valid, vpn, ppn, size,
+  // leaf_size, napot, stage, s_mode, g_mode, asid, glob, slot, core, perm, gperm, pbmt
+  localparam int SLICE_WORD_W = 1 + VPN_W + PPN_W + 3 + 3 + 1 + 2 + 1 + 1 + ASID_W + 1 + SLOT_W +
+      CORE_W + 5 + 4 + 2;
+  localparam int SLICE_CODE_W = SLICE_WORD_W + ist_ecc_check_w(SLICE_WORD_W);
+
+  // DUT connections
+  logic             clk = 1'b0;
+  logic             rst_n;
+  logic             global_mode;
+  logic             init_done;
+  logic             probe_valid;
+  logic             probe_ready;
+  ist_slice_probe_t probe;
+  logic             res_valid;
+  ist_result_t      res;
+  logic             res_ready;
+  logic             miss_valid;
+  ist_probe_t       miss;
+  logic             miss_ready;
+  logic             giant_fix_valid;
+  ist_giant_fix_t   giant_fix;
+  logic             fill_valid;
+  ist_entry_t       fill;
+  logic             fill_ready;
+  logic             fill_busy;
+  logic             fence_start;
+  ist_fence_op_t    fence_op;
+  logic             fence_done;
+  ist_err_t         err;
+  ist_inj_t         inj;
+  logic             inj_taken;
+
+  ist_slice #(
+      .SLICE_ID(SLICE_ID),
+      .NUM_SETS(NUM_SETS)
+  ) u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_global_mode(global_mode),
+      .o_init_done(init_done),
+      .i_probe_valid(probe_valid),
+      .o_probe_ready(probe_ready),
+      .i_probe(probe),
+      .o_res_valid(res_valid),
+      .o_res(res),
+      .i_res_ready(res_ready),
+      .o_miss_valid(miss_valid),
+      .o_miss(miss),
+      .i_miss_ready(miss_ready),
+      .o_giant_fix_valid(giant_fix_valid),
+      .o_giant_fix(giant_fix),
+      .i_fill_valid(fill_valid),
+      .i_fill(fill),
+      .o_fill_ready(fill_ready),
+      .o_fill_busy(fill_busy),
+      .i_fence_start(fence_start),
+      .i_fence_op(fence_op),
+      .o_fence_done(fence_done),
+      .o_err(err),
+      .i_inj(inj),
+      .o_inj_taken(inj_taken)
+  );
+
+  always #5 clk = !clk;
+
+  typedef struct {
+    ist_entry_t e;          // the fill as the walker gave it
+    bit         group;
+    int         set;
+    longint     t_accept;
+    longint     t_written;  // first cycle with the word surely in the array
+    longint     t_dead;     // first cycle in which a new probe must not get it
+    bit         uncertain;  // may be gone: eviction, over-invalidation
+    bit         broken;     // written with an uncorrectable error
+    bit         flipped;    // written with a correctable error
+    int         reports;
+    longint     t_report;
+  } rec_t;
+  typedef struct {
+    ist_slice_probe_t p;
+    longint           t_accept;
+    bit               giant_usable;
+    ist_entry_t       giant_entry;
+  } pending_t;
+  typedef struct {
+    bit                 drop;
+    logic [GIANT_W-1:0] idx;
+  } fix_t;
+  typedef struct {
+    int p_probe;
+    int p_fill;
+    int p_fence;
+    int p_inj;
+    int p_giant;
+    int p_force;
+    int p_res_ready;
+    int p_miss_ready;
+    int regions;
+    int asids;
+    bit other_stages;
+  } knobs_t;
+
+  string         test_name;
+  bit            fence_running;
+  bit            probe_at_init;
+  ist_fence_op_t running_op;
+  longint        fence_t_start;
+  int            fence_dones;
+  bit            inj_pending;
+  bit            inj_double;
+  bit            busy_seen;
+  longint        fence_cycles_last;
+
+  // Reference model and stimulus state
+  class slice_model;
+    bit gm;
+    // ---------------------------------------------------------------------------
+    // Random numbers (xorshift, so every seed gives the same run on every simulator)
+    longint unsigned rng_state;
+
+    function int unsigned rnd();
+      rng_state ^= rng_state << 13;
+      rng_state ^= rng_state >> 7;
+      rng_state ^= rng_state << 17;
+      return int'(rng_state[31:0]);
+    endfunction
+
+    function int unsigned rnd_below(input int unsigned n);
+      return rnd() % n;
+    endfunction
+
+    function bit chance(input int percent);
+      return rnd_below(100) < percent;
+    endfunction
+
+    function logic [63:0] rnd64();
+      return {rnd(), rnd()};
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Reference model of the slice rules
+
+
+
+
+    rec_t recs[$];
+    pending_t pend[int];
+    fix_t fix_expect[$];
+    int fill_rec;  // index of the fill not yet written, -1 when none
+    longint cyc;
+    longint last_fence_or_reset;
+    int errors;
+
+    // Counters
+    int n_probes, n_hits, n_misses, n_fills, n_fences, n_reports, n_fixes, n_inj;
+
+    function void fail(input string msg);
+      errors++;
+      if (errors <= 10) $display("ERROR cycle %0d: %s", cyc, msg);
+    endfunction
+
+    // Placement from the slice rules: 2 MiB entries in the group of the region hash,
+    // 4 KiB and NAPOT pieces in the other group
+    function bit place_group(input ist_entry_t e);
+      return (e.size == SZ_2M) ? ist_group_hash(e.vpn) : !ist_group_hash(e.vpn);
+    endfunction
+
+    function int place_set(input ist_entry_t e);
+      logic [SET_W-1:0] s;
+      s = (e.size == SZ_2M) ? ist_set_2m(e.vpn) : ist_set_4k(e.vpn);
+      return int'(s) % NUM_SETS;
+    endfunction
+
+    // Entry as the slice compares it: a NAPOT piece at 4 KiB, no VMID
+    function ist_entry_t stored_form(input ist_entry_t e);
+      ist_entry_t s;
+      s = e;
+      if (e.napot) s.size = SZ_4K;
+      s.vmid = '0;
+      return s;
+    endfunction
+
+    function ist_key_t key_of(input ist_entry_t e);
+      ist_key_t k;
+      k.vpn = e.vpn;
+      k.stage = e.stage;
+      k.s_mode = e.s_mode;
+      k.g_mode = e.g_mode;
+      k.asid = e.asid;
+      k.vmid = '0;
+      k.slot = e.slot;
+      k.core = e.core;
+      return k;
+    endfunction
+
+    function logic [VPN_W-1:0] page_mask(input ist_size_e s);
+      case (s)
+        SZ_64K:  return ~VPN_W'(15);
+        SZ_2M:   return ~VPN_W'(511);
+        default: return '1;
+      endcase
+    endfunction
+
+    // Whether one key could match both entries (compared as stored)
+    function bit share_key(input ist_entry_t a, input ist_entry_t b);
+      ist_entry_t x;
+      ist_entry_t y;
+      x = stored_form(a);
+      y = stored_form(b);
+      if (((x.vpn ^ y.vpn) & page_mask(x.size) & page_mask(y.size)) != '0) return 0;
+      if (x.stage != y.stage) return 0;
+      if (x.stage != STG_G && x.s_mode != y.s_mode) return 0;
+      if ((x.stage == STG_G || x.stage == STG_VSG) && x.g_mode != y.g_mode) return 0;
+      if (x.stage != STG_S && x.slot != y.slot) return 0;
+      if (!gm && x.core != y.core) return 0;
+      if (!(x.glob || y.glob || x.stage == STG_G || x.asid == y.asid)) return 0;
+      return 1;
+    endfunction
+
+    function bit rec_alive(input int i);
+      return recs[i].t_dead == NEVER;
+    endfunction
+
+    // A new fill: it replaces the words that match its key, and may evict any word of
+    // its set when the set already holds four others
+    function void model_fill_accept(input ist_entry_t e);
+      rec_t r;
+      int   others;
+      int   i;
+      r.e = e;
+      r.e.vmid = '0;
+      r.group = place_group(e);
+      r.set = place_set(e);
+      r.t_accept = cyc;
+      r.t_written = NEVER;
+      r.t_dead = NEVER;
+      r.uncertain = 0;
+      r.broken = 0;
+      r.flipped = 0;
+      r.reports = 0;
+      r.t_report = 0;
+      others = 0;
+      for (i = 0; i < recs.size(); i++) begin
+        if (rec_alive(
+                i
+            ) && recs[i].group == r.group && recs[i].set == r.set && !share_key(
+                recs[i].e, e
+            )) begin
+          others++;
+        end
+      end
+      for (i = 0; i < recs.size(); i++) begin
+        if (rec_alive(i) && recs[i].group == r.group && recs[i].set == r.set) begin
+          if (share_key(recs[i].e, e)) begin
+            if (!ist_key_match(stored_form(recs[i].e), key_of(e), gm, 1'b1)) recs[i].uncertain = 1;
+          end else if (others >= 4) begin
+            recs[i].uncertain = 1;
+          end
+        end
+      end
+      recs.push_back(r);
+      fill_rec = recs.size() - 1;
+      n_fills++;
+    endfunction
+
+    function void model_fill_written();
+      ist_entry_t e;
+      e = recs[fill_rec].e;
+      recs[fill_rec].t_written = cyc;
+      for (int i = 0; i < recs.size(); i++) begin
+        if (i != fill_rec && rec_alive(
+                i
+            ) && recs[i].group == recs[fill_rec].group && recs[i].set == recs[fill_rec].set &&
+                ist_key_match(
+                stored_form(recs[i].e), key_of(e), gm, 1'b1
+            )) begin
+          recs[i].t_dead = cyc;
+        end
+      end
+      fill_rec = -1;
+    endfunction
+
+    // Fence done: covered words are gone. An address fence reads only the 4 KiB and
+    // 2 MiB sets of its page, so it can miss a NAPOT piece of another 4 KiB page.
+    function void model_fence_done(input ist_fence_op_t op);
+      bit g;
+      int set4;
+      int set2;
+      bit covered;
+      bit located;
+      g = ist_group_hash(op.vpn);
+      set2 = int'(ist_set_2m(op.vpn)) % NUM_SETS;
+      set4 = int'(ist_set_4k(op.vpn)) % NUM_SETS;
+      for (int i = 0; i < recs.size(); i++) begin
+        if (!rec_alive(i) || recs[i].t_accept >= cyc) continue;
+        covered = ist_fence_covers(stored_form(recs[i].e), op, 1'b1, '0);
+        located = !op.has_addr || (recs[i].group == g && recs[i].set == set2) ||
+            (recs[i].group != g && recs[i].set == set4);
+        if (covered && located) recs[i].t_dead = cyc;
+        else if (covered || (!op.has_addr && !op.has_asid)) recs[i].uncertain = 1;
+      end
+    endfunction
+
+    function void model_reset();
+      for (int i = 0; i < recs.size(); i++) if (rec_alive(i)) recs[i].t_dead = cyc;
+      pend.delete();
+      fix_expect.delete();
+      fill_rec = -1;
+    endfunction
+
+    function int probe_id(input ist_probe_t p);
+      return {p.port, p.mq};
+    endfunction
+
+    // Hit check: the answer must be an entry that was live for this key at some point
+    // between the probe's acceptance and its answer
+    function void check_hit(input ist_result_t r);
+      int id;
+      pending_t pd;
+      bit ok;
+      id = {r.port, r.mq};
+      if (!pend.exists(id)) begin
+        fail($sformatf("hit for port %0d mq %0d with no probe outstanding", r.port, r.mq));
+        return;
+      end
+      pd = pend[id];
+      pend.delete(id);
+      n_hits++;
+      if (r.kind != RES_ENTRY) fail("hit is not RES_ENTRY");
+      if (pd.p.probe.force_walk) fail("force_walk probe hit");
+      ok = pd.giant_usable && (r.entry == pd.giant_entry);
+      for (int i = 0; i < recs.size() && !ok; i++) begin
+        if (recs[i].broken) continue;
+        if (recs[i].t_accept >= cyc || recs[i].t_dead <= pd.t_accept) continue;
+        if (!ist_key_match(stored_form(recs[i].e), pd.p.probe.key, gm, 1'b1)) continue;
+        if (r.entry == recs[i].e) ok = 1;
+      end
+      if (!ok) begin
+        fail($sformatf(
+             "hit for vpn %h asid %h returned an entry the model does not hold (vpn %h size %0d)",
+             pd.p.probe.key.vpn,
+             pd.p.probe.key.asid,
+             r.entry.vpn,
+             r.entry.size
+             ));
+        if (errors <= 3) begin
+          $display("  probe accepted %0d key %p", pd.t_accept, pd.p.probe.key);
+          $display("  answer %p", r.entry);
+          foreach (recs[i]) begin
+            if (recs[i].e.vpn[VPN_W-1:9] == r.entry.vpn[VPN_W-1:9]) begin
+              $display(
+                  "  rec %0d acc %0d wr %0d dead %0d unc %0d brk %0d flp %0d same %0d match %0d: %p",
+                  i, recs[i].t_accept, recs[i].t_written, recs[i].t_dead, recs[i].uncertain,
+                  recs[i].broken, recs[i].flipped, recs[i].e == r.entry, ist_key_match(
+                  stored_form(recs[i].e), pd.p.probe.key, gm, 1'b1), recs[i].e);
+            end
+          end
+        end
+      end
+    endfunction
+
+    // Miss check: no entry that was surely present at the probe's read may match
+    function void check_miss(input ist_probe_t m);
+      int id;
+      pending_t pd;
+      id = probe_id(m);
+      if (!pend.exists(id)) begin
+        fail($sformatf("miss for port %0d mq %0d with no probe outstanding", m.port, m.mq));
+        return;
+      end
+      pd = pend[id];
+      pend.delete(id);
+      n_misses++;
+      if (m != pd.p.probe) fail("miss does not carry the probe unchanged");
+      if (pd.p.probe.force_walk) return;
+      if (pd.giant_usable) fail($sformatf("miss for vpn %h with a usable giant entry", m.key.vpn));
+      for (int i = 0; i < recs.size(); i++) begin
+        if (recs[i].broken || recs[i].uncertain) continue;
+        if (recs[i].t_written > pd.t_accept || recs[i].t_dead <= pd.t_accept) continue;
+        if (ist_key_match(stored_form(recs[i].e), m.key, gm, 1'b1)) begin
+          fail($sformatf(
+               "miss for vpn %h asid %h although entry %0d (vpn %h) is present",
+               m.key.vpn,
+               m.key.asid,
+               i,
+               recs[i].e.vpn
+               ));
+          return;
+        end
+      end
+    endfunction
+
+    // Error reports must name a word that was written with an injected error, once
+    // until something could have cancelled its scrub
+    function void check_report(input ist_err_t e);
+      bit found;
+      n_reports++;
+      if (e.array != ARR_SLICE || int'(e.inst) != SLICE_ID)
+        fail("error report with wrong array or instance");
+      if (int'(e.index) >= NUM_SETS) fail("error report index out of range");
+      if (e.syndrome == '0) fail("error report with zero syndrome");
+      found = 0;
+      for (int i = 0; i < recs.size() && !found; i++) begin
+        if (!(recs[i].broken || recs[i].flipped)) continue;
+        if (recs[i].group != e.way[2] || recs[i].set != int'(e.index)) continue;
+        if (recs[i].t_written == NEVER && i != fill_rec) continue;
+        if (e.corrected != recs[i].flipped) continue;
+        if (recs[i].reports > 0 && recs[i].t_report > last_fence_or_reset) continue;
+        found = 1;
+        recs[i].reports++;
+        recs[i].t_report = cyc;
+      end
+      if (!found) begin
+        fail($sformatf(
+             "unexpected error report set %0d way %0d corrected %0d", e.index, e.way, e.corrected));
+      end
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // SEC-DED encoder written from the code definition, for giant words
+    function logic [15:0] ecc_check(input logic [255:0] data, input int data_w);
+      int check_w;
+      int ham_w;
+      int pos;
+      int d;
+      logic [15:0] ham;
+      logic overall;
+      check_w = ist_ecc_check_w(data_w);
+      ham_w = check_w - 1;
+      ham = '0;
+      pos = 0;
+      d = 0;
+      while (d < data_w) begin
+        pos++;
+        if ((pos & (pos - 1)) == 0) continue;
+        for (int j = 0; j < ham_w; j++) if (pos[j]) ham[j] ^= data[d];
+        d++;
+      end
+      overall = ^data;
+      for (int j = 0; j < ham_w; j++) overall ^= ham[j];
+      ham[ham_w] = overall;
+      return ham;
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // Stimulus
+
+
+    knobs_t           k;
+    ist_entry_t       pool             [$];
+
+    // Drive-side state
+    logic             drv_probe_valid;
+    ist_slice_probe_t drv_probe;
+    bit               drv_giant_usable;
+    ist_entry_t       drv_giant_entry;
+    int               drv_giant_flips;
+    logic             drv_fill_valid;
+    ist_entry_t       drv_fill;
+    int               next_mq;
+
+    function ist_entry_t random_entry();
+      ist_entry_t e;
+      logic [VPN_W-1:0] base;
+      int pick;
+      e = '0;
+      base = VPN_W'(rnd_below(k.regions)) * VPN_W'(513) + VPN_W'(38'h2_0000_0000);
+      pick = rnd_below(10);
+      e.size = (pick < 6) ? SZ_4K : (pick < 8) ? SZ_64K : SZ_2M;
+      e.napot = e.size == SZ_64K;
+      e.vpn = {base[VPN_W-1:9], 9'(rnd_below(32))};
+      e.ppn = {rnd(), 12'(rnd())} & {{(PPN_W - VPN_W) {1'b1}}, page_mask(e.size)};
+      e.leaf_size = e.size;
+      e.stage = STG_S;
+      if (k.other_stages && chance(20)) e.stage = ist_stage_e'(rnd_below(4));
+      e.s_mode = rnd_below(2);
+      e.g_mode = rnd_below(2);
+      e.asid   = ASID_W'(rnd_below(k.asids));
+      e.glob   = chance(10);
+      e.slot   = (e.stage == STG_S) ? '0 : SLOT_W'(rnd_below(2));
+      e.core   = CORE_W'(rnd_below(2));
+      e.perm   = ist_perm_t'(rnd());
+      e.perm.r = 1'b1;
+      e.gperm  = ist_gperm_t'(rnd());
+      e.pbmt   = 2'(rnd());
+      return e;
+    endfunction
+
+    function ist_key_t key_for(input ist_entry_t e);
+      ist_key_t key;
+      key = key_of(e);
+      key.vmid = '0;
+      if (e.size == SZ_2M) key.vpn[8:0] = 9'(rnd());
+      if (e.napot && chance(25)) key.vpn[3:0] = 4'(rnd());
+      if (e.glob || chance(10)) key.asid = ASID_W'(rnd_below(k.asids + 1));
+      if (gm && chance(50)) key.core = CORE_W'(rnd());
+      return key;
+    endfunction
+
+    function void new_probe();
+      ist_slice_probe_t p;
+      ist_entry_t g;
+      logic [GIANT_DATA_W-1:0] gdata;
+      logic [GIANT_CHECK_W-1:0] gcheck;
+      logic [GIANT_DATA_W+GIANT_CHECK_W-1:0] flip;
+      int b0;
+      int b1;
+      p = '0;
+      p.probe.port = PORT_W'(next_mq >> MQ_W);
+      p.probe.mq = MQ_W'(next_mq);
+      next_mq = (next_mq + 1) % 128;
+      if (pool.size() > 0 && chance(85)) p.probe.key = key_for(pool[rnd_below(pool.size())]);
+      else p.probe.key = key_for(random_entry());
+      p.probe.force_walk = chance(k.p_force);
+      p.probe.attr = ist_req_attr_t'(rnd());
+      drv_giant_usable = 0;
+      drv_giant_flips = 0;
+      if (chance(k.p_giant)) begin
+        // A 1 GiB entry, matching the key or not, with zero, one or two flipped bits
+        g = '0;
+        g.vpn = p.probe.key.vpn;
+        if (chance(30)) g.vpn = g.vpn ^ VPN_W'(1 << 20);
+        g.vpn[17:0] = 18'(rnd());
+        g.size = SZ_1G;
+        g.leaf_size = SZ_1G;
+        g.ppn = {rnd(), 12'(rnd())} & {{(PPN_W - 18) {1'b1}}, 18'h0};
+        g.stage = p.probe.key.stage;
+        g.s_mode = p.probe.key.s_mode;
+        g.g_mode = p.probe.key.g_mode;
+        g.asid = p.probe.key.asid;
+        g.slot = p.probe.key.slot;
+        g.core = p.probe.key.core;
+        g.perm = ist_perm_t'(rnd());
+        gdata = {1'b1, g};
+        gcheck = GIANT_CHECK_W'(ecc_check(256'(gdata), GIANT_DATA_W));
+        drv_giant_flips = rnd_below(3);
+        flip = '0;
+        b0 = rnd_below(GIANT_DATA_W + GIANT_CHECK_W);
+        b1 = (b0 + 1 + rnd_below(GIANT_DATA_W + GIANT_CHECK_W - 1)) %
+            (GIANT_DATA_W + GIANT_CHECK_W);
+        if (drv_giant_flips >= 1) flip[b0] = 1'b1;
+        if (drv_giant_flips == 2) flip[b1] = 1'b1;
+        {gcheck, gdata} = {gcheck, gdata} ^ flip;
+        p.giant_hit = 1'b1;
+        p.giant_idx = GIANT_W'(rnd());
+        p.giant_data = gdata;
+        p.giant_check = gcheck;
+        drv_giant_entry = g;
+        drv_giant_usable = (drv_giant_flips < 2) && ist_key_match(g, p.probe.key, gm, 1'b1);
+      end
+      drv_probe = p;
+      drv_probe_valid = 1'b1;
+    endfunction
+
+    function ist_fence_op_t random_fence();
+      ist_fence_op_t op;
+      int pick;
+      op = '0;
+      op.kind = FK_VMA;
+      pick = rnd_below(10);
+      if (pick < 6) begin
+        op.has_addr = 1'b1;
+        if (pool.size() > 0 && chance(70)) op.vpn = pool[rnd_below(pool.size())].vpn;
+        else op.vpn = random_entry().vpn;
+        if (chance(30)) op.vpn[8:0] = 9'(rnd());
+        op.has_asid = chance(40);
+      end else if (pick < 9) begin
+        op.has_asid = 1'b1;
+      end
+      op.asid = ASID_W'(rnd_below(k.asids));
+      op.core = 3'(rnd());
+      return op;
+    endfunction
+
+    function ist_entry_t plain_entry(input logic [VPN_W-1:0] vpn, input ist_size_e size);
+      ist_entry_t e;
+      e = '0;
+      e.vpn = vpn;
+      e.size = size;
+      e.leaf_size = size;
+      e.napot = size == SZ_64K;
+      e.ppn = {12'h0, 32'(vpn) + 32'h1000} & {{(PPN_W - VPN_W) {1'b1}}, page_mask(size)};
+      e.asid = 16'h11;
+      e.perm = '{r: 1'b1, w: 1'b1, x: 1'b0, u: 1'b0, d: 1'b1};
+      return e;
+    endfunction
+
+  endclass
+
+  slice_model m = new();
+
+  // ---------------------------------------------------------------------------
+  // One cycle: the tasks drive at the falling edge, and the monitor below samples two
+  // time units later what the next rising edge will take. Tasks look at the model
+  // three units after the falling edge, once the monitor has run.
+
+  task automatic start_fence(input ist_fence_op_t op);
+    fence_op = op;
+    fence_start = 1'b1;
+    running_op = op;
+    fence_running = 1;
+    fence_dones = 0;
+    m.n_fences++;
+  endtask
+
+  task automatic sample ();
+    // Handshakes of this cycle
+    if (rst_n && fence_start) fence_t_start = m.cyc;
+    if (rst_n && probe_valid && probe_ready) begin
+      pending_t pd;
+      int id;
+      pd.p = probe;
+      pd.t_accept = m.cyc;
+      pd.giant_usable = m.drv_giant_usable && !probe.probe.force_walk;
+      pd.giant_entry = m.drv_giant_entry;
+      id = m.probe_id(probe.probe);
+      if (m.pend.exists(id)) m.fail("probe id reused while outstanding");
+      m.pend[id] = pd;
+      m.n_probes++;
+      if (probe.giant_hit && !probe.probe.force_walk && m.drv_giant_flips > 0) begin
+        fix_t f;
+        f.drop = !m.drv_giant_usable;
+        f.idx  = probe.giant_idx;
+        m.fix_expect.push_back(f);
+      end
+      m.drv_probe_valid = 1'b0;
+    end
+    if (rst_n && res_valid && res_ready) m.check_hit(res);
+    if (rst_n && miss_valid && miss_ready) m.check_miss(miss);
+    if (rst_n && fill_valid && fill_ready) begin
+      // A fill needs its S1 read, S2, S3 and its write before the next can be taken, and
+      // o_fill_busy stays high when the next is taken in the cycle after the write.
+      if (m.fill_rec >= 0) begin
+        if (m.cyc - m.recs[m.fill_rec].t_accept < 4)
+          m.fail("fill accepted while another is unwritten");
+        m.model_fill_written();
+      end
+      m.model_fill_accept(fill);
+      m.pool.push_back(fill);
+      if (m.pool.size() > 64) void'(m.pool.pop_front());
+      m.drv_fill_valid = 1'b0;
+      if (!fill_busy) m.fail("o_fill_busy low in the cycle a fill is accepted");
+    end else if (rst_n && m.fill_rec >= 0 && !fill_busy) begin
+      m.model_fill_written();
+    end
+    if (rst_n && inj_taken) begin
+      if (!inj_pending) m.fail("o_inj_taken without an armed injection");
+      inj_pending = 0;
+      m.n_inj++;
+    end
+    if (rst_n && giant_fix_valid) begin
+      m.n_fixes++;
+      if (m.fix_expect.size() == 0) begin
+        m.fail("unexpected giant fix");
+      end else begin
+        fix_t f;
+        f = m.fix_expect.pop_front();
+        if (f.drop != giant_fix.drop || f.idx != giant_fix.idx) begin
+          m.fail($sformatf(
+                 "giant fix drop %0d idx %0d, expected drop %0d idx %0d",
+                 giant_fix.drop,
+                 giant_fix.idx,
+                 f.drop,
+                 f.idx
+                 ));
+        end
+      end
+    end
+    if (rst_n && err.valid) m.check_report(err);
+    if (rst_n && fence_done) begin
+      if (!fence_running || fence_dones > 0) m.fail("o_fence_done without a running fence");
+      else if (m.cyc == fence_t_start) m.fail("o_fence_done in the cycle of the start");
+      fence_dones++;
+      fence_cycles_last = m.cyc - fence_t_start;
+      m.model_fence_done(running_op);
+      m.last_fence_or_reset = m.cyc;
+      fence_running = 0;
+    end
+    if (rst_n && (probe_ready || fill_ready) && !init_done) m.fail("ready before initialization");
+  endtask
+
+  // The word of the fill being written carries the injection
+  task automatic note_injection();
+    if (inj_taken && m.fill_rec >= 0) begin
+      if (inj_double) m.recs[m.fill_rec].broken = 1;
+      else m.recs[m.fill_rec].flipped = 1;
+    end
+  endtask
+
+  task automatic check_probe_ages();
+    foreach (m.pend[id]) begin
+      if (m.cyc - m.pend[id].t_accept > PROBE_LIMIT) begin
+        m.fail($sformatf("probe %0d unanswered after %0d cycles", id, PROBE_LIMIT));
+        m.pend.delete(id);
+      end
+    end
+  endtask
+
+  // Monitor
+  always begin
+    @(negedge clk);
+    m.cyc++;
+    #2;
+    note_injection();
+    sample ();
+    check_probe_ages();
+  end
+
+  task automatic drive_defaults();
+    fence_start = 1'b0;
+    probe_valid = m.drv_probe_valid;
+    probe = m.drv_probe;
+    fill_valid = m.drv_fill_valid;
+    fill = m.drv_fill;
+    res_ready = m.chance(m.k.p_res_ready);
+    miss_ready = m.chance(m.k.p_miss_ready);
+    inj.armed = inj_pending;
+  endtask
+
+  // One plain cycle
+  task automatic step();
+    @(negedge clk);
+    drive_defaults();
+    #3;
+  endtask
+
+  // Random traffic for a number of cycles
+  task automatic traffic(input int cycles);
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      if (!m.drv_probe_valid && m.chance(m.k.p_probe) && m.pend.size() < 100) m.new_probe();
+      if (!m.drv_fill_valid && m.fill_rec < 0 && m.chance(m.k.p_fill)) begin
+        m.drv_fill = m.random_entry();
+        m.drv_fill_valid = 1'b1;
+        if (!inj_pending && m.chance(m.k.p_inj)) arm_injection(m.chance(40));
+      end
+      drive_defaults();
+      if (!fence_running && m.chance(m.k.p_fence)) start_fence(m.random_fence());
+      #3;
+    end
+  endtask
+
+  task automatic arm_injection(input bit two);
+    int b0;
+    int b1;
+    inj_pending = 1;
+    inj_double = two;
+    b0 = m.rnd_below(SLICE_CODE_W);
+    b1 = (b0 + 1 + m.rnd_below(SLICE_CODE_W - 1)) % SLICE_CODE_W;
+    inj.inst = 4'(SLICE_ID);
+    inj.two = two;
+    inj.bit0 = INJ_BIT_W'(b0);
+    inj.bit1 = INJ_BIT_W'(b1);
+  endtask
+
+  // Stop new work and let everything finish
+  task automatic drain();
+    int c;
+    c = 0;
+    while ((m.drv_probe_valid || m.drv_fill_valid || m.pend.size() > 0 || m.fill_rec >= 0 || fence_running) &&
+           c < 5000) begin
+      @(negedge clk);
+      c++;
+      drive_defaults();
+      res_ready  = 1'b1;
+      miss_ready = 1'b1;
+      #3;
+    end
+    if (c >= 5000) m.fail("drain did not finish");
+    if (m.fix_expect.size() != 0)
+      m.fail($sformatf("%0d giant fixes never came", m.fix_expect.size()));
+  endtask
+
+  // Reset for some cycles, then wait for initialization and return its cycle count
+  task automatic do_reset(output int init_cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    m.drv_probe_valid = 1'b0;
+    m.drv_fill_valid = 1'b0;
+    inj_pending = 0;
+    fence_running = 0;
+    drive_defaults();
+    m.model_reset();
+    m.last_fence_or_reset = m.cyc;
+    repeat (3) @(negedge clk);
+    // The cycle in which reset is released already initializes the first set
+    rst_n = 1'b1;
+    init_cycles = 1;
+    forever begin
+      @(negedge clk);
+      if (init_done) begin
+        // First cycle after initialization: a probe must be taken right away
+        if (probe_at_init) m.new_probe();
+        drive_defaults();
+        #1;
+        if (probe_at_init && !(probe_valid && probe_ready))
+          m.fail("probe refused in the first cycle after initialization");
+        #2;
+        break;
+      end
+      init_cycles++;
+      drive_defaults();
+      #3;
+      if (init_cycles > 4 * NUM_SETS + 10) begin
+        m.fail("initialization does not finish");
+        break;
+      end
+    end
+  endtask
+
+  task automatic do_fill(input ist_entry_t e);
+    m.drv_fill = e;
+    m.drv_fill_valid = 1'b1;
+    while (m.drv_fill_valid) step();
+    while (m.fill_rec >= 0) step();
+  endtask
+
+  // Send a probe for a key and wait for its outcome; returns 1 on a hit
+  task automatic do_probe(input ist_key_t key, output bit hit, output ist_entry_t answer);
+    int before_hits;
+    int before_misses;
+    m.drv_probe = '0;
+    m.drv_probe.probe.port = PORT_W'(m.next_mq >> MQ_W);
+    m.drv_probe.probe.mq = MQ_W'(m.next_mq);
+    m.next_mq = (m.next_mq + 1) % 128;
+    m.drv_probe.probe.key = key;
+    m.drv_probe_valid = 1'b1;
+    m.drv_giant_usable = 0;
+    m.drv_giant_flips = 0;
+    before_hits = m.n_hits;
+    before_misses = m.n_misses;
+    answer = '0;
+    while (m.n_hits == before_hits && m.n_misses == before_misses) begin
+      @(negedge clk);
+      drive_defaults();
+      res_ready  = 1'b1;
+      miss_ready = 1'b1;
+      #1;
+      if (res_valid) answer = res.entry;
+      #2;
+      if (m.cyc > WATCHDOG) break;
+    end
+    hit = m.n_hits != before_hits;
+  endtask
+
+  task automatic do_fence(input ist_fence_op_t op, output int cycles);
+    @(negedge clk);
+    drive_defaults();
+    start_fence(op);
+    #3;
+    while (fence_running) begin
+      step();
+      if (m.cyc - fence_t_start > 8 * NUM_SETS + 100) begin
+        m.fail("fence never completes");
+        break;
+      end
+    end
+    cycles = int'(fence_cycles_last);
+  endtask
+
+  task automatic expect_hit(input ist_entry_t e, input string what);
+    bit hit;
+    ist_entry_t answer;
+    do_probe(m.key_of(e), hit, answer);
+    if (!hit) m.fail($sformatf("%s: expected a hit", what));
+    else if (answer != e) m.fail($sformatf("%s: hit returned another entry", what));
+  endtask
+
+  task automatic expect_miss(input ist_key_t key, input string what);
+    bit hit;
+    ist_entry_t answer;
+    do_probe(key, hit, answer);
+    if (hit) m.fail($sformatf("%s: expected a miss", what));
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  task automatic set_knobs_default();
+    m.k.p_probe = 90;
+    m.k.p_fill = 15;
+    m.k.p_fence = 0;
+    m.k.p_inj = 0;
+    m.k.p_giant = 0;
+    m.k.p_force = 3;
+    m.k.p_res_ready = 80;
+    m.k.p_miss_ready = 80;
+    m.k.regions = 6;
+    m.k.asids = 3;
+    m.k.other_stages = 0;
+  endtask
+
+  task automatic test_init_probe();
+    int init_cycles;
+    bit hit;
+    ist_entry_t answer;
+    ist_entry_t e;
+    probe_at_init = 1;
+    do_reset(init_cycles);
+    probe_at_init = 0;
+    $display("INFO init took %0d cycles for %0d sets", init_cycles, NUM_SETS);
+    if (init_cycles < NUM_SETS || init_cycles > NUM_SETS + 2) m.fail("initialization cycle count");
+    drain();
+    if (m.n_misses + m.n_hits != 1 || m.n_hits != 0)
+      m.fail("first probe after initialization not answered as a miss");
+    e = m.plain_entry(38'h12_3456_7801, SZ_4K);
+    do_probe(m.key_of(e), hit, answer);
+    if (hit) m.fail("hit in an empty slice");
+    do_fill(e);
+    expect_hit(e, "after fill");
+  endtask
+
+  // A fill already in the pipeline when an address fence arrives must not survive it
+  task automatic test_fill_fence();
+    int init_cycles;
+    int cycles;
+    ist_entry_t e;
+    ist_fence_op_t op;
+    do_reset(init_cycles);
+    for (int lag = 0; lag < 6; lag++) begin
+      e = m.plain_entry(38'h05_0000_0200 + 38'(lag * 8), SZ_4K);
+      op = '0;
+      op.kind = FK_VMA;
+      op.has_addr = 1'b1;
+      op.vpn = e.vpn;
+      m.drv_fill = e;
+      m.drv_fill_valid = 1'b1;
+      while (m.drv_fill_valid) step();
+      repeat (lag) step();
+      do_fence(op, cycles);
+      $display("INFO fill-fence lag %0d: fence took %0d cycles", lag, cycles);
+      if (m.fill_rec >= 0) m.fail("fill still unwritten after the fence");
+      expect_miss(m.key_of(e), "fill against fence");
+    end
+    // Fill accepted in the same cycle as the fence start
+    e = m.plain_entry(38'h05_0000_0400, SZ_4K);
+    op = '0;
+    op.has_addr = 1'b1;
+    op.vpn = e.vpn;
+    m.drv_fill = e;
+    m.drv_fill_valid = 1'b1;
+    @(negedge clk);
+    drive_defaults();
+    start_fence(op);
+    #1;
+    if (!(fill_valid && fill_ready)) m.fail("fill not accepted next to the fence start");
+    #2;
+    while (fence_running) step();
+    expect_miss(m.key_of(e), "fill in the fence start cycle");
+  endtask
+
+  // A scrub queued by a fill's read is cancelled by that fill's write to the same way
+  task automatic test_scrub_cancel();
+    int init_cycles;
+    ist_entry_t x;
+    ist_entry_t y;
+    do_reset(init_cycles);
+    x = m.plain_entry(38'h07_0000_0123, SZ_4K);
+    y = x;
+    y.ppn = 44'h0_0abc_d000 >> 12;
+    y.pbmt = 2'd1;
+    arm_injection(0);
+    inj.bit0 = 9'd20;
+    do_fill(x);
+    if (!m.recs[m.recs.size()-1].flipped) m.fail("injection not taken by the fill");
+    do_fill(y);
+    repeat (4) step();
+    expect_hit(y, "replacing fill after a pending scrub");
+    repeat (4) step();
+    expect_hit(y, "replacing fill, later");
+    if (m.n_reports != 1) m.fail($sformatf("expected one error report, got %0d", m.n_reports));
+  endtask
+
+  // A double-bit error drops the word, the probe misses and the error counts once
+  task automatic test_drop();
+    int init_cycles;
+    ist_entry_t x;
+    do_reset(init_cycles);
+    x = m.plain_entry(38'h09_1111_0042, SZ_4K);
+    arm_injection(1);
+    do_fill(x);
+    expect_miss(m.key_of(x), "uncorrectable word");
+    expect_miss(m.key_of(x), "dropped word");
+    repeat (5) step();
+    expect_miss(m.key_of(x), "dropped word, later");
+    if (m.n_reports != 1) m.fail($sformatf("expected one error report, got %0d", m.n_reports));
+    if (err.valid) m.fail("report after the drop");
+    do_fill(x);
+    expect_hit(x, "refill after drop");
+    if (m.n_reports != 1) m.fail("report after refill");
+  endtask
+
+  // A corrected word is used at once, scrubbed, and reported once
+  task automatic test_scrub_once();
+    int init_cycles;
+    ist_entry_t x;
+    ist_key_t key;
+    do_reset(init_cycles);
+    x = m.plain_entry(38'h0b_2222_0100, SZ_2M);
+    arm_injection(0);
+    inj.bit0 = INJ_BIT_W'(SLICE_CODE_W - 1);
+    do_fill(x);
+    // Back-to-back probes read the word before the scrub lands
+    key = m.key_of(x);
+    for (int i = 0; i < 12; i++) begin
+      m.drv_probe = '0;
+      m.drv_probe.probe.port = PORT_W'(m.next_mq >> MQ_W);
+      m.drv_probe.probe.mq = MQ_W'(m.next_mq);
+      m.next_mq = (m.next_mq + 1) % 128;
+      m.drv_probe.probe.key = key;
+      m.drv_probe_valid = 1'b1;
+      while (m.drv_probe_valid) step();
+    end
+    drain();
+    if (m.n_hits != 12) m.fail($sformatf("corrected word: %0d of 12 probes hit", m.n_hits));
+    if (m.n_reports != 1) m.fail($sformatf("corrected word: %0d reports, expected 1", m.n_reports));
+    expect_hit(x, "after scrub");
+    if (m.n_reports != 1) m.fail("report after the scrub");
+  endtask
+
+  // Giant entry confirmed, corrected, dropped, and stale after correction
+  task automatic test_giant();
+    int init_cycles;
+    ist_entry_t g;
+    ist_key_t key;
+    logic [GIANT_DATA_W-1:0] gdata;
+    logic [GIANT_CHECK_W-1:0] gcheck;
+    int case_flips[4] = '{0, 1, 2, 1};
+    do_reset(init_cycles);
+    for (int c = 0; c < 4; c++) begin
+      g = m.plain_entry(38'h00_4000_0000 + 38'(c << 18), SZ_4K);
+      g.size = SZ_1G;
+      g.leaf_size = SZ_1G;
+      g.ppn = 44'h123 << 18;
+      key = m.key_of(g);
+      key.vpn[17:0] = 18'h2_3456;
+      gdata = {1'b1, g};
+      if (c == 3) begin
+        // Stored bits match the key only because of the flip
+        gdata[VPN_W-1+(ENTRY_W-VPN_W)] = !gdata[VPN_W-1+(ENTRY_W-VPN_W)];
+        gcheck = GIANT_CHECK_W'(m.ecc_check(256'(gdata), GIANT_DATA_W));
+        gdata[VPN_W-1+(ENTRY_W-VPN_W)] = !gdata[VPN_W-1+(ENTRY_W-VPN_W)];
+        g = ist_entry_t'(gdata[ENTRY_W-1:0]);
+      end else begin
+        gcheck = GIANT_CHECK_W'(m.ecc_check(256'(gdata), GIANT_DATA_W));
+        if (case_flips[c] >= 1) gdata[5] = !gdata[5];
+        if (case_flips[c] == 2) gcheck[2] = !gcheck[2];
+      end
+      m.drv_probe = '0;
+      m.drv_probe.probe.port = 3'd1;
+      m.drv_probe.probe.mq = MQ_W'(c);
+      m.drv_probe.probe.key = key;
+      m.drv_probe.giant_hit = 1'b1;
+      m.drv_probe.giant_idx = GIANT_W'(c + 3);
+      m.drv_probe.giant_data = gdata;
+      m.drv_probe.giant_check = gcheck;
+      m.drv_probe_valid = 1'b1;
+      m.drv_giant_flips = case_flips[c];
+      m.drv_giant_entry = g;
+      m.drv_giant_usable = (c < 2);
+      while (m.drv_probe_valid) step();
+      drain();
+    end
+    if (m.n_hits != 2 || m.n_misses != 2)
+      m.fail($sformatf("giant: %0d hits %0d misses, expected 2 and 2", m.n_hits, m.n_misses));
+    if (m.n_fixes != 3) m.fail($sformatf("giant: %0d fixes, expected 3", m.n_fixes));
+    if (m.n_reports != 0) m.fail("giant m.errors must not be reported as slice m.errors");
+  endtask
+
+  // A NAPOT fill answers as the 64 KiB page for its own 4 KiB piece only
+  task automatic test_napot();
+    int init_cycles;
+    ist_entry_t x;
+    ist_key_t key;
+    bit hit;
+    ist_entry_t answer;
+    do_reset(init_cycles);
+    x = m.plain_entry(38'h0c_0000_0035, SZ_64K);
+    do_fill(x);
+    do_probe(m.key_of(x), hit, answer);
+    if (!hit) m.fail("napot piece did not hit");
+    else if (answer.size != SZ_64K || !answer.napot || answer != x)
+      m.fail("napot answer is not the 64 KiB entry");
+    key = m.key_of(x);
+    key.vpn[3:0] = 4'h6;
+    expect_miss(key, "other piece of the napot page");
+    // Walk of the other piece adds it next to the first
+    x.vpn[3:0] = 4'h6;
+    do_fill(x);
+    expect_hit(x, "second napot piece");
+    x.vpn[3:0] = 4'h5;
+    expect_hit(x, "first napot piece still there");
+  endtask
+
+  // 4 KiB and 2 MiB entries of one address meet in the slice
+  task automatic test_4k_2m();
+    int init_cycles;
+    ist_entry_t page4k;
+    ist_entry_t page2m;
+    ist_key_t key;
+    bit hit;
+    ist_entry_t answer;
+    do_reset(init_cycles);
+    page4k = m.plain_entry(38'h0d_0000_0a07, SZ_4K);
+    page2m = m.plain_entry(38'h0d_0000_0a07, SZ_2M);
+    page2m.asid = page4k.asid;
+    do_fill(page4k);
+    do_fill(page2m);
+    do_probe(m.key_of(page4k), hit, answer);
+    if (!hit || (answer != page4k && answer != page2m))
+      m.fail("4k/2m address did not hit one of its entries");
+    key = m.key_of(page4k);
+    key.vpn[8:0] = 9'h1f0;
+    do_probe(key, hit, answer);
+    if (!hit || answer != page2m) m.fail("other 4k page of the 2m page did not hit the 2m entry");
+    if (m.place_group(page4k) == m.place_group(page2m)) m.fail("4k and 2m entries share a group");
+  endtask
+
+  // Fence timing and coverage: ASID sweep, blind, address
+  task automatic test_fence_timing();
+    int init_cycles;
+    int cycles;
+    ist_entry_t a;
+    ist_entry_t b;
+    ist_entry_t c;
+    ist_fence_op_t op;
+    do_reset(init_cycles);
+    a = m.plain_entry(38'h0e_0000_1001, SZ_4K);
+    b = m.plain_entry(38'h0e_0000_2002, SZ_4K);
+    b.asid = 16'h22;
+    c = m.plain_entry(38'h0e_0000_3003, SZ_2M);
+    c.asid = 16'h22;
+    c.glob = 1'b1;
+    do_fill(a);
+    do_fill(b);
+    do_fill(c);
+    op = '0;
+    op.has_asid = 1'b1;
+    op.asid = 16'h22;
+    do_fence(op, cycles);
+    $display("INFO ASID sweep fence took %0d cycles for %0d sets", cycles, NUM_SETS);
+    if (cycles > 2 * NUM_SETS + 8) m.fail("ASID sweep too slow");
+    expect_hit(a, "other ASID survives the sweep");
+    expect_miss(m.key_of(b), "swept ASID");
+    expect_hit(c, "global entry survives the ASID sweep");
+    // Worst case: every set holds a covered word
+    for (int s = 0; s < 2 * NUM_SETS; s++) begin
+      b = m.plain_entry(38'h0f_0000_0000 + 38'(s * 515), SZ_4K);
+      b.asid = 16'h33;
+      do_fill(b);
+    end
+    op.asid = 16'h33;
+    do_fence(op, cycles);
+    $display("INFO ASID sweep fence with a covered word in many sets took %0d cycles", cycles);
+    if (cycles > 2 * NUM_SETS + 8) m.fail("loaded ASID sweep too slow");
+    for (int s = 0; s < 2 * NUM_SETS; s += 7) begin
+      b = m.plain_entry(38'h0f_0000_0000 + 38'(s * 515), SZ_4K);
+      b.asid = 16'h33;
+      expect_miss(m.key_of(b), "loaded ASID sweep");
+    end
+    do_fill(a);
+    do_fill(c);
+    op = '0;
+    op.has_addr = 1'b1;
+    op.vpn = a.vpn;
+    do_fence(op, cycles);
+    $display("INFO address fence took %0d cycles", cycles);
+    if (cycles > 10) m.fail("address fence too slow");
+    expect_miss(m.key_of(a), "address fence");
+    expect_hit(c, "address fence of another page");
+    op = '0;
+    do_fence(op, cycles);
+    $display("INFO blind fence took %0d cycles for %0d sets", cycles, NUM_SETS);
+    if (cycles > NUM_SETS + 6) m.fail("blind fence too slow");
+    expect_miss(m.key_of(c), "blind fence");
+  endtask
+
+  // Two fills whose keys overlap replace each other, so no key ever sees two hits
+  task automatic test_overlap();
+    int init_cycles;
+    bit hit;
+    ist_entry_t answer;
+    ist_entry_t a;
+    ist_entry_t b;
+    ist_entry_t c;
+    do_reset(init_cycles);
+    a = m.plain_entry(38'h10_0000_0777, SZ_4K);
+    a.asid = 16'h5;
+    b = a;
+    b.asid = 16'h7;
+    b.ppn = b.ppn + 1;
+    c = a;
+    c.glob = 1'b1;
+    c.ppn = c.ppn + 2;
+    do_fill(a);
+    do_fill(b);
+    expect_hit(a, "asid 5");
+    expect_hit(b, "asid 7");
+    do_fill(c);
+    expect_hit(c, "global entry for asid 5");
+    do_probe(m.key_of(b), hit, answer);
+    if (!hit || answer != c) m.fail("global entry for asid 7");
+  endtask
+
+  // More fills into one set than it has ways
+  task automatic test_evict();
+    int init_cycles;
+    ist_entry_t e;
+    ist_entry_t first[$];
+    int hits;
+    bit hit;
+    ist_entry_t answer;
+    do_reset(init_cycles);
+    // Pick 4 KiB pages that land in one group and set
+    e = m.plain_entry(38'h11_0000_0000, SZ_4K);
+    first.push_back(e);
+    for (int j = 1; first.size() < 7 && j < 100000; j++) begin
+      ist_entry_t cand;
+      cand = m.plain_entry(38'h11_0000_0000 + 38'(j), SZ_4K);
+      cand.asid = 16'(first.size());
+      if (m.place_group(cand) == m.place_group(e) && m.place_set(cand) == m.place_set(e))
+        first.push_back(cand);
+    end
+    if (first.size() < 7) m.fail("no seven pages found for one set");
+    foreach (first[i]) do_fill(first[i]);
+    hits = 0;
+    foreach (first[i]) begin
+      do_probe(m.key_of(first[i]), hit, answer);
+      if (hit) hits++;
+    end
+    $display("INFO %0d of 7 entries of one set region still hit", hits);
+    if (hits < 4) m.fail("fewer entries than ways survived");
+  endtask
+
+
+  // Counterexample of the fence-entry rule: an old fill is in S3 when a blind fence
+  // starts, and must not be written after the fence's done
+  task automatic test_slice_fence_behind_fill();
+    int init_cycles;
+    int cycles;
+    ist_entry_t e;
+    ist_fence_op_t op;
+    do_reset(init_cycles);
+    for (int lag = 0; lag < 5; lag++) begin
+      e = m.plain_entry(38'h14_0000_0100 + 38'(lag * 3), SZ_4K);
+      m.drv_fill = e;
+      m.drv_fill_valid = 1'b1;
+      while (m.drv_fill_valid) step();
+      repeat (lag) step();
+      op = '0;
+      do_fence(op, cycles);
+      $display("INFO blind fence %0d cycles after a fill: %0d cycles", lag, cycles);
+      expect_miss(m.key_of(e), "fill behind a blind fence");
+    end
+  endtask
+
+  // Counterexample of the one-fill rule: fills of A and B offered back to back, then B again
+  task automatic test_slice_fills_back_to_back();
+    int init_cycles;
+    ist_entry_t a;
+    ist_entry_t b;
+    ist_entry_t list[3];
+    int accepted;
+    do_reset(init_cycles);
+    a = m.plain_entry(38'h15_0000_0200, SZ_4K);
+    b = a;
+    b.asid = 16'h99;
+    b.ppn = b.ppn + 5;
+    list = '{a, b, b};
+    accepted = 0;
+    m.drv_fill = list[0];
+    m.drv_fill_valid = 1'b1;
+    while (accepted < 3) begin
+      @(negedge clk);
+      drive_defaults();
+      #1;
+      #2;
+      if (!m.drv_fill_valid) begin
+        accepted++;
+        if (accepted < 3) begin
+          m.drv_fill = list[accepted];
+          m.drv_fill_valid = 1'b1;
+        end
+      end
+    end
+    while (m.fill_rec >= 0) step();
+    expect_hit(a, "first of back-to-back fills");
+    expect_hit(b, "second of back-to-back fills");
+  endtask
+
+  // Counterexample of the write-cancel window: a probe reads a corrected word, and a
+  // fill rewrites that way while the probe is in S2 and S3
+  task automatic test_slice_scrub_behind_fill();
+    int init_cycles;
+    ist_entry_t a;
+    ist_entry_t a_new;
+    ist_key_t key;
+    do_reset(init_cycles);
+    a = m.plain_entry(38'h16_0000_0300, SZ_4K);
+    a_new = a;
+    a_new.ppn = a.ppn + 9;
+    arm_injection(0);
+    inj.bit0 = 9'd70;
+    do_fill(a);
+    key = m.key_of(a);
+    m.drv_fill = a_new;
+    m.drv_fill_valid = 1'b1;
+    while (m.drv_fill_valid) step();
+    // The fill was taken in the cycle just sampled: it reads next cycle and writes
+    // three cycles after that. Probe in the two cycles before its write.
+    step();
+    for (int i = 0; i < 2; i++) begin
+      m.drv_probe = '0;
+      m.drv_probe.probe.port = PORT_W'(m.next_mq >> MQ_W);
+      m.drv_probe.probe.mq = MQ_W'(m.next_mq);
+      m.next_mq = (m.next_mq + 1) % 128;
+      m.drv_probe.probe.key = key;
+      m.drv_probe_valid = 1'b1;
+      m.drv_giant_usable = 0;
+      m.drv_giant_flips = 0;
+      step();
+      if (m.drv_probe_valid) m.fail("probe not taken while the fill is in S2 and S3");
+    end
+    drain();
+    repeat (6) step();
+    expect_hit(a_new, "new translation after the window");
+    repeat (6) step();
+    expect_hit(a_new, "new translation, later");
+    if (m.n_reports != 1) m.fail($sformatf("expected one error report, got %0d", m.n_reports));
+  endtask
+
+  // Counterexample of the outcome credit: probes every cycle into blocked outputs
+  task automatic test_slice_outcome_queue_full();
+    int init_cycles;
+    int accepted;
+    ist_entry_t e;
+    do_reset(init_cycles);
+    e = m.plain_entry(38'h17_0000_0400, SZ_4K);
+    do_fill(e);
+    m.k.p_res_ready = 0;
+    m.k.p_miss_ready = 0;
+    m.k.p_probe = 100;
+    m.k.p_fill = 0;
+    m.k.p_force = 20;
+    traffic(60);
+    accepted = m.n_probes;
+    $display("INFO %0d probes accepted with both outputs blocked", accepted);
+    if (accepted == 0 || accepted > 8)
+      m.fail("probe acceptance does not follow the outcome queue room");
+    m.k.p_res_ready  = 30;
+    m.k.p_miss_ready = 30;
+    traffic(400);
+    m.k.p_res_ready = 0;
+    traffic(50);
+    m.k.p_res_ready  = 100;
+    m.k.p_miss_ready = 100;
+    traffic(200);
+    drain();
+    if (m.n_hits == 0 || m.n_misses == 0) m.fail("queue test saw no hits or no misses");
+  endtask
+
+  task automatic test_random(input int cycles, input bit with_reset);
+    int init_cycles;
+    do_reset(init_cycles);
+    m.k.p_fence = 1;
+    m.k.p_inj = 10;
+    m.k.p_giant = 10;
+    m.k.other_stages = 1;
+    traffic(cycles / 2);
+    if (with_reset) begin
+      probe_at_init = 1;
+      do_reset(init_cycles);
+      probe_at_init = 0;
+    end
+    traffic(cycles / 2);
+    drain();
+    $display(
+        "INFO random: %0d probes, %0d hits, %0d misses, %0d fills, %0d fences, %0d injections, %0d reports, %0d giant fixes",
+        m.n_probes, m.n_hits, m.n_misses, m.n_fills, m.n_fences, m.n_inj, m.n_reports, m.n_fixes);
+    if (m.n_hits == 0 || m.n_misses == 0 || m.n_fills == 0)
+      m.fail("random run exercised too little");
+  endtask
+
+  // Global mode: after an all-entries fence, entries of one core answer another
+  task automatic test_global_mode();
+    int init_cycles;
+    int cycles;
+    ist_entry_t e;
+    ist_key_t key;
+    ist_fence_op_t op;
+    bit hit;
+    ist_entry_t answer;
+    do_reset(init_cycles);
+    e = m.plain_entry(38'h12_0000_0042, SZ_4K);
+    e.core = 3'd1;
+    do_fill(e);
+    key = m.key_of(e);
+    key.core = 3'd2;
+    expect_miss(key, "hart-local mode, other core");
+    op = '0;
+    do_fence(op, cycles);
+    global_mode = 1'b1;
+    m.gm = 1'b1;
+    do_fill(e);
+    do_probe(key, hit, answer);
+    if (!hit || answer != e) m.fail("global mode, other core");
+    global_mode = 1'b0;
+    m.gm = 1'b0;
+    do_fence(op, cycles);
+  endtask
+
+  // Reset with probes, a fill and a fence in flight
+  task automatic test_reset_mid();
+    int init_cycles;
+    do_reset(init_cycles);
+    m.k.p_fence = 2;
+    traffic(300);
+    if (!m.drv_fill_valid && m.fill_rec < 0) begin
+      m.drv_fill = m.random_entry();
+      m.drv_fill_valid = 1'b1;
+    end
+    step();
+    if (!fence_running) start_fence(m.random_fence());
+    step();
+    probe_at_init = 1;
+    do_reset(init_cycles);
+    probe_at_init = 0;
+    if (init_cycles < NUM_SETS) m.fail("initialization after mid-traffic reset too short");
+    m.k.p_fence = 1;
+    traffic(600);
+    drain();
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    m.rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed) * 64'h1000_0001;
+    m.errors = 0;
+    m.cyc = 0;
+    m.fill_rec = -1;
+    m.next_mq = 0;
+    m.drv_probe_valid = 0;
+    m.drv_fill_valid = 0;
+    m.drv_probe = '0;
+    m.drv_fill = '0;
+    inj = '0;
+    inj_pending = 0;
+    fence_running = 0;
+    probe_at_init = 0;
+    fence_op = '0;
+    fence_start = 0;
+    global_mode = 1'b0;
+    m.gm = 1'b0;
+    rst_n = 1'b0;
+    set_knobs_default();
+    drive_defaults();
+    case (test_name)
+      "init_probe": test_init_probe();
+      "fill_fence": test_fill_fence();
+      "scrub_cancel": test_scrub_cancel();
+      "drop": test_drop();
+      "scrub_once": test_scrub_once();
+      "giant": test_giant();
+      "napot": test_napot();
+      "4k_2m": test_4k_2m();
+      "fence_timing": test_fence_timing();
+      "overlap": test_overlap();
+      "evict": test_evict();
+      "global_mode": test_global_mode();
+      "reset_mid": test_reset_mid();
+      "slice_fence_behind_fill": test_slice_fence_behind_fill();
+      "slice_fills_back_to_back": test_slice_fills_back_to_back();
+      "slice_scrub_behind_fill": test_slice_scrub_behind_fill();
+      "slice_outcome_queue_full": test_slice_outcome_queue_full();
+      "random": test_random(20000, 0);
+      "random_reset": test_random(20000, 1);
+      default: m.fail({"unknown test ", test_name});
+    endcase
+    drain();
+    if (m.pend.size() != 0) m.fail($sformatf("%0d probes never answered", m.pend.size()));
+    if (m.errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s (%0d m.errors)", test_name, m.errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("ERROR watchdog expired");
+    $display("FAIL %s (watchdog)", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,657 @@
+// L2 TLB slice: eight ways of NUM_SETS sets in two groups of four, each way one
+// single-port RAM with SEC-DED over its word. S1 gives the RAM cycle to initialization,
+// fence, fill, scrub and drop, or a probe, in that order, and reads or writes the ways.
+// ist_slice_lookup corrects and compares the words in S2 and S3. A probe is accepted only
+// when no write is due and both output queues have room for its outcome, so no stage stalls.
+module ist_slice
+  import ist_pkg::*;
+  import ist_slice_pkg::*;
+#(
+    parameter int SLICE_ID = 0,
+    parameter int NUM_SETS = 256
+) (
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_global_mode,
+    output logic o_init_done,
+
+    // Probes from the router
+    input  logic             i_probe_valid,
+    output logic             o_probe_ready,
+    input  ist_slice_probe_t i_probe,
+
+    // Hits toward the router
+    output logic        o_res_valid,
+    output ist_result_t o_res,
+    input  logic        i_res_ready,
+
+    // Misses toward the walker pool
+    output logic       o_miss_valid,
+    output ist_probe_t o_miss,
+    input  logic       i_miss_ready,
+
+    // Giant word repair
+    output logic           o_giant_fix_valid,
+    output ist_giant_fix_t o_giant_fix,
+
+    // Fills
+    input  logic       i_fill_valid,
+    input  ist_entry_t i_fill,
+    output logic       o_fill_ready,
+    output logic       o_fill_busy,
+
+    // Fences
+    input  logic          i_fence_start,
+    input  ist_fence_op_t i_fence_op,
+    output logic          o_fence_done,
+
+    // Errors and injection
+    output ist_err_t o_err,
+    input  ist_inj_t i_inj,
+    output logic     o_inj_taken
+);
+
+  localparam int IDX_W = $clog2(NUM_SETS);
+  localparam int CNT_W = IDX_W + 1;
+  localparam int OUT_DEPTH = 4;
+  localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam int REPAIR_SLOTS = 2;
+  localparam int FENCE_Q_DEPTH = 4;
+  localparam int FENCE_Q_W = 2 * IDX_W + WAYS;
+
+  typedef enum logic [3:0] {
+    S1_IDLE     = 4'd0,
+    S1_INIT     = 4'd1,
+    S1_BLIND    = 4'd2,
+    S1_FENCE_WR = 4'd3,
+    S1_FENCE_RD = 4'd4,
+    S1_FILL_WR  = 4'd5,
+    S1_FILL_RD  = 4'd6,
+    S1_REPAIR   = 4'd7,
+    S1_PROBE    = 4'd8
+  } s1_op_e;
+
+  typedef enum logic [1:0] {
+    FILL_IDLE  = 2'd0,
+    FILL_READ  = 2'd1,
+    FILL_PIPE  = 2'd2,
+    FILL_WRITE = 2'd3
+  } fill_state_e;
+
+  // Initialization
+  logic                                                       init_done_r;
+  logic             [                  CNT_W-1:0]             init_count_r;
+
+  // Fence
+  logic                                                       fence_hold_r;
+  logic                                                       fence_active_r;
+  logic                                                       fence_done_r;
+  ist_slice_fence_e                                           fence_mode_r;
+  logic             [                  CNT_W-1:0]             fence_idx_r;
+  ist_fence_op_t                                              fence_op_r;
+  logic                                                       fence_enter;
+  logic                                                       fence_finish;
+  logic             [                  CNT_W-1:0]             fence_limit;
+  ist_slice_fence_e                                           fence_mode;
+  logic             [                        1:0][ IDX_W-1:0] fence_rd_addr;
+  logic                                                       fence_q_push_ready;
+  logic                                                       fence_q_valid;
+  logic             [              FENCE_Q_W-1:0]             fence_q_head;
+  logic             [                        1:0][ IDX_W-1:0] fence_q_addr;
+  logic             [                   WAYS-1:0]             fence_q_mask;
+  logic             [$clog2(FENCE_Q_DEPTH+1)-1:0]             fence_q_count;
+
+  // Fill
+  fill_state_e                                                fill_state_r;
+  ist_entry_t                                                 fill_r;
+  logic             [                  WAY_W-1:0]             fill_way_r;
+  logic             [                   WAYS-1:0]             fill_kill_r;
+  logic             [                   WAYS-1:0]             fill_kill;
+  ist_slice_word_t                                            fill_word;
+  logic                                                       fill_group;
+  logic             [                  IDX_W-1:0]             fill_set;
+  logic                                                       fill_accept;
+
+  // Scrub and drop slots
+  logic             [           REPAIR_SLOTS-1:0]             repair_valid_r;
+  logic             [                  WAY_W-1:0]             repair_way_r       [REPAIR_SLOTS];
+  logic             [                  IDX_W-1:0]             repair_set_r       [REPAIR_SLOTS];
+  logic                                                       repair_drop_r      [REPAIR_SLOTS];
+  ist_slice_word_t                                            repair_word_r      [REPAIR_SLOTS];
+  logic             [           REPAIR_SLOTS-1:0]             repair_cancel;
+  logic                                                       repair_pick;
+  logic                                                       repair_free;
+  logic                                                       repair_slot;
+  logic                                                       repair_dup;
+  logic                                                       repair_push;
+  logic                                                       report;
+
+  // S1
+  s1_op_e                                                     s1_op;
+  logic                                                       probe_go;
+  logic             [                        1:0][ IDX_W-1:0] probe_addr;
+  logic             [                        1:0][ SET_W-1:0] probe_sets;
+  logic             [                        1:0][ SET_W-1:0] fence_sets;
+  logic             [                        1:0][ SET_W-1:0] fill_sets;
+  logic                                                       fill_hash;
+  logic                                                       rd_valid;
+  ist_slice_read_e                                            rd_kind;
+  logic             [                        1:0][ IDX_W-1:0] rd_addr;
+  logic             [                   WAYS-1:0]             rd_en;
+  logic                                                       wr_valid;
+  logic             [                        1:0][ IDX_W-1:0] wr_addr;
+  logic             [                   WAYS-1:0]             wr_mask;
+  ist_slice_word_t                                            wr_word;
+  logic             [           WORD_CHECK_W-1:0]             wr_check;
+  logic             [                 CODE_W-1:0]             wr_code;
+  logic             [                 CODE_W-1:0]             inj_flip;
+  logic             [                   WAYS-1:0]             wr_zero;
+  logic                                                       inj_take;
+  logic                                                       inj_taken_r;
+  logic             [                   WAYS-1:0][CODE_W-1:0] rdata;
+  logic             [                        1:0][ IDX_W-1:0] ram_addr;
+
+  // S3 outcome
+  logic                                                       res_push;
+  ist_result_t                                                res_data;
+  logic                                                       miss_push;
+  ist_probe_t                                                 miss_data;
+  logic                                                       giant_fix_valid;
+  ist_giant_fix_t                                             giant_fix;
+  logic                                                       err_valid;
+  logic                                                       err_repair;
+  logic             [                  WAY_W-1:0]             err_way;
+  logic             [                  IDX_W-1:0]             err_set;
+  logic                                                       err_corrected;
+  logic             [           WORD_CHECK_W-1:0]             err_syndrome;
+  ist_slice_word_t                                            err_word;
+  logic                                                       fill_done;
+  logic             [                  WAY_W-1:0]             fill_way;
+  logic                                                       fence_wr_valid;
+  logic             [                        1:0][ IDX_W-1:0] fence_wr_addr;
+  logic             [                   WAYS-1:0]             fence_wr_mask;
+  logic                                                       fence_rd_busy;
+
+  // Output queues and credits
+  logic                                                       res_push_ready;
+  logic                                                       res_pop;
+  logic                                                       miss_push_ready;
+  logic                                                       miss_pop;
+  logic             [               CREDIT_W-1:0]             res_count;
+  logic             [               CREDIT_W-1:0]             miss_count;
+  logic             [               CREDIT_W-1:0]             res_credit_r;
+  logic             [               CREDIT_W-1:0]             miss_credit_r;
+  ist_err_t                                                   err_r;
+  logic                                                       giant_fix_valid_r;
+  ist_giant_fix_t                                             giant_fix_r;
+
+  // Probe acceptance, from registered state only
+  assign o_probe_ready = init_done_r && !fence_active_r &&
+      (fill_state_r != FILL_READ) && (fill_state_r != FILL_WRITE) && (repair_valid_r == '0) &&
+      (res_credit_r != '0) && (miss_credit_r != '0);
+  assign probe_go = i_probe_valid && o_probe_ready;
+
+  // Set indices
+  assign probe_sets = ist_slice_sets(i_probe.probe.key.vpn);
+  assign fence_sets = ist_slice_sets(fence_op_r.vpn);
+  assign fill_sets = ist_slice_sets(fill_r.vpn);
+  assign fill_hash = ist_group_hash(fill_r.vpn);
+
+  for (genvar g = 0; g < 2; g++) begin : g_group_addr
+    assign probe_addr[g] = IDX_W'(probe_sets[g]);
+    assign fence_rd_addr[g] = (fence_mode_r == FM_ADDR) ? IDX_W'(fence_sets[g]) : fence_idx_r[IDX_W-1:0];
+  end
+
+  // A 2 MiB fill goes to the group of its region hash, the rest to the other group
+  assign fill_word = ist_slice_word_of(fill_r);
+  assign fill_group = (fill_word.size == SZ_2M) ? fill_hash : !fill_hash;
+  assign fill_set = IDX_W'(fill_sets[fill_group]);
+
+  // S1 arbitration
+  assign fence_limit = (fence_mode_r == FM_ADDR) ? CNT_W'(1) : CNT_W'(NUM_SETS);
+  assign {fence_q_addr, fence_q_mask} = fence_q_head;
+
+  always_comb begin
+    s1_op = S1_IDLE;
+    if (!init_done_r) begin
+      s1_op = S1_INIT;
+    end else if (fence_active_r) begin
+      if (fence_mode_r == FM_BLIND) begin
+        if (fence_idx_r != fence_limit) s1_op = S1_BLIND;
+      end else if (fence_q_valid) begin
+        s1_op = S1_FENCE_WR;
+      end else if (fence_idx_r != fence_limit) begin
+        s1_op = S1_FENCE_RD;
+      end
+    end else if (fill_state_r == FILL_WRITE) begin
+      s1_op = S1_FILL_WR;
+    end else if (fill_state_r == FILL_READ) begin
+      s1_op = S1_FILL_RD;
+    end else if (repair_valid_r != '0) begin
+      s1_op = S1_REPAIR;
+    end else if (probe_go) begin
+      s1_op = S1_PROBE;
+    end
+  end
+
+  // First valid scrub or drop slot
+  always_comb begin
+    repair_pick = 1'b0;
+    for (int i = REPAIR_SLOTS - 1; i >= 0; i--) begin
+      if (repair_valid_r[i]) repair_pick = i[0];
+    end
+  end
+
+  // S1 read and write
+  always_comb begin
+    rd_valid = 1'b0;
+    rd_kind = RD_PROBE;
+    rd_addr = probe_addr;
+    rd_en = '0;
+    wr_valid = 1'b0;
+    wr_addr = {2{init_count_r[IDX_W-1:0]}};
+    wr_mask = '0;
+    wr_word = '0;
+    case (s1_op)
+      S1_INIT: begin
+        wr_valid = 1'b1;
+        wr_mask  = '1;
+      end
+      S1_BLIND: begin
+        wr_valid = 1'b1;
+        wr_addr  = {2{fence_idx_r[IDX_W-1:0]}};
+        wr_mask  = '1;
+      end
+      S1_FENCE_WR: begin
+        wr_valid = 1'b1;
+        wr_addr  = fence_q_addr;
+        wr_mask  = fence_q_mask;
+      end
+      S1_FENCE_RD: begin
+        rd_valid = 1'b1;
+        rd_kind = RD_FENCE;
+        rd_addr = fence_rd_addr;
+        rd_en = '1;
+      end
+      S1_FILL_WR: begin
+        wr_valid = 1'b1;
+        wr_addr  = {2{fill_set}};
+        wr_mask  = (WAYS'(1) << fill_way_r) | fill_kill_r;
+        wr_word  = fill_word;
+      end
+      S1_FILL_RD: begin
+        rd_valid = 1'b1;
+        rd_kind = RD_FILL;
+        rd_addr = {2{fill_set}};
+        rd_en = fill_group ? {{GROUP_WAYS{1'b1}}, {GROUP_WAYS{1'b0}}} :
+            {{GROUP_WAYS{1'b0}}, {GROUP_WAYS{1'b1}}};
+      end
+      S1_REPAIR: begin
+        wr_valid = 1'b1;
+        wr_addr  = {2{repair_set_r[repair_pick]}};
+        wr_mask  = WAYS'(1) << repair_way_r[repair_pick];
+        wr_word  = repair_drop_r[repair_pick] ? '0 : repair_word_r[repair_pick];
+      end
+      S1_PROBE: begin
+        rd_valid = 1'b1;
+        rd_en = i_probe.probe.force_walk ? '0 : '1;
+      end
+      default: ;
+    endcase
+  end
+
+  // Write codeword, with any armed injection on the next fill
+  ist_ecc_enc #(
+      .DATA_W (WORD_W),
+      .CHECK_W(WORD_CHECK_W)
+  ) u_enc (
+      .i_data (wr_word),
+      .o_check(wr_check)
+  );
+
+  assign inj_take = (s1_op == S1_FILL_WR) && i_inj.armed && (32'(i_inj.inst) == SLICE_ID);
+  assign inj_flip = (CODE_W'(1) << i_inj.bit0) | (i_inj.two ? (CODE_W'(1) << i_inj.bit1) : '0);
+  assign wr_code  = {wr_check, wr_word} ^ (inj_take ? inj_flip : '0);
+  assign wr_zero  = (s1_op == S1_FILL_WR) ? fill_kill_r : '0;
+
+  // Way RAMs
+  assign ram_addr = wr_valid ? wr_addr : rd_addr;
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_way
+    ist_ram_sp #(
+        .WIDTH(CODE_W),
+        .DEPTH(NUM_SETS)
+    ) u_ram (
+        .i_clk(i_clk),
+        .i_en(rd_en[w] || wr_mask[w]),
+        .i_we(wr_valid),
+        .i_addr(ram_addr[w/GROUP_WAYS]),
+        .i_wdata(wr_zero[w] ? '0 : wr_code),
+        .o_rdata(rdata[w])
+    );
+  end
+
+  // S2 and S3
+  ist_slice_lookup #(
+      .NUM_SETS(NUM_SETS),
+      .IDX_W(IDX_W)
+  ) u_lookup (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_global_mode(i_global_mode),
+      .i_rd_valid(rd_valid),
+      .i_rd_kind(rd_kind),
+      .i_rd_addr(rd_addr),
+      .i_rd_en(rd_en),
+      .i_rd_probe(i_probe),
+      .i_rdata(rdata),
+      .i_wr_valid(wr_valid),
+      .i_wr_addr(wr_addr),
+      .i_wr_mask(wr_mask),
+      .i_fill_word(fill_word),
+      .i_fill_group(fill_group),
+      .i_fence_op(fence_op_r),
+      .o_res_push(res_push),
+      .o_res(res_data),
+      .o_miss_push(miss_push),
+      .o_miss(miss_data),
+      .o_giant_fix_valid(giant_fix_valid),
+      .o_giant_fix(giant_fix),
+      .o_err_valid(err_valid),
+      .o_err_repair(err_repair),
+      .o_err_way(err_way),
+      .o_err_set(err_set),
+      .o_err_corrected(err_corrected),
+      .o_err_syndrome(err_syndrome),
+      .o_err_word(err_word),
+      .o_fill_done(fill_done),
+      .o_fill_way(fill_way),
+      .o_fill_kill(fill_kill),
+      .o_fence_wr_valid(fence_wr_valid),
+      .o_fence_wr_addr(fence_wr_addr),
+      .o_fence_wr_mask(fence_wr_mask),
+      .o_fence_rd_busy(fence_rd_busy)
+  );
+
+  // Initialization
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r  <= 1'b0;
+      init_count_r <= '0;
+    end else if (s1_op == S1_INIT) begin
+      init_count_r <= init_count_r + 1'b1;
+      init_done_r  <= init_count_r == CNT_W'(NUM_SETS - 1);
+    end
+  end
+
+  // Fill
+  assign o_fill_ready = init_done_r && (fill_state_r == FILL_IDLE) && !fence_hold_r;
+  assign fill_accept  = i_fill_valid && o_fill_ready;
+  assign o_fill_busy  = (fill_state_r != FILL_IDLE) || fill_accept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_state_r <= FILL_IDLE;
+    end else begin
+      case (fill_state_r)
+        FILL_IDLE:  if (fill_accept) fill_state_r <= FILL_READ;
+        FILL_READ:  if (s1_op == S1_FILL_RD) fill_state_r <= FILL_PIPE;
+        FILL_PIPE:  if (fill_done) fill_state_r <= FILL_WRITE;
+        FILL_WRITE: if (s1_op == S1_FILL_WR) fill_state_r <= FILL_IDLE;
+        default:    fill_state_r <= FILL_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_accept) fill_r <= i_fill;
+    if (fill_done) begin
+      fill_way_r  <= fill_way;
+      fill_kill_r <= fill_kill;
+    end
+  end
+
+  // Fence
+  assign fence_mode = (fence_op_r.has_addr && (fence_op_r.kind != FK_GVMA)) ? FM_ADDR :
+      (!fence_op_r.has_addr && !fence_op_r.has_asid) ? FM_BLIND : FM_SWEEP;
+  // A fence enters S1 once no fill sits between its read and its write. Fills are held
+  // from the start pulse so that this wait always ends, probes only from the entry.
+  assign fence_enter = fence_hold_r && !fence_active_r && init_done_r && (fill_state_r == FILL_IDLE);
+  assign fence_finish = fence_active_r && (fence_idx_r == fence_limit) && !fence_rd_busy &&
+      !fence_q_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_hold_r   <= 1'b0;
+      fence_active_r <= 1'b0;
+      fence_done_r   <= 1'b0;
+      fence_idx_r    <= '0;
+      fence_mode_r   <= FM_ADDR;
+    end else begin
+      fence_done_r <= fence_finish;
+      if (i_fence_start) fence_hold_r <= 1'b1;
+      else if (fence_finish) fence_hold_r <= 1'b0;
+      if (fence_enter) begin
+        fence_active_r <= 1'b1;
+        fence_mode_r   <= fence_mode;
+        fence_idx_r    <= '0;
+      end else if (fence_finish) begin
+        fence_active_r <= 1'b0;
+      end else if ((s1_op == S1_BLIND) || (s1_op == S1_FENCE_RD)) begin
+        fence_idx_r <= fence_idx_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fence_start) fence_op_r <= i_fence_op;
+  end
+
+  ist_fifo #(
+      .WIDTH(FENCE_Q_W),
+      .DEPTH(FENCE_Q_DEPTH)
+  ) u_fence_q (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(fence_wr_valid),
+      .o_push_ready(fence_q_push_ready),
+      .i_push_data({fence_wr_addr, fence_wr_mask}),
+      .o_pop_valid(fence_q_valid),
+      .i_pop_ready(s1_op == S1_FENCE_WR),
+      .o_pop_data(fence_q_head),
+      .o_count(fence_q_count)
+  );
+
+  assign o_fence_done = fence_done_r;
+
+  // Scrub and drop slots
+  always_comb begin
+    repair_free = 1'b0;
+    repair_slot = 1'b0;
+    repair_dup  = 1'b0;
+    for (int i = REPAIR_SLOTS - 1; i >= 0; i--) begin
+      if (!repair_valid_r[i]) begin
+        repair_free = 1'b1;
+        repair_slot = i[0];
+      end
+      if (repair_valid_r[i] && (repair_way_r[i] == err_way) && (repair_set_r[i] == err_set)) begin
+        repair_dup = 1'b1;
+      end
+    end
+  end
+
+  // Any write to the way after the read makes the queued word stale
+  always_comb begin
+    for (int i = 0; i < REPAIR_SLOTS; i++) begin
+      repair_cancel[i] = wr_valid && wr_mask[repair_way_r[i]] &&
+          (wr_addr[repair_way_r[i][WAY_W-1]] == repair_set_r[i]);
+    end
+  end
+
+  assign repair_push = err_valid && err_repair && repair_free && !repair_dup && !fence_active_r &&
+      !fence_enter;
+  assign report = repair_push || (err_valid && !err_repair);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      repair_valid_r <= '0;
+    end else if (fence_enter) begin
+      repair_valid_r <= '0;
+    end else begin
+      repair_valid_r <= repair_valid_r & ~repair_cancel;
+      if (repair_push) repair_valid_r[repair_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (repair_push) begin
+      repair_way_r[repair_slot]  <= err_way;
+      repair_set_r[repair_slot]  <= err_set;
+      repair_drop_r[repair_slot] <= !err_corrected;
+      repair_word_r[repair_slot] <= err_word;
+    end
+  end
+
+  // Output queues
+  ist_fifo #(
+      .WIDTH($bits(ist_result_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_res_q (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(res_push),
+      .o_push_ready(res_push_ready),
+      .i_push_data(res_data),
+      .o_pop_valid(o_res_valid),
+      .i_pop_ready(i_res_ready),
+      .o_pop_data(o_res),
+      .o_count(res_count)
+  );
+
+  ist_fifo #(
+      .WIDTH($bits(ist_probe_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_miss_q (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(miss_push),
+      .o_push_ready(miss_push_ready),
+      .i_push_data(miss_data),
+      .o_pop_valid(o_miss_valid),
+      .i_pop_ready(i_miss_ready),
+      .o_pop_data(o_miss),
+      .o_count(miss_count)
+  );
+
+  assign res_pop  = o_res_valid && i_res_ready;
+  assign miss_pop = o_miss_valid && i_miss_ready;
+
+  // Every accepted probe holds a place in both queues until S3 returns the one it
+  // does not use.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_credit_r  <= CREDIT_W'(OUT_DEPTH);
+      miss_credit_r <= CREDIT_W'(OUT_DEPTH);
+    end else begin
+      res_credit_r  <= res_credit_r - CREDIT_W'(probe_go) + CREDIT_W'(miss_push) + CREDIT_W'(res_pop);
+      miss_credit_r <= miss_credit_r - CREDIT_W'(probe_go) + CREDIT_W'(res_push) + CREDIT_W'(miss_pop);
+    end
+  end
+
+  // Error report, giant repair and injection
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r             <= '0;
+      giant_fix_valid_r <= 1'b0;
+      inj_taken_r       <= 1'b0;
+    end else begin
+      err_r.valid       <= report;
+      err_r.array       <= ARR_SLICE;
+      err_r.inst        <= 4'(SLICE_ID);
+      err_r.index       <= SET_W'(err_set);
+      err_r.way         <= err_way;
+      err_r.corrected   <= err_corrected;
+      err_r.syndrome    <= SYN_W'(err_syndrome);
+      giant_fix_valid_r <= giant_fix_valid;
+      inj_taken_r       <= inj_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (giant_fix_valid) giant_fix_r <= giant_fix;
+  end
+
+  assign o_err = err_r;
+  assign o_giant_fix_valid = giant_fix_valid_r;
+  assign o_giant_fix = giant_fix_r;
+  assign o_inj_taken = inj_taken_r;
+  assign o_init_done = init_done_r;
+
+  // Checks
+  a_probe_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_probe_valid && !o_probe_ready |=> i_probe_valid && $stable(
+      i_probe
+  ));
+  a_fill_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_valid && !o_fill_ready |=> i_fill_valid && $stable(
+      i_fill
+  ));
+  a_res_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_valid && !i_res_ready |=> o_res_valid && $stable(
+      o_res
+  ));
+  a_miss_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_miss_valid && !i_miss_ready |=> o_miss_valid && $stable(
+      o_miss
+  ));
+  a_one_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_accept |-> fill_state_r == FILL_IDLE);
+  a_fill_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_state_r != FILL_IDLE |-> o_fill_busy);
+  a_fill_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_accept |-> i_fill.size inside {SZ_4K, SZ_64K, SZ_2M});
+  a_no_probe_in_fence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) probe_go |-> !fence_active_r);
+  a_no_fill_in_fence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_accept |-> !fence_hold_r && !fence_active_r);
+  a_fence_no_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fence_active_r |-> fill_state_r == FILL_IDLE);
+  a_one_fence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fence_start |-> !fence_hold_r);
+  a_res_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_credit_r <= CREDIT_W'(OUT_DEPTH));
+  a_miss_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_credit_r <= CREDIT_W'(OUT_DEPTH));
+  a_res_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_push |-> res_push_ready);
+  a_miss_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_push |-> miss_push_ready);
+  a_fence_q_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_wr_valid |-> fence_q_push_ready);
+  a_fence_q_never_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fence_q_count) < FENCE_Q_DEPTH);
+  a_res_queue_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(res_count) + 32'(res_credit_r) <= OUT_DEPTH);
+  a_miss_queue_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(miss_count) + 32'(miss_credit_r) <= OUT_DEPTH);
+  a_init_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_done_r |-> init_count_r == CNT_W'(NUM_SETS));
+  a_ready_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_probe_ready || o_fill_ready) |-> init_done_r);
+  a_no_repair_in_fence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_active_r |-> !repair_push);
+
+endmodule
