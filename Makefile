@@ -5,7 +5,7 @@ NATIVE_F := rtl/ist_native.f
 TOP := ist_top
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model mutants clean
+.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model mutants clean
 
 all: ci
 
@@ -16,11 +16,20 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	verilator --lint-only -Wall lint/verilator.vlt -F $(NATIVE_F) --top-module $(TOP)
 
+# Width casts are written for the parameters and are the same type only at the default sizes
 lint-slang:
-	slang --top $(TOP) -F $(NATIVE_F) -Weverything -Wno-unused-but-set-variable --error-limit=50
+	slang --top $(TOP) -F $(NATIVE_F) -Wextra -Wno-useless-cast -Werror
+
+# CI elaborates every unit at reduced sizes, because Yosys needs far over ten minutes
+# for the default sizes; elab-full runs them outside CI
+SMALL := -G NUM_CORES=2 -G NUM_SLICES=2 -G ITLB_ENTRIES=4 -G DTLB_ENTRIES=4 -G MISSQ_ENTRIES=4 \
+  -G GIANT_ENTRIES=4 -G SLICE_SETS=16 -G NUM_WALKERS=4 -G WC_S1_ENTRIES=4
 
 elab:
-	scripts/elab.sh $(NATIVE_F) $(TOP) $(BUILD)/elab
+	scripts/elab.sh $(NATIVE_F) $(TOP) $(BUILD)/elab $(SMALL)
+
+elab-full:
+	scripts/elab.sh $(NATIVE_F) $(TOP) $(BUILD)/elab-full
 
 test:
 	scripts/test.sh $(BUILD)

@@ -4,10 +4,12 @@ set -euo pipefail
 flist=$1
 top=$2
 out=$3
+shift 3
+params="$*"
 mkdir -p "$out"
 export TMPDIR=/tmp
 yosys -q -l "$out/elab.log" -p "
-  read_slang --ignore-assertions -F $flist --top $top;
+  read_slang --ignore-assertions -F $flist --top $top $params;
   hierarchy -check -top $top;
   proc;
   flatten;
@@ -15,4 +17,4 @@ yosys -q -l "$out/elab.log" -p "
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr;
   check -assert
 " >/dev/null
-echo "elab: $top passed (no latch, loop, undriven or multiply driven net)"
+echo "elab: $top ${params:+($params) }passed (no latch, loop, undriven or multiply driven net)"

@@ -11,6 +11,7 @@ mkdir -p "$logs"
 suites=()
 if [[ $which == all || $which == unit ]]; then
   for s in "$root"/dv/unit/*/run.sh; do suites+=("$s"); done
+  suites+=("$root/dv/xcheck/run.sh")
 fi
 if [[ $which == all || $which == top ]]; then
   suites+=("$root/dv/run_top.sh")
