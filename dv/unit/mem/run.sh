@@ -2,14 +2,15 @@
 # Builds and runs the ist_mem unit testbench; the last line is the pass/fail count
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/mem"
+rtl_dir=${RTL_DIR:-$root/rtl}
+build=${BUILD_DIR:-$root/build/mem}
 mkdir -p "$build"
 
 sources=(
-  "$root/rtl/ist_cfg_native_pkg.sv"
-  "$root/rtl/ist_pkg.sv"
-  "$root/rtl/ist_fifo.sv"
-  "$root/rtl/ist_mem.sv"
+  "$rtl_dir/ist_cfg_native_pkg.sv"
+  "$rtl_dir/ist_pkg.sv"
+  "$rtl_dir/ist_fifo.sv"
+  "$rtl_dir/ist_mem.sv"
   "$root/dv/unit/mem/tb_mem.sv"
 )
 
@@ -17,7 +18,7 @@ if ! verilator --binary --timing --assert -j 0 -Wno-fatal --top-module tb_mem \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -Mdir "$build/obj" "${sources[@]}" >"$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
-  echo "build failed"
+  echo "BUILD FAILED"
   echo "0 passed, 1 failed"
   exit 1
 fi

@@ -2,13 +2,14 @@
 # Builds and runs the ist_pmp unit testbench; the last line is the pass/fail count
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/pmp"
+rtl_dir=${RTL_DIR:-$root/rtl}
+build=${BUILD_DIR:-$root/build/pmp}
 mkdir -p "$build"
 
 sources=(
-  "$root/rtl/ist_cfg_native_pkg.sv"
-  "$root/rtl/ist_pkg.sv"
-  "$root/rtl/ist_pmp.sv"
+  "$rtl_dir/ist_cfg_native_pkg.sv"
+  "$rtl_dir/ist_pkg.sv"
+  "$rtl_dir/ist_pmp.sv"
   "$root/dv/unit/pmp/tb_pmp.sv"
 )
 
@@ -16,7 +17,7 @@ if ! verilator --binary --timing --assert -j 0 -Wno-fatal --top-module tb_pmp \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -Mdir "$build/obj" "${sources[@]}" >"$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
-  echo "build failed"
+  echo "BUILD FAILED"
   echo "0 passed, 1 failed"
   exit 1
 fi

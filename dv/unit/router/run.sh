@@ -2,8 +2,8 @@
 # Unit tests of ist_router: builds into build/router and runs every test on fixed seeds
 set -u
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
-BUILD=$ROOT/build/router
-RTL=$ROOT/rtl
+BUILD=${BUILD_DIR:-$ROOT/build/router}
+RTL=${RTL_DIR:-$ROOT/rtl}
 mkdir -p "$BUILD"
 
 SOURCES=(
@@ -32,7 +32,7 @@ build() {
       --Mdir "$BUILD/$name" -o tb "${SOURCES[@]}" >"$BUILD/$name.build.log" 2>&1; then
     return 0
   fi
-  echo "build $name failed, see $BUILD/$name.build.log"
+  echo "BUILD FAILED: $name, see $BUILD/$name.build.log"
   failed=$((failed + 1))
   return 1
 }

@@ -2,20 +2,21 @@
 # Builds the slice testbench at two sizes and runs every test on fixed seeds
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build=${SLICE_BUILD:-$root/build/slice}
+rtl_dir=${RTL_DIR:-$root/rtl}
+build=${BUILD_DIR:-$root/build/slice}
 mkdir -p "$build"
 
 rtl=(
-  "$root/rtl/ist_pkg.sv"
-  "$root/rtl/ist_cfg_native_pkg.sv"
-  "$root/rtl/ist_slice_pkg.sv"
-  "$root/rtl/ist_ecc_syn.sv"
-  "$root/rtl/ist_ecc_enc.sv"
-  "$root/rtl/ist_ecc_dec.sv"
-  "$root/rtl/ist_ram_sp.sv"
-  "$root/rtl/ist_fifo.sv"
-  "$root/rtl/ist_slice_lookup.sv"
-  "$root/rtl/ist_slice.sv"
+  "$rtl_dir/ist_pkg.sv"
+  "$rtl_dir/ist_cfg_native_pkg.sv"
+  "$rtl_dir/ist_slice_pkg.sv"
+  "$rtl_dir/ist_ecc_syn.sv"
+  "$rtl_dir/ist_ecc_enc.sv"
+  "$rtl_dir/ist_ecc_dec.sv"
+  "$rtl_dir/ist_ram_sp.sv"
+  "$rtl_dir/ist_fifo.sv"
+  "$rtl_dir/ist_slice_lookup.sv"
+  "$rtl_dir/ist_slice.sv"
 )
 
 # Test name, sets, seed
@@ -60,7 +61,7 @@ for sets in 16 256; do
   if wait "${!pid_var}"; then
     built[$sets]=1
   else
-    echo "build for $sets sets failed, see $build/build_sets$sets.log"
+    echo "BUILD FAILED: $sets sets, see $build/build_sets$sets.log"
     tail -n 20 "$build/build_sets$sets.log"
     built[$sets]=0
   fi

@@ -2,17 +2,18 @@
 # Builds and runs the ist_walk_cache unit testbench; the last line is the pass/fail count
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/walk_cache"
+rtl_dir=${RTL_DIR:-$root/rtl}
+build=${BUILD_DIR:-$root/build/walk_cache}
 mkdir -p "$build"
 
 sources=(
-  "$root/rtl/ist_cfg_native_pkg.sv"
-  "$root/rtl/ist_pkg.sv"
-  "$root/rtl/ist_ecc_syn.sv"
-  "$root/rtl/ist_ecc_enc.sv"
-  "$root/rtl/ist_ecc_dec.sv"
-  "$root/rtl/ist_plru.sv"
-  "$root/rtl/ist_walk_cache.sv"
+  "$rtl_dir/ist_cfg_native_pkg.sv"
+  "$rtl_dir/ist_pkg.sv"
+  "$rtl_dir/ist_ecc_syn.sv"
+  "$rtl_dir/ist_ecc_enc.sv"
+  "$rtl_dir/ist_ecc_dec.sv"
+  "$rtl_dir/ist_plru.sv"
+  "$rtl_dir/ist_walk_cache.sv"
   "$root/dv/unit/walk_cache/tb_walk_cache.sv"
 )
 
@@ -20,7 +21,7 @@ if ! verilator --binary --timing --assert -j 0 -Wno-fatal --top-module tb_walk_c
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -Mdir "$build/obj" "${sources[@]}" >"$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
-  echo "build failed"
+  echo "BUILD FAILED"
   echo "0 passed, 1 failed"
   exit 1
 fi

@@ -2,14 +2,15 @@
 # Build the walker pool testbench and run every test on its fixed seeds
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build=$root/build/walker
+rtl_dir=${RTL_DIR:-$root/rtl}
+build=${BUILD_DIR:-$root/build/walker}
 mkdir -p "$build"
 
 tests="random_sv39 random_sv48 nocache global merge errors fence watchdog full"
 
-rtl="$root/rtl/ist_cfg_native_pkg.sv $root/rtl/ist_pkg.sv $root/rtl/ist_walker_pkg.sv \
-  $root/rtl/ist_fifo.sv $root/rtl/ist_rr_arb.sv $root/rtl/ist_walker_pte.sv \
-  $root/rtl/ist_walker_req.sv $root/rtl/ist_walker_step.sv $root/rtl/ist_walker.sv"
+rtl="$rtl_dir/ist_cfg_native_pkg.sv $rtl_dir/ist_pkg.sv $rtl_dir/ist_walker_pkg.sv \
+  $rtl_dir/ist_fifo.sv $rtl_dir/ist_rr_arb.sv $rtl_dir/ist_walker_pte.sv \
+  $rtl_dir/ist_walker_req.sv $rtl_dir/ist_walker_step.sv $rtl_dir/ist_walker.sv"
 
 passed=0
 failed=0
@@ -17,6 +18,7 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --
   --top-module tb_walker -Mdir "$build/obj" -o tb_walker \
   $rtl "$root/dv/unit/walker/tb_walker.sv" >"$build/build.log" 2>&1; then
   tail -20 "$build/build.log"
+  echo "BUILD FAILED"
   echo "0 passed, 1 failed"
   exit 1
 fi
