@@ -2,37 +2,48 @@
 package ist_regs_pkg;
   import ist_pkg::*;
 
+  localparam int COUNT_W = 16;
+  localparam int WD_LIMIT_W = 20;
+  localparam logic [WD_LIMIT_W-1:0] WD_LIMIT_RESET = 20'd4096;
+
   // Software controls of ist_ras
   typedef struct packed {
-    logic [19:0]                 wd_limit;       // walk watchdog limit in cycles
-    logic [NUM_ARRAYS-1:0][15:0] threshold;      // correctable-error interrupt thresholds
-    logic                        inj_arm;        // pulse: arm injection with the fields below
-    ist_array_e                  inj_array;
-    ist_inj_t                    inj;
-    logic                        log_clear;      // pulse
-    logic [NUM_ARRAYS-1:0]       counter_clear;  // pulses
+    logic [WD_LIMIT_W-1:0]              wd_limit;         // walk watchdog limit in cycles, 0 disables
+    logic [NUM_ARRAYS-1:0][COUNT_W-1:0] threshold;        // correctable-error thresholds, 0 disables
+    logic                               inj_arm;          // pulse: arm inj_array with the fields below
+    ist_array_e                         inj_array;
+    ist_inj_t                           inj;              // armed is not used
+    logic                               log_clear;        // pulse
+    logic [NUM_ARRAYS-1:0]              ce_clear;         // pulses
+    logic [NUM_ARRAYS-1:0]              ue_clear;         // pulses
+    logic [NUM_ARRAYS-1:0]              inj_count_clear;  // pulses
+    logic                               wd_clear;         // pulse
   } ist_ras_cfg_t;
 
   // State that ist_ras shows to software
   typedef struct packed {
-    logic                        log_valid;
-    logic                        log_overflow;
-    ist_err_t                    log;
-    logic [NUM_ARRAYS-1:0][15:0] counter;
-    logic [NUM_ARRAYS-1:0]       threshold_event;  // pulse when a counter reaches its threshold
-    logic [NUM_ARRAYS-1:0]       inj_pending;
-    logic                        wd_event;         // pulse when a walk watchdog expires
-    logic [15:0]                 wd_count;
+    logic                               log_valid;
+    logic                               log_overflow;
+    ist_err_t                           log;
+    logic [NUM_ARRAYS-1:0][COUNT_W-1:0] ce_count;
+    logic [NUM_ARRAYS-1:0][COUNT_W-1:0] ue_count;
+    logic [NUM_ARRAYS-1:0]              threshold_event;  // pulse when a counter reaches its threshold
+    logic [NUM_ARRAYS-1:0]              inj_pending;
+    logic [NUM_ARRAYS-1:0][COUNT_W-1:0] inj_count;
+    logic                               wd_event;         // pulse when a walk watchdog expires
+    logic [COUNT_W-1:0]                 wd_count;
+    logic [WALK_W-1:0]                  wd_walk;          // lowest walk context of the last expiry
   } ist_ras_stat_t;
 
   // Software controls of ist_shoot
   typedef struct packed {
-    logic hold;  // keep the broadcast queue from starting commands
+    logic bcast_hold;  // keep the broadcast queue from starting commands
   } ist_shoot_cfg_t;
 
   // State that ist_shoot shows to software
   typedef struct packed {
-    logic [15:0] fences_done;  // local fences completed, wraps
+    logic [COUNT_W-1:0] fences_done;  // local fences completed, wraps
+    logic               bcast_done;   // pulse when a broadcast command completes with its interrupt flag
   } ist_shoot_stat_t;
 
 endpackage

@@ -1,0 +1,574 @@
+Registers
+---------
+
+The registers sit behind the APB4 slave. Every register is 32 bits wide at a
+word-aligned offset, and bits that a table does not list read as zero and are ignored on
+write. A write takes effect at the end of its access phase, so the next access already
+sees it. The registers are served from the first cycle after ``i_rst_n`` rises, and
+``o_apb_pready`` is low while ``i_rst_n`` is low.
+
+Access types
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Read
+     - Write
+   * - RO
+     - current value
+     - PSLVERR, nothing changes
+   * - RW
+     - the value last written
+     - stores the value
+   * - W1C
+     - current status
+     - a one clears the bit, a zero leaves it
+   * - WO
+     - zero
+     - acts on the ones written and stores nothing
+
+A field marked RW in a register that also has WO fields is stored, and the WO fields read
+as zero.
+
+Errors
+~~~~~~
+
+``o_apb_pslverr`` is raised in the access phase of:
+
+- an access to an offset that no table below lists, which includes every offset that is
+  not a multiple of four and the reserved ranges,
+- a write to an RO register,
+- a write whose ``pstrb`` is not ``4'hF``.
+
+A faulted write changes nothing and has no side effect, and a faulted read returns zero.
+Reads ignore ``pstrb``, and every access ignores ``pprot``.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+   * - ``0x000``
+     - ID
+     - RO
+     - ``0x49530100``
+   * - ``0x004``
+     - BUILD
+     - RO
+     - build dependent
+   * - ``0x008``
+     - CTRL
+     - RW
+     - ``0x00000000``
+   * - ``0x00C``
+     - FENCE_COUNT
+     - RO
+     - ``0x00000000``
+   * - ``0x010``
+     - IRQ_STATUS
+     - W1C
+     - ``0x00000000``
+   * - ``0x014``
+     - IRQ_ENABLE
+     - RW
+     - ``0x00000000``
+   * - ``0x020``
+     - WD_LIMIT
+     - RW
+     - ``0x00001000``
+   * - ``0x024``
+     - WD_STATUS
+     - RO
+     - ``0x00000000``
+   * - ``0x028``
+     - RAS_CLEAR
+     - WO
+     - ``0x00000000``
+   * - ``0x030``
+     - LOG_STATUS
+     - RO
+     - ``0x00000000``
+   * - ``0x034``
+     - LOG_LOCATION
+     - RO
+     - ``0x00000000``
+   * - ``0x038``
+     - LOG_SYNDROME
+     - RO
+     - ``0x00000000``
+   * - ``0x040``
+     - INJ_CTRL
+     - RW, WO
+     - ``0x00000000``
+   * - ``0x044``
+     - INJ_BITS
+     - RW
+     - ``0x00000000``
+   * - ``0x048``
+     - INJ_PENDING
+     - RO
+     - ``0x00000000``
+   * - ``0x080 + 4a``
+     - THRESHOLD[a]
+     - RW
+     - ``0x00000000``
+   * - ``0x0A0 + 4a``
+     - ERR_COUNT[a]
+     - RO
+     - ``0x00000000``
+   * - ``0x0C0 + 4a``
+     - INJ_COUNT[a]
+     - RO
+     - ``0x00000000``
+   * - ``0x100`` to ``0x1FC``
+     - reserved for the broadcast command queue
+     - PSLVERR
+     -
+   * - ``0x200`` to ``0x2FC``
+     - reserved for the VMID slot table
+     - PSLVERR
+     -
+   * - ``0x300`` to ``0x3FC``
+     - reserved for the retire lists and the recovery sequencer
+     - PSLVERR
+     -
+
+The banks at ``0x080``, ``0x0A0`` and ``0x0C0`` hold one word for each array kind ``a``
+from 0 to 6, numbered as ``ist_array_e``. The eighth word of each bank (``a = 7``) is
+unmapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - a
+     - Array
+     - Instances (``inst``)
+   * - 0
+     - ITLB
+     - one per core, ``inst`` is the core
+   * - 1
+     - DTLB
+     - one per core, ``inst`` is the core
+   * - 2
+     - giant array in the router
+     - one, ``inst`` is 0
+   * - 3
+     - slice
+     - one per slice, ``inst`` is the slice
+   * - 4
+     - first-stage walk cache
+     - one, ``inst`` is 0
+   * - 5
+     - G-stage walk cache (full build)
+     - one, ``inst`` is 0
+   * - 6
+     - GPA-to-HPA cache (full build)
+     - one, ``inst`` is 0
+
+ID (``0x000``)
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 31:16
+     - PART
+     - RO
+     - ``0x4953``
+     - part number
+   * - 15:8
+     - MAJOR
+     - RO
+     - ``0x01``
+     - major version
+   * - 7:0
+     - MINOR
+     - RO
+     - ``0x00``
+     - minor version
+
+BUILD (``0x004``)
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - FULL
+     - RO
+     - build
+     - 1 in the full build, 0 in the native build
+   * - 11:8
+     - CORES
+     - RO
+     - 8
+     - number of cores
+   * - 19:16
+     - SLICES
+     - RO
+     - 8
+     - number of slices
+   * - 28:24
+     - WALKERS
+     - RO
+     - 16
+     - number of walk contexts
+
+The native build reads ``0x10080800``.
+
+CTRL (``0x008``)
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - GLOBAL
+     - RW
+     - 0
+     - 0 hart-local mode, 1 global mode
+
+In hart-local mode a cached translation is used only by the core whose request caused its
+walk. In global mode every core shares it, so software must hand out ASIDs across the
+whole cluster before it sets GLOBAL, and it must set GLOBAL only after a fence of every
+entry on every core, with no translation requests in flight.
+
+FENCE_COUNT (``0x00C``)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 15:0
+     - COUNT
+     - RO
+     - 0
+     - local fence operations carried out, wraps at 16 bits
+
+COUNT advances once for every SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA, SINVAL.VMA,
+HINVAL.VVMA and HINVAL.GVMA whose invalidation has finished. SFENCE.W.INVAL and
+SFENCE.INVAL.IR invalidate nothing and are not counted.
+
+IRQ_STATUS (``0x010``) and IRQ_ENABLE (``0x014``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both registers have the same layout. IRQ_STATUS is W1C and IRQ_ENABLE is RW.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Status set when
+   * - 6:0
+     - THRESHOLD[a]
+     - 0
+     - the correctable-error count of array ``a`` reaches THRESHOLD[a]
+   * - 8
+     - WATCHDOG
+     - 0
+     - a walk watchdog expires
+   * - 16
+     - BCAST
+     - 0
+     - a broadcast command with its interrupt flag completes (not built, never set)
+
+A status bit stays set until software writes a one to it. An event in the same cycle as
+the clearing write keeps the bit set. ``o_irq_ras`` is high while any of bits 8 and 6:0
+is set in both registers, and ``o_irq_shoot`` while bit 16 is set in both.
+
+WD_LIMIT (``0x020``)
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 19:0
+     - LIMIT
+     - RW
+     - 4096
+     - walk watchdog limit in cycles, 0 turns the watchdogs off
+
+Each walk context counts the cycles in which it holds a walk, starting after its last
+start or restart. The watchdog expires in the cycle after the count reaches LIMIT, so a
+walk whose start pulse is in cycle ``t`` and which is still active expires in cycle
+``t + LIMIT + 1``. A walk expires at most once per start. A walk that ends, starts or
+restarts in the cycle of its expiry is not expired. A native walk makes at most four
+reads, so the reset value leaves a wide margin over the longest walk with queueing.
+
+WD_STATUS (``0x024``)
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 15:0
+     - COUNT
+     - RO
+     - 0
+     - watchdog expiries, saturates at ``0xFFFF``
+   * - 19:16
+     - WALK
+     - RO
+     - 0
+     - walk context of the latest expiry (the lowest one when several expire together)
+
+An expiry in cycle ``t`` is in COUNT from cycle ``t + 1`` and sets IRQ_STATUS.WATCHDOG
+from cycle ``t + 2``.
+
+RAS_CLEAR (``0x028``)
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Description
+   * - 6:0
+     - CE[a]
+     - WO
+     - clear the correctable-error count of array ``a``
+   * - 14:8
+     - UE[a]
+     - WO
+     - clear the uncorrectable-error count of array ``a``
+   * - 22:16
+     - INJ[a]
+     - WO
+     - clear the injection count of array ``a``
+   * - 24
+     - LOG
+     - WO
+     - clear the error log, with its VALID and OVERFLOW
+   * - 25
+     - WATCHDOG
+     - WO
+     - clear WD_STATUS.COUNT
+
+The next access already reads the cleared values. Errors reported around the clear are
+kept as follows, for a RAS_CLEAR write whose access phase is in cycle ``A``: the counts
+keep every report from cycle ``A - 1`` on, and the log is emptied and then filled by the
+first report from cycle ``A`` on. Likewise WD_STATUS.COUNT keeps every expiry from cycle
+``A + 1`` on.
+
+LOG_STATUS (``0x030``), LOG_LOCATION (``0x034``) and LOG_SYNDROME (``0x038``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The error log holds the first error reported since it was last empty. All fields are RO
+and reset to zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - LOG_STATUS
+     - 0
+     - VALID
+     - the log holds an error
+   * - LOG_STATUS
+     - 1
+     - OVERFLOW
+     - an error was reported that could not be logged
+   * - LOG_STATUS
+     - 2
+     - CORRECTED
+     - the logged error was corrected
+   * - LOG_LOCATION
+     - 2:0
+     - ARRAY
+     - array kind ``a``
+   * - LOG_LOCATION
+     - 7:4
+     - INST
+     - instance
+   * - LOG_LOCATION
+     - 10:8
+     - WAY
+     - way within the set (slices), otherwise 0
+   * - LOG_LOCATION
+     - 23:16
+     - INDEX
+     - set or entry index
+   * - LOG_SYNDROME
+     - 9:0
+     - SYNDROME
+     - SEC-DED syndrome reported with the error
+
+When the log is empty, the first error reported fills it. When several errors are reported
+in one cycle, the error from the lowest-numbered source fills it (the ITLBs of cores 0 to
+7, then the DTLBs, then the giant array, the slices 0 to 7 and the walk cache) and
+OVERFLOW is set as well, because the others are not logged. Every error reported while
+VALID is set sets OVERFLOW. The log fields stay unchanged until RAS_CLEAR.LOG is written.
+An error reported in cycle ``t`` is in the log from cycle ``t + 2``.
+
+INJ_CTRL (``0x040``), INJ_BITS (``0x044``) and INJ_PENDING (``0x048``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - INJ_CTRL
+     - 2:0
+     - ARRAY
+     - RW
+     - 0
+     - array kind ``a`` to inject into
+   * - INJ_CTRL
+     - 4
+     - TWO
+     - RW
+     - 0
+     - invert BIT1 as well as BIT0
+   * - INJ_CTRL
+     - 11:8
+     - INST
+     - RW
+     - 0
+     - instance to inject into
+   * - INJ_CTRL
+     - 31
+     - ARM
+     - WO
+     - 0
+     - arm an injection with the values of this write and INJ_BITS
+   * - INJ_BITS
+     - 8:0
+     - BIT0
+     - RW
+     - 0
+     - first codeword bit to invert
+   * - INJ_BITS
+     - 24:16
+     - BIT1
+     - RW
+     - 0
+     - second codeword bit, used when TWO is set
+   * - INJ_PENDING
+     - 6:0
+     - PENDING[a]
+     - RO
+     - 0
+     - an injection into array ``a`` is armed and not yet taken
+
+Each array kind holds one armed injection. Software writes INJ_BITS first and then
+INJ_CTRL with ARM set, and PENDING[ARRAY] reads as one from the next access. The next
+word that instance INST of that array writes carries the inverted bits, and PENDING
+then clears and INJ_COUNT[a] counts one. Arming an array whose injection is still
+pending replaces it. Writing ARM with ARRAY 7 arms nothing. The codeword numbers the
+data bits from 0 and continues with the check bits. For example, the giant-array word
+is the valid bit and ``ist_entry_t`` (144 data bits) with 9 check bits, so its
+codeword bits are 0 to 152.
+
+THRESHOLD[a] (``0x080 + 4a``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 15:0
+     - THRESHOLD
+     - RW
+     - 0
+     - correctable-error count that raises IRQ_STATUS.THRESHOLD[a], 0 turns it off
+
+IRQ_STATUS.THRESHOLD[a] is set when an update of the count takes it from below THRESHOLD
+to THRESHOLD or above. Raising THRESHOLD above the count, or clearing the count, arms it
+again. A threshold written below the current count raises nothing until the count is
+cleared and reaches it again.
+
+ERR_COUNT[a] (``0x0A0 + 4a``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 15:0
+     - CE
+     - RO
+     - 0
+     - corrected errors reported by array ``a``, saturates at ``0xFFFF``
+   * - 31:16
+     - UE
+     - RO
+     - 0
+     - uncorrectable errors reported by array ``a``, saturates at ``0xFFFF``
+
+Every report counts once, and several reports in one cycle all count. A report in cycle
+``t`` is in the count from cycle ``t + 3``, and a threshold that it reaches sets
+IRQ_STATUS from cycle ``t + 4``.
+
+INJ_COUNT[a] (``0x0C0 + 4a``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 15:0
+     - COUNT
+     - RO
+     - 0
+     - injections taken by array ``a``, saturates at ``0xFFFF``

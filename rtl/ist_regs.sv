@@ -1,0 +1,377 @@
+// APB4 register file with the block configuration, interrupts and the software view of
+// ist_ras and ist_shoot. Every access completes in its access phase without wait states,
+// so the read mux and the error decode work straight from the address and writes land at
+// the end of the access phase. Clears and injection arming reach ist_ras as registered
+// one-cycle pulses.
+module ist_regs
+  import ist_pkg::*;
+  import ist_regs_pkg::*;
+#(
+    parameter int NUM_CORES   = ist_cfg_pkg::NUM_CORES,
+    parameter int NUM_SLICES  = ist_cfg_pkg::NUM_SLICES,
+    parameter int NUM_WALKERS = ist_cfg_pkg::NUM_WALKERS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4 slave
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [          31:0] i_apb_pwdata,
+    input  logic [           3:0] i_apb_pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Every register is open to every kind of access, so PPROT is not decoded
+    input  logic [           2:0] i_apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [          31:0] o_apb_prdata,
+    output logic                  o_apb_pready,
+    output logic                  o_apb_pslverr,
+
+    // Configuration and status
+    output logic            o_global_mode,
+    output ist_ras_cfg_t    o_ras_cfg,
+    input  ist_ras_stat_t   i_ras_stat,
+    output ist_shoot_cfg_t  o_shoot_cfg,
+    input  ist_shoot_stat_t i_shoot_stat,
+
+    // Interrupts
+    output logic o_irq_ras,
+    output logic o_irq_shoot
+);
+
+  // Register offsets
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_FENCE_COUNT = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_WD_LIMIT = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_WD_STATUS = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_RAS_CLEAR = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_STATUS = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_LOCATION = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_SYNDROME = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_INJ_CTRL = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_INJ_BITS = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_INJ_PENDING = 12'h048;
+
+  // Per-array banks, one word per array kind
+  localparam logic [APB_ADDR_W-1:0] BANK_THRESHOLD = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] BANK_ERR_COUNT = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] BANK_INJ_COUNT = 12'h0C0;
+  localparam int BANK_LSB = 5;
+  localparam int BANK_SEL_W = APB_ADDR_W - BANK_LSB;
+  localparam int ARRAY_SEL_W = 3;
+
+  localparam logic [31:0] ID_VALUE = 32'h4953_0100;
+
+  // Field positions
+  localparam int IRQ_THRESHOLD_LSB = 0;
+  localparam int IRQ_WATCHDOG_BIT = 8;
+  localparam int IRQ_BCAST_BIT = 16;
+  localparam int CLEAR_CE_LSB = 0;
+  localparam int CLEAR_UE_LSB = 8;
+  localparam int CLEAR_INJ_LSB = 16;
+  localparam int CLEAR_LOG_BIT = 24;
+  localparam int CLEAR_WATCHDOG_BIT = 25;
+  localparam int INJ_ARRAY_LSB = 0;
+  localparam int INJ_TWO_BIT = 4;
+  localparam int INJ_INST_LSB = 8;
+  localparam int INJ_ARM_BIT = 31;
+  localparam int INJ_BIT0_LSB = 0;
+  localparam int INJ_BIT1_LSB = 16;
+  localparam int INST_W = 4;
+  localparam int WAY_W = 3;
+
+  // Access phase
+  logic access;
+  logic write_ok;
+  logic mapped;
+  logic writable;
+  logic [31:0] read_value;
+  logic [ARRAY_SEL_W-1:0] array_sel;
+  logic [BANK_SEL_W-1:0] bank_sel;
+  logic array_in_range;
+
+  assign access = i_apb_psel && i_apb_penable && i_rst_n;
+  assign array_sel = i_apb_paddr[BANK_LSB-1:2];
+  assign bank_sel = i_apb_paddr[APB_ADDR_W-1:BANK_LSB];
+  assign array_in_range = (32'(array_sel) < NUM_ARRAYS) && (i_apb_paddr[1:0] == 2'b00);
+
+  // Register state
+  logic global_r;
+  logic [NUM_ARRAYS-1:0] thr_status_r;
+  logic wd_status_r;
+  logic bcast_status_r;
+  logic [NUM_ARRAYS-1:0] thr_enable_r;
+  logic wd_enable_r;
+  logic bcast_enable_r;
+  logic [WD_LIMIT_W-1:0] wd_limit_r;
+  logic [NUM_ARRAYS-1:0][COUNT_W-1:0] threshold_r;
+  logic [ARRAY_SEL_W-1:0] inj_array_r;
+  logic inj_two_r;
+  logic [INST_W-1:0] inj_inst_r;
+  logic [INJ_BIT_W-1:0] inj_bit0_r;
+  logic [INJ_BIT_W-1:0] inj_bit1_r;
+
+  // Fixed values
+  logic [31:0] build_value;
+
+  always_comb begin
+    build_value = '0;
+    build_value[0] = ist_cfg_pkg::FULL_BUILD;
+    build_value[11:8] = 4'(NUM_CORES);
+    build_value[19:16] = 4'(NUM_SLICES);
+    build_value[28:24] = 5'(NUM_WALKERS);
+  end
+
+  // Read mux and decode
+  always_comb begin
+    mapped = 1'b1;
+    writable = 1'b0;
+    read_value = '0;
+    case (i_apb_paddr)
+      REG_ID: read_value = ID_VALUE;
+      REG_BUILD: read_value = build_value;
+      REG_CTRL: begin
+        writable = 1'b1;
+        read_value[0] = global_r;
+      end
+      REG_FENCE_COUNT: read_value[COUNT_W-1:0] = i_shoot_stat.fences_done;
+      REG_IRQ_STATUS: begin
+        writable = 1'b1;
+        read_value[IRQ_THRESHOLD_LSB+:NUM_ARRAYS] = thr_status_r;
+        read_value[IRQ_WATCHDOG_BIT] = wd_status_r;
+        read_value[IRQ_BCAST_BIT] = bcast_status_r;
+      end
+      REG_IRQ_ENABLE: begin
+        writable = 1'b1;
+        read_value[IRQ_THRESHOLD_LSB+:NUM_ARRAYS] = thr_enable_r;
+        read_value[IRQ_WATCHDOG_BIT] = wd_enable_r;
+        read_value[IRQ_BCAST_BIT] = bcast_enable_r;
+      end
+      REG_WD_LIMIT: begin
+        writable = 1'b1;
+        read_value[WD_LIMIT_W-1:0] = wd_limit_r;
+      end
+      REG_WD_STATUS: begin
+        read_value[COUNT_W-1:0] = i_ras_stat.wd_count;
+        read_value[16+:WALK_W]  = i_ras_stat.wd_walk;
+      end
+      REG_RAS_CLEAR: writable = 1'b1;
+      REG_LOG_STATUS: begin
+        read_value[0] = i_ras_stat.log_valid;
+        read_value[1] = i_ras_stat.log_overflow;
+        read_value[2] = i_ras_stat.log.corrected;
+      end
+      REG_LOG_LOCATION: begin
+        read_value[2:0] = i_ras_stat.log.array;
+        read_value[4+:INST_W] = i_ras_stat.log.inst;
+        read_value[8+:WAY_W] = i_ras_stat.log.way;
+        read_value[16+:SET_W] = i_ras_stat.log.index;
+      end
+      REG_LOG_SYNDROME: read_value[SYN_W-1:0] = i_ras_stat.log.syndrome;
+      REG_INJ_CTRL: begin
+        writable = 1'b1;
+        read_value[INJ_ARRAY_LSB+:ARRAY_SEL_W] = inj_array_r;
+        read_value[INJ_TWO_BIT] = inj_two_r;
+        read_value[INJ_INST_LSB+:INST_W] = inj_inst_r;
+      end
+      REG_INJ_BITS: begin
+        writable = 1'b1;
+        read_value[INJ_BIT0_LSB+:INJ_BIT_W] = inj_bit0_r;
+        read_value[INJ_BIT1_LSB+:INJ_BIT_W] = inj_bit1_r;
+      end
+      REG_INJ_PENDING: read_value[NUM_ARRAYS-1:0] = i_ras_stat.inj_pending;
+      default: begin
+        mapped = 1'b0;
+        if (array_in_range) begin
+          if (bank_sel == BANK_THRESHOLD[APB_ADDR_W-1:BANK_LSB]) begin
+            mapped = 1'b1;
+            writable = 1'b1;
+            read_value[COUNT_W-1:0] = threshold_r[array_sel];
+          end else if (bank_sel == BANK_ERR_COUNT[APB_ADDR_W-1:BANK_LSB]) begin
+            mapped = 1'b1;
+            read_value = {i_ras_stat.ue_count[array_sel], i_ras_stat.ce_count[array_sel]};
+          end else if (bank_sel == BANK_INJ_COUNT[APB_ADDR_W-1:BANK_LSB]) begin
+            mapped = 1'b1;
+            read_value[COUNT_W-1:0] = i_ras_stat.inj_count[array_sel];
+          end
+        end
+      end
+    endcase
+  end
+
+  // Response
+  logic fault;
+
+  assign fault = !mapped || (i_apb_pwrite && (!writable || (i_apb_pstrb != 4'hF)));
+  assign write_ok = access && i_apb_pwrite && !fault;
+  assign o_apb_pready = i_rst_n;
+  assign o_apb_pslverr = access && fault;
+  assign o_apb_prdata = (access && !i_apb_pwrite && mapped) ? read_value : '0;
+
+  // Write strobes
+  logic write_ctrl;
+  logic write_irq_status;
+  logic write_irq_enable;
+  logic write_wd_limit;
+  logic write_clear;
+  logic write_inj_ctrl;
+  logic write_inj_bits;
+  logic write_threshold;
+
+  assign write_ctrl = write_ok && (i_apb_paddr == REG_CTRL);
+  assign write_irq_status = write_ok && (i_apb_paddr == REG_IRQ_STATUS);
+  assign write_irq_enable = write_ok && (i_apb_paddr == REG_IRQ_ENABLE);
+  assign write_wd_limit = write_ok && (i_apb_paddr == REG_WD_LIMIT);
+  assign write_clear = write_ok && (i_apb_paddr == REG_RAS_CLEAR);
+  assign write_inj_ctrl = write_ok && (i_apb_paddr == REG_INJ_CTRL);
+  assign write_inj_bits = write_ok && (i_apb_paddr == REG_INJ_BITS);
+  assign write_threshold = write_ok && (bank_sel == BANK_THRESHOLD[APB_ADDR_W-1:BANK_LSB]);
+
+  // Control and limits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      global_r <= 1'b0;
+      thr_enable_r <= '0;
+      wd_enable_r <= 1'b0;
+      bcast_enable_r <= 1'b0;
+      wd_limit_r <= WD_LIMIT_RESET;
+      threshold_r <= '0;
+    end else begin
+      if (write_ctrl) global_r <= i_apb_pwdata[0];
+      if (write_irq_enable) begin
+        thr_enable_r <= i_apb_pwdata[IRQ_THRESHOLD_LSB+:NUM_ARRAYS];
+        wd_enable_r <= i_apb_pwdata[IRQ_WATCHDOG_BIT];
+        bcast_enable_r <= i_apb_pwdata[IRQ_BCAST_BIT];
+      end
+      if (write_wd_limit) wd_limit_r <= i_apb_pwdata[WD_LIMIT_W-1:0];
+      if (write_threshold) threshold_r[array_sel] <= i_apb_pwdata[COUNT_W-1:0];
+    end
+  end
+
+  // Interrupt status
+  // An event in the cycle of a clearing write wins, so no event is lost.
+  logic [NUM_ARRAYS-1:0] thr_clear;
+  logic wd_clear;
+  logic bcast_clear;
+
+  assign thr_clear = write_irq_status ? i_apb_pwdata[IRQ_THRESHOLD_LSB+:NUM_ARRAYS] : '0;
+  assign wd_clear = write_irq_status && i_apb_pwdata[IRQ_WATCHDOG_BIT];
+  assign bcast_clear = write_irq_status && i_apb_pwdata[IRQ_BCAST_BIT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      thr_status_r <= '0;
+      wd_status_r <= 1'b0;
+      bcast_status_r <= 1'b0;
+    end else begin
+      thr_status_r <= (thr_status_r & ~thr_clear) | i_ras_stat.threshold_event;
+      wd_status_r <= (wd_status_r && !wd_clear) || i_ras_stat.wd_event;
+      bcast_status_r <= (bcast_status_r && !bcast_clear) || i_shoot_stat.bcast_done;
+    end
+  end
+
+  assign o_irq_ras   = ((thr_status_r & thr_enable_r) != '0) || (wd_status_r && wd_enable_r);
+  assign o_irq_shoot = bcast_status_r && bcast_enable_r;
+
+  // Injection fields
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_array_r <= '0;
+      inj_two_r   <= 1'b0;
+      inj_inst_r  <= '0;
+      inj_bit0_r  <= '0;
+      inj_bit1_r  <= '0;
+    end else begin
+      if (write_inj_ctrl) begin
+        inj_array_r <= i_apb_pwdata[INJ_ARRAY_LSB+:ARRAY_SEL_W];
+        inj_two_r   <= i_apb_pwdata[INJ_TWO_BIT];
+        inj_inst_r  <= i_apb_pwdata[INJ_INST_LSB+:INST_W];
+      end
+      if (write_inj_bits) begin
+        inj_bit0_r <= i_apb_pwdata[INJ_BIT0_LSB+:INJ_BIT_W];
+        inj_bit1_r <= i_apb_pwdata[INJ_BIT1_LSB+:INJ_BIT_W];
+      end
+    end
+  end
+
+  // Command pulses to ist_ras
+  logic inj_arm_r;
+  logic log_clear_r;
+  logic wd_clear_r;
+  logic [NUM_ARRAYS-1:0] ce_clear_r;
+  logic [NUM_ARRAYS-1:0] ue_clear_r;
+  logic [NUM_ARRAYS-1:0] inj_count_clear_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_arm_r <= 1'b0;
+      log_clear_r <= 1'b0;
+      wd_clear_r <= 1'b0;
+      ce_clear_r <= '0;
+      ue_clear_r <= '0;
+      inj_count_clear_r <= '0;
+    end else begin
+      inj_arm_r <= write_inj_ctrl && i_apb_pwdata[INJ_ARM_BIT];
+      log_clear_r <= write_clear && i_apb_pwdata[CLEAR_LOG_BIT];
+      wd_clear_r <= write_clear && i_apb_pwdata[CLEAR_WATCHDOG_BIT];
+      ce_clear_r <= write_clear ? i_apb_pwdata[CLEAR_CE_LSB+:NUM_ARRAYS] : '0;
+      ue_clear_r <= write_clear ? i_apb_pwdata[CLEAR_UE_LSB+:NUM_ARRAYS] : '0;
+      inj_count_clear_r <= write_clear ? i_apb_pwdata[CLEAR_INJ_LSB+:NUM_ARRAYS] : '0;
+    end
+  end
+
+  // Outputs
+  assign o_global_mode = global_r;
+
+  always_comb begin
+    o_ras_cfg = '0;
+    o_ras_cfg.wd_limit = wd_limit_r;
+    o_ras_cfg.threshold = threshold_r;
+    o_ras_cfg.inj_arm = inj_arm_r;
+    o_ras_cfg.inj_array = ist_array_e'(inj_array_r);
+    o_ras_cfg.inj.inst = inj_inst_r;
+    o_ras_cfg.inj.two = inj_two_r;
+    o_ras_cfg.inj.bit0 = inj_bit0_r;
+    o_ras_cfg.inj.bit1 = inj_bit1_r;
+    o_ras_cfg.log_clear = log_clear_r;
+    o_ras_cfg.ce_clear = ce_clear_r;
+    o_ras_cfg.ue_clear = ue_clear_r;
+    o_ras_cfg.inj_count_clear = inj_count_clear_r;
+    o_ras_cfg.wd_clear = wd_clear_r;
+  end
+
+  // The broadcast queue is not built, so nothing holds it yet
+  assign o_shoot_cfg = '0;
+
+  // APB protocol
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apb_psel && !i_apb_penable |=> i_apb_psel && i_apb_penable);
+  a_addr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && !i_apb_penable |=> $stable(
+      i_apb_paddr
+  ) && $stable(
+      i_apb_pwrite
+  ));
+  a_error_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pslverr |-> i_apb_psel && i_apb_penable);
+
+  // A faulted write changes nothing
+  a_fault_no_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pslverr && i_apb_pwrite |=> $stable(
+      global_r
+  ) && $stable(
+      wd_limit_r
+  ) && $stable(
+      threshold_r
+  ) && $stable(
+      thr_enable_r
+  ) && !inj_arm_r && !log_clear_r && (ce_clear_r == '0));
+
+endmodule

@@ -1,0 +1,373 @@
+// Fence engine for the cores' local fences.
+// Each core has a short queue of invalidations. Blocking fences and SFENCE.INVAL.IR hold
+// the core busy until they finish, and the Svinval forms are acknowledged as soon as they
+// are queued. A round-robin pick among the queue heads runs one fence at a time through
+// the walk, shared-array and port phases, each of which waits for every target's done.
+module ist_shoot
+  import ist_pkg::*;
+  import ist_regs_pkg::*;
+#(
+    parameter int NUM_CORES   = 8,
+    parameter int NUM_SLICES  = 8,
+    parameter int QUEUE_DEPTH = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Core fence channels
+    input  logic                            i_core_fence_valid[NUM_CORES],
+    output logic                            o_core_fence_ready[NUM_CORES],
+    input  ist_core_fence_t                 i_core_fence      [NUM_CORES],
+    output logic                            o_core_fence_done [NUM_CORES],
+    output logic            [NUM_CORES-1:0] o_core_fence_busy,
+
+    // Fence operation to every unit
+    output ist_fence_op_t o_fence_op,
+
+    // Phase 1: walker pool and walk cache
+    output logic o_walk_fence_start,
+    input  logic i_walk_fence_done,
+    input  logic i_wc_fence_done,
+
+    // Phase 2: giant array and slices
+    output logic                  o_array_fence_start,
+    input  logic                  i_giant_fence_done,
+    input  logic [NUM_SLICES-1:0] i_slice_fence_done,
+
+    // Phase 3: core ports
+    output logic                 o_port_fence_start,
+    input  logic [NUM_CORES-1:0] i_port_fence_done,
+
+    // Register file
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the broadcast command queue reads the configuration, and it is not built yet
+    input  ist_shoot_cfg_t  i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output ist_shoot_stat_t o_stat
+);
+
+  localparam int CORE_IDX_W = NUM_CORES > 1 ? $clog2(NUM_CORES) : 1;
+  localparam int COUNT_DEPTH_W = $clog2(QUEUE_DEPTH + 1);
+
+  // Queued operation
+  typedef struct packed {
+    logic          blocking;  // acknowledge to the core when it finishes
+    ist_fence_op_t op;
+  } queue_entry_t;
+
+  localparam int ENTRY_BITS = $bits(queue_entry_t);
+
+  function automatic ist_fence_op_t fence_op_of(input ist_core_fence_t fence, input logic [CORE_W-1:0] core);
+    ist_fence_op_t op;
+    op = '0;
+    case (fence.insn)
+      FI_HFENCE_VVMA, FI_HINVAL_VVMA: op.kind = FK_VVMA;
+      FI_HFENCE_GVMA, FI_HINVAL_GVMA: op.kind = FK_GVMA;
+      default: op.kind = FK_VMA;
+    endcase
+    op.has_addr = fence.has_addr;
+    op.vpn = fence.addr[49:12];
+    op.has_asid = fence.has_asid;
+    op.asid = fence.asid;
+    op.has_vmid = fence.has_vmid || (op.kind == FK_VVMA);
+    op.vmid = fence.vmid;
+    op.core = core;
+    op.broadcast = 1'b0;
+    return op;
+  endfunction
+
+  // Sequencer state seen by the queues
+  logic                          seq_idle;
+  logic                          seq_finish;
+  logic         [CORE_IDX_W-1:0] seq_core_r;
+  logic                          seq_blocking_r;
+  logic         [ NUM_CORES-1:0] pick;
+  logic         [CORE_IDX_W-1:0] pick_idx;
+  logic                          pick_valid;
+
+  // Per-core queues and acknowledgement
+  logic         [ NUM_CORES-1:0] queue_push;
+  logic         [ NUM_CORES-1:0] queue_push_ready;
+  logic         [ NUM_CORES-1:0] queue_valid;
+  logic         [ NUM_CORES-1:0] queue_pop;
+  logic         [ NUM_CORES-1:0] queue_empty;
+  queue_entry_t                  queue_head        [NUM_CORES];
+  logic         [ NUM_CORES-1:0] busy_r;
+  logic         [ NUM_CORES-1:0] ir_wait_r;
+  logic         [ NUM_CORES-1:0] done_r;
+  logic         [ NUM_CORES-1:0] accept;
+  logic         [ NUM_CORES-1:0] accept_blocking;
+  logic         [ NUM_CORES-1:0] accept_ir;
+  logic         [ NUM_CORES-1:0] accept_early_done;
+  logic         [ NUM_CORES-1:0] ir_finish;
+  logic         [ NUM_CORES-1:0] blocking_finish;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    logic                             runs_op;
+    logic         [COUNT_DEPTH_W-1:0] count;
+    queue_entry_t                     push_entry;
+
+    // Ready never looks at the request, only at busy and free space
+    assign o_core_fence_ready[c] = i_rst_n && !busy_r[c] && queue_push_ready[c];
+    assign accept[c] = i_core_fence_valid[c] && o_core_fence_ready[c];
+
+    always_comb begin
+      runs_op = 1'b1;
+      accept_blocking[c] = 1'b0;
+      accept_ir[c] = 1'b0;
+      accept_early_done[c] = 1'b0;
+      case (i_core_fence[c].insn)
+        FI_SFENCE_VMA, FI_HFENCE_VVMA, FI_HFENCE_GVMA: accept_blocking[c] = accept[c];
+        FI_SINVAL_VMA, FI_HINVAL_VVMA, FI_HINVAL_GVMA: accept_early_done[c] = accept[c];
+        FI_SFENCE_W_INVAL: begin
+          runs_op = 1'b0;
+          accept_early_done[c] = accept[c];
+        end
+        default: begin
+          runs_op = 1'b0;
+          accept_ir[c] = accept[c];
+        end
+      endcase
+      queue_push[c] = accept[c] && runs_op;
+    end
+
+    assign push_entry.blocking = accept_blocking[c];
+    assign push_entry.op = fence_op_of(i_core_fence[c], CORE_W'(c));
+
+    ist_fifo #(
+        .WIDTH(ENTRY_BITS),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push_valid(queue_push[c]),
+        .o_push_ready(queue_push_ready[c]),
+        .i_push_data(push_entry),
+        .o_pop_valid(queue_valid[c]),
+        .i_pop_ready(queue_pop[c]),
+        .o_pop_data(queue_head[c]),
+        .o_count(count)
+    );
+
+    assign queue_empty[c] = count == '0;
+
+    // SFENCE.INVAL.IR finishes once nothing of its core is queued or running
+    assign ir_finish[c] = ir_wait_r[c] && queue_empty[c] && !(!seq_idle && (32'(seq_core_r) == c));
+    assign blocking_finish[c] = seq_finish && seq_blocking_r && (32'(seq_core_r) == c);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        busy_r[c] <= 1'b0;
+        ir_wait_r[c] <= 1'b0;
+        done_r[c] <= 1'b0;
+      end else begin
+        if (accept_blocking[c] || accept_ir[c]) busy_r[c] <= 1'b1;
+        else if (ir_finish[c] || blocking_finish[c]) busy_r[c] <= 1'b0;
+
+        if (accept_ir[c]) ir_wait_r[c] <= 1'b1;
+        else if (ir_finish[c]) ir_wait_r[c] <= 1'b0;
+
+        done_r[c] <= accept_early_done[c] || ir_finish[c] || blocking_finish[c];
+      end
+    end
+
+    assign o_core_fence_done[c] = done_r[c];
+    assign o_core_fence_busy[c] = busy_r[c] || accept_blocking[c] || accept_ir[c];
+  end
+
+  // Round-robin pick among the queue heads
+  ist_rr_arb #(
+      .N(NUM_CORES)
+  ) u_pick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(queue_valid),
+      .i_advance(seq_idle),
+      .o_grant(pick),
+      .o_grant_idx(pick_idx),
+      .o_valid(pick_valid)
+  );
+
+  assign queue_pop = seq_idle ? pick : '0;
+
+  // Phase sequencer
+  typedef enum logic [1:0] {
+    S_IDLE  = 2'd0,
+    S_WALK  = 2'd1,
+    S_ARRAY = 2'd2,
+    S_PORT  = 2'd3
+  } state_e;
+
+  state_e state_r;
+  state_e state_nxt;
+  ist_fence_op_t op_r;
+  logic walk_start_r;
+  logic array_start_r;
+  logic port_start_r;
+  logic walk_seen_r;
+  logic wc_seen_r;
+  logic giant_seen_r;
+  logic [NUM_SLICES-1:0] slice_seen_r;
+  logic [NUM_CORES-1:0] port_seen_r;
+  logic walk_phase_done;
+  logic array_phase_done;
+  logic port_phase_done;
+  logic [COUNT_W-1:0] fences_done_r;
+
+  // A phase ends when every target has pulsed done, this cycle or earlier
+  assign walk_phase_done = (walk_seen_r || i_walk_fence_done) && (wc_seen_r || i_wc_fence_done);
+  assign array_phase_done = (giant_seen_r || i_giant_fence_done) &&
+      ((slice_seen_r | i_slice_fence_done) == '1);
+  assign port_phase_done = (port_seen_r | i_port_fence_done) == '1;
+
+  assign seq_idle = state_r == S_IDLE;
+  assign seq_finish = (state_r == S_PORT) && port_phase_done;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      S_IDLE:  if (pick_valid) state_nxt = S_WALK;
+      S_WALK:  if (walk_phase_done) state_nxt = S_ARRAY;
+      S_ARRAY: if (array_phase_done) state_nxt = S_PORT;
+      default: if (port_phase_done) state_nxt = S_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= S_IDLE;
+      walk_start_r <= 1'b0;
+      array_start_r <= 1'b0;
+      port_start_r <= 1'b0;
+      seq_core_r <= '0;
+      seq_blocking_r <= 1'b0;
+      fences_done_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      walk_start_r <= (state_r == S_IDLE) && pick_valid;
+      array_start_r <= (state_r == S_WALK) && walk_phase_done;
+      port_start_r <= (state_r == S_ARRAY) && array_phase_done;
+      if (seq_idle && pick_valid) begin
+        seq_core_r <= pick_idx;
+        seq_blocking_r <= queue_head[pick_idx].blocking;
+      end
+      if (seq_finish) fences_done_r <= fences_done_r + 1'b1;
+    end
+  end
+
+  // Operation held from the first start to the last done
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) op_r <= '0;
+    else if (seq_idle && pick_valid) op_r <= queue_head[pick_idx].op;
+  end
+
+  // Done collection, cleared as the phase is entered so that no done of the previous
+  // fence counts in the cycle of the start pulse
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_seen_r <= 1'b0;
+      wc_seen_r <= 1'b0;
+      giant_seen_r <= 1'b0;
+      slice_seen_r <= '0;
+      port_seen_r <= '0;
+    end else begin
+      if (seq_idle) begin
+        walk_seen_r <= 1'b0;
+        wc_seen_r   <= 1'b0;
+      end else begin
+        walk_seen_r <= walk_seen_r || i_walk_fence_done;
+        wc_seen_r   <= wc_seen_r || i_wc_fence_done;
+      end
+
+      if (state_r == S_WALK) begin
+        giant_seen_r <= 1'b0;
+        slice_seen_r <= '0;
+      end else begin
+        giant_seen_r <= giant_seen_r || i_giant_fence_done;
+        slice_seen_r <= slice_seen_r | i_slice_fence_done;
+      end
+
+      if (state_r == S_ARRAY) port_seen_r <= '0;
+      else port_seen_r <= port_seen_r | i_port_fence_done;
+    end
+  end
+
+  assign o_fence_op = op_r;
+  assign o_walk_fence_start = walk_start_r;
+  assign o_array_fence_start = array_start_r;
+  assign o_port_fence_start = port_start_r;
+
+  always_comb begin
+    o_stat = '0;
+    o_stat.fences_done = fences_done_r;
+  end
+
+  // Phase and handshake checks
+  a_one_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {walk_start_r, array_start_r, port_start_r}
+  ));
+  a_op_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_idle |=> $stable(op_r));
+  a_walk_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk_fence_done |-> state_r == S_WALK && !walk_start_r && !walk_seen_r);
+  a_wc_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wc_fence_done |-> state_r == S_WALK && !walk_start_r && !wc_seen_r);
+  a_giant_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_giant_fence_done |-> state_r == S_ARRAY && !array_start_r && !giant_seen_r);
+  a_slice_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slice_fence_done != '0 |-> state_r == S_ARRAY && !array_start_r &&
+      (i_slice_fence_done & slice_seen_r) == '0);
+  a_port_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_port_fence_done != '0 |-> state_r == S_PORT && !port_start_r &&
+      (i_port_fence_done & port_seen_r) == '0);
+  a_start_on_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != S_IDLE && $past(
+      state_r
+  ) != state_r |-> walk_start_r || array_start_r || port_start_r);
+
+  // Core channel checks, on packed copies of the per-core signals. A request held
+  // through reset may change afterwards, so only cycles out of reset count.
+  logic            [NUM_CORES-1:0] request_held;
+  logic            [NUM_CORES-1:0] request_valid;
+  logic            [NUM_CORES-1:0] request_ready;
+  ist_core_fence_t [NUM_CORES-1:0] request;
+
+  assign request_held = i_rst_n ? request_valid & ~request_ready : '0;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      request_valid[c] = i_core_fence_valid[c];
+      request_ready[c] = o_core_fence_ready[c];
+      request[c] = i_core_fence[c];
+    end
+  end
+
+  function automatic logic held_requests_stable(input logic [NUM_CORES-1:0] held,
+                                                input ist_core_fence_t [NUM_CORES-1:0] now,
+                                                input ist_core_fence_t [NUM_CORES-1:0] earlier);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (held[c] && (now[c] != earlier[c])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_busy_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (busy_r & request_ready) == '0);
+  a_one_done_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((accept_early_done & ir_finish) | (accept_early_done & blocking_finish) |
+      (ir_finish & blocking_finish)) == '0);
+  a_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(request_held) & ~request_valid) == '0);
+  a_request_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_requests_stable(
+      $past(request_held), request, $past(request)
+  ));
+
+endmodule
