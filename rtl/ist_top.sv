@@ -505,7 +505,11 @@ module ist_top
   );
 
   // Register file
-  ist_regs u_regs (
+  ist_regs #(
+      .NUM_CORES  (NUM_CORES),
+      .NUM_SLICES (NUM_SLICES),
+      .NUM_WALKERS(NUM_WALKERS)
+  ) u_regs (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_apb_psel(i_apb_psel),
