@@ -1,0 +1,237 @@
+#!/usr/bin/env python3
+"""One-line RTL mutants: draw lines into the table once, then run each against its test."""
+
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
+
+# Fixed operator list, tried in a seeded order per line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    ("<=", "<"),
+    (">=", ">"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" + 1", " - 1"),
+    (" - 1", " + 1"),
+    ("!", ""),
+    ("~", ""),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|else|case|state\w*|\w*valid\w*|\w*ready\w*|\w*busy\w*|\w*done\w*|"
+    r"\w*start\w*|\w*mark\w*|\w*grant\w*|\w*accept\w*|\w*hold\w*|\w*stall\w*)\b"
+)
+SKIP = re.compile(r"^\s*(//|`|module|endmodule|import|parameter|localparam|input|output|"
+                  r"typedef|assert|a_\w+\s*:|cover|end|begin|function|endfunction|"
+                  r"always|for\s*\()")
+
+
+def find_operator(text, old):
+    """Position of old in text where it is an operator, or -1 (a non-blocking assignment is not)."""
+    start = 0
+    while True:
+        position = text.find(old, start)
+        if position < 0:
+            return -1
+        before = text[:position]
+        after = text[position + len(old):]
+        if old == "!" and after.startswith("="):
+            start = position + 1
+            continue
+        if old != "<=" or before.count("(") > before.count(")") or " = " in before or \
+                "return" in before or "?" in before:
+            return position
+        start = position + len(old)
+
+
+def unit_of(path):
+    name = path.stem
+    for unit in ("core_port", "router", "slice", "walker", "walk_cache", "mem", "pmp",
+                 "shoot", "ras", "regs"):
+        if name == f"ist_{unit}" or name.startswith(f"ist_{unit}_"):
+            return unit
+    return None
+
+
+def candidates():
+    lines = []
+    for path in sorted((ROOT / "rtl").glob("ist_*.sv")):
+        unit = unit_of(path)
+        if unit is None:
+            continue
+        in_assert = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            stripped = text.strip()
+            if "assert property" in text or in_assert:
+                in_assert = not stripped.endswith(";")
+                continue
+            if not stripped or SKIP.match(text):
+                continue
+            if not any(find_operator(text, old) >= 0 for old, _ in OPERATORS):
+                continue
+            kind = "control" if CONTROL_WORDS.search(text) else "data"
+            lines.append((unit, path.relative_to(ROOT).as_posix(), number, kind, text))
+    return lines
+
+
+def shuf(items, seed):
+    """Order items with coreutils shuf and a fixed random source."""
+    source = ROOT / "build" / "mutants" / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(random.Random(seed).randbytes(1 << 16))
+    keys = "\n".join(str(i) for i in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=keys, text=True,
+                         capture_output=True, check=True).stdout.split()
+    return [items[int(k)] for k in out]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t",
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(r["file"], int(r["line"])) for r in rows}
+    pool = [c for c in candidates() if (c[1], c[2]) not in taken]
+    control = shuf([c for c in pool if c[3] == "control"], args.seed)
+    data = shuf([c for c in pool if c[3] == "data"], args.seed + 1)
+    half = args.count // 2
+    picked = control[:half] + data[:args.count - half]
+    rng = random.Random(args.seed)
+    next_id = max([int(r["id"]) for r in rows], default=0) + 1
+    for unit, file, number, kind, text in picked:
+        operators = OPERATORS[:]
+        rng.shuffle(operators)
+        for old, new in operators:
+            position = find_operator(text, old)
+            if position >= 0:
+                mutated = text[:position] + new + text[position + len(old):]
+                rows.append({"id": next_id, "unit": unit, "file": file, "line": number,
+                             "kind": kind, "old": text.strip(), "new": mutated.strip(),
+                             "test": "", "status": "drawn"})
+                next_id += 1
+                break
+    write_table(rows)
+    print(f"drew {len(picked)} mutants into {TABLE.relative_to(ROOT)}")
+
+
+def apply(row, rtl_copy):
+    path = rtl_copy / Path(row["file"]).name
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run_one(row, build):
+    work = build / f"m{row['id']}"
+    if work.exists():
+        shutil.rmtree(work)
+    rtl_copy = work / "rtl"
+    shutil.copytree(ROOT / "rtl", rtl_copy)
+    if not apply(row, rtl_copy):
+        return row["id"], "line-gone", ""
+    suite, _, test = row["test"].partition(":")
+    script = ROOT / "dv" / "unit" / suite / "run.sh" if suite != "top" else ROOT / "dv" / "run_top.sh"
+    env = dict(os.environ, RTL_DIR=str(rtl_copy), BUILD_DIR=str(work / "build"))
+    if test != "all":
+        env["TESTS"] = test
+    result = subprocess.run([str(script)], env=env, capture_output=True, text=True,
+                            timeout=1800)
+    log = result.stdout + result.stderr
+    (work / "run.log").write_text(log)
+    if "BUILD FAILED" in log:
+        return row["id"], "no-build", log[-400:]
+    summary = re.findall(r"^(\d+) passed, (\d+) failed", log, re.M)
+    if not summary:
+        return row["id"], "no-result", log[-400:]
+    failed = int(summary[-1][1])
+    return row["id"], "killed" if failed > 0 or result.returncode != 0 else "survived", ""
+
+
+def run(args):
+    rows = read_table()
+    units = set()
+    enabled = ROOT / "dv" / "mutants_units.txt"
+    if enabled.exists():
+        units = {u.strip() for u in enabled.read_text().split() if u.strip()}
+    selected = [r for r in rows if r["unit"] in units and r["test"]]
+    build = Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    if not selected:
+        print("mutants: no unit enabled")
+        print("0 passed, 0 failed")
+        return 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda r: run_one(r, build), selected))
+    by_id = {r["id"]: r for r in rows}
+    killed = 0
+    bad = 0
+    for ident, status, tail in results:
+        row = by_id[ident]
+        waived = row["status"].startswith("waived")
+        print(f"mutant {ident} {row['unit']} {row['file']}:{row['line']}: {status}"
+              + (" (waived)" if waived and status == "survived" else ""))
+        if status == "killed":
+            killed += 1
+        elif not (status == "survived" and waived):
+            bad += 1
+            if tail:
+                print(tail)
+    print(f"{killed} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--seed", type=int, default=1)
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--build", default="build/mutants")
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
