@@ -17,9 +17,9 @@ srcs=()
 for f in "${rtl[@]}"; do srcs+=("$rtl_dir/$f"); done
 srcs+=("$root/dv/unit/core_port/core_port_model_pkg.sv" "$root/dv/unit/core_port/tb_core_port.sv")
 
-# Light C++ optimization keeps the build short, and the tests are small
+# Unoptimized C++ split into small functions builds quickly, and the tests are short
 if ! verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --output-split 20000 --output-split-cfuncs 2000 \
   -x-assign unique -x-initial unique --top-module tb_core_port -Mdir "$build/obj" \
   -o tb_core_port "${srcs[@]}" >"$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"

@@ -647,7 +647,7 @@ module tb_core_port;
   endtask
 
   task automatic test_full_missq();
-    int t0;
+    int first;
     retry_pct = 0;
     for (int i = 0; i < MISSQ_ENTRIES + 6; i++) map(satp_a, va39(1, 7, i), 0, rw_leaf(rand_ppn(0)));
     accept_pct = 0;
@@ -655,10 +655,24 @@ module tb_core_port;
     step(100);
     if (accepted != MISSQ_ENTRIES) fail($sformatf("%0d misses accepted with no probe taken", accepted));
     if (req_ready) fail("ready with a full miss queue");
-    t0 = cycle;
     accept_pct = 60;
     drain();
     if (answered != MISSQ_ENTRIES + 6) fail("not every miss answered");
+
+    // Misses from six address spaces share four context slots
+    accept_pct = 0;
+    first = accepted;
+    for (int i = 0; i < 12; i++) begin
+      logic [63:0] satp = satp_a;
+      satp[59:44] = 16'h100 + 16'(i % 6);
+      push(make_req(va39(1, 7, i) + 8, ACC_LOAD, PRIV_S, satp), 0, 1);
+    end
+    step(100);
+    if (accepted - first != 4) fail($sformatf("%0d misses accepted with four context slots", accepted - first));
+    if (req_ready) fail("ready with every context slot taken");
+    accept_pct = 60;
+    drain();
+    if (answered != MISSQ_ENTRIES + 18) fail("not every miss answered");
   endtask
 
   task automatic test_evict();

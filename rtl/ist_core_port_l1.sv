@@ -1,0 +1,289 @@
+// Fully associative L1 TLB of a core port.
+// A lookup compares the stored bits of every entry in its first cycle and checks the
+// SEC-DED codeword of each matching entry in the second, where an entry with an error is
+// dropped and reported and the lookup misses. Fills use a second search port that clears
+// every entry overlapping the new page before the entry is written, so at most one clean
+// entry can ever match an address.
+module ist_core_port_l1
+  import ist_pkg::*;
+#(
+    parameter int ENTRIES = 32,
+    parameter ist_array_e ARRAY = ARR_ITLB,
+    parameter int PORT_ID = 0,
+    parameter int IDX_W = $clog2(ENTRIES)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_global_mode,
+
+    // Lookup, key in cycle 1 and result in cycle 2
+    input  logic       i_lookup_valid,
+    input  ist_key_t   i_lookup_key,
+    output logic       o_hit,
+    output ist_entry_t o_hit_entry,
+
+    // Fill, written in the cycle after it is presented
+    input logic       i_fill_valid,
+    input ist_entry_t i_fill,
+
+    // Fence that targets this port
+    input logic          i_fence_start,
+    input ist_fence_op_t i_fence_op,
+
+    // Errors and injection
+    output ist_err_t o_err,
+    input  ist_inj_t i_inj,
+    output logic     o_inj_taken
+);
+
+  localparam int CHECK_W = ist_ecc_check_w(ENTRY_W);
+  localparam int CODE_W = ENTRY_W + CHECK_W;
+  localparam int HAM_W = CHECK_W - 1;
+
+  // Could both entries answer one key
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pages_overlap(input ist_entry_t a, input ist_entry_t b);
+    logic [VPN_W-1:0] mask;
+    logic vpn_ok;
+    logic mode_ok;
+    logic vmid_ok;
+    logic asid_ok;
+    mask = ist_size_mask(a.size) & ist_size_mask(b.size);
+    vpn_ok = ((a.vpn ^ b.vpn) & mask) == '0;
+    mode_ok = ((a.stage == STG_G) || (a.s_mode == b.s_mode)) &&
+        ((a.stage == STG_S) || (a.stage == STG_VS) || (a.g_mode == b.g_mode));
+    vmid_ok = (a.stage == STG_S) || (a.vmid == b.vmid);
+    asid_ok = a.glob || b.glob || (a.stage == STG_G) || (a.asid == b.asid);
+    return vpn_ok && (a.stage == b.stage) && mode_ok && vmid_ok && asid_ok;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Storage
+  logic       [ENTRIES-1:0] valid_r;
+  logic       [ENTRIES-1:0] valid_nxt;
+  ist_entry_t               data_r       [ENTRIES];
+  logic       [CHECK_W-1:0] check_r      [ENTRIES];
+  logic       [CHECK_W-1:0] check_calc   [ENTRIES];
+  logic       [ENTRIES-1:0] bad;
+
+  // Lookup pipeline
+  logic       [ENTRIES-1:0] match;
+  logic       [ENTRIES-1:0] match_r;
+  logic       [ENTRIES-1:0] changed;
+  logic                     lookup_r;
+  logic       [ENTRIES-1:0] clean;
+  logic       [ENTRIES-1:0] broken;
+  logic       [  IDX_W-1:0] hit_idx;
+  logic       [ENTRIES-1:0] broken_first;
+
+  // Fill stage
+  logic                     fill_valid_r;
+  ist_entry_t               fill_r;
+  logic                     fill_go;
+  logic       [ENTRIES-1:0] overlap;
+  logic       [ENTRIES-1:0] avail;
+  logic       [  IDX_W-1:0] fill_slot;
+  logic       [  IDX_W-1:0] victim;
+  logic       [CHECK_W-1:0] fill_check;
+  logic       [ CODE_W-1:0] inj_mask;
+  logic                     inj_hit;
+  logic                     inj_done_r;
+  logic       [ENTRIES-1:0] fence_hit;
+
+  // Error report stages
+  logic                     err_valid_r;
+  logic       [  IDX_W-1:0] err_idx_r;
+  ist_entry_t               err_data_r;
+  logic       [CHECK_W-1:0] err_check_r;
+  logic       [  HAM_W-1:0] err_ham;
+  ist_err_t                 err_nxt;
+  ist_err_t                 err_r;
+
+  // Check bits of every stored word
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_check
+    ist_ecc_enc #(
+        .DATA_W (ENTRY_W),
+        .CHECK_W(CHECK_W)
+    ) u_enc (
+        .i_data (data_r[i]),
+        .o_check(check_calc[i])
+    );
+    assign bad[i] = check_calc[i] != check_r[i];
+  end
+
+  // Cycle 1: compare stored bits
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      match[i] = valid_r[i] && ist_key_match(data_r[i], i_lookup_key, i_global_mode, 1'b0);
+    end
+  end
+
+  // Cycle 2: check the codeword of every matching entry
+  assign clean  = match_r & ~bad;
+  assign broken = match_r & bad;
+  assign o_hit  = lookup_r && (clean != '0) && (broken == '0);
+
+  always_comb begin
+    o_hit_entry = '0;
+    hit_idx = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (clean[i]) begin
+        o_hit_entry = o_hit_entry | data_r[i];
+        hit_idx = hit_idx | IDX_W'(i);
+      end
+    end
+  end
+
+  assign broken_first = broken & (~broken + 1'b1);
+
+  // Fill: clear overlapping pages, then take a free slot or the victim
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      overlap[i]   = valid_r[i] && pages_overlap(data_r[i], fill_r);
+      fence_hit[i] = i_fence_start && valid_r[i] && ist_fence_covers(data_r[i], i_fence_op, 1'b0, '0);
+    end
+  end
+
+  assign avail = overlap | ~valid_r;
+
+  always_comb begin
+    fill_slot = victim;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (avail[i]) fill_slot = IDX_W'(i);
+    end
+  end
+
+  // A fill that meets a fence may hold a translation that the fence covers, so drop it
+  assign fill_go = fill_valid_r && !i_fence_start;
+
+  ist_ecc_enc #(
+      .DATA_W (ENTRY_W),
+      .CHECK_W(CHECK_W)
+  ) u_fill_enc (
+      .i_data (fill_r),
+      .o_check(fill_check)
+  );
+
+  // Injection into the next written word
+  assign inj_hit = i_inj.armed && (i_inj.inst == 4'(PORT_ID)) && !inj_done_r;
+  assign o_inj_taken = fill_go && inj_hit;
+
+  always_comb begin
+    for (int b = 0; b < CODE_W; b++) begin
+      inj_mask[b] = inj_hit && ((32'(i_inj.bit0) == b) || (i_inj.two && (32'(i_inj.bit1) == b)));
+    end
+  end
+
+  // Valid bits
+  always_comb begin
+    valid_nxt = valid_r & ~(broken &{ENTRIES{lookup_r}}) & ~fence_hit;
+    if (fill_go) begin
+      valid_nxt = valid_nxt & ~overlap;
+      valid_nxt[fill_slot] = 1'b1;
+    end
+  end
+
+  // Entries that change at the end of this cycle must not hit in cycle 2
+  always_comb begin
+    changed = valid_r & ~valid_nxt;
+    if (fill_go) changed[fill_slot] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      lookup_r <= 1'b0;
+      match_r <= '0;
+      fill_valid_r <= 1'b0;
+      inj_done_r <= 1'b0;
+    end else begin
+      valid_r <= valid_nxt;
+      lookup_r <= i_lookup_valid;
+      match_r <= i_lookup_valid ? (match & ~changed) : '0;
+      fill_valid_r <= i_fill_valid;
+      if (!i_inj.armed) inj_done_r <= 1'b0;
+      else if (o_inj_taken) inj_done_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fill_valid) fill_r <= i_fill;
+    if (fill_go) begin
+      data_r[fill_slot]  <= fill_r ^ inj_mask[ENTRY_W-1:0];
+      check_r[fill_slot] <= fill_check ^ inj_mask[CODE_W-1:ENTRY_W];
+    end
+  end
+
+  // Replacement, a new entry is touched ahead of a hit
+  ist_plru #(
+      .N(ENTRIES),
+      .IDX_W(IDX_W)
+  ) u_plru (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_touch(fill_go || o_hit),
+      .i_touch_idx(fill_go ? fill_slot : hit_idx),
+      .o_victim(victim)
+  );
+
+  // Error report, the syndrome is formed a cycle after detection
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      err_r <= '0;
+    end else begin
+      err_valid_r <= lookup_r && (broken != '0);
+      err_r <= err_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lookup_r && (broken != '0)) begin
+      err_data_r  <= '0;
+      err_check_r <= '0;
+      err_idx_r   <= '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (broken_first[i]) begin
+          err_data_r  <= data_r[i];
+          err_check_r <= check_r[i];
+          err_idx_r   <= IDX_W'(i);
+        end
+      end
+    end
+  end
+
+  ist_ecc_syn #(
+      .DATA_W(ENTRY_W),
+      .HAM_W (HAM_W)
+  ) u_err_syn (
+      .i_data(err_data_r),
+      .o_ham (err_ham)
+  );
+
+  always_comb begin
+    err_nxt = '0;
+    err_nxt.valid = err_valid_r;
+    err_nxt.array = ARRAY;
+    err_nxt.inst = 4'(PORT_ID);
+    err_nxt.index = SET_W'(err_idx_r);
+    err_nxt.way = '0;
+    err_nxt.corrected = 1'b0;
+    err_nxt.syndrome = SYN_W'({^{err_data_r, err_check_r}, err_ham ^ err_check_r[HAM_W-1:0]});
+  end
+
+  assign o_err = err_r;
+
+  // Assertions
+  a_one_clean_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_r |-> $onehot0(clean));
+  a_match_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (match_r & ~valid_r) == '0);
+  a_fill_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go |-> 32'(fill_slot) < ENTRIES);
+  a_inj_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj_taken |=> !o_inj_taken);
+  a_err_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err.valid |-> (o_err.array == ARRAY) && (32'(o_err.index) < ENTRIES));
+
+endmodule

@@ -1,0 +1,328 @@
+// Miss queue of a core port.
+// Every L1 miss takes an entry that waits until the router accepts its probe and then
+// until its result is consumed. Each slice is offered the oldest waiting entry for it,
+// found with an age matrix. Root pointers are kept once per distinct context in a small
+// reference-counted table, and a fence marks every issued entry that it could cover so
+// that its result is dropped and the probe sent again.
+module ist_core_port_missq
+  import ist_pkg::*;
+#(
+    parameter int PORT_ID = 0,
+    parameter int NUM_SLICES = 8,
+    parameter int MISSQ_ENTRIES = 16,
+    parameter int CTX_ENTRIES = 4,
+    parameter int IDX_W = MISSQ_ENTRIES > 1 ? $clog2(MISSQ_ENTRIES) : 1,
+    parameter int CNT_W = $clog2(MISSQ_ENTRIES + 1),
+    parameter int CTX_CNT_W = $clog2(CTX_ENTRIES + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Allocation from the lookup pipeline
+    input logic                      i_alloc_valid,
+    input logic          [TAG_W-1:0] i_alloc_tag,
+    input ist_req_attr_t             i_alloc_attr,
+    input ist_key_t                  i_alloc_key,
+    input logic                      i_alloc_force_walk,
+    input ist_ctx_t                  i_alloc_ctx,
+
+    output logic [    CNT_W-1:0] o_used,
+    output logic [CTX_CNT_W-1:0] o_ctx_used,
+
+    // Probes toward the router
+    output logic       [NUM_SLICES-1:0] o_probe_req,
+    output ist_probe_t [NUM_SLICES-1:0] o_probe,
+    input  logic       [NUM_SLICES-1:0] i_probe_accept,
+
+    // Entry of the result at the head of the response buffer
+    input  logic          [ MQ_W-1:0] i_look_mq,
+    output logic          [ XLEN-1:0] o_look_va,
+    output logic          [TAG_W-1:0] o_look_tag,
+    output ist_req_attr_t             o_look_attr,
+    output logic                      o_look_issued,
+    output logic                      o_look_marked,
+
+    // Result consumed: free the entry, or offer its probe again
+    input logic            i_done_valid,
+    input logic [MQ_W-1:0] i_done_mq,
+    input logic            i_done_free,
+    input logic            i_done_force_walk,
+
+    // Fence that targets this port
+    input logic          i_fence_start,
+    input ist_fence_op_t i_fence_op,
+
+    // Context read by the walker pool
+    input  logic     [MQ_W-1:0] i_ctx_mq,
+    output ist_ctx_t            o_ctx
+);
+
+  localparam int SLICE_W = NUM_SLICES > 1 ? $clog2(NUM_SLICES) : 1;
+  localparam int CTX_W = CTX_ENTRIES > 1 ? $clog2(CTX_ENTRIES) : 1;
+  localparam int REF_W = $clog2(MISSQ_ENTRIES + 1);
+
+  // Root pointers that one context holds
+  typedef struct packed {
+    logic [XLEN-1:0] satp;
+    logic [XLEN-1:0] vsatp;
+    logic [XLEN-1:0] hgatp;
+  } roots_t;
+
+  // Could a fence cover the translation that an entry waits for
+  function automatic logic fence_could_cover(input ist_key_t k, input ist_fence_op_t f);
+    ist_entry_t e;
+    logic wide;
+    e = '0;
+    e.vpn = k.vpn;
+    e.stage = k.stage;
+    e.s_mode = k.s_mode;
+    e.g_mode = k.g_mode;
+    e.asid = k.asid;
+    e.vmid = k.vmid;
+    e.slot = k.slot;
+    e.core = k.core;
+    wide = (k.stage == STG_G) ? k.g_mode : k.s_mode;
+    e.leaf_size = wide ? SZ_512G : SZ_1G;
+    e.size = e.leaf_size;
+    return ist_fence_covers(e, f, 1'b0, '0);
+  endfunction
+
+  // Entry state
+  logic          [MISSQ_ENTRIES-1:0] valid_r;
+  logic          [MISSQ_ENTRIES-1:0] valid_nxt;
+  logic          [MISSQ_ENTRIES-1:0] issued_r;
+  logic          [MISSQ_ENTRIES-1:0] issued_nxt;
+  logic          [MISSQ_ENTRIES-1:0] marked_r;
+  logic          [MISSQ_ENTRIES-1:0] marked_nxt;
+  logic          [MISSQ_ENTRIES-1:0] force_r;
+  logic          [MISSQ_ENTRIES-1:0] force_nxt;
+  logic          [MISSQ_ENTRIES-1:0] older_r       [MISSQ_ENTRIES];
+  logic          [MISSQ_ENTRIES-1:0] older_nxt     [MISSQ_ENTRIES];
+  logic          [         XLEN-1:0] va_r          [MISSQ_ENTRIES];
+  logic          [        TAG_W-1:0] tag_r         [MISSQ_ENTRIES];
+  ist_req_attr_t                     attr_r        [MISSQ_ENTRIES];
+  ist_key_t                          key_r         [MISSQ_ENTRIES];
+  logic          [      SLICE_W-1:0] slice_r       [MISSQ_ENTRIES];
+  logic          [        CTX_W-1:0] ctx_r         [MISSQ_ENTRIES];
+  logic          [        CNT_W-1:0] used_r;
+
+  // Context table
+  logic          [        REF_W-1:0] ref_r         [  CTX_ENTRIES];
+  logic          [        REF_W-1:0] ref_nxt       [  CTX_ENTRIES];
+  roots_t                            roots_r       [  CTX_ENTRIES];
+  roots_t                            alloc_roots;
+  logic          [  CTX_ENTRIES-1:0] ctx_same;
+  logic          [  CTX_ENTRIES-1:0] ctx_free;
+  logic          [        CTX_W-1:0] alloc_ctx;
+  logic                              alloc_ctx_new;
+
+  // Allocation
+  logic          [        IDX_W-1:0] alloc_idx;
+  logic          [MISSQ_ENTRIES-1:0] alloc_onehot;
+  logic          [      SLICE_W-1:0] alloc_slice;
+  logic          [              2:0] alloc_hash;
+
+  // Probe selection
+  logic          [MISSQ_ENTRIES-1:0] waiting;
+  logic          [MISSQ_ENTRIES-1:0] cand          [   NUM_SLICES];
+  logic          [MISSQ_ENTRIES-1:0] oldest        [   NUM_SLICES];
+  logic          [MISSQ_ENTRIES-1:0] accepted;
+
+  // Fence marks
+  logic          [MISSQ_ENTRIES-1:0] covered;
+  logic          [MISSQ_ENTRIES-1:0] done_onehot;
+
+  // Free entry and context slot
+  always_comb begin
+    alloc_idx = '0;
+    for (int i = MISSQ_ENTRIES - 1; i >= 0; i--) begin
+      if (!valid_r[i]) alloc_idx = IDX_W'(i);
+    end
+    alloc_onehot = '0;
+    alloc_onehot[alloc_idx] = i_alloc_valid;
+  end
+
+  assign alloc_roots.satp  = i_alloc_ctx.satp;
+  assign alloc_roots.vsatp = i_alloc_ctx.vsatp;
+  assign alloc_roots.hgatp = i_alloc_ctx.hgatp;
+
+  always_comb begin
+    for (int c = 0; c < CTX_ENTRIES; c++) begin
+      ctx_same[c] = (ref_r[c] != '0) && (roots_r[c] == alloc_roots);
+      ctx_free[c] = ref_r[c] == '0;
+    end
+    alloc_ctx = '0;
+    for (int c = CTX_ENTRIES - 1; c >= 0; c--) begin
+      if (ctx_free[c]) alloc_ctx = CTX_W'(c);
+    end
+    for (int c = CTX_ENTRIES - 1; c >= 0; c--) begin
+      if (ctx_same[c]) alloc_ctx = CTX_W'(c);
+    end
+    alloc_ctx_new = ctx_same == '0;
+  end
+
+  assign alloc_hash = ist_slice_hash(i_alloc_key.vpn);
+  assign alloc_slice = SLICE_W'(alloc_hash);
+
+  // Oldest waiting entry for each slice
+  assign waiting = valid_r & ~issued_r;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+        cand[s][i] = waiting[i] && (32'(slice_r[i]) == s);
+      end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+        oldest[s][i] = cand[s][i];
+        for (int j = 0; j < MISSQ_ENTRIES; j++) begin
+          if (cand[s][j] && older_r[j][i]) oldest[s][i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    accepted = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      o_probe_req[s] = cand[s] != '0;
+      o_probe[s] = '0;
+      o_probe[s].port = PORT_W'(PORT_ID);
+      for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+        if (oldest[s][i]) begin
+          o_probe[s].mq = MQ_W'(i);
+          o_probe[s].key = key_r[i];
+          o_probe[s].force_walk = force_r[i];
+          o_probe[s].attr = attr_r[i];
+        end
+      end
+      if (i_probe_accept[s]) accepted = accepted | oldest[s];
+    end
+  end
+
+  // Fence marks, only issued entries can have a stale result in flight
+  always_comb begin
+    for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+      covered[i] = i_fence_start && valid_r[i] && issued_r[i] && fence_could_cover(key_r[i], i_fence_op);
+    end
+    done_onehot = '0;
+    done_onehot[i_done_mq] = i_done_valid;
+  end
+
+  // Entry state updates
+  always_comb begin
+    valid_nxt  = (valid_r | alloc_onehot) & ~(done_onehot &{MISSQ_ENTRIES{i_done_free}});
+    issued_nxt = (issued_r | accepted) & ~done_onehot & ~alloc_onehot;
+    marked_nxt = (marked_r | covered) & ~done_onehot & ~alloc_onehot;
+    force_nxt  = force_r;
+    for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+      if (alloc_onehot[i]) force_nxt[i] = i_alloc_force_walk;
+      else if (done_onehot[i] && i_done_force_walk) force_nxt[i] = 1'b1;
+    end
+    for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+      older_nxt[i] = older_r[i];
+      if (alloc_onehot[i]) older_nxt[i] = '0;
+      else if (i_alloc_valid) older_nxt[i][alloc_idx] = 1'b1;
+    end
+  end
+
+  // Context references
+  always_comb begin
+    for (int c = 0; c < CTX_ENTRIES; c++) begin
+      ref_nxt[c] = ref_r[c];
+      if (i_alloc_valid && (alloc_ctx == CTX_W'(c))) ref_nxt[c] = ref_nxt[c] + 1'b1;
+      if (i_done_valid && i_done_free && (ctx_r[i_done_mq] == CTX_W'(c))) ref_nxt[c] = ref_nxt[c] - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r  <= '0;
+      issued_r <= '0;
+      marked_r <= '0;
+      force_r  <= '0;
+      used_r   <= '0;
+      for (int i = 0; i < MISSQ_ENTRIES; i++) older_r[i] <= '0;
+      for (int c = 0; c < CTX_ENTRIES; c++) ref_r[c] <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+      issued_r <= issued_nxt;
+      marked_r <= marked_nxt;
+      force_r <= force_nxt;
+      used_r <= used_r + CNT_W'(i_alloc_valid) - CNT_W'(i_done_valid && i_done_free);
+      older_r <= older_nxt;
+      ref_r <= ref_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      va_r[alloc_idx] <= i_alloc_ctx.va;
+      tag_r[alloc_idx] <= i_alloc_tag;
+      attr_r[alloc_idx] <= i_alloc_attr;
+      key_r[alloc_idx] <= i_alloc_key;
+      slice_r[alloc_idx] <= alloc_slice;
+      ctx_r[alloc_idx] <= alloc_ctx;
+      if (alloc_ctx_new) roots_r[alloc_ctx] <= alloc_roots;
+    end
+  end
+
+  always_comb begin
+    o_ctx_used = '0;
+    for (int c = 0; c < CTX_ENTRIES; c++) o_ctx_used = o_ctx_used + CTX_CNT_W'(!ctx_free[c]);
+  end
+
+  assign o_used = used_r;
+
+  // Entry of the buffered result
+  always_comb begin
+    o_look_va = '0;
+    o_look_tag = '0;
+    o_look_attr = '0;
+    o_look_issued = 1'b0;
+    o_look_marked = 1'b0;
+    if (32'(i_look_mq) < MISSQ_ENTRIES) begin
+      o_look_va = va_r[i_look_mq];
+      o_look_tag = tag_r[i_look_mq];
+      o_look_attr = attr_r[i_look_mq];
+      o_look_issued = valid_r[i_look_mq] && issued_r[i_look_mq];
+      o_look_marked = marked_r[i_look_mq] || covered[i_look_mq];
+    end
+  end
+
+  // Context for the walker pool
+  always_comb begin
+    o_ctx = '0;
+    if (32'(i_ctx_mq) < MISSQ_ENTRIES) begin
+      o_ctx.va = va_r[i_ctx_mq];
+      o_ctx.satp = roots_r[ctx_r[i_ctx_mq]].satp;
+      o_ctx.vsatp = roots_r[ctx_r[i_ctx_mq]].vsatp;
+      o_ctx.hgatp = roots_r[ctx_r[i_ctx_mq]].hgatp;
+    end
+  end
+
+  // Assertions
+  a_alloc_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !valid_r[alloc_idx]);
+  a_alloc_ctx_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> (ctx_same != '0) || (ctx_free != '0));
+  a_used_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) == $countones(valid_r));
+  a_never_over :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) <= MISSQ_ENTRIES);
+  a_done_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> valid_r[i_done_mq] && issued_r[i_done_mq]);
+  a_accept_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_probe_accept & ~o_probe_req) == '0);
+  a_issued_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issued_r & ~valid_r) == '0);
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_check
+    a_one_oldest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(oldest[s]));
+    a_probe_waiting :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_probe_req[s] |-> waiting[o_probe[s].mq]);
+  end
+
+endmodule
