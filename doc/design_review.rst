@@ -28,8 +28,8 @@ Faults found in the plan
      - Entries and merge keys carry the core number, compared in hart-local mode (the
        reset state). Global mode shares entries. Stage kind and modes are part of every
        tag and merge key.
-     - ``top:hart_local_same_asid``, ``top:global_mode_same_asid``,
-       ``unit:walker:merge_bare_vs_sv39``
+     - ``top:hart_local``, ``top:global_mode``,
+       ``unit:walker:merge_bare_vs_sv39`` (not written yet)
    * - R2
      - A guest store finds D clear in both the VS leaf and the G-stage leaf, and the VS
        table page is write-protected in the G-stage. A single AtomicCompare per walk
@@ -39,8 +39,8 @@ Faults found in the plan
      - One AtomicCompare for each PTE that needs A or D, in walk order, with the W check
        and D of the table page's G-stage leaf before the VS leaf is written. A nested
        walk can issue six.
-     - ``top:svadu_two_stage_random``, ``top:svadu_table_page_write_protected``,
-       ``top:svadu_merged_one_store``
+     - ``top:svadu_two_stage_random`` (not written yet), ``top:svadu_table_page_write_protected`` (not written yet),
+       ``top:svadu_merged_one_store`` (not written yet)
    * - R3
      - A fill from before a fence is in S2 when an address fence enters S1 behind it.
        The fence reads the set before the fill writes, finds nothing, and the old fill
@@ -49,7 +49,7 @@ Faults found in the plan
      - The pool gives its phase-1 done only when every earlier fill has been written,
        and a fence enters S1 only with no fill in the pipeline.
      - ``model:slice_no_fence_nofill``, ``model:fence_no_fill_idle``,
-       ``unit:slice:fence_behind_fill``, ``top:fill_against_fence``
+       ``unit:slice:slice_fence_behind_fill``, ``top:fence_race``
    * - R4
      - A broadcast HFENCE.GVMA with one GPA must clear every two-stage entry of its
        VMID, which is a 512-cycle sweep against the 60-cycle target. A guest fence of
@@ -57,16 +57,16 @@ Faults found in the plan
      - missed target
      - VMID slots. Slice words carry a 5-bit slot, a VMID-wide fence retires the slot
        at once, and the slices sweep it in the background.
-     - ``top:bcast_latency_addr``, ``top:bcast_latency_gpa``,
-       ``top:bcast_latency_vmid``, ``top:vmid_slot_reuse``,
-       ``top:vmid_slot_exhaustion``
+     - ``top:bcast_latency_addr`` (not written yet), ``top:bcast_latency_gpa`` (not written yet),
+       ``top:bcast_latency_vmid`` (not written yet), ``top:vmid_slot_reuse`` (not written yet),
+       ``top:vmid_slot_exhaustion`` (not written yet)
    * - R5
      - An L1 hit and a miss response fall due in the same cycle on the core's one
        answer slot. One is lost, or the miss waits for ever behind a stream of hits.
      - lost response or hang
      - Router results wait in a two-entry buffer, and the port refuses one new request
        while a result waits.
-     - ``unit:core_port:hits_with_miss_response``, ``top:answer_bound``
+     - ``unit:core_port:answer_slot``, ``top:random``
    * - R6
      - A single-bit flip makes a giant-array tag match another GiB and the corrected
        word is then used. A flipped VMID bit in a GPA-to-HPA entry lets it escape a
@@ -74,14 +74,14 @@ Faults found in the plan
      - data corruption
      - Flop arrays compare stored bits and confirm a match against the corrected word,
        dropping a mismatch. Slices compare corrected words.
-     - ``unit:router:giant_tag_flip``, ``unit:walk_cache:vmid_flip_fence``
+     - ``unit:router:giant``, ``unit:walk_cache:vmid_flip_fence`` (not written yet)
    * - R7
      - A guest store to a page that the G-stage write-protects, after a load filled the
        two-stage entry. The cached entry has no GPA, so htval would be zero.
      - missed requirement
      - A guest-page fault found on a cached entry becomes a forced walk, which reports
        the GPA.
-     - ``top:guest_fault_l1_hit_gpa``, ``top:guest_fault_slice_hit_gpa``
+     - ``top:guest_fault_l1_hit_gpa`` (not written yet), ``top:guest_fault_slice_hit_gpa`` (not written yet)
    * - R8
      - The block is reset in mid-traffic. Accepted requests are never answered, the
        PMP copies are lost so every walk then fails, and AXI responses from before the
@@ -90,14 +90,14 @@ Faults found in the plan
      - Reset abandons accepted work and the port tells the core, which reissues. The
        ports ask their cores to resend PMP entries. The AXI partner is reset with the
        block.
-     - ``top:reset_under_traffic``, ``top:request_first_cycle_after_init``
+     - ``top:reset_traffic``, ``top:reset_traffic``
    * - R9
      - A stuck bit trips the correctable-error threshold, and flushing the array costs
        up to 2,048 walks and repeats, because the bit stays stuck.
      - missed target
      - The threshold only raises an interrupt. A word whose error returns after its
        scrub goes on a per-array retire list, and a word counts once until scrubbed.
-     - ``top:stuck_bit_retire``, ``top:injection_campaign``
+     - ``top:stuck_bit_retire`` (not written yet), ``top:injection_campaign`` (not written yet)
    * - R10
      - Eight ports with one probe each for a random slice reach only about five per
        cycle because of head-of-line blocking, an eight-entry miss queue leaves too
@@ -106,7 +106,7 @@ Faults found in the plan
      - missed target
      - iSLIP-style allocation, sixteen-entry miss queues with 128 requester slots, and
        a second L1 search port for fills.
-     - ``top:throughput_8core``
+     - ``top:perf_tput_4k``
    * - R11
      - Every broadcast in a stream of unrelated page shootdowns kills a faulting walk,
        because phase 3 marks every miss in flight, and a loop of SFENCE.VMA x0 keeps
@@ -115,7 +115,7 @@ Faults found in the plan
      - Phase 3 marks only covered misses, and unrelated fences leave a walk alone. A
        covering fence restarts a walk once, and the answer bound counts one walk for
        each covering fence, so the walk finishes once covering fences stop.
-     - ``top:fence_stream_unrelated``, ``top:fence_stream_covering``,
+     - ``top:fence_stream_unrelated`` (not written yet), ``top:fence_stream_covering`` (not written yet),
        ``model:fence_base``
 
 Changes to the requirements' microarchitecture
@@ -135,25 +135,25 @@ Changes to the requirements' microarchitecture
        block at 32 / 8 = 4 translations per cycle.
      - missed target
      - Sixteen entries (see R10).
-     - ``top:throughput_8core``
+     - ``top:perf_tput_4k``
    * - D2
      - A double-bit error in an L1 entry with one parity bit passes the check, and the
        core gets a wrong translation.
      - data corruption
      - L1 entries carry SEC-DED check bits, used for detection only.
-     - ``unit:core_port:l1_double_bit``, ``top:injection_campaign``
+     - ``unit:core_port:inject``, ``top:injection_campaign`` (not written yet)
    * - D3
      - A broadcast marks a nested walk as no-fill and completes, and the walk then
        answers its requester with the old translation.
      - data corruption
      - A marked walk neither fills nor answers, and restarts from the root.
-     - ``model:fence_no_mark_nofill``, ``top:bcast_during_gstage_read``
+     - ``model:fence_no_mark_nofill``, ``top:bcast_during_gstage_read`` (not written yet)
    * - D4
      - Probing the 4 KiB set and then the 2 MiB set costs two slice cycles per
        translation, which caps eight slices at four per cycle.
      - missed target
      - Two way groups addressed separately, one for each page size of a region.
-     - ``top:throughput_8core_mixed_sizes``
+     - ``top:perf_tput_mix``
 
 Faults found in the second review
 ---------------------------------
@@ -175,7 +175,7 @@ Faults found in the second review
      - Entries keep the VS leaf size (``leaf_size``) and address fences compare at it.
        In slices, an address fence of a VMID slot that holds split superpages becomes
        a slot retirement. Full build, not built yet.
-     - ``top:split_superpage_vvma``, ``unit:slice:split_superpage_fence``
+     - ``top:split_superpage_vvma`` (not written yet), ``unit:slice:split_superpage_fence`` (not written yet)
    * - S2
      - A walk for a VMID whose slot is retired and then reused fills late, and its
        entry lands under the slot's new VMID.
@@ -183,14 +183,14 @@ Faults found in the second review
      - Fills that carry a retired slot are discarded, and a slot is freed only when no
        walk, parked request, probe or miss-queue entry carries it. Full build, not
        built yet.
-     - ``top:vmid_slot_late_fill``
+     - ``top:vmid_slot_late_fill`` (not written yet)
    * - S3
      - Software makes a 4 KiB page part of a 2 MiB superpage. The L1 keeps the 4 KiB
        entry, a miss on the same region fills the 2 MiB entry, and two entries then
        match one address in the CAM.
      - data corruption
      - Each L1 fill invalidates every overlapping entry. Fixed.
-     - ``unit:core_port:fill_overlapping_superpage``
+     - ``unit:core_port:overlap``
    * - S4
      - Software fences one 4 KiB region of a NAPOT range, and an L1 rebuilds the whole
        64 KiB page from the piece of a neighbouring region in a slice.
@@ -199,19 +199,19 @@ Faults found in the second review
        region of the range (or fence with rs1 = x0) when it changes the mapping, and
        until then either translation may be used. The test generator follows that
        rule.
-     - ``top:napot_fence_every_region``
+     - ``top:napot_fence_every_region`` (not written yet)
    * - S5
      - A single-bit error in a compared field hides a walk-cache or giant entry from
        a fence's stored-bit compare, and the next lookup corrects the word and uses
        the old entry.
      - data corruption
      - Every fence also invalidates entries whose check bits show an error. Fixed.
-     - ``model:fence_no_err_fence``, ``unit:walk_cache:error_hides_from_fence``,
-       ``unit:router:giant_error_hides_from_fence``
+     - ``model:fence_no_err_fence``, ``unit:walk_cache:asid_flip_fence``,
+       ``unit:router:giant``
    * - S6
      - A second fence that waits for a restarted walk's answer misses the 60-cycle
        and 400-cycle targets, and with the fill hold of phase 1 it never ends.
      - missed target
      - Every covering fence marks and restarts the walk without waiting, and the
        answer bound counts one restart per covering fence. Fixed.
-     - ``model:fence_no_remark``, ``top:bcast_latency_addr``
+     - ``model:fence_no_remark``, ``top:bcast_latency_addr`` (not written yet)

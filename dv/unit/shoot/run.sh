@@ -2,10 +2,10 @@
 # Fence engine unit tests
 set -u
 root="$(cd "$(dirname "$0")/../../.." && pwd)"
-build="$root/build/shoot"
+build="${BUILD_DIR:-$root/build/shoot}"
 mkdir -p "$build"
 
-rtl="$root/rtl"
+rtl="${RTL_DIR:-$root/rtl}"
 sources=(
   "$rtl/ist_cfg_native_pkg.sv"
   "$rtl/ist_pkg.sv"
@@ -19,6 +19,7 @@ sources=(
 if ! verilator --binary --timing --assert -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_shoot -Mdir "$build/obj" -o tb_shoot "${sources[@]}" >"$build/build.log" 2>&1; then
   cat "$build/build.log"
+  echo "BUILD FAILED"
   echo "0 passed, 1 failed"
   exit 1
 fi

@@ -1,0 +1,104 @@
+// Isiolo-TLB transaction-level reference model, C side of the DPI
+#ifndef IST_MODEL_H
+#define IST_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// Access types, privileges, page sizes and fence instructions as in ist_pkg
+enum { ACC_FETCH = 0, ACC_LOAD = 1, ACC_STORE = 2, ACC_AMO = 3, ACC_HLVX = 4 };
+enum { PRIV_U = 0, PRIV_S = 1, PRIV_M = 3 };
+enum { SZ_4K = 0, SZ_64K = 1, SZ_2M = 2, SZ_1G = 3, SZ_512G = 4 };
+enum {
+  FI_SFENCE_VMA = 0,
+  FI_HFENCE_VVMA = 1,
+  FI_HFENCE_GVMA = 2,
+  FI_SINVAL_VMA = 3,
+  FI_HINVAL_VVMA = 4,
+  FI_HINVAL_GVMA = 5,
+  FI_SFENCE_W_INVAL = 6,
+  FI_SFENCE_INVAL_IR = 7
+};
+
+// Status byte, packed as ist_status_t (sum is bit 7)
+enum {
+  ST_SUM = 0x80,
+  ST_MXR = 0x40,
+  ST_VSUM = 0x20,
+  ST_VMXR = 0x10,
+  ST_M_PBMTE = 0x08,
+  ST_H_PBMTE = 0x04,
+  ST_M_ADUE = 0x02,
+  ST_H_ADUE = 0x01
+};
+
+// AXI response codes
+enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3 };
+
+#define IST_MAX_CORES 8
+#define IST_PMP_ENTRIES 16
+
+// PTE bits
+#define PTE_V (1ull << 0)
+#define PTE_R (1ull << 1)
+#define PTE_W (1ull << 2)
+#define PTE_X (1ull << 3)
+#define PTE_U (1ull << 4)
+#define PTE_G (1ull << 5)
+#define PTE_A (1ull << 6)
+#define PTE_D (1ull << 7)
+#define PTE_N (1ull << 63)
+#define PTE_PBMT_SHIFT 61
+#define PTE_PPN_SHIFT 10
+
+typedef struct {
+  int fault;
+  int cause;
+  uint64_t pa;
+  int size;
+  int pbmt;
+} ist_result_t;
+
+// Model state
+void ist_model_clear(void);
+
+// Sparse memory image with a version history per word
+void ist_mem_write(uint64_t addr, uint64_t data, uint64_t time);
+void ist_mem_set_err(uint64_t addr, int resp, uint64_t time);
+int ist_mem_read(uint64_t addr, uint64_t *data);
+uint64_t ist_mem_peek(uint64_t addr);
+
+// Per-core PMP CSR writes, effective two cycles after the write
+void ist_model_pmp_write(int core, int index, int cfg, uint64_t addr, uint64_t time);
+
+// Fences as they complete, and block resets
+void ist_model_fence_done(int core, int insn, int has_addr, uint64_t addr, int has_asid, int asid, uint64_t time);
+void ist_model_broadcast_done(int has_addr, uint64_t addr, int has_asid, int asid, uint64_t time);
+void ist_model_block_reset(uint64_t time);
+
+// Walk of memory as it stands at time now, with the PMP of that time
+void ist_model_translate(int core, uint64_t va, int access, int priv, uint64_t satp, int status, uint64_t now,
+                         ist_result_t *res);
+
+void ist_model_expect(int core, uint64_t va, int access, int priv, uint64_t satp, int status, uint64_t now,
+                      int *fault, int *cause, uint64_t *pa, int *size, int *pbmt);
+
+// Check one response against every answer the ordering rules allow. Returns 0 on a match.
+int ist_model_check(int core, uint64_t va, int access, int priv, uint64_t satp, int status, uint64_t accept,
+                    uint64_t resp, int fault, int cause, uint64_t pa, int size, int pbmt);
+const char *ist_model_message(void);
+
+// Page-table construction for the tests
+void ist_pt_set_pool(uint64_t base, uint64_t limit);
+uint64_t ist_pt_alloc(uint64_t time);
+uint64_t ist_pt_map(uint64_t root, int levels, uint64_t va, int leaf_level, uint64_t pte, uint64_t time);
+uint64_t ist_pt_slot(uint64_t root, int levels, uint64_t va, int level, uint64_t time);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

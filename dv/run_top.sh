@@ -1,0 +1,107 @@
+#!/usr/bin/env bash
+# Build the top-level testbench once and run the top-level tests on fixed seeds.
+# Usage: dv/run_top.sh [TEST:SEED ...]   (default: the full list below)
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$root/build/top
+logs=$build/logs
+jobs=${JOBS:-4}
+mkdir -p "$logs" "$root/build/model_c"
+
+default_tests=(
+  smoke:1 sizes:1 sizes:2 faults:1 access_faults:1 merge:1 hit_under_miss:1
+  l1_evict:1 slice_evict:1 hart_local:1 global_mode:1
+  random:1 random:2 random:3 fence_race:1 fence_race:2
+  reset_traffic:1 reset_traffic:2 regs:1 watchdog:1 inject:1 inject_random:1
+  perf_latency:1 perf_tput_4k:1 perf_tput_mix:1
+)
+if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
+
+passed=0
+failed=0
+record() {
+  if [ "$2" = pass ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+  if [ "$2" = pass ]; then echo "PASS $1"; else echo "FAIL $1"; fi
+}
+
+# Reference model unit tests
+if gcc -O2 -Wall -Wextra -o "$root/build/model_c/test_model" "$root/dv/model/test_model.c" \
+  "$root/dv/model/ist_model.c" >"$logs/model_unit.log" 2>&1 &&
+  "$root/build/model_c/test_model" >>"$logs/model_unit.log" 2>&1; then
+  record model_unit pass
+else
+  record model_unit fail
+fi
+
+tb_files=(
+  "$root/dv/tb/ist_tb_pkg.sv" "$root/dv/tb/ist_tb_core.sv" "$root/dv/tb/ist_tb_axi.sv"
+  "$root/dv/tb/ist_tb_apb.sv"
+)
+vflags=(--binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style
+  --x-assign unique --x-initial unique -j 4 -I"$root/dv/tb"
+  -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+
+# Testbench self-test, without the design
+if verilator "${vflags[@]}" --top-module ist_tb_selftest -Mdir "$build/selftest" -o Vist_tb_selftest \
+  "$root/rtl/ist_pkg.sv" "${tb_files[@]:0:3}" "$root/dv/tb/ist_tb_selftest.sv" "$root/dv/model/ist_model.c" \
+  >"$logs/selftest_build.log" 2>&1; then
+  for run in "selftest +seed=1" "selftest_corrupt +seed=2 +corrupt=97" "selftest_drop +seed=3 +drop=211"; do
+    name=${run%% *}
+    # shellcheck disable=SC2086
+    "$build/selftest/Vist_tb_selftest" ${run#* } +verilator+rand+reset+2 >"$logs/$name.log" 2>&1
+    if grep -q "^RESULT $name seed [0-9]* PASS" "$logs/$name.log"; then record "$name" pass; else record "$name" fail; fi
+  done
+else
+  record selftest fail
+  record selftest_corrupt fail
+  record selftest_drop fail
+fi
+
+# One shared build of ist_top and the testbench (SKIP_BUILD=1 reuses the last one)
+if [ "${SKIP_BUILD:-0}" = 1 ] && [ -x "$build/Vist_tb_top" ]; then
+  :
+elif ! verilator "${vflags[@]}" --top-module ist_tb_top -Mdir "$build" -o Vist_tb_top \
+  -F "$root/rtl/ist_native.f" "${tb_files[@]}" "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" \
+  >"$logs/build.log" 2>&1; then
+  echo "top-level build failed, see $logs/build.log"
+  for t in "${tests[@]}"; do record "$t" fail; done
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+
+run_one() {
+  local name=${1%%:*}
+  local seed=${1##*:}
+  local log=$logs/${name}_$seed.log
+  timeout 1800 "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 >"$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "^RESULT $name seed $seed PASS" "$log"; then
+    echo pass >"$log.status"
+  else
+    echo fail >"$log.status"
+  fi
+  return 0
+}
+
+running=0
+for t in "${tests[@]}"; do
+  run_one "$t" &
+  running=$((running + 1))
+  if [ $running -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+for t in "${tests[@]}"; do
+  log=$logs/${t%%:*}_${t##*:}.log
+  record "$t" "$(cat "$log.status" 2>/dev/null || echo fail)"
+done
+for t in "${tests[@]}"; do
+  grep -h "^FIGURE" "$logs/${t%%:*}_${t##*:}.log" 2>/dev/null
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

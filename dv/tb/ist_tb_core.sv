@@ -1,0 +1,424 @@
+// Core model: drives one port's request, fence and PMP channels and checks its responses.
+// Requests come from the directed queue, the reissue queue after a reset, or random
+// traffic over the core's page list. Every response is checked against the reference
+// model, and every accepted request must be answered once within the answer bound.
+// Lint waivers for the testbench. Its clocked processes update bookkeeping with
+// blocking assignments, it mixes enum values and 32-bit random numbers into wider
+// arithmetic on purpose, and it connects ports and keeps registers that a native test
+// does not read.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+module ist_tb_core
+  import ist_pkg::*;
+  import ist_tb_pkg::*;
+#(
+    parameter int CORE = 0
+) (
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  longint unsigned i_cycle,
+    output logic            o_req_valid,
+    input  logic            i_req_ready,
+    output ist_core_req_t   o_req,
+    input  logic            i_rsp_valid,
+    input  ist_core_rsp_t   i_rsp,
+    input  logic            i_init,
+    output logic            o_fence_valid,
+    input  logic            i_fence_ready,
+    output ist_core_fence_t o_fence,
+    input  logic            i_fence_done,
+    input  logic            i_pmp_resync,
+    output logic            o_pmp_wr_valid,
+    output ist_pmp_wr_t     o_pmp_wr,
+    output logic            o_pmp_done
+);
+
+  typedef enum int {
+    PMP_IDLE,
+    PMP_SEND,
+    PMP_DONE,
+    PMP_WAIT
+  } pmp_state_e;
+
+  // Outstanding requests by tag
+  bit              busy             [NUM_TAGS];
+  ist_core_req_t   held             [NUM_TAGS];
+  longint unsigned accepted_at      [NUM_TAGS];
+  ist_core_req_t   reissue_queue    [       $];
+
+  // Fences between acceptance and done
+  ist_core_fence_t fence_inflight   [       $];
+  longint unsigned fence_accepted_at[       $];
+  bit              blocking_open;
+  longint unsigned blocking_since;
+
+  bit              in_reset;
+  bit              init_q;
+  int              cursor;
+  pmp_state_e      pmp_state;
+  int              pmp_index;
+  int              pmp_wait;
+
+  function automatic bit is_blocking(ist_fence_insn_e insn);
+    return insn == FI_SFENCE_VMA || insn == FI_HFENCE_VVMA || insn == FI_HFENCE_GVMA;
+  endfunction
+
+  function automatic int free_tag();
+    int start;
+    start = $urandom_range(NUM_TAGS - 1);
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      int t;
+      t = (start + i) % NUM_TAGS;
+      if (!busy[t]) return t;
+    end
+    return -1;
+  endfunction
+
+  function automatic ist_access_e random_access(int mix);
+    ist_access_e options[$];
+    if ((mix & MIX_FETCH) != 0) options.push_back(ACC_FETCH);
+    if ((mix & MIX_LOAD) != 0) options.push_back(ACC_LOAD);
+    if ((mix & MIX_STORE) != 0) options.push_back(ACC_STORE);
+    if ((mix & MIX_AMO) != 0) options.push_back(ACC_AMO);
+    if ((mix & MIX_HLVX) != 0) options.push_back(ACC_HLVX);
+    if (options.size() == 0) return ACC_LOAD;
+    return options[$urandom_range(options.size()-1)];
+  endfunction
+
+  function automatic ist_core_req_t random_request();
+    ist_core_req_t   req;
+    int              index;
+    int              count;
+    longint unsigned span;
+    longint unsigned offset;
+    int              roll;
+    core_cfg_t       cfg;
+    cfg   = core_cfg[CORE];
+    count = pages[CORE].size();
+    if (cfg.cyclic) begin
+      index  = cursor % count;
+      cursor = index + 1;
+    end else begin
+      index = $urandom_range(count - 1);
+    end
+    span = page_span[CORE][index];
+    offset = {$urandom, $urandom};
+    offset = offset & (span - 1) & ~64'h7;
+    req = '0;
+    req.va = pages[CORE][index] + offset;
+    req.access = random_access(cfg.access_mix);
+    roll = $urandom_range(99);
+    if (roll < cfg.machine_pct) req.priv = PRIV_M;
+    else if (roll < cfg.machine_pct + cfg.user_pct) req.priv = PRIV_U;
+    else req.priv = PRIV_S;
+    req.satp   = cfg.satp;
+    req.status = (cfg.status & ~cfg.status_random) | (8'($urandom) & cfg.status_random);
+    return req;
+  endfunction
+
+  function automatic ist_core_fence_t random_fence();
+    ist_core_fence_t f;
+    int              kinds [$];
+    int              count;
+    for (int k = 0; k < 8; k++) if (((core_cfg[CORE].fence_mix >> k) & 1) != 0) kinds.push_back(k);
+    f = '0;
+    if (kinds.size() == 0) return f;
+    f.insn = ist_fence_insn_e'(kinds[$urandom_range(kinds.size()-1)]);
+    count = pages[CORE].size();
+    f.has_addr = $urandom_range(3) != 0 && count > 0;
+    if (f.has_addr) f.addr = pages[CORE][$urandom_range(count-1)] + 64'({$urandom_range(255), 12'h0});
+    f.has_asid = $urandom_range(1) == 1;
+    f.asid = $urandom_range(3) == 0 ? 16'($urandom) : core_cfg[CORE].satp[59:44];
+    f.has_vmid = $urandom_range(1) == 1;
+    f.vmid = 14'($urandom);
+    return f;
+  endfunction
+
+  // Per-cycle model
+  always @(posedge i_clk) begin
+    longint unsigned now;
+    now = i_cycle;
+    if (!i_rst_n) begin
+      if (!in_reset) begin
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (busy[t] && core_cfg[CORE].reissue) reissue_queue.push_back(held[t]);
+          busy[t] = 1'b0;
+        end
+        fence_inflight.delete();
+        fence_accepted_at.delete();
+        blocking_open = 1'b0;
+        in_reset = 1'b1;
+      end
+      if (o_req_valid && i_req_ready) tb_error($sformatf("core %0d: request accepted in reset", CORE));
+      o_fence_valid <= 1'b0;
+      o_pmp_wr_valid <= 1'b0;
+      o_pmp_done <= 1'b0;
+      pmp_state = PMP_IDLE;
+      init_q = 1'b1;
+    end else begin
+      in_reset = 1'b0;
+
+      // Responses
+      if (i_rsp_valid) begin
+        int t;
+        t = int'(i_rsp.tag);
+        if (!busy[t]) begin
+          tb_error($sformatf("core %0d: response for tag %0d that is not outstanding", CORE, t));
+        end else begin
+          ist_core_req_t req;
+          int unsigned   latency;
+          int            bad;
+          req = held[t];
+          latency = int'(now - accepted_at[t]);
+          bad = ist_model_check(
+            CORE,
+            req.va,
+            int'(req.access),
+            int'(req.priv),
+            req.satp,
+            int'(req.status),
+            accepted_at[t],
+            now,
+            int'(i_rsp.fault),
+            int'(i_rsp.cause),
+            64'(i_rsp.pa),
+            int'(i_rsp.size),
+            int'(i_rsp.pbmt)
+          );
+          checked++;
+          if (bad != 0 && allow_watchdog && i_rsp.fault && i_rsp.pa == '0 && i_rsp.cause == ist_access_cause(
+                  req.access
+              )) begin
+            core_stats[CORE].watchdog_faults++;
+            bad = 0;
+          end
+          if (bad != 0)
+            tb_error(
+                $sformatf(
+                "core %0d tag %0d accepted %0d latency %0d: %s", CORE, t, accepted_at[t], latency, ist_model_message()
+                ));
+          if (i_rsp.gpa != '0 || i_rsp.implicit_access || i_rsp.implicit_write)
+            tb_error($sformatf("core %0d tag %0d: guest fields not zero in the native build", CORE, t));
+          if (latency < 2) tb_error($sformatf("core %0d tag %0d: answered after %0d cycles", CORE, t, latency));
+          core_stats[CORE].responses++;
+          core_stats[CORE].latency_sum += latency;
+          if (latency == 2) core_stats[CORE].hits++;
+          if (latency > core_stats[CORE].latency_max) core_stats[CORE].latency_max = latency;
+          if (i_rsp.fault) begin
+            core_stats[CORE].faults++;
+            core_stats[CORE].causes[i_rsp.cause]++;
+          end else begin
+            core_stats[CORE].sizes[i_rsp.size]++;
+          end
+          if (core_cfg[CORE].log_responses) begin
+            rsp_log_t entry;
+            entry.req = req;
+            entry.rsp = i_rsp;
+            entry.accept = accepted_at[t];
+            entry.answer = now;
+            rsp_log[CORE].push_back(entry);
+          end
+          busy[t] = 1'b0;
+        end
+      end
+
+      // Ready rules
+      if (i_init && i_req_ready) tb_error($sformatf("core %0d: ready while initializing", CORE));
+      if (init_q && !i_init && o_req_valid) begin
+        if (i_req_ready) core_stats[CORE].first_cycle_accepts++;
+        else tb_error($sformatf("core %0d: request in the first cycle after initialization refused", CORE));
+      end
+      init_q = i_init;
+
+      // Acceptance
+      if (o_req_valid && i_req_ready) begin
+        int t;
+        t = int'(o_req.tag);
+        busy[t] = 1'b1;
+        held[t] = o_req;
+        accepted_at[t] = now;
+        core_stats[CORE].accepted++;
+      end
+
+      // Fence acceptance and done
+      if (o_fence_valid && i_fence_ready) begin
+        fence_inflight.push_back(o_fence);
+        fence_accepted_at.push_back(now);
+        void'(directed_fence[CORE].pop_front());
+        if (is_blocking(o_fence.insn)) begin
+          blocking_open  = 1'b1;
+          blocking_since = now;
+        end
+      end
+      if (i_fence_done) begin
+        if (fence_inflight.size() == 0) begin
+          tb_error($sformatf("core %0d: fence done with no fence outstanding", CORE));
+        end else begin
+          ist_core_fence_t f;
+          int unsigned     latency;
+          f = fence_inflight.pop_front();
+          latency = int'(now - fence_accepted_at.pop_front());
+          core_stats[CORE].fence_latency_sum += latency;
+          if (latency > core_stats[CORE].fence_latency_max) core_stats[CORE].fence_latency_max = latency;
+          ist_model_fence_done(CORE, int'(f.insn), int'(f.has_addr), f.addr, int'(f.has_asid), int'(f.asid), now);
+          core_stats[CORE].fences_done++;
+          core_stats[CORE].fence_kinds[f.insn]++;
+          if (is_blocking(f.insn)) blocking_open = 1'b0;
+        end
+      end
+
+      // Ready stays low from the cycle after a blocking fence is accepted until its done
+      if (blocking_open && now > blocking_since && i_req_ready)
+        tb_error($sformatf("core %0d: ready while a blocking fence is outstanding", CORE));
+
+      // Random fences
+      if (core_cfg[CORE].fence_rate > 0 && directed_fence[CORE].size() < 2 && $urandom_range(
+              9999
+          ) < core_cfg[CORE].fence_rate)
+        directed_fence[CORE].push_back(random_fence());
+
+      // Next fence: one blocking fence at a time
+      if (!(o_fence_valid && !i_fence_ready)) begin
+        if (directed_fence[CORE].size() > 0 && !blocking_open && !(o_fence_valid && i_fence_ready && is_blocking(
+                o_fence.insn
+            ))) begin
+          o_fence_valid <= 1'b1;
+          o_fence <= directed_fence[CORE][0];
+        end else begin
+          o_fence_valid <= 1'b0;
+        end
+      end
+
+      // PMP channel
+      o_pmp_done <= 1'b0;
+      o_pmp_wr_valid <= 1'b0;
+      case (pmp_state)
+        PMP_IDLE: begin
+          if (i_pmp_resync) begin
+            pmp_state = PMP_SEND;
+            pmp_index = 0;
+          end else if (pmp_write_queue[CORE].size() > 0) begin
+            int index;
+            index = pmp_write_queue[CORE].pop_front();
+            o_pmp_wr_valid <= 1'b1;
+            o_pmp_wr.index <= 4'(index);
+            o_pmp_wr.cfg   <= pmp_cfg[CORE][index];
+            o_pmp_wr.addr  <= 54'(pmp_addr[CORE][index]);
+            ist_model_pmp_write(CORE, index, int'(pmp_cfg[CORE][index]), pmp_addr[CORE][index], now + 1);
+          end
+        end
+        PMP_SEND: begin
+          o_pmp_wr_valid <= 1'b1;
+          o_pmp_wr.index <= 4'(pmp_index);
+          o_pmp_wr.cfg   <= pmp_cfg[CORE][pmp_index];
+          o_pmp_wr.addr  <= 54'(pmp_addr[CORE][pmp_index]);
+          pmp_index++;
+          if (pmp_index == 16) pmp_state = PMP_DONE;
+        end
+        PMP_DONE: begin
+          o_pmp_done <= 1'b1;
+          pmp_state = PMP_WAIT;
+          pmp_wait  = 0;
+        end
+        default: begin
+          pmp_wait++;
+          if (!i_pmp_resync) pmp_state = PMP_IDLE;
+          else if (pmp_wait == 9) tb_error($sformatf("core %0d: PMP resync still requested after done", CORE));
+        end
+      endcase
+
+      // Answer bound
+      if (now % 64 == 0) begin
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (busy[t] && now - accepted_at[t] > ANSWER_BOUND) begin
+            tb_error($sformatf(
+                     "core %0d tag %0d va %h accepted %0d: no response within %0d cycles",
+                     CORE,
+                     t,
+                     held[t].va,
+                     accepted_at[t],
+                     ANSWER_BOUND
+                     ));
+            busy[t] = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Next request, held while it waits for ready
+    if (!(o_req_valid && !i_req_ready)) begin
+      ist_core_req_t next;
+      bit            have;
+      int            tag;
+      have = 1'b0;
+      tag  = free_tag();
+      if (o_req_valid && i_req_ready && i_rst_n) begin
+        // The accepted tag is busy now, so free_tag skipped it
+      end
+      if (tag >= 0 && i_rst_n) begin
+        if (reissue_queue.size() > 0) begin
+          next = reissue_queue.pop_front();
+          core_stats[CORE].reissued++;
+          have = 1'b1;
+        end else if (directed_req[CORE].size() > 0) begin
+          next = directed_req[CORE].pop_front();
+          have = 1'b1;
+        end else if (core_cfg[CORE].traffic && pages[CORE].size() > 0 && $urandom_range(99) < core_cfg[CORE].rate) begin
+          next = random_request();
+          have = 1'b1;
+        end
+      end
+      if (have) begin
+        next.tag = TAG_W'(tag);
+        o_req <= next;
+      end
+      o_req_valid <= have;
+    end
+
+    outstanding[CORE] = 0;
+    for (int t = 0; t < NUM_TAGS; t++) if (busy[t]) outstanding[CORE]++;
+    fences_pending[CORE] = fence_inflight.size() + directed_fence[CORE].size();
+  end
+
+  initial begin
+    o_req_valid = 1'b0;
+    o_req = '0;
+    o_fence_valid = 1'b0;
+    o_fence = '0;
+    o_pmp_wr_valid = 1'b0;
+    o_pmp_wr = '0;
+    o_pmp_done = 1'b0;
+    in_reset = 1'b0;
+    init_q = 1'b1;
+    cursor = 0;
+    pmp_state = PMP_IDLE;
+  end
+
+  // Protocol assertions
+  property p_req_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+        o_req
+    );
+  endproperty
+  a_req_stable :
+  assert property (p_req_stable);
+
+  property p_fence_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) o_fence_valid && !i_fence_ready |=> o_fence_valid && $stable(
+        o_fence
+    );
+  endproperty
+  a_fence_stable :
+  assert property (p_fence_stable);
+
+  property p_no_response_in_init;
+    @(posedge i_clk) disable iff (!i_rst_n) i_init |-> !i_rsp_valid;
+  endproperty
+  a_no_response_in_init :
+  assert property (p_no_response_in_init);
+
+
+endmodule

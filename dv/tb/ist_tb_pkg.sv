@@ -1,0 +1,224 @@
+// Testbench shared declarations: DPI imports, counters and constants
+// Lint waivers for the testbench. Its clocked processes update bookkeeping with
+// blocking assignments, it mixes enum values and 32-bit random numbers into wider
+// arithmetic on purpose, and it connects ports and keeps registers that a native test
+// does not read.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+package ist_tb_pkg;
+
+  // Reference model and memory image
+  import "DPI-C" function void ist_model_clear();
+  import "DPI-C" function void ist_mem_write(
+    longint unsigned addr,
+    longint unsigned data,
+    longint unsigned time_now
+  );
+  import "DPI-C" function void ist_mem_set_err(
+    longint unsigned addr,
+    int resp,
+    longint unsigned time_now
+  );
+  import "DPI-C" function int ist_mem_read(
+    longint unsigned addr,
+    output longint unsigned data
+  );
+  import "DPI-C" function longint unsigned ist_mem_peek(longint unsigned addr);
+  import "DPI-C" function void ist_model_pmp_write(
+    int core,
+    int index,
+    int cfg,
+    longint unsigned addr,
+    longint unsigned time_now
+  );
+  import "DPI-C" function void ist_model_fence_done(
+    int core,
+    int insn,
+    int has_addr,
+    longint unsigned addr,
+    int has_asid,
+    int asid,
+    longint unsigned time_now
+  );
+  import "DPI-C" function void ist_model_broadcast_done(
+    int has_addr,
+    longint unsigned addr,
+    int has_asid,
+    int asid,
+    longint unsigned time_now
+  );
+  import "DPI-C" function void ist_model_block_reset(longint unsigned time_now);
+  import "DPI-C" function int ist_model_check(
+    int core,
+    longint unsigned va,
+    int access,
+    int priv,
+    longint unsigned satp,
+    int status,
+    longint unsigned accept,
+    longint unsigned resp,
+    int fault,
+    int cause,
+    longint unsigned pa,
+    int size,
+    int pbmt
+  );
+  import "DPI-C" function string ist_model_message();
+  import "DPI-C" function void ist_model_expect(
+    int core,
+    longint unsigned va,
+    int access,
+    int priv,
+    longint unsigned satp,
+    int status,
+    longint unsigned time_now,
+    output int fault,
+    output int cause,
+    output longint unsigned pa,
+    output int size,
+    output int pbmt
+  );
+  import "DPI-C" function void ist_pt_set_pool(
+    longint unsigned base,
+    longint unsigned limit
+  );
+  import "DPI-C" function longint unsigned ist_pt_alloc(longint unsigned time_now);
+  import "DPI-C" function longint unsigned ist_pt_map(
+    longint unsigned root,
+    int levels,
+    longint unsigned va,
+    int leaf_level,
+    longint unsigned pte,
+    longint unsigned time_now
+  );
+  import "DPI-C" function longint unsigned ist_pt_slot(
+    longint unsigned root,
+    int levels,
+    longint unsigned va,
+    int level,
+    longint unsigned time_now
+  );
+
+  // Bounds from the interface specification
+  localparam int unsigned ANSWER_BOUND = 20000;
+  localparam int unsigned MEM_LATENCY = 40;
+  localparam int NUM_TAGS = 64;
+
+  // PTE bits
+  localparam longint unsigned PTE_V = 64'h1;
+  localparam longint unsigned PTE_R = 64'h2;
+  localparam longint unsigned PTE_W = 64'h4;
+  localparam longint unsigned PTE_X = 64'h8;
+  localparam longint unsigned PTE_U = 64'h10;
+  localparam longint unsigned PTE_G = 64'h20;
+  localparam longint unsigned PTE_A = 64'h40;
+  localparam longint unsigned PTE_D = 64'h80;
+  localparam longint unsigned PTE_N = 64'h8000_0000_0000_0000;
+  localparam longint unsigned LEAF_RWX = PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D;
+
+
+  // Per-core knobs, written by the tests and read by the core models every cycle
+  typedef struct {
+    bit              traffic;
+    int              rate;           // percent of cycles that start a random request
+    int              access_mix;     // MIX_ bits
+    int              user_pct;       // percent of U-mode requests
+    int              machine_pct;    // percent of M-mode requests
+    longint unsigned satp;
+    logic [7:0]      status;         // fixed status bits
+    logic [7:0]      status_random;  // status bits drawn per request
+    bit              cyclic;         // visit the pages in order, so the L1 always misses
+    int              fence_rate;     // fences per 10,000 cycles
+    int              fence_mix;      // one bit per ist_fence_insn_e
+    bit              reissue;        // reissue abandoned requests after a reset
+    bit              log_responses;
+  } core_cfg_t;
+
+  typedef struct {
+    int unsigned     accepted;
+    int unsigned     responses;
+    int unsigned     hits;                 // answered two cycles after acceptance
+    longint unsigned latency_sum;
+    int unsigned     latency_max;
+    int unsigned     faults;
+    int unsigned     causes[32];
+    int unsigned     sizes[8];
+    int unsigned     fences_done;
+    int unsigned     fence_kinds[8];
+    int unsigned     reissued;
+    int unsigned     first_cycle_accepts;
+    int unsigned     watchdog_faults;
+    longint unsigned fence_latency_sum;
+    int unsigned     fence_latency_max;
+  } core_stats_t;
+
+  typedef struct {
+    ist_pkg::ist_core_req_t req;
+    ist_pkg::ist_core_rsp_t rsp;
+    longint unsigned        accept;
+    longint unsigned        answer;
+  } rsp_log_t;
+
+  core_cfg_t core_cfg[8];
+  core_stats_t core_stats[8];
+  longint unsigned pages[8][$];
+  longint unsigned page_span[8][$];
+  ist_pkg::ist_core_req_t directed_req[8][$];
+  ist_pkg::ist_core_fence_t directed_fence[8][$];
+  rsp_log_t rsp_log[8][$];
+  logic [7:0] pmp_cfg[8][16];
+  longint unsigned pmp_addr[8][16];
+  int pmp_write_queue[8][$];
+  int unsigned outstanding[8];
+  int unsigned fences_pending[8];
+
+  // Access faults that a walk watchdog may give while memory is stalled
+  bit allow_watchdog = 1'b0;
+
+  // Scoreboard totals over every unit of the testbench
+  int unsigned errors;
+  int unsigned checked;
+  longint unsigned cycle_now;
+  string test_name;
+  int unsigned seed;
+
+  // Access mix bits for the core models
+  localparam int MIX_FETCH = 1;
+  localparam int MIX_LOAD = 2;
+  localparam int MIX_STORE = 4;
+  localparam int MIX_AMO = 8;
+  localparam int MIX_HLVX = 16;
+
+  // Model's walk of memory as it stands now, for test setup and the self-test
+  typedef struct {
+    int              fault;
+    int              cause;
+    longint unsigned pa;
+    int              size;
+    int              pbmt;
+  } model_result_t;
+
+  function automatic void ist_model_translate(int core, longint unsigned va, int access, int priv,
+                                              longint unsigned satp, int status, longint unsigned time_now,
+                                              output model_result_t r);
+    ist_model_expect(core, va, access, priv, satp, status, time_now, r.fault, r.cause, r.pa, r.size, r.pbmt);
+  endfunction
+
+  function automatic void tb_error(string msg);
+    errors++;
+    if (errors <= 40) $display("ERROR cycle %0d: %s", cycle_now, msg);
+    if (errors == 41) $display("ERROR further errors not printed");
+  endfunction
+
+  function automatic longint unsigned pte_of(longint unsigned ppn, longint unsigned flags);
+    return (ppn << 10) | flags;
+  endfunction
+
+  function automatic longint unsigned satp_of(int mode, int asid, longint unsigned root);
+    return (longint'(mode) << 60) | (longint'(asid) << 44) | (root >> 12);
+  endfunction
+
+endpackage

@@ -1,0 +1,484 @@
+// Test program of ist_tb_top: helpers, the tests and the test selection
+
+typedef struct {
+  longint unsigned va;
+  longint unsigned span;
+  ist_size_e       size;
+  int              levels;
+  longint unsigned root;
+  longint unsigned slot;
+  longint unsigned pte;
+} page_t;
+
+localparam int SV39 = 8;
+localparam int SV48 = 9;
+localparam logic [7:0] ST_SUM = 8'h80;
+localparam logic [7:0] ST_MXR = 8'h40;
+localparam logic [7:0] ST_PBMTE = 8'h08;
+
+// Register offsets
+localparam int unsigned REG_ID = 'h000;
+localparam int unsigned REG_BUILD = 'h004;
+localparam int unsigned REG_CTRL = 'h008;
+localparam int unsigned REG_FENCE_COUNT = 'h00c;
+localparam int unsigned REG_IRQ_STATUS = 'h010;
+localparam int unsigned REG_IRQ_ENABLE = 'h014;
+localparam int unsigned REG_WD_LIMIT = 'h020;
+localparam int unsigned REG_WD_STATUS = 'h024;
+localparam int unsigned REG_RAS_CLEAR = 'h028;
+localparam int unsigned REG_LOG_STATUS = 'h030;
+localparam int unsigned REG_LOG_LOCATION = 'h034;
+localparam int unsigned REG_LOG_SYNDROME = 'h038;
+localparam int unsigned REG_INJ_CTRL = 'h040;
+localparam int unsigned REG_INJ_BITS = 'h044;
+localparam int unsigned REG_INJ_PENDING = 'h048;
+localparam int unsigned REG_THRESHOLD = 'h080;
+localparam int unsigned REG_ERR_COUNT = 'h0a0;
+localparam int unsigned REG_INJ_COUNT = 'h0c0;
+
+page_t page_list[$];
+bit va_used[longint unsigned];
+longint unsigned root39;
+longint unsigned root48;
+int unsigned figures_failed;
+
+// Basic steps
+
+task automatic tick(int unsigned n);
+  repeat (n) @(posedge clk);
+endtask
+
+function automatic longint unsigned rand64();
+  return {$urandom, $urandom};
+endfunction
+
+function automatic longint unsigned canonical(longint unsigned va, int levels);
+  int              sign;
+  longint unsigned low_mask;
+  sign = 12 + 9 * levels - 1;
+  low_mask = (64'd1 << (sign + 1)) - 1;
+  if (va[sign]) return va | ~low_mask;
+  return va & low_mask;
+endfunction
+
+function automatic bit any_init();
+  for (int c = 0; c < NUM_CORES; c++) if (core_init[c] !== 1'b0) return 1'b1;
+  return 1'b0;
+endfunction
+
+task automatic wait_init();
+  int unsigned n;
+  n = 0;
+  while (any_init() && n < 5000) begin
+    @(posedge clk);
+    n++;
+  end
+  if (any_init()) tb_error("initialization did not end within 5000 cycles");
+endtask
+
+task automatic reset_block(int unsigned cycles);
+  rst_n <= 1'b0;
+  tick(cycles);
+  rst_n <= 1'b1;
+  ist_model_block_reset(cycle);
+  @(posedge clk);
+endtask
+
+// Plusargs that override a test's memory and traffic settings, to narrow down a failure
+function automatic void apply_overrides();
+  int value;
+  if ($value$plusargs("axi_ready=%d", value)) u_axi.ready_pct = value;
+  if ($value$plusargs("axi_delay=%d", value)) u_axi.extra_delay_max = value;
+  if ($value$plusargs("fence_rate=%d", value)) for (int c = 0; c < NUM_CORES; c++) core_cfg[c].fence_rate = value;
+  if ($value$plusargs("fence_mix=%d", value)) for (int c = 0; c < NUM_CORES; c++) core_cfg[c].fence_mix = value;
+  if ($value$plusargs("cores=%d", value))
+    for (int c = value; c < NUM_CORES; c++) begin
+      pages[c].delete();
+      page_span[c].delete();
+    end
+endfunction
+
+task automatic start_block();
+  apply_overrides();
+  reset_block(20);
+  wait_init();
+endtask
+
+function automatic bit all_idle();
+  for (int c = 0; c < NUM_CORES; c++) begin
+    if (outstanding[c] != 0 || fences_pending[c] != 0 || directed_req[c].size() != 0) return 1'b0;
+    if (core_req_valid[c]) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+task automatic traffic(bit on);
+  for (int c = 0; c < NUM_CORES; c++) begin
+    core_cfg[c].traffic = on && pages[c].size() > 0;
+    if (!on) core_cfg[c].fence_rate = 0;
+  end
+endtask
+
+task automatic drain(int unsigned limit = 40000);
+  int unsigned n;
+  traffic(1'b0);
+  n = 0;
+  while (!all_idle() && n < limit) begin
+    @(posedge clk);
+    n++;
+  end
+  if (!all_idle()) tb_error($sformatf("requests or fences still outstanding after %0d cycles", limit));
+  tick(4);
+endtask
+
+// Registers
+
+task automatic reg_write(int unsigned addr, logic [31:0] data);
+  bit err;
+  u_apb.write(addr, data, err);
+  if (err) tb_error($sformatf("APB write to %h raised pslverr", addr));
+endtask
+
+task automatic reg_read(int unsigned addr, output logic [31:0] data);
+  bit err;
+  u_apb.read(addr, data, err);
+  if (err) tb_error($sformatf("APB read of %h raised pslverr", addr));
+endtask
+
+task automatic reg_expect(int unsigned addr, logic [31:0] mask, logic [31:0] value, string what);
+  logic [31:0] data;
+  reg_read(addr, data);
+  checked++;
+  if ((data & mask) !== (value & mask))
+    tb_error($sformatf("%s: register %h reads %h, expected %h under mask %h", what, addr, data, value, mask));
+endtask
+
+// Cores, PMP and page tables
+
+function automatic void core_defaults();
+  for (int c = 0; c < NUM_CORES; c++) begin
+    core_cfg[c] = '{default: 0};
+    core_cfg[c].rate = 50;
+    core_cfg[c].access_mix = MIX_LOAD | MIX_STORE | MIX_FETCH;
+    core_cfg[c].status = ST_PBMTE;
+    core_cfg[c].reissue = 1'b1;
+    pages[c].delete();
+    page_span[c].delete();
+    for (int i = 0; i < 16; i++) begin
+      pmp_cfg[c][i]  = 8'h0;
+      pmp_addr[c][i] = 0;
+    end
+  end
+endfunction
+
+// Entry 0 as NAPOT over all of memory with R, W and X. Before reset the block gets
+// it through the resynchronization, afterwards as a CSR write.
+function automatic void pmp_set(int c, int index, logic [7:0] cfg, longint unsigned addr, bit send);
+  pmp_cfg[c][index]  = cfg;
+  pmp_addr[c][index] = addr & ((64'd1 << 54) - 1);
+  if (send) pmp_write_queue[c].push_back(index);
+  else ist_model_pmp_write(c, index, int'(cfg), pmp_addr[c][index], cycle);
+endfunction
+
+function automatic void pmp_allow_all(int c, bit send);
+  pmp_set(c, 0, 8'h1f, (64'd1 << 54) - 1, send);
+endfunction
+
+function automatic bit va_free(longint unsigned va, longint unsigned span);
+  for (longint unsigned off = 0; off < span && off < 64'h10000; off += 4096)
+  if (va_used.exists((va + off) >> 12)) return 1'b0;
+  return 1'b1;
+endfunction
+
+function automatic longint unsigned pick_va(int levels, ist_size_e size);
+  for (int tries = 0; tries < 100000; tries++) begin
+    longint unsigned vpn3;
+    longint unsigned vpn2;
+    longint unsigned vpn1;
+    longint unsigned vpn0;
+    longint unsigned va;
+    longint unsigned span;
+    vpn3 = (levels == 4 && $urandom_range(1) == 1) ? 511 : 0;
+    vpn1 = $urandom_range(511);
+    vpn0 = $urandom_range(511);
+    span = 4096;
+    case (size)
+      SZ_2M: begin
+        vpn2 = $urandom_range(127, 64);
+        vpn0 = 0;
+        span = 64'h20_0000;
+      end
+      SZ_1G: begin
+        vpn2 = $urandom_range(255, 128);
+        vpn1 = 0;
+        vpn0 = 0;
+        span = 64'h4000_0000;
+      end
+      SZ_512G: begin
+        vpn3 = $urandom_range(255, 1);
+        vpn2 = 0;
+        vpn1 = 0;
+        vpn0 = 0;
+        span = 64'h80_0000_0000;
+      end
+      default: begin
+        vpn2 = $urandom_range(1) == 1 ? $urandom_range(63, 1) : $urandom_range(511, 448);
+        if (size == SZ_64K) begin
+          vpn0 = vpn0 & ~64'hf;
+          span = 64'h1_0000;
+        end
+      end
+    endcase
+    va = canonical((vpn3 << 39) | (vpn2 << 30) | (vpn1 << 21) | (vpn0 << 12), levels);
+    if (va_free(va, span)) begin
+      for (longint unsigned off = 0; off < span && off < 64'h10000; off += 4096) va_used[(va+off)>>12] = 1'b1;
+      return va;
+    end
+  end
+  tb_error("no free virtual address left");
+  return 0;
+endfunction
+
+function automatic int level_of(ist_size_e size);
+  case (size)
+    SZ_2M:   return 1;
+    SZ_1G:   return 2;
+    SZ_512G: return 3;
+    default: return 0;
+  endcase
+endfunction
+
+function automatic longint unsigned span_of(ist_size_e size);
+  case (size)
+    SZ_64K:  return 64'h1_0000;
+    SZ_2M:   return 64'h20_0000;
+    SZ_1G:   return 64'h4000_0000;
+    SZ_512G: return 64'h80_0000_0000;
+    default: return 64'h1000;
+  endcase
+endfunction
+
+function automatic longint unsigned random_ppn(ist_size_e size);
+  longint unsigned ppn;
+  ppn = rand64() & ((64'd1 << 40) - 1);
+  case (size)
+    SZ_64K:  ppn = (ppn & ~64'hf) | 64'h8;
+    SZ_2M:   ppn = ppn & ~64'h1ff;
+    SZ_1G:   ppn = ppn & ~64'h3ffff;
+    SZ_512G: ppn = ppn & ~64'h7ff_ffff;
+    default: ;
+  endcase
+  return ppn;
+endfunction
+
+// Leaf of a page at va. A NAPOT page writes all sixteen PTEs alike.
+function automatic page_t map_at(longint unsigned root, int levels, longint unsigned va, ist_size_e size,
+                                 longint unsigned flags, int pbmt);
+  page_t p;
+  p.va = va;
+  p.span = span_of(size);
+  p.size = size;
+  p.levels = levels;
+  p.root = root;
+  p.pte = pte_of(random_ppn(size), flags) | (longint'(pbmt) << 61) | (size == SZ_64K ? PTE_N : 0);
+  if (size == SZ_64K) begin
+    for (int j = 15; j >= 0; j--) p.slot = ist_pt_map(root, levels, va + 64'(j) * 4096, 0, p.pte, cycle);
+  end else begin
+    p.slot = ist_pt_map(root, levels, va, level_of(size), p.pte, cycle);
+  end
+  page_list.push_back(p);
+  return p;
+endfunction
+
+function automatic page_t map_page(longint unsigned root, int levels, ist_size_e size, longint unsigned flags,
+                                   int pbmt);
+  return map_at(root, levels, pick_va(levels, size), size, flags, pbmt);
+endfunction
+
+// Rewrite a leaf, all sixteen PTEs of a NAPOT page
+function automatic void rewrite_leaf(page_t p, longint unsigned pte);
+  if (p.size == SZ_64K) begin
+    for (int j = 0; j < 16; j++)
+    ist_mem_write(ist_pt_slot(p.root, p.levels, p.va + 64'(j) * 4096, 0, cycle), pte, cycle);
+  end else begin
+    ist_mem_write(p.slot, pte, cycle);
+  end
+endfunction
+
+function automatic void give_page(int c, page_t p);
+  pages[c].push_back(p.va);
+  page_span[c].push_back(p.span);
+endfunction
+
+function automatic void shuffle_pages(int c);
+  for (int i = pages[c].size() - 1; i > 0; i--) begin
+    int              j;
+    longint unsigned t;
+    j = $urandom_range(i);
+    t = pages[c][i];
+    pages[c][i] = pages[c][j];
+    pages[c][j] = t;
+    t = page_span[c][i];
+    page_span[c][i] = page_span[c][j];
+    page_span[c][j] = t;
+  end
+endfunction
+
+function automatic longint unsigned random_flags(bit always_ok);
+  longint unsigned f;
+  f = PTE_V | PTE_R | PTE_A;
+  if (always_ok) return LEAF_RWX | ($urandom_range(3) == 0 ? PTE_G : 0);
+  if ($urandom_range(3) != 0) f |= PTE_W;
+  if ($urandom_range(1) == 1) f |= PTE_X;
+  if ($urandom_range(3) != 0) f |= PTE_D;
+  if ($urandom_range(3) == 0) f |= PTE_U;
+  if ($urandom_range(3) == 0) f |= PTE_G;
+  if ($urandom_range(15) == 0) f &= ~PTE_A;
+  if ($urandom_range(15) == 0) f &= ~PTE_V;
+  return f;
+endfunction
+
+function automatic ist_core_req_t make_req(int c, longint unsigned va, ist_access_e access, ist_priv_e priv,
+                                           logic [7:0] status);
+  ist_core_req_t r;
+  r = '0;
+  r.va = va;
+  r.access = access;
+  r.priv = priv;
+  r.satp = core_cfg[c].satp;
+  r.status = status;
+  return r;
+endfunction
+
+function automatic void push_req(int c, longint unsigned va, ist_access_e access);
+  directed_req[c].push_back(make_req(c, va, access, PRIV_S, core_cfg[c].status));
+endfunction
+
+function automatic ist_core_fence_t make_fence(ist_fence_insn_e insn, bit has_addr, longint unsigned addr, bit has_asid,
+                                               int asid);
+  ist_core_fence_t f;
+  f = '0;
+  f.insn = insn;
+  f.has_addr = has_addr;
+  f.addr = addr;
+  f.has_asid = has_asid;
+  f.asid = 16'(asid);
+  return f;
+endfunction
+
+task automatic fence_all_cores();
+  for (int c = 0; c < NUM_CORES; c++) directed_fence[c].push_back(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0));
+  drain();
+endtask
+
+// Totals over the cores
+function automatic int unsigned total_responses();
+  int unsigned n;
+  n = 0;
+  for (int c = 0; c < NUM_CORES; c++) n += core_stats[c].responses;
+  return n;
+endfunction
+
+function automatic int unsigned total_cause(int cause);
+  int unsigned n;
+  n = 0;
+  for (int c = 0; c < NUM_CORES; c++) n += core_stats[c].causes[cause];
+  return n;
+endfunction
+
+function automatic int unsigned total_size(ist_size_e size);
+  int unsigned n;
+  n = 0;
+  for (int c = 0; c < NUM_CORES; c++) n += core_stats[c].sizes[size];
+  return n;
+endfunction
+
+function automatic void require(bit condition, string what);
+  checked++;
+  if (!condition) tb_error($sformatf("coverage: %s", what));
+endfunction
+
+function automatic void figure(string name, real value, real target, bit at_least, string unit);
+  bit ok;
+  ok = at_least ? value >= target : value <= target;
+  $display("FIGURE %s = %0.2f %s (target %s %0.2f) measured by make test: %s", name, value, unit,
+           at_least ? ">=" : "<=", target, ok ? "met" : "MISSED");
+  checked++;
+  if (!ok) begin
+    figures_failed++;
+    tb_error($sformatf("%s missed its target", name));
+  end
+endfunction
+
+// Common setup: one Sv39 and one Sv48 table, every core allowed by PMP
+
+task automatic setup_tables();
+  root39 = ist_pt_alloc(0);
+  root48 = ist_pt_alloc(0);
+  for (int c = 0; c < NUM_CORES; c++) begin
+    pmp_allow_all(c, 1'b0);
+    core_cfg[c].satp = c < 4 ? satp_of(SV39, 1, root39) : satp_of(SV48, 2, root48);
+  end
+endtask
+
+`include "ist_tb_tests_basic.svh"
+`include "ist_tb_tests_stress.svh"
+`include "ist_tb_tests_ras.svh"
+
+// Test selection
+
+initial begin
+  string name;
+  int unsigned total;
+  rst_n = 1'b0;
+  errors = 0;
+  allow_watchdog = 1'b0;
+  checked = 0;
+  figures_failed = 0;
+  if (!$value$plusargs("test=%s", name)) name = "smoke";
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  test_name = name;
+  void'($urandom(seed));
+  ist_model_clear();
+  core_defaults();
+  $display("TEST %s seed %0d", name, seed);
+  case (name)
+    "smoke": test_smoke();
+    "sizes": test_sizes();
+    "faults": test_faults();
+    "access_faults": test_access_faults();
+    "merge": test_merge();
+    "hit_under_miss": test_hit_under_miss();
+    "l1_evict": test_l1_evict();
+    "slice_evict": test_slice_evict();
+    "hart_local": test_hart_local();
+    "global_mode": test_global_mode();
+    "random": test_random(0);
+    "fence_race": test_random(1);
+    "reset_traffic": test_reset_traffic();
+    "regs": test_regs();
+    "watchdog": test_watchdog();
+    "inject": test_inject();
+    "inject_random": test_inject_random();
+    "perf_latency": test_perf_latency();
+    "perf_tput_4k": test_perf_tput(0);
+    "perf_tput_mix": test_perf_tput(1);
+    default: tb_error($sformatf("unknown test %s", name));
+  endcase
+  total = total_responses();
+  $display("responses %0d, checks %0d, AXI reads %0d, APB transfers %0d", total, checked, u_axi.reads, u_apb.transfers);
+  if (checked == 0) tb_error("the test checked nothing");
+  if (errors == 0) $display("RESULT %s seed %0d PASS", name, seed);
+  else $display("RESULT %s seed %0d FAIL (%0d errors)", name, seed, errors);
+  $finish;
+end
+
+// Whole-test watchdog
+initial begin
+  longint unsigned limit;
+  if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
+  wait (cycle >= limit);
+  tb_error($sformatf("test did not finish within %0d cycles", limit));
+  $display("RESULT %s seed %0d FAIL (%0d errors)", test_name, seed, errors);
+  $finish;
+end

@@ -1,0 +1,216 @@
+// Random traffic, fences racing page-table changes, resets under traffic, throughput
+
+function automatic ist_size_e random_size(int levels);
+  int roll;
+  roll = $urandom_range(99);
+  if (roll < 50) return SZ_4K;
+  if (roll < 60) return SZ_64K;
+  if (roll < 85) return SZ_2M;
+  if (roll < 95 || levels == 3) return SZ_1G;
+  return SZ_512G;
+endfunction
+
+// Shared tables for each group of four cores, mostly valid leaves
+task automatic setup_random_pages(int per_root, int error_pages);
+  page_t p;
+  setup_tables();
+  for (int r = 0; r < 2; r++) begin
+    int              levels;
+    longint unsigned root;
+    levels = r == 0 ? 3 : 4;
+    root   = r == 0 ? root39 : root48;
+    for (int i = 0; i < per_root; i++) begin
+      p = map_page(root, levels, random_size(levels), random_flags($urandom_range(3) != 0), $urandom_range(2));
+      for (int c = r * 4; c < r * 4 + 4; c++) give_page(c, p);
+    end
+  end
+  if ($test$plusargs("no_bus_errors")) error_pages = 0;
+  for (int i = 0; i < error_pages; i++) begin
+    p = page_list[$urandom_range(page_list.size()-1)];
+    ist_mem_set_err(p.slot, $urandom_range(1) == 1 ? 2 : 3, cycle);
+  end
+  for (int c = 0; c < NUM_CORES; c++) begin
+    core_cfg[c].access_mix = MIX_LOAD | MIX_STORE | MIX_FETCH | MIX_AMO | MIX_HLVX;
+    core_cfg[c].user_pct = 20;
+    core_cfg[c].machine_pct = 3;
+    core_cfg[c].status_random = ST_SUM | ST_MXR;
+    core_cfg[c].rate = $urandom_range(100, 20);
+  end
+endtask
+
+// A leaf changes, and the cores that use it may fence it
+task automatic change_random_leaf(bit always_fence);
+  page_t           p;
+  longint unsigned pte;
+  int              group;
+  int              form;
+  int              index;
+  bit              was_global;
+  index = $urandom_range(page_list.size() - 1);
+  p = page_list[index];
+  was_global = (p.pte & PTE_G) != 0;
+  pte = pte_of(random_ppn(p.size), random_flags($urandom_range(3) != 0)) | (longint'($urandom_range(2)) << 61) |
+      (p.size == SZ_64K ? PTE_N : 0);
+  rewrite_leaf(p, pte);
+  p.pte = pte;
+  page_list[index] = p;
+  if (!always_fence && $urandom_range(9) < 3) return;
+  group = p.levels == 3 ? 0 : 4;
+  // Mostly address fences, as an operating system issues for one leaf
+  form  = $urandom_range(9);
+  form  = form < 6 ? 0 : form < 8 ? 2 : form == 8 ? 1 : 3;
+  for (int c = group; c < group + 4; c++) begin
+    ist_core_fence_t f;
+    if (form == 0 && p.size != SZ_64K) f = make_fence(FI_SFENCE_VMA, 1, p.va + (rand64() & (p.span - 1)), 0, 0);
+    else if (form == 1) f = make_fence(FI_SFENCE_VMA, 0, 0, 1, int'(core_cfg[c].satp[59:44]));
+    else if (form == 2 && p.size != SZ_64K)
+      f = make_fence(FI_SINVAL_VMA, 1, p.va, $urandom_range(1), int'(core_cfg[c].satp[59:44]));
+    else f = make_fence(FI_SFENCE_VMA, 0, 0, 0, 0);
+    // The ASID forms leave global leaves alone, so they fence without ASID there
+    if (was_global || (p.pte & PTE_G) != 0) f.has_asid = 1'b0;
+    directed_fence[c].push_back(f);
+    if (f.insn == FI_SINVAL_VMA) directed_fence[c].push_back(make_fence(FI_SFENCE_INVAL_IR, 0, 0, 0, 0));
+  end
+endtask
+
+task automatic test_random(bit fence_heavy);
+  int period;
+  int unsigned kinds[8];
+  setup_random_pages(48, 3);
+  for (int c = 0; c < NUM_CORES; c++) begin
+    core_cfg[c].fence_rate = fence_heavy ? 6 : 2;
+    core_cfg[c].fence_mix  = 8'hff;
+  end
+  u_axi.ready_pct = 70;
+  u_axi.extra_delay_max = 120;
+  start_block();
+  traffic(1'b1);
+  // A leaf changes every period cycles. Each change can cost every core of its group a
+  // fence, and every covering fence may cost a request one more walk, so the period
+  // keeps the answer bound of the specification within the testbench's 20,000 cycles.
+  if (!$value$plusargs("change_period=%d", period)) period = fence_heavy ? 200 : 500;
+  for (int n = 0; n < 20000 / period || n == 0; n++) begin
+    tick(period);
+    if (!$test$plusargs("no_leaf_changes")) change_random_leaf(fence_heavy);
+    if ($urandom_range(29) == 0) begin
+      int c;
+      int index;
+      logic [7:0] cfg;
+      c = $urandom_range(NUM_CORES - 1);
+      index = $urandom_range(15, 1);
+      cfg = 8'($urandom) & 8'h9f;
+      if (cfg[1] && !cfg[0]) cfg[1] = 1'b0;
+      pmp_set(c, index, cfg, rand64(), 1'b1);
+    end
+    if ($urandom_range(49) == 0) begin
+      int c;
+      c = $urandom_range(NUM_CORES - 1);
+      core_cfg[c].rate = $urandom_range(100, 5);
+    end
+  end
+  drain(80000);
+  for (int k = 0; k < 8; k++) begin
+    kinds[k] = 0;
+    for (int c = 0; c < NUM_CORES; c++) kinds[k] += core_stats[c].fence_kinds[k];
+  end
+  $display("fences done by kind: %0d %0d %0d %0d %0d %0d %0d %0d", kinds[0], kinds[1], kinds[2], kinds[3], kinds[4],
+           kinds[5], kinds[6], kinds[7]);
+  begin
+    longint unsigned sum;
+    int unsigned     count;
+    int unsigned     worst;
+    sum   = 0;
+    count = 0;
+    worst = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      sum += core_stats[c].fence_latency_sum;
+      count += core_stats[c].fences_done;
+      if (core_stats[c].fence_latency_max > worst) worst = core_stats[c].fence_latency_max;
+    end
+    $display("fence acceptance to done: mean %0.1f, max %0d cycles over %0d fences", count ? real'(sum) / count : 0.0,
+             worst, count);
+  end
+  for (int k = 0; k < 8; k++) require(kinds[k] > 0, $sformatf("fence kind %0d carried out", k));
+  require(total_responses() > 5000, "random traffic answered");
+  require(total_cause(5) + total_cause(7) + total_cause(1) > 0, "bus errors in random traffic");
+endtask
+
+task automatic test_reset_traffic();
+  int unsigned first;
+  int unsigned reissued;
+  setup_random_pages(32, 0);
+  u_axi.ready_pct = 80;
+  u_axi.extra_delay_max = 60;
+  for (int c = 0; c < NUM_CORES; c++) core_cfg[c].rate = 70;
+  start_block();
+  traffic(1'b1);
+  for (int k = 0; k < 4; k++) begin
+    tick($urandom_range(4000, 1500));
+    reset_block($urandom_range(20, 1));
+    wait_init();
+  end
+  tick(2000);
+  drain();
+  first = 0;
+  reissued = 0;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    first += core_stats[c].first_cycle_accepts;
+    reissued += core_stats[c].reissued;
+  end
+  $display("requests reissued after reset %0d, accepted in the first cycle %0d", reissued, first);
+  require(reissued > 0, "abandoned requests reissued");
+  require(first >= 4 * NUM_CORES, "requests accepted in the first cycle after each initialization");
+endtask
+
+// Eight cores missing every cycle on pages resident in the slices
+task automatic test_perf_tput(bit mixed);
+  int unsigned start_count;
+  int unsigned end_count;
+  int unsigned start_hits;
+  int unsigned end_hits;
+  int unsigned start_reads;
+  int unsigned end_reads;
+  real         rate;
+  page_t       p;
+  setup_tables();
+  for (int c = 0; c < NUM_CORES; c++) begin
+    core_cfg[c].satp = satp_of(SV39, 1, root39);
+    for (int i = 0; i < 256; i++) begin
+      p = map_page(root39, 3, mixed && i % 2 == 1 ? SZ_2M : SZ_4K, LEAF_RWX, 0);
+      give_page(c, p);
+    end
+    shuffle_pages(c);
+    core_cfg[c].cyclic = 1'b1;
+    core_cfg[c].rate = 100;
+    core_cfg[c].access_mix = MIX_LOAD;
+  end
+  start_block();
+
+  // Two passes to walk every page into the slices
+  traffic(1'b1);
+  for (int n = 0; n < 200; n++) begin
+    bit done;
+    tick(500);
+    done = 1'b1;
+    for (int c = 0; c < NUM_CORES; c++) if (core_stats[c].responses < 2 * 256) done = 1'b0;
+    if (done) break;
+  end
+  drain();
+
+  traffic(1'b1);
+  tick(500);
+  start_count = total_responses();
+  start_reads = u_axi.reads;
+  start_hits  = 0;
+  for (int c = 0; c < NUM_CORES; c++) start_hits += core_stats[c].hits;
+  tick(10000);
+  end_count = total_responses();
+  end_reads = u_axi.reads;
+  end_hits  = 0;
+  for (int c = 0; c < NUM_CORES; c++) end_hits += core_stats[c].hits;
+  drain();
+  rate = real'(end_count - start_count) / 10000.0;
+  $display("throughput window: %0d translations, %0d L1 hits, %0d AXI reads in 10000 cycles", end_count - start_count,
+           end_hits - start_hits, end_reads - start_reads);
+  figure(mixed ? "translations_per_cycle_4k_2m_mix" : "translations_per_cycle_4k", rate, 5.0, 1'b1, "per cycle");
+endtask
