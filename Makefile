@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 lint: lint-verilator lint-slang
 
@@ -44,7 +44,7 @@ model:
 	model/run.sh $(BUILD)/model
 
 mutants:
-	scripts/mutants.py run --build $(BUILD)/mutants
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs 4
 
 clean:
 	rm -rf $(BUILD)

@@ -22,7 +22,8 @@ if [[ ${#suites[@]} -eq 0 ]]; then
   exit 1
 fi
 
-jobs=$(nproc)
+# Top-level and unit builds need up to 5 GB each, so at most four run at once
+jobs=$(( $(nproc) < 4 ? $(nproc) : 4 ))
 printf '%s\n' "${suites[@]}" | xargs -P "$jobs" -I{} bash -c '
   s={}
   name=$(basename "$(dirname "$s")")

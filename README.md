@@ -51,8 +51,10 @@ The test command is
 which runs `make lint` (Verilator `-Wall` and slang on the native build, waivers in
 `lint/verilator.vlt` and the Makefile, each with its reason), `make elab` (Yosys reads the
 whole design and fails on any latch, combinational loop, undriven or multiply driven net)
-and `make test` (every unit testbench, the reference-model cross-check against QEMU and
-the top-level tests). `.ci/run` installs what these use and calls `make ci`.
+`make test` (every unit testbench, the reference-model cross-check against QEMU and
+the top-level tests) and `make mutants` (the one-line RTL faults of `dv/mutants.tsv`,
+each applied to a copy of `rtl/` and run against its unit testbench, for the units
+listed in `dv/mutants_units.txt`). `.ci/run` installs what these use and calls `make ci`.
 `make model` runs the Murphi models with rumur outside CI. `make elab-full` elaborates the
 default sizes outside CI.
 
@@ -87,7 +89,11 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   cycles on average. No wrong translation was seen. The cause has not been found yet.
 - The answer bound under a sustained fence rate is not specified beyond one extra walk
   per covering fence.
-- Mutants: MUTANT_LINE
+- Six of the 30 mutants survive their unit testbenches (rows 7, 11, 17, 22, 24 and 25 of
+  `dv/mutants.tsv`): the requester-table index wrap at exactly 128, an ITLB lookup enable,
+  the slice pseudo-LRU victim, the miss-queue fence-mark width for Sv48, a walker arbiter
+  pointer and a PMP partial-match default. Each still needs a new test or an equivalence
+  proof, and none is waived.
 - The full build is not built: two-stage translation, VMIDs and VMID slots, Svadu with
   AtomicCompare, the G-stage and GPA-to-HPA caches and guest-page faults. The review
   cases on split superpages and late fills into a reused VMID slot wait for it.
