@@ -171,8 +171,12 @@ def run_one(row, build):
     env = dict(os.environ, RTL_DIR=str(rtl_copy), BUILD_DIR=str(work / "build"))
     if test != "all":
         env["TESTS"] = test
-    result = subprocess.run([str(script)], env=env, capture_output=True, text=True,
-                            timeout=1800)
+    try:
+        result = subprocess.run([str(script)], env=env, capture_output=True, text=True,
+                                timeout=1800)
+    except subprocess.TimeoutExpired:
+        # A wall-clock time-out is no kill: only the testbench's own checks count
+        return row["id"], "timeout", ""
     log = result.stdout + result.stderr
     (work / "run.log").write_text(log)
     if "BUILD FAILED" in log:
