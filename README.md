@@ -50,8 +50,8 @@ The test command is
 
 which runs `make lint` (Verilator `-Wall` and slang on the native build, waivers in
 `lint/verilator.vlt` and the Makefile, each with its reason), `make elab` (Yosys reads the
-whole design and fails on any latch, combinational loop, undriven or multiply driven net)
-`make test` (every unit testbench, the reference-model cross-check against QEMU and
+whole design at reduced sizes and fails on any latch, combinational loop, undriven or
+multiply driven net), `make test` (every unit testbench, the reference-model cross-check against QEMU and
 the top-level tests) and `make mutants` (the one-line RTL faults of `dv/mutants.tsv`,
 each applied to a copy of `rtl/` and run against its unit testbench, for the units
 listed in `dv/mutants_units.txt`). `.ci/run` installs what these use and calls `make ci`.
