@@ -116,5 +116,5 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   fence is accepted, so a core model must not derive fence valid from request ready.
 - The port holds request ready low whenever four lookups are in its pipeline with no free
   context slot counted, even when the requests share a context.
-- CI takes about half an hour rather than ten minutes, because the top-level Verilator
+- CI takes about 23 minutes (measured with `.ci/run` on a clean clone) rather than ten, because the top-level Verilator
   build takes several minutes and each mutant rebuilds its unit testbench.
