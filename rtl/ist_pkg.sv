@@ -340,6 +340,48 @@ package ist_pkg;
     logic [PPN_W-1:0]   ppn;
   } ist_wc_fill_t;
 
+  // Walker to the G-stage non-leaf cache and the GPA-to-HPA cache (full build). Both
+  // take the guest physical page number, GPA bits 49:12 (Sv48x4 uses all 38 bits).
+  typedef struct packed {
+    logic [WALK_W-1:0] walk;
+    logic [VPN_W-1:0]  gvpn;
+    logic              g_mode;  // 0 Sv39x4, 1 Sv48x4
+    logic [VMID_W-1:0] vmid;
+    logic [CORE_W-1:0] core;
+  } ist_wcg_lookup_t;
+
+  typedef struct packed {
+    logic [VPN_W-1:0]   gvpn;
+    logic               g_mode;
+    logic [VMID_W-1:0]  vmid;
+    logic [CORE_W-1:0]  core;
+    logic [LEVEL_W-1:0] level;  // level of the G-stage table that ppn points to
+    logic [PPN_W-1:0]   ppn;
+  } ist_wcg_fill_t;
+
+  // GPA-to-HPA entry: one G-stage leaf with U and A set
+  typedef struct packed {
+    logic [WALK_W-1:0] walk;
+    logic              hit;
+    logic [PPN_W-1:0]  ppn;    // leaf base, zero below its size
+    ist_size_e         size;
+    logic              napot;
+    ist_gperm_t        gperm;
+    logic [1:0]        pbmt;
+  } ist_gpa_result_t;
+
+  typedef struct packed {
+    logic [VPN_W-1:0]  gvpn;
+    logic              g_mode;
+    logic [VMID_W-1:0] vmid;
+    logic [CORE_W-1:0] core;
+    logic [PPN_W-1:0]  ppn;
+    ist_size_e         size;
+    logic              napot;
+    ist_gperm_t        gperm;
+    logic [1:0]        pbmt;
+  } ist_gpa_fill_t;
+
   // RAS: error reports and injection
   typedef enum logic [2:0] {
     ARR_ITLB   = 3'd0,
