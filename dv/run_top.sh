@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Build the top-level testbench once and run the top-level tests on fixed seeds.
 # Usage: dv/run_top.sh [TEST:SEED ...]   (default: the full list below)
+# PLUSARGS adds simulator arguments to every test, TIMEOUT limits each run in seconds.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -74,8 +75,9 @@ run_one() {
   local name=${1%%:*}
   local seed=${1##*:}
   local log=$logs/${name}_$seed.log
-  timeout 1800 "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 >"$log" 2>&1
+  # shellcheck disable=SC2086
+  timeout "${TIMEOUT:-1800}" "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 ${PLUSARGS:-} >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^RESULT $name seed $seed PASS" "$log"; then
     echo pass >"$log.status"

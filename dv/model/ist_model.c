@@ -200,6 +200,11 @@ static fence_list_t core_fences[IST_MAX_CORES];
 static fence_list_t all_fences;
 static fence_list_t pending_inval[IST_MAX_CORES];
 
+// Broadcast commands: time is the completion, issued the BCAST_CMD write
+static fence_list_t bcast_fences;
+static uint64_t *bcast_issued;
+static int bcast_issued_capacity;
+
 static void fence_push(fence_list_t *l, int has_addr, uint64_t addr, int has_asid, int asid, uint64_t time) {
   if (l->count == l->capacity) {
     l->capacity = l->capacity ? 2 * l->capacity : 16;
@@ -245,6 +250,18 @@ void ist_model_broadcast_done(int has_addr, uint64_t addr, int has_asid, int asi
   fence_push(&all_fences, has_addr, addr, has_asid, asid, time);
 }
 
+void ist_model_broadcast(int form, int has_addr, uint64_t addr, int has_asid, int asid, uint64_t issued,
+                         uint64_t completed) {
+  // The H forms cover no V=0 translation
+  if (form != 0) return;
+  if (bcast_fences.count == bcast_issued_capacity) {
+    bcast_issued_capacity = bcast_issued_capacity ? 2 * bcast_issued_capacity : 16;
+    bcast_issued = (uint64_t *)realloc(bcast_issued, (size_t)bcast_issued_capacity * sizeof(uint64_t));
+  }
+  bcast_issued[bcast_fences.count] = issued;
+  fence_push(&bcast_fences, has_addr, addr, has_asid, asid, completed);
+}
+
 void ist_model_block_reset(uint64_t time) {
   int c;
   fence_push(&all_fences, 0, 0, 0, 0, time);
@@ -280,10 +297,23 @@ static uint64_t list_last_cover(const fence_list_t *l, uint64_t accept, const co
   return 0;
 }
 
-static uint64_t last_cover(int core, uint64_t accept, const cover_t *c) {
+// A response given once a covering broadcast has completed must come from PTE reads
+// made after its BCAST_CMD write, whenever its request was accepted
+static uint64_t bcast_last_cover(uint64_t resp, const cover_t *c) {
+  int i;
+  for (i = bcast_fences.count - 1; i >= 0; i--) {
+    if (bcast_fences.fences[i].time > resp) continue;
+    if (fence_covers(&bcast_fences.fences[i], c)) return bcast_issued[i];
+  }
+  return 0;
+}
+
+static uint64_t last_cover(int core, uint64_t accept, uint64_t resp, const cover_t *c) {
   uint64_t a = list_last_cover(&core_fences[core], accept, c);
   uint64_t b = list_last_cover(&all_fences, accept, c);
-  return a > b ? a : b;
+  uint64_t d = bcast_last_cover(resp, c);
+  if (b > a) a = b;
+  return d > a ? d : a;
 }
 
 // Walk enumeration
@@ -356,7 +386,7 @@ static uint64_t leaf_lo(walk_t *w, int size, int global) {
   c.global = global;
   c.asid = w->asid;
   c.full_only = 0;
-  return last_cover(w->core, w->accept, &c);
+  return last_cover(w->core, w->accept, w->resp, &c);
 }
 
 static uint64_t nonleaf_lo(walk_t *w, int global) {
@@ -367,7 +397,7 @@ static uint64_t nonleaf_lo(walk_t *w, int global) {
   c.global = global;
   c.asid = w->asid;
   c.full_only = 0;
-  return last_cover(w->core, w->accept, &c);
+  return last_cover(w->core, w->accept, w->resp, &c);
 }
 
 // Possible PMP verdicts of one read: bit 0 allowed, bit 1 denied
@@ -534,7 +564,7 @@ static void walk_all(walk_t *w) {
   w->asid = (uint32_t)(w->satp >> 44) & 0xffff;
   memset(&full, 0, sizeof(full));
   full.full_only = 1;
-  w->lo_full = last_cover(w->core, w->accept, &full);
+  w->lo_full = last_cover(w->core, w->accept, w->resp, &full);
   walk_level(w, levels - 1, (w->satp & ((1ull << 44) - 1)) << 12, 0);
 }
 
@@ -690,6 +720,10 @@ void ist_model_clear(void) {
     fence_list_free(&pending_inval[c]);
   }
   fence_list_free(&all_fences);
+  fence_list_free(&bcast_fences);
+  free(bcast_issued);
+  bcast_issued = NULL;
+  bcast_issued_capacity = 0;
   pool_next = 0x10000000ull;
   pool_limit = 0x20000000ull;
 }

@@ -77,6 +77,9 @@ void ist_model_pmp_write(int core, int index, int cfg, uint64_t addr, uint64_t t
 // Fences as they complete, and block resets
 void ist_model_fence_done(int core, int insn, int has_addr, uint64_t addr, int has_asid, int asid, uint64_t time);
 void ist_model_broadcast_done(int has_addr, uint64_t addr, int has_asid, int asid, uint64_t time);
+// A broadcast command of the given FORM, written at issued and seen complete at completed
+void ist_model_broadcast(int form, int has_addr, uint64_t addr, int has_asid, int asid, uint64_t issued,
+                         uint64_t completed);
 void ist_model_block_reset(uint64_t time);
 
 // Walk of memory as it stands at time now, with the PMP of that time

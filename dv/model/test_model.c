@@ -243,6 +243,11 @@ static void test_ordering(void) {
   expect_check("old accepted with the done", 1, 0, va, satp, 300, 360, 0, 0, 0x100000ull, SZ_4K);
   expect_check("other core not covered", 1, 2, va, satp, 350, 360, 0, 0, 0x100000ull, SZ_4K);
 
+  // A local fence never restarts a request that it finds in flight, so the old
+  // translation stays allowed however late the answer, and only for that request
+  expect_check("pre-fence request answered late", 1, 0, va, satp, 290, 5000, 0, 0, 0x100000ull, SZ_4K);
+  expect_check("post-fence request after a late answer", 0, 0, va, satp, 301, 5001, 0, 0, 0x100000ull, SZ_4K);
+
   // A global leaf escapes an ASID fence
   ist_mem_write(slot, pte_of(0x300, LEAF_RWX | PTE_G), 400);
   ist_mem_write(slot, pte_of(0x400, LEAF_RWX | PTE_G), 410);
@@ -296,10 +301,51 @@ static void test_ordering(void) {
   expect_check("reset new", 1, 0, va, satp, 1550, 1560, 0, 0, 0x500000ull, SZ_4K);
 }
 
+// Broadcast commands bind every core from the cycle of their completion, for requests
+// accepted before them as well
+static void test_broadcast(void) {
+  uint64_t root;
+  uint64_t satp;
+  uint64_t slot;
+  uint64_t va = 0x5a3000ull;
+
+  ist_model_clear();
+  pmp_open(0, 0);
+  pmp_open(3, 0);
+  root = ist_pt_alloc(0);
+  satp = SV39 | (4ull << 44) | (root >> 12);
+  slot = ist_pt_map(root, 3, va, 0, pte_of(0x100, LEAF_RWX), 0);
+  ist_mem_write(slot, pte_of(0x200, LEAF_RWX), 100);
+
+  ist_model_broadcast(0, 1, va, 1, 4, 150, 180);
+  expect_check("answer before completion old", 1, 0, va, satp, 120, 179, 0, 0, 0x100000ull, SZ_4K);
+  expect_check("answer at completion old", 0, 0, va, satp, 120, 180, 0, 0, 0x100000ull, SZ_4K);
+  expect_check("early request answered late old", 0, 0, va, satp, 120, 900, 0, 0, 0x100000ull, SZ_4K);
+  expect_check("early request answered late new", 1, 0, va, satp, 120, 900, 0, 0, 0x200000ull, SZ_4K);
+  expect_check("every core bound", 0, 3, va, satp, 120, 900, 0, 0, 0x100000ull, SZ_4K);
+
+  // PTE reads after the command write, even before its completion, are fine
+  ist_mem_write(slot, pte_of(0x300, LEAF_RWX), 160);
+  expect_check("read between write and completion", 1, 0, va, satp, 200, 900, 0, 0, 0x200000ull, SZ_4K);
+  expect_check("latest", 1, 0, va, satp, 200, 900, 0, 0, 0x300000ull, SZ_4K);
+
+  // Other ASIDs, other pages and the H forms cover nothing here
+  ist_mem_write(slot, pte_of(0x400, LEAF_RWX), 1000);
+  ist_model_broadcast(0, 1, va, 1, 5, 1050, 1080);
+  ist_model_broadcast(0, 1, va + 0x1000, 0, 0, 1100, 1130);
+  ist_model_broadcast(1, 1, va, 1, 4, 1150, 1180);
+  ist_model_broadcast(2, 0, 0, 0, 0, 1200, 1230);
+  expect_check("uncovered broadcasts", 1, 0, va, satp, 1300, 1400, 0, 0, 0x300000ull, SZ_4K);
+  ist_model_broadcast(0, 0, 0, 1, 4, 1500, 1800);
+  expect_check("asid broadcast", 0, 0, va, satp, 1300, 1900, 0, 0, 0x300000ull, SZ_4K);
+  expect_check("asid broadcast new", 1, 0, va, satp, 1300, 1900, 0, 0, 0x400000ull, SZ_4K);
+}
+
 int main(void) {
   test_sizes();
   test_faults();
   test_ordering();
+  test_broadcast();
   printf("%d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
 }

@@ -137,6 +137,22 @@ module ist_tb_core
     return f;
   endfunction
 
+  // Every SFENCE.VMA form, each covering the core's own pages
+  function automatic ist_core_fence_t storm_fence();
+    ist_core_fence_t f;
+    int              count;
+    int              form;
+    f = '0;
+    f.insn = FI_SFENCE_VMA;
+    count = pages[CORE].size();
+    form = $urandom_range(9);
+    f.has_addr = form >= 5 && count > 0;
+    if (f.has_addr) f.addr = pages[CORE][$urandom_range(count-1)];
+    f.has_asid = form >= 3 && form != 5 && form != 6;
+    f.asid = core_cfg[CORE].satp[59:44];
+    return f;
+  endfunction
+
   // Per-cycle model
   always @(posedge i_clk) begin
     longint unsigned now;
@@ -274,6 +290,9 @@ module ist_tb_core
       if (blocking_open && now > blocking_since && i_req_ready)
         tb_error($sformatf("core %0d: ready while a blocking fence is outstanding", CORE));
 
+      // Storm fences, back to back
+      if (core_cfg[CORE].fence_storm && directed_fence[CORE].size() == 0) directed_fence[CORE].push_back(storm_fence());
+
       // Random fences
       if (core_cfg[CORE].fence_rate > 0 && directed_fence[CORE].size() < 2 && $urandom_range(
               9999
@@ -333,14 +352,14 @@ module ist_tb_core
       // Answer bound
       if (now % 64 == 0) begin
         for (int t = 0; t < NUM_TAGS; t++) begin
-          if (busy[t] && now - accepted_at[t] > ANSWER_BOUND) begin
+          if (busy[t] && now - accepted_at[t] > answer_bound) begin
             tb_error($sformatf(
                      "core %0d tag %0d va %h accepted %0d: no response within %0d cycles",
                      CORE,
                      t,
                      held[t].va,
                      accepted_at[t],
-                     ANSWER_BOUND
+                     answer_bound
                      ));
             busy[t] = 1'b0;
           end

@@ -50,6 +50,15 @@ package ist_tb_pkg;
     int asid,
     longint unsigned time_now
   );
+  import "DPI-C" function void ist_model_broadcast(
+    int form,
+    int has_addr,
+    longint unsigned addr,
+    int has_asid,
+    int asid,
+    longint unsigned issued,
+    longint unsigned completed
+  );
   import "DPI-C" function void ist_model_block_reset(longint unsigned time_now);
   import "DPI-C" function int ist_model_check(
     int core,
@@ -104,6 +113,7 @@ package ist_tb_pkg;
 
   // Bounds from the interface specification
   localparam int unsigned ANSWER_BOUND = 20000;
+  int unsigned answer_bound = ANSWER_BOUND;
   localparam int unsigned MEM_LATENCY = 40;
   localparam int NUM_TAGS = 64;
 
@@ -133,6 +143,7 @@ package ist_tb_pkg;
     bit              cyclic;         // visit the pages in order, so the L1 always misses
     int              fence_rate;     // fences per 10,000 cycles
     int              fence_mix;      // one bit per ist_fence_insn_e
+    bit              fence_storm;    // a blocking SFENCE.VMA queued whenever none waits
     bit              reissue;        // reissue abandoned requests after a reset
     bit              log_responses;
   } core_cfg_t;

@@ -42,6 +42,14 @@ longint unsigned root39;
 longint unsigned root48;
 int unsigned figures_failed;
 
+// Whole-test cycle limit, which a long test may raise when no +max_cycles is given
+longint unsigned cycle_limit = 400000;
+bit cycle_limit_fixed = 1'b0;
+
+function automatic void raise_cycle_limit(longint unsigned limit);
+  if (!cycle_limit_fixed && limit > cycle_limit) cycle_limit = limit;
+endfunction
+
 // Basic steps
 
 task automatic tick(int unsigned n);
@@ -410,6 +418,10 @@ function automatic void figure(string name, real value, real target, bit at_leas
   end
 endfunction
 
+function automatic void report_figure(string name, real value, string unit);
+  $display("FIGURE %s = %0.2f %s (reported, no target) measured by make test", name, value, unit);
+endfunction
+
 // Common setup: one Sv39 and one Sv48 table, every core allowed by PMP
 
 task automatic setup_tables();
@@ -424,6 +436,9 @@ endtask
 `include "ist_tb_tests_basic.svh"
 `include "ist_tb_tests_stress.svh"
 `include "ist_tb_tests_ras.svh"
+`include "ist_tb_tests_fence.svh"
+`include "ist_tb_tests_bcast.svh"
+`include "ist_tb_tests_campaign.svh"
 
 // Test selection
 
@@ -455,11 +470,19 @@ initial begin
     "global_mode": test_global_mode();
     "random": test_random(0);
     "fence_race": test_random(1);
+    "fence_stale": test_fence_stale();
+    "fence_storm": test_fence_storm();
+    "bcast_latency_addr": test_bcast_latency(0);
+    "bcast_latency_all": test_bcast_latency(1);
+    "bcast_queue_full": test_bcast_queue_full();
+    "bcast_random": test_bcast_random();
     "reset_traffic": test_reset_traffic();
     "regs": test_regs();
     "watchdog": test_watchdog();
     "inject": test_inject();
     "inject_random": test_inject_random();
+    "inject_l1": test_inject_l1();
+    "campaign": test_campaign();
     "perf_latency": test_perf_latency();
     "perf_tput_4k": test_perf_tput(0);
     "perf_tput_mix": test_perf_tput(1);
@@ -476,9 +499,12 @@ end
 // Whole-test watchdog
 initial begin
   longint unsigned limit;
-  if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
-  wait (cycle >= limit);
-  tb_error($sformatf("test did not finish within %0d cycles", limit));
+  if ($value$plusargs("max_cycles=%d", limit)) begin
+    cycle_limit = limit;
+    cycle_limit_fixed = 1'b1;
+  end
+  wait (cycle >= cycle_limit);
+  tb_error($sformatf("test did not finish within %0d cycles", cycle_limit));
   $display("RESULT %s seed %0d FAIL (%0d errors)", test_name, seed, errors);
   $finish;
 end

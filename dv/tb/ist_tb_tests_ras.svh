@@ -199,3 +199,113 @@ task automatic test_inject_random();
   require(injected > 50, "injections taken under traffic");
   require(detected > 0, "injected errors detected under traffic");
 endtask
+
+// L1 codeword bits, assuming the word layout that the registers give for the giant
+// array: ist_entry_t from bit 0 with the valid bit above it, then the check bits
+localparam int L1_PPN_BIT = 61;
+localparam int L1_VPN_BIT = 105;
+localparam int L1_CODEWORD_BITS = 153;
+
+function automatic int unsigned leaf_reads_of(longint unsigned slot);
+  return u_axi.read_count.exists(slot) ? u_axi.read_count[slot] : 0;
+endfunction
+
+task automatic error_total(int array, output int unsigned total);
+  logic [31:0] data;
+  reg_read(REG_ERR_COUNT + 4 * array, data);
+  total = data[15:0] + data[31:16];
+endtask
+
+// One L1 injection: a data bit, two bits, or a tag bit that makes the entry match a
+// second page that the same L1 holds. Every answer goes through the scoreboard, and
+// the readback of each page may cost one walk at most.
+task automatic inject_l1_case(int array, int core, int kind);
+  page_t           target;
+  page_t           neighbour;
+  longint unsigned va;
+  int              tag_bit;
+  int              bit0;
+  int              bit1;
+  int unsigned     errors_before;
+  int unsigned     errors_after;
+  int unsigned     target_reads;
+  int unsigned     neighbour_reads;
+  ist_access_e     access;
+  access = array == ARR_ITLB ? ACC_FETCH : ACC_LOAD;
+  tag_bit = $urandom_range(8);
+
+  // The neighbour differs from the target in one page-number bit
+  for (int tries = 0; tries < 1000; tries++) begin
+    va = pick_va(3, SZ_4K);
+    if (va_free(va ^ (64'd1 << (12 + tag_bit)), 4096)) break;
+    va_used.delete(va >> 12);
+  end
+  va_used[(va^(64'd1<<(12+tag_bit)))>>12] = 1'b1;
+  target = map_at(root39, 3, va, SZ_4K, LEAF_RWX, 0);
+  neighbour = map_at(root39, 3, va ^ (64'd1 << (12 + tag_bit)), SZ_4K, LEAF_RWX, 0);
+  case (kind)
+    0: begin
+      bit0 = L1_PPN_BIT + $urandom_range(39);
+      bit1 = bit0;
+    end
+    1: begin
+      bit0 = L1_PPN_BIT + $urandom_range(39);
+      // Payload or check bits only, because a flipped key field would make the
+      // entry match nothing and the error could never be found
+      case ($urandom_range(2))
+        0: bit1 = $urandom_range(10);
+        1: bit1 = L1_PPN_BIT + $urandom_range(43);
+        default: bit1 = L1_CODEWORD_BITS - 1 - $urandom_range(8);
+      endcase
+      if (bit1 == bit0) bit1 = bit0 + 1;
+    end
+    default: begin
+      bit0 = L1_VPN_BIT + tag_bit;
+      bit1 = bit0;
+    end
+  endcase
+
+  push_req(core, neighbour.va, access);
+  drain();
+  reg_write(REG_RAS_CLEAR, 32'h037f_7f7f);
+  arm_injection(array, core, kind == 1, bit0, bit1);
+  push_req(core, target.va, access);
+  drain();
+  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("L1 injection into array %0d core %0d taken", array,
+                                                                core));
+  error_total(array, errors_before);
+  target_reads = leaf_reads_of(target.slot);
+  neighbour_reads = leaf_reads_of(neighbour.slot);
+
+  // Readback: the neighbour first, so a corrupted tag meets it
+  push_req(core, neighbour.va + 8, access);
+  drain();
+  push_req(core, target.va + 8, access);
+  drain();
+  push_req(core, neighbour.va + 16, access);
+  push_req(core, target.va + 16, access);
+  drain();
+  tick(8);
+  error_total(array, errors_after);
+  target_reads = leaf_reads_of(target.slot) - target_reads;
+  neighbour_reads = leaf_reads_of(neighbour.slot) - neighbour_reads;
+  $display("L1 injection array %0d core %0d kind %0d bits %0d %0d: %0d errors, walks %0d target %0d neighbour",
+           array, core, kind, bit0, bit1, errors_after - errors_before, target_reads, neighbour_reads);
+  require(errors_after > errors_before, $sformatf(
+          "array %0d core %0d kind %0d: injected error detected", array, core, kind));
+  require(target_reads <= 1 && neighbour_reads <= 1, $sformatf(
+          "array %0d core %0d kind %0d: at most one walk per page for the recovery (%0d, %0d)", array, core, kind,
+          target_reads, neighbour_reads));
+endtask
+
+task automatic test_inject_l1();
+  setup_tables();
+  for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 1, root39);
+  start_block();
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int n = 0; n < 4; n++) begin
+      inject_l1_case(ARR_ITLB, $urandom_range(NUM_CORES - 1), kind);
+      inject_l1_case(ARR_DTLB, $urandom_range(NUM_CORES - 1), kind);
+    end
+  end
+endtask

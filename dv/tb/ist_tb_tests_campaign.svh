@@ -1,0 +1,253 @@
+// Injection campaign: random single- and double-bit injections into every array while
+// the cores run random traffic and fences
+
+typedef struct {
+  int unsigned injections;
+  int unsigned doubles;
+  int unsigned taken;
+  int unsigned corrected;
+  int unsigned dropped;
+  int unsigned undetected;
+  int unsigned walks;
+  int unsigned walks_max;
+} campaign_stats_t;
+
+localparam string ARRAY_NAMES[ARR_COUNT] = '{"itlb", "dtlb", "giant", "slice", "walk_cache"};
+
+// The registers give the codeword layout of the giant array only. We take the slice
+// and the L1s to use the same word, and the walk cache ist_wc_fill_t (121 bits) with
+// 9 check bits, so every flip lands inside a codeword whichever way the valid bit sits.
+localparam int WC_CODEWORD_BITS = 130;
+
+localparam int POOL_PAGES = 96;
+localparam int PROBE_TURN = 100;
+
+page_t           giant_pool[32];
+page_t           l1_pool[8][POOL_PAGES];
+int              l1_cursor;
+int              probe_core;
+longint unsigned slice_region[8][2];
+int              slice_region_next[8][2];
+core_cfg_t       probe_saved;
+
+task automatic error_counts(int array, output int unsigned ce, output int unsigned ue);
+  logic [31:0] data;
+  reg_read(REG_ERR_COUNT + 4 * array, data);
+  ce = data[15:0];
+  ue = data[31:16];
+endtask
+
+task automatic wait_core_idle(int c, int unsigned limit);
+  int unsigned n;
+  n = 0;
+  while ((outstanding[c] != 0 || fences_pending[c] != 0 || directed_req[c].size() != 0 || core_req_valid[c]) &&
+         n < limit) begin
+    @(posedge clk);
+    n++;
+  end
+  if (n >= limit) tb_error($sformatf("core %0d not idle after %0d cycles", c, limit));
+endtask
+
+// The probe core runs only the episodes, so its L1s see nothing else. It moves on to
+// the next core every PROBE_TURN injections, and its pages are walked into the slices
+// first so that an L1 fill mostly comes from a slice hit.
+task automatic next_probe_core();
+  if (probe_core >= 0) begin
+    core_cfg[probe_core].traffic = probe_saved.traffic;
+    core_cfg[probe_core].fence_rate = probe_saved.fence_rate;
+  end
+  probe_core = (probe_core + 1) % NUM_CORES;
+  probe_saved = core_cfg[probe_core];
+  core_cfg[probe_core].traffic = 1'b0;
+  core_cfg[probe_core].fence_rate = 0;
+  wait_core_idle(probe_core, 40000);
+  for (int i = 0; i < POOL_PAGES; i++) push_req(probe_core, l1_pool[probe_core][i].va, ACC_LOAD);
+  wait_core_idle(probe_core, 40000);
+  l1_cursor = 0;
+endtask
+
+function automatic longint unsigned root_of(int c);
+  return c < 4 ? root39 : root48;
+endfunction
+
+function automatic int levels_of(int c);
+  return c < 4 ? 3 : 4;
+endfunction
+
+// Next 4 KiB page of a 2 MiB region that probes of the given slice reach
+function automatic page_t slice_page(int slice, int c);
+  int              group;
+  longint unsigned va;
+  group = c < 4 ? 0 : 1;
+  forever begin
+    if (slice_region_next[slice][group] == 0 || slice_region_next[slice][group] >= 512) begin
+      va = va_in_slice(slice);
+      va_used.delete(va >> 12);
+      slice_region[slice][group] = va & ~64'h1f_ffff;
+      slice_region_next[slice][group] = 1;
+    end
+    va = slice_region[slice][group] + 64'(slice_region_next[slice][group]) * 4096;
+    slice_region_next[slice][group]++;
+    if (va_free(va, 4096)) break;
+  end
+  va_used[va>>12] = 1'b1;
+  return map_at(root_of(c), levels_of(c), va, SZ_4K, LEAF_RWX, 0);
+endfunction
+
+// A page under a level-0 table that no walk has read yet, so its walk must write a
+// walk-cache pointer, and a sibling under the same table
+function automatic void fresh_table_pages(int c, output page_t p, output page_t sibling);
+  longint unsigned va;
+  for (int tries = 0; tries < 1000; tries++) begin
+    va = pick_va(3, SZ_4K);
+    if ((ist_mem_peek(ist_pt_slot(root_of(c), levels_of(c), va, 1, cycle)) & PTE_V) == 0) break;
+  end
+  p = map_at(root_of(c), levels_of(c), va, SZ_4K, LEAF_RWX, 0);
+  va = va ^ 64'h1000;
+  if (!va_free(va, 4096)) va = va ^ 64'h3000;
+  va_used[va>>12] = 1'b1;
+  sibling = map_at(root_of(c), levels_of(c), va, SZ_4K, LEAF_RWX, 0);
+endfunction
+
+task automatic campaign_episode(int array, inout campaign_stats_t stats);
+  int              inst;
+  int              c;
+  bit              two;
+  int              bit0;
+  int              bit1;
+  int              width;
+  page_t           p;
+  page_t           readback;
+  int unsigned     ce_before;
+  int unsigned     ue_before;
+  int unsigned     ce_after;
+  int unsigned     ue_after;
+  int unsigned     reads_before;
+  int unsigned     walks;
+  logic     [31:0] pending;
+  ist_access_e     fill_access;
+  ist_access_e     read_access;
+
+  c = probe_core;
+  inst = array <= ARR_DTLB ? c : array == ARR_SLICE ? $urandom_range(7) : 0;
+  two = $urandom_range(1) == 1;
+  width = array == ARR_WC_S1 ? WC_CODEWORD_BITS : L1_CODEWORD_BITS;
+  bit0 = $urandom_range(width - 1);
+  bit1 = (bit0 + $urandom_range(width - 1, 1)) % width;
+  fill_access = array == ARR_ITLB ? ACC_FETCH : ACC_LOAD;
+  read_access = array == ARR_DTLB ? ACC_LOAD : ACC_FETCH;
+
+  // Page whose fill takes the injection
+  case (array)
+    ARR_GIANT: begin
+      // Few 1 GiB pages exist, so one is reused with a new leaf and fenced
+      int index;
+      index = c < 4 ? $urandom_range(15) : 16 + $urandom_range(15);
+      p = giant_pool[index];
+      p.pte = pte_of(random_ppn(SZ_1G), LEAF_RWX);
+      rewrite_leaf(p, p.pte);
+      giant_pool[index] = p;
+      directed_fence[c].push_back(make_fence(FI_SFENCE_VMA, 1, p.va, 0, 0));
+      wait_core_idle(c, 40000);
+      readback = p;
+    end
+    ARR_SLICE: begin
+      p = slice_page(inst, c);
+      readback = p;
+    end
+    ARR_WC_S1: fresh_table_pages(c, p, readback);
+    default: begin
+      p = l1_pool[c][l1_cursor % POOL_PAGES];
+      l1_cursor++;
+      readback = p;
+    end
+  endcase
+
+  // An L1 fill happens only on an L1 miss, so we move on through the pool until the
+  // injection is taken
+  arm_injection(array, inst, two, bit0, bit1);
+  push_req(c, p.va, fill_access);
+  wait_core_idle(c, 40000);
+  reg_read(REG_INJ_PENDING, pending);
+  for (int n = 0; n < 8 && pending[array] && array <= ARR_DTLB; n++) begin
+    p = l1_pool[c][l1_cursor % POOL_PAGES];
+    l1_cursor++;
+    readback = p;
+    push_req(c, p.va, fill_access);
+    wait_core_idle(c, 40000);
+    reg_read(REG_INJ_PENDING, pending);
+  end
+  stats.injections++;
+  if (two) stats.doubles++;
+  if (!pending[array]) stats.taken++;
+
+  // Readback from the array that holds the word: the same L1, the other L1 so that
+  // the shared arrays answer, or a sibling walk through the same pointer
+  error_counts(array, ce_before, ue_before);
+  reads_before = leaf_reads_of(readback.slot);
+  push_req(c, readback.va + 8, read_access);
+  if (array != ARR_WC_S1) push_req(c, readback.va + 16, read_access);
+  wait_core_idle(c, 40000);
+  tick(4);
+  error_counts(array, ce_after, ue_after);
+
+  // The sibling's first walk is its own, so only further walks count
+  walks = leaf_reads_of(readback.slot) - reads_before;
+  if (array == ARR_WC_S1 && walks > 0) walks--;
+  if (ce_after > ce_before) stats.corrected++;
+  if (ue_after > ue_before) stats.dropped++;
+  if (ce_after == ce_before && ue_after == ue_before) stats.undetected++;
+  if (ce_after > ce_before || ue_after > ue_before) stats.walks += walks;
+  if (walks > stats.walks_max) stats.walks_max = walks;
+  checked++;
+  if (walks > 1)
+    tb_error($sformatf("%s inst %0d bits %0d %0d two %0d: recovery cost %0d walks", ARRAY_NAMES[array], inst, bit0,
+                       bit1, two, walks));
+endtask
+
+task automatic test_campaign();
+  int unsigned     injections;
+  campaign_stats_t stats[ARR_COUNT];
+  int unsigned     total_walks;
+  int unsigned     worst;
+  int unsigned     recoveries;
+  logic     [31:0] data;
+  if (!$value$plusargs("injections=%d", injections)) injections = 2000;
+  raise_cycle_limit(400000 + 64'(injections) * 2000);
+  setup_random_pages(48, 0);
+  for (int i = 0; i < 32; i++) giant_pool[i] = map_page(i < 16 ? root39 : root48, i < 16 ? 3 : 4, SZ_1G, LEAF_RWX, 0);
+  for (int c = 0; c < NUM_CORES; c++) begin
+    for (int i = 0; i < POOL_PAGES; i++) l1_pool[c][i] = map_page(root_of(c), levels_of(c), SZ_4K, LEAF_RWX, 0);
+    core_cfg[c].fence_rate = 2;
+    core_cfg[c].fence_mix  = 8'hff;
+  end
+  foreach (slice_region_next[s, g]) slice_region_next[s][g] = 0;
+  start_block();
+  traffic(1'b1);
+  foreach (stats[a]) stats[a] = '{default: 0};
+  probe_core = -1;
+  for (int n = 0; n < injections; n++) begin
+    if (n % PROBE_TURN == 0) next_probe_core();
+    campaign_episode(n % ARR_COUNT, stats[n%ARR_COUNT]);
+  end
+  drain(80000);
+
+  total_walks = 0;
+  worst = 0;
+  recoveries = 0;
+  for (int a = 0; a < ARR_COUNT; a++) begin
+    reg_read(REG_INJ_COUNT + 4 * a, data);
+    $display(
+        "FIGURE campaign_%s = %0d injections (%0d double, %0d taken by their episode, INJ_COUNT %0d), %0d corrected, %0d dropped, %0d not detected, walks per readback max %0d (reported, no target) measured by make campaign",
+        ARRAY_NAMES[a], stats[a].injections, stats[a].doubles, stats[a].taken, data[15:0], stats[a].corrected,
+        stats[a].dropped, stats[a].undetected, stats[a].walks_max);
+    total_walks += stats[a].walks;
+    recoveries += stats[a].corrected + stats[a].dropped;
+    if (stats[a].walks_max > worst) worst = stats[a].walks_max;
+    require(stats[a].corrected + stats[a].dropped > 0, $sformatf("errors detected in array %s", ARRAY_NAMES[a]));
+  end
+  figure("campaign_walks_per_recovery_max", real'(worst), 1.0, 1'b0, "walks");
+  report_figure("campaign_walks_per_recovery_mean", recoveries ? real'(total_walks) / real'(recoveries) : 0.0,
+                "walks");
+  require(injections >= ARR_COUNT, "injections into every array");
+endtask
