@@ -100,7 +100,12 @@ task automatic storm_phase(int first_core, int last_core, int unsigned length);
     fences_before[c]   = core_stats[c].fences_done;
     answered_before[c] = core_stats[c].responses;
     core_stats[c].latency_max = 0;
-    for (int i = 0; i < 16; i++) push_req(c, pages[c][i], ACC_LOAD);
+    for (int i = 0; i < 16; i++) begin
+      page_t p;
+      p = map_page(c < 4 ? root39 : root48, c < 4 ? 3 : 4, SZ_4K, LEAF_RWX, 0);
+      push_req(c, p.va, ACC_LOAD);
+      give_page(c, p);
+    end
   end
   for (int n = 0; n < 400; n++) begin
     bit out;
