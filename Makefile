@@ -2,6 +2,7 @@
 
 BUILD ?= build
 NATIVE_F := rtl/ist_native.f
+FULL_F := rtl/ist_full.f
 TOP := ist_top
 export TMPDIR ?= /tmp
 
@@ -15,10 +16,12 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	verilator --lint-only -Wall lint/verilator.vlt -F $(NATIVE_F) --top-module $(TOP)
+	verilator --lint-only -Wall lint/verilator.vlt -F $(FULL_F) --top-module $(TOP)
 
 # Width casts are written for the parameters and are the same type only at the default sizes
 lint-slang:
 	slang --top $(TOP) -F $(NATIVE_F) -Wextra -Wno-useless-cast -Werror
+	slang --top $(TOP) -F $(FULL_F) -Wextra -Wno-useless-cast -Werror
 
 # CI elaborates every unit at reduced sizes, because Yosys needs far over ten minutes
 # for the default sizes; elab-full runs them outside CI
@@ -27,6 +30,7 @@ SMALL := -G NUM_CORES=2 -G NUM_SLICES=2 -G ITLB_ENTRIES=4 -G DTLB_ENTRIES=4 -G M
 
 elab:
 	scripts/elab.sh $(NATIVE_F) $(TOP) $(BUILD)/elab $(SMALL)
+	scripts/elab.sh $(FULL_F) $(TOP) $(BUILD)/elab-fullbuild $(SMALL)
 
 elab-full:
 	scripts/elab.sh $(NATIVE_F) $(TOP) $(BUILD)/elab-full

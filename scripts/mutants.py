@@ -146,11 +146,24 @@ def draw(args):
     print(f"drew {len(picked)} mutants into {TABLE.relative_to(ROOT)}")
 
 
+def locate(row, lines):
+    """Index of the row's line: its recorded number, or else the nearest line of the same text."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return -1
+    return min(matches, key=lambda i: abs(i - index))
+
+
 def apply(row, rtl_copy):
     path = rtl_copy / Path(row["file"]).name
+    if not path.exists():
+        return False
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(row, lines)
+    if index < 0:
         return False
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -223,6 +236,23 @@ def run(args):
     return 1 if bad else 0
 
 
+def relocate(_args):
+    """Rewrite recorded line numbers where edits moved a row's line; list rows whose line is gone."""
+    rows = read_table()
+    gone = []
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+        index = locate(row, lines)
+        if index < 0:
+            gone.append(row["id"])
+        else:
+            row["line"] = index + 1
+    write_table(rows)
+    print("line gone: " + (" ".join(gone) if gone else "none"))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -232,7 +262,10 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--build", default="build/mutants")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    sub.add_parser("relocate")
     args = parser.parse_args()
+    if args.command == "relocate":
+        return relocate(args)
     if args.command == "draw":
         draw(args)
         return 0
