@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
 # Build the top-level testbench once and run the top-level tests on fixed seeds.
 # Usage: dv/run_top.sh [TEST:SEED ...]   (default: the full list below)
-# PLUSARGS adds simulator arguments to every test, TIMEOUT limits each run in seconds.
+# PLUSARGS adds simulator arguments to every test, TIMEOUT limits each run in seconds,
+# RTL_DIR and BUILD_DIR build another copy of the RTL in another folder.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=$root/build/top
+build=${BUILD_DIR:-$root/build/top}
+rtl=${RTL_DIR:-$root/rtl}
 logs=$build/logs
 jobs=${JOBS:-4}
 mkdir -p "$logs" "$root/build/model_c"
@@ -13,8 +15,11 @@ mkdir -p "$logs" "$root/build/model_c"
 default_tests=(
   smoke:1 sizes:1 sizes:2 faults:1 access_faults:1 merge:1 hit_under_miss:1
   l1_evict:1 slice_evict:1 hart_local:1 global_mode:1
-  random:1 random:2 random:3 fence_race:1 fence_race:2
-  reset_traffic:1 reset_traffic:2 regs:1 watchdog:1 inject:1 inject_random:1
+  random:1 random:2 random:3 random:4 random:5 random:6 random:7 random:8 random:9 random:10
+  fence_race:1 fence_race:2 fence_race:3 fence_race:4 fence_race:5 fence_race:6 fence_race:7
+  fence_race:8 fence_race:9 fence_race:10 fence_stale:1 fence_storm:1
+  reset_traffic:1 reset_traffic:2 regs:1 watchdog:1 inject:1 inject_random:1 inject_l1:1 campaign:1
+  bcast_latency_addr:1 bcast_latency_all:1 bcast_random:1 bcast_queue_full:1
   perf_latency:1 perf_tput_4k:1 perf_tput_mix:1
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
@@ -45,7 +50,7 @@ vflags=(--binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno
 
 # Testbench self-test, without the design
 if verilator "${vflags[@]}" --top-module ist_tb_selftest -Mdir "$build/selftest" -o Vist_tb_selftest \
-  "$root/rtl/ist_pkg.sv" "${tb_files[@]:0:3}" "$root/dv/tb/ist_tb_selftest.sv" "$root/dv/model/ist_model.c" \
+  "$rtl/ist_pkg.sv" "${tb_files[@]:0:3}" "$root/dv/tb/ist_tb_selftest.sv" "$root/dv/model/ist_model.c" \
   >"$logs/selftest_build.log" 2>&1; then
   for run in "selftest +seed=1" "selftest_corrupt +seed=2 +corrupt=97" "selftest_drop +seed=3 +drop=211"; do
     name=${run%% *}
@@ -63,7 +68,7 @@ fi
 if [ "${SKIP_BUILD:-0}" = 1 ] && [ -x "$build/Vist_tb_top" ]; then
   :
 elif ! verilator "${vflags[@]}" --top-module ist_tb_top -Mdir "$build" -o Vist_tb_top \
-  -F "$root/rtl/ist_native.f" "${tb_files[@]}" "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" \
+  -F "$rtl/ist_native.f" "${tb_files[@]}" "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" \
   >"$logs/build.log" 2>&1; then
   echo "top-level build failed, see $logs/build.log"
   for t in "${tests[@]}"; do record "$t" fail; done

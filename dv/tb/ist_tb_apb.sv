@@ -30,6 +30,9 @@ module ist_tb_apb
 
   int unsigned transfers;
 
+  // Tests may drive the bus from several threads
+  semaphore    bus = new(1);
+
   initial begin
     o_psel = 1'b0;
     o_penable = 1'b0;
@@ -44,6 +47,7 @@ module ist_tb_apb
   task automatic transfer(input bit write, input int unsigned addr, input logic [31:0] wdata, input logic [3:0] strb,
                           output logic [31:0] rdata, output bit err);
     int waited;
+    bus.get(1);
     @(posedge i_clk);
     o_psel <= 1'b1;
     o_penable <= 1'b0;
@@ -65,6 +69,7 @@ module ist_tb_apb
     o_psel <= 1'b0;
     o_penable <= 1'b0;
     transfers++;
+    bus.put(1);
   endtask
 
   task automatic write(input int unsigned addr, input logic [31:0] data, output bit err);

@@ -47,6 +47,8 @@ module ist_tb_core
   bit              busy             [NUM_TAGS];
   ist_core_req_t   held             [NUM_TAGS];
   longint unsigned accepted_at      [NUM_TAGS];
+  bit              from_directed    [NUM_TAGS];
+  bit              next_directed;
   ist_core_req_t   reissue_queue    [       $];
 
   // Fences between acceptance and done
@@ -237,6 +239,7 @@ module ist_tb_core
             entry.answer = now;
             rsp_log[CORE].push_back(entry);
           end
+          if (from_directed[t]) directed_answered[CORE]++;
           busy[t] = 1'b0;
         end
       end
@@ -256,6 +259,7 @@ module ist_tb_core
         busy[t] = 1'b1;
         held[t] = o_req;
         accepted_at[t] = now;
+        from_directed[t] = next_directed;
         core_stats[CORE].accepted++;
       end
 
@@ -373,6 +377,7 @@ module ist_tb_core
       bit            have;
       int            tag;
       have = 1'b0;
+      next_directed = 1'b0;
       tag  = free_tag();
       if (o_req_valid && i_req_ready && i_rst_n) begin
         // The accepted tag is busy now, so free_tag skipped it
@@ -385,6 +390,7 @@ module ist_tb_core
         end else if (directed_req[CORE].size() > 0) begin
           next = directed_req[CORE].pop_front();
           have = 1'b1;
+          next_directed = 1'b1;
         end else if (core_cfg[CORE].traffic && pages[CORE].size() > 0 && $urandom_range(99) < core_cfg[CORE].rate) begin
           next = random_request();
           have = 1'b1;
@@ -413,6 +419,7 @@ module ist_tb_core
     in_reset = 1'b0;
     init_q = 1'b1;
     cursor = 0;
+    next_directed = 1'b0;
     pmp_state = PMP_IDLE;
   end
 

@@ -184,6 +184,7 @@ package ist_tb_pkg;
   longint unsigned pmp_addr[8][16];
   int pmp_write_queue[8][$];
   int unsigned outstanding[8];
+  int unsigned directed_answered[8];
   int unsigned fences_pending[8];
 
   // Access faults that a walk watchdog may give while memory is stalled

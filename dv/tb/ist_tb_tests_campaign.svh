@@ -24,11 +24,10 @@ localparam int PROBE_TURN = 100;
 
 page_t           giant_pool[32];
 page_t           l1_pool[8][POOL_PAGES];
-int              l1_cursor;
-int              probe_core;
+int              l1_cursor[8];
+bit              core_owned[8];
 longint unsigned slice_region[8][2];
 int              slice_region_next[8][2];
-core_cfg_t       probe_saved;
 
 task automatic error_counts(int array, output int unsigned ce, output int unsigned ue);
   logic [31:0] data;
@@ -48,22 +47,28 @@ task automatic wait_core_idle(int c, int unsigned limit);
   if (n >= limit) tb_error($sformatf("core %0d not idle after %0d cycles", c, limit));
 endtask
 
-// The probe core runs only the episodes, so its L1s see nothing else. It moves on to
-// the next core every PROBE_TURN injections, and its pages are walked into the slices
-// first so that an L1 fill mostly comes from a slice hit.
-task automatic next_probe_core();
-  if (probe_core >= 0) begin
-    core_cfg[probe_core].traffic = probe_saved.traffic;
-    core_cfg[probe_core].fence_rate = probe_saved.fence_rate;
+// Requests of the directed queue answered, while the core's own traffic goes on
+task automatic wait_directed(int c, int unsigned target, int unsigned limit);
+  int unsigned n;
+  n = 0;
+  while (int'(directed_answered[c] - target) < 0 && n < limit) begin
+    @(posedge clk);
+    n++;
   end
-  probe_core = (probe_core + 1) % NUM_CORES;
-  probe_saved = core_cfg[probe_core];
-  core_cfg[probe_core].traffic = 1'b0;
-  core_cfg[probe_core].fence_rate = 0;
-  wait_core_idle(probe_core, 40000);
-  for (int i = 0; i < POOL_PAGES; i++) push_req(probe_core, l1_pool[probe_core][i].va, ACC_LOAD);
-  wait_core_idle(probe_core, 40000);
-  l1_cursor = 0;
+  if (n >= limit) tb_error($sformatf("core %0d: directed requests not answered after %0d cycles", c, limit));
+endtask
+
+task automatic take_core(int first, int step, output int c);
+  forever begin
+    for (int k = 0; k < NUM_CORES; k += step) begin
+      c = (first + k) % NUM_CORES;
+      if (!core_owned[c]) begin
+        core_owned[c] = 1'b1;
+        return;
+      end
+    end
+    @(posedge clk);
+  end
 endtask
 
 function automatic longint unsigned root_of(int c);
@@ -95,12 +100,15 @@ function automatic page_t slice_page(int slice, int c);
 endfunction
 
 // A page under a level-0 table that no walk has read yet, so its walk must write a
-// walk-cache pointer, and a sibling under the same table
-function automatic void fresh_table_pages(int c, output page_t p, output page_t sibling);
+// walk-cache pointer, and a sibling under the same table. Neither probes the slice
+// that a slice injection may be waiting in.
+function automatic void fresh_table_pages(int c, int avoid_slice, output page_t p, output page_t sibling);
   longint unsigned va;
   for (int tries = 0; tries < 1000; tries++) begin
     va = pick_va(3, SZ_4K);
-    if ((ist_mem_peek(ist_pt_slot(root_of(c), levels_of(c), va, 1, cycle)) & PTE_V) == 0) break;
+    if ((ist_mem_peek(ist_pt_slot(root_of(c), levels_of(c), va, 1, cycle)) & PTE_V) == 0 &&
+        ist_slice_hash(va[49:12]) != 3'(avoid_slice))
+      break;
   end
   p = map_at(root_of(c), levels_of(c), va, SZ_4K, LEAF_RWX, 0);
   va = va ^ 64'h1000;
@@ -109,7 +117,13 @@ function automatic void fresh_table_pages(int c, output page_t p, output page_t 
   sibling = map_at(root_of(c), levels_of(c), va, SZ_4K, LEAF_RWX, 0);
 endfunction
 
-task automatic campaign_episode(int array, inout campaign_stats_t stats);
+int slice_target = 0;
+
+// One injection. The L1 episodes run on a quiet probe core so that its L1s see
+// nothing else. The others run on a core whose own traffic goes on, and arm once
+// the walk has issued the read whose answer it writes, so that other cores' fills
+// have little time to take the injection.
+task automatic campaign_episode(int array, int probe, inout campaign_stats_t stats);
   int              inst;
   int              c;
   bit              two;
@@ -124,12 +138,15 @@ task automatic campaign_episode(int array, inout campaign_stats_t stats);
   int unsigned     ue_after;
   int unsigned     reads_before;
   int unsigned     walks;
+  int unsigned     target;
   logic     [31:0] pending;
   ist_access_e     fill_access;
   ist_access_e     read_access;
 
-  c = probe_core;
+  if (array <= ARR_DTLB) c = probe;
+  else take_core($urandom_range(NUM_CORES - 1), 1, c);
   inst = array <= ARR_DTLB ? c : array == ARR_SLICE ? $urandom_range(7) : 0;
+  if (array == ARR_SLICE) slice_target = inst;
   two = $urandom_range(1) == 1;
   width = array == ARR_WC_S1 ? WC_CODEWORD_BITS : L1_CODEWORD_BITS;
   bit0 = $urandom_range(width - 1);
@@ -141,40 +158,57 @@ task automatic campaign_episode(int array, inout campaign_stats_t stats);
   case (array)
     ARR_GIANT: begin
       // Few 1 GiB pages exist, so one is reused with a new leaf and fenced
-      int index;
+      int          index;
+      int unsigned fences_target;
       index = c < 4 ? $urandom_range(15) : 16 + $urandom_range(15);
       p = giant_pool[index];
       p.pte = pte_of(random_ppn(SZ_1G), LEAF_RWX);
       rewrite_leaf(p, p.pte);
       giant_pool[index] = p;
+      fences_target = core_stats[c].fences_done + fences_pending[c] + 1;
       directed_fence[c].push_back(make_fence(FI_SFENCE_VMA, 1, p.va, 0, 0));
-      wait_core_idle(c, 40000);
+      for (int n = 0; n < 40000 && core_stats[c].fences_done < fences_target; n++) @(posedge clk);
       readback = p;
     end
     ARR_SLICE: begin
       p = slice_page(inst, c);
       readback = p;
     end
-    ARR_WC_S1: fresh_table_pages(c, p, readback);
+    ARR_WC_S1: fresh_table_pages(c, slice_target, p, readback);
     default: begin
-      p = l1_pool[c][l1_cursor % POOL_PAGES];
-      l1_cursor++;
+      p = l1_pool[c][l1_cursor[c] % POOL_PAGES];
+      l1_cursor[c]++;
       readback = p;
     end
   endcase
 
+  target = directed_answered[c] + 1;
+  if (array <= ARR_DTLB) begin
+    arm_injection(array, inst, two, bit0, bit1);
+    push_req(c, p.va, fill_access);
+  end else begin
+    longint unsigned slot;
+    int unsigned     slot_reads;
+    bit              seen;
+    slot = array == ARR_WC_S1 ? ist_pt_slot(p.root, p.levels, p.va, 1, cycle) : p.slot;
+    slot_reads = leaf_reads_of(slot);
+    push_req(c, p.va, fill_access);
+    wait_leaf_read(slot, slot_reads, 8000, seen);
+    if (!seen) tb_error($sformatf("%s episode: no read of %h", ARRAY_NAMES[array], slot));
+    arm_injection(array, inst, two, bit0, bit1);
+  end
+  wait_directed(c, target, 40000);
+  reg_read(REG_INJ_PENDING, pending);
+
   // An L1 fill happens only on an L1 miss, so we move on through the pool until the
   // injection is taken
-  arm_injection(array, inst, two, bit0, bit1);
-  push_req(c, p.va, fill_access);
-  wait_core_idle(c, 40000);
-  reg_read(REG_INJ_PENDING, pending);
   for (int n = 0; n < 8 && pending[array] && array <= ARR_DTLB; n++) begin
-    p = l1_pool[c][l1_cursor % POOL_PAGES];
-    l1_cursor++;
+    p = l1_pool[c][l1_cursor[c] % POOL_PAGES];
+    l1_cursor[c]++;
     readback = p;
     push_req(c, p.va, fill_access);
-    wait_core_idle(c, 40000);
+    target++;
+    wait_directed(c, target, 40000);
     reg_read(REG_INJ_PENDING, pending);
   end
   stats.injections++;
@@ -186,10 +220,15 @@ task automatic campaign_episode(int array, inout campaign_stats_t stats);
   error_counts(array, ce_before, ue_before);
   reads_before = leaf_reads_of(readback.slot);
   push_req(c, readback.va + 8, read_access);
-  if (array != ARR_WC_S1) push_req(c, readback.va + 16, read_access);
-  wait_core_idle(c, 40000);
+  target++;
+  if (array != ARR_WC_S1) begin
+    push_req(c, readback.va + 16, read_access);
+    target++;
+  end
+  wait_directed(c, target, 40000);
   tick(4);
   error_counts(array, ce_after, ue_after);
+  if (array > ARR_DTLB) core_owned[c] = 1'b0;
 
   // The sibling's first walk is its own, so only further walks count
   walks = leaf_reads_of(readback.slot) - reads_before;
@@ -205,6 +244,37 @@ task automatic campaign_episode(int array, inout campaign_stats_t stats);
                        bit1, two, walks));
 endtask
 
+// Injections into one array kind. An L1 thread keeps a quiet probe core for
+// PROBE_TURN injections and walks its pool into the slices first, so that its L1
+// fills mostly come from slice hits.
+task automatic campaign_thread(int array, int unsigned count, inout campaign_stats_t stats);
+  int        probe;
+  core_cfg_t saved;
+  probe = -1;
+  for (int unsigned n = 0; n < count; n++) begin
+    if (array <= ARR_DTLB && n % PROBE_TURN == 0) begin
+      if (probe >= 0) begin
+        core_cfg[probe].traffic = saved.traffic;
+        core_cfg[probe].fence_rate = saved.fence_rate;
+        core_owned[probe] = 1'b0;
+      end
+      take_core(array == ARR_ITLB ? 2 * (n / PROBE_TURN) : 2 * (n / PROBE_TURN) + 1, 2, probe);
+      saved = core_cfg[probe];
+      core_cfg[probe].traffic = 1'b0;
+      core_cfg[probe].fence_rate = 0;
+      wait_core_idle(probe, 40000);
+      for (int i = 0; i < POOL_PAGES; i++) push_req(probe, l1_pool[probe][i].va, ACC_LOAD);
+      wait_core_idle(probe, 40000);
+    end
+    campaign_episode(array, probe, stats);
+  end
+  if (probe >= 0) begin
+    core_cfg[probe].traffic = saved.traffic;
+    core_cfg[probe].fence_rate = saved.fence_rate;
+    core_owned[probe] = 1'b0;
+  end
+endtask
+
 task automatic test_campaign();
   int unsigned     injections;
   campaign_stats_t stats[ARR_COUNT];
@@ -213,23 +283,37 @@ task automatic test_campaign();
   int unsigned     recoveries;
   logic     [31:0] data;
   if (!$value$plusargs("injections=%d", injections)) injections = 2000;
-  raise_cycle_limit(400000 + 64'(injections) * 2000);
+  raise_cycle_limit(400000 + 64'(injections) * 1000);
   setup_random_pages(48, 0);
+
+  // The giant array is left to the episodes
+  for (int c = 0; c < NUM_CORES; c++) begin
+    for (int i = pages[c].size() - 1; i >= 0; i--) begin
+      if (page_span[c][i] >= 64'h4000_0000) begin
+        pages[c].delete(i);
+        page_span[c].delete(i);
+      end
+    end
+  end
   for (int i = 0; i < 32; i++) giant_pool[i] = map_page(i < 16 ? root39 : root48, i < 16 ? 3 : 4, SZ_1G, LEAF_RWX, 0);
   for (int c = 0; c < NUM_CORES; c++) begin
     for (int i = 0; i < POOL_PAGES; i++) l1_pool[c][i] = map_page(root_of(c), levels_of(c), SZ_4K, LEAF_RWX, 0);
     core_cfg[c].fence_rate = 2;
     core_cfg[c].fence_mix  = 8'hff;
+    core_owned[c] = 1'b0;
+    l1_cursor[c] = 0;
   end
   foreach (slice_region_next[s, g]) slice_region_next[s][g] = 0;
   start_block();
   traffic(1'b1);
   foreach (stats[a]) stats[a] = '{default: 0};
-  probe_core = -1;
-  for (int n = 0; n < injections; n++) begin
-    if (n % PROBE_TURN == 0) next_probe_core();
-    campaign_episode(n % ARR_COUNT, stats[n%ARR_COUNT]);
-  end
+  fork
+    campaign_thread(ARR_ITLB, (injections + 4) / 5, stats[ARR_ITLB]);
+    campaign_thread(ARR_DTLB, (injections + 3) / 5, stats[ARR_DTLB]);
+    campaign_thread(ARR_GIANT, (injections + 2) / 5, stats[ARR_GIANT]);
+    campaign_thread(ARR_SLICE, (injections + 1) / 5, stats[ARR_SLICE]);
+    campaign_thread(ARR_WC_S1, injections / 5, stats[ARR_WC_S1]);
+  join
   drain(80000);
 
   total_walks = 0;

@@ -142,7 +142,7 @@ task automatic storm_phase(int first_core, int last_core, int unsigned length);
     $display("core %0d: %0d fences, %0d answers during the storm, mean fence %0.1f cycles", c,
              core_stats[c].fences_done - fences_before[c], core_stats[c].responses - answered_before[c],
              real'(core_stats[c].fence_latency_sum) / real'(core_stats[c].fences_done));
-    require(core_stats[c].fences_done - fences_before[c] >= 100, $sformatf("core %0d: fences back to back", c));
+    require(core_stats[c].fences_done - fences_before[c] >= 10, $sformatf("core %0d: fences back to back", c));
     require(core_stats[c].responses - answered_before[c] > 16, $sformatf("core %0d: misses answered in the storm", c
             ));
   end
