@@ -2,8 +2,9 @@
 // A request is looked up in two cycles (compare, then check and answer), so an L1 hit is
 // answered two cycles after it was accepted. A miss waits in the miss queue for its probe
 // and result, and every result is checked against the requester before it answers the core
-// and fills the L1. Router results wait in a two-entry buffer, and each one makes the port
-// refuse one request, which leaves a free answer slot two cycles later.
+// and fills the L1. Router results wait in a two-entry buffer and take any answer slot
+// that the lookup path leaves free. A result that has waited two cycles, or sits in a full
+// buffer, makes the port refuse one request, which frees a slot two cycles later.
 module ist_core_port
   import ist_pkg::*;
 #(
@@ -64,6 +65,9 @@ module ist_core_port
   localparam int BUF_DEPTH = 2;
   localparam int BUF_CNT_W = $clog2(BUF_DEPTH + 1);
   localparam int SUM_W = MQ_CNT_W + 2;
+  localparam int WAIT_W = 3;
+  localparam int WAIT_LIMIT = 2;
+  localparam int WAIT_BOUND = WAIT_LIMIT + 2;
 
   // Translation modes
   function automatic logic mode_on(input logic [3:0] mode);
@@ -127,9 +131,16 @@ module ist_core_port
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [BUF_CNT_W-1:0] buf_count;
   logic                          buf_push_ready;
-  logic          [BUF_CNT_W-1:0] holes_r;
-  logic          [BUF_CNT_W-1:0] holes_nxt;
-  logic                          need_hole;
+  logic                          buf_push;
+  logic          [BUF_CNT_W-1:0] buf_count_nxt;
+  logic          [BUF_DEPTH-1:0] in_buf;
+  logic          [BUF_DEPTH-1:0] wants_slot;
+  logic          [BUF_DEPTH-1:0] asked_r;
+  logic          [BUF_DEPTH-1:0] asked_now;
+  logic          [BUF_DEPTH-1:0] asked_nxt;
+  logic          [   WAIT_W-1:0] wait_r        [BUF_DEPTH];
+  logic          [   WAIT_W-1:0] wait_nxt      [BUF_DEPTH];
+  logic                          hold_slot;
   logic          [     XLEN-1:0] head_va;
   logic          [    TAG_W-1:0] head_tag;
   ist_req_attr_t                 head_attr;
@@ -170,8 +181,8 @@ module ist_core_port
   assign pending = SUM_W'(s1_valid_r && s1_lookup) + SUM_W'(s2_valid_r && s2_lookup_r);
   assign mq_room = SUM_W'(mq_used) + pending < SUM_W'(MISSQ_ENTRIES);
   assign ctx_room = SUM_W'(ctx_used) + pending < SUM_W'(CTX_ENTRIES);
-  assign need_hole = buf_count > holes_r;
-  assign o_req_ready = i_rst_n && !init_r && !i_fence_busy && mq_room && ctx_room && !need_hole;
+  assign hold_slot = wants_slot != '0;
+  assign o_req_ready = i_rst_n && !init_r && !i_fence_busy && mq_room && ctx_room && !hold_slot;
   assign accept = i_req_valid && o_req_ready;
 
   always_ff @(posedge i_clk) begin
@@ -347,17 +358,52 @@ module ist_core_port
 
   assign o_res_ready = buf_push_ready && i_rst_n;
 
-  // Each buffered result takes one refused request, oldest first. A head that leaves in the
-  // cycle its hole is taken gives the hole up, so holes never outnumber buffered results.
+  // Slot requests of buffered results. Each result refuses at most one request, once it has
+  // waited two cycles or the buffer is full. The oldest result without a request asks first,
+  // and freed slots are used in buffer order, so every result answers within four cycles.
+  assign buf_push = i_res_valid && buf_push_ready;
+  assign buf_count_nxt = buf_count + BUF_CNT_W'(buf_push) - BUF_CNT_W'(consume);
+
   always_comb begin
-    holes_nxt = holes_r;
-    if (need_hole) holes_nxt = holes_nxt + 1'b1;
-    if (consume && ((holes_r != '0) || need_hole)) holes_nxt = holes_nxt - 1'b1;
+    for (int p = 0; p < BUF_DEPTH; p++) begin
+      in_buf[p] = 32'(buf_count) > p;
+      wants_slot[p] = in_buf[p] && !asked_r[p] &&
+          ((32'(wait_r[p]) >= WAIT_LIMIT) || (buf_count == BUF_CNT_W'(BUF_DEPTH)));
+    end
+    asked_now = asked_r;
+    if (wants_slot[0]) asked_now[0] = 1'b1;
+    else if (wants_slot[BUF_DEPTH-1]) asked_now[BUF_DEPTH-1] = 1'b1;
+  end
+
+  // Ages move up with the buffer
+  always_comb begin
+    for (int p = 0; p < BUF_DEPTH; p++) begin
+      wait_nxt[p] = wait_r[p];
+      asked_nxt[p] = asked_now[p];
+      if (consume && (p < BUF_DEPTH - 1)) begin
+        wait_nxt[p] = wait_r[p+1];
+        asked_nxt[p] = asked_now[p+1];
+      end
+      if (wait_nxt[p] != '1) wait_nxt[p] = wait_nxt[p] + 1'b1;
+      if (buf_push && (buf_count - BUF_CNT_W'(consume) == BUF_CNT_W'(p))) begin
+        wait_nxt[p] = '0;
+        asked_nxt[p] = 1'b0;
+      end
+      if (32'(buf_count_nxt) <= p) begin
+        wait_nxt[p] = '0;
+        asked_nxt[p] = 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) holes_r <= '0;
-    else holes_r <= holes_nxt;
+    if (!i_rst_n) begin
+      asked_r <= '0;
+      for (int p = 0; p < BUF_DEPTH; p++) wait_r[p] <= '0;
+    end else begin
+      asked_r <= asked_nxt;
+      wait_r  <= wait_nxt;
+    end
   end
 
   // Result at the head of the buffer
@@ -458,8 +504,15 @@ module ist_core_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid |-> head_issued);
   a_alloc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> 32'(mq_used) < MISSQ_ENTRIES);
-  a_holes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) holes_r <= buf_count);
+  // A refused request leaves the slot free two cycles later
+  for (genvar p = 0; p < BUF_DEPTH; p++) begin : g_buf_check
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) in_buf[p] |-> 32'(wait_r[p]) <= WAIT_BOUND);
+    a_asked_in_buf :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) asked_r[p] |-> in_buf[p]);
+  end
+  a_refused_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_req_ready |-> ##2 !s2_valid_r);
   a_fence_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fence_done |-> $past(i_fence_start));
   a_fault_no_pa :

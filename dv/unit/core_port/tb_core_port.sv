@@ -11,7 +11,9 @@ module tb_core_port;
   localparam int SLICE_W = $clog2(NUM_SLICES);
   localparam int NUM_TAGS = 1 << TAG_W;
   localparam int REQ_BOUND = 5000;
-  localparam int ANSWER_BOUND = 3;
+  // A result reaches the buffer a cycle after the handover, its head may wait two cycles
+  // before the port refuses a request, and the freed slot comes two cycles after that
+  localparam int ANSWER_BOUND = 5;
 
   // DUT ports
   logic clk = 1'b0;
@@ -124,6 +126,7 @@ module tb_core_port;
   int misses = 0;
   int direct = 0;
   int miss_answers = 0;
+  int refused = 0;
   bit check_direct_hits = 1;
 
   // Router model state
@@ -141,6 +144,7 @@ module tb_core_port;
   int retry_pct = 10;
   int delay_min = 1;
   int delay_max = 12;
+  int deliver_pct = 85;
   bit router_hold = 0;
   bit res_taken = 0;
   bit res_answers_cur = 0;
@@ -208,6 +212,7 @@ module tb_core_port;
   // Request and response monitor
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n && !init && req_valid && !req_ready) refused++;
     if (rst_n && req_valid && req_ready) begin
       int t;
       t = int'(req.tag);
@@ -391,7 +396,7 @@ module tb_core_port;
           int due[$];
           due.delete();
           foreach (pending[i]) if (pending[i].due <= cycle) due.push_back(i);
-          if (due.size() != 0 && $urandom_range(99) < 85) begin
+          if (due.size() != 0 && $urandom_range(99) < deliver_pct) begin
             int pick;
             pick = due[$urandom_range(due.size()-1)];
             res <= pending[pick].res;
@@ -410,7 +415,7 @@ module tb_core_port;
   always @(posedge clk) begin
     if (trace)
       $display(
-          "T %0d rv %0d rr %0d kind %0d mq %0d | qv %0d qr %0d | sv %0d tag %0d | bufcnt %0d holes %0d",
+          "T %0d rv %0d rr %0d kind %0d mq %0d | qv %0d qr %0d | sv %0d tag %0d | bufcnt %0d wait %0d",
           cycle,
           res_valid,
           res_ready,
@@ -421,7 +426,7 @@ module tb_core_port;
           rsp_valid,
           rsp.tag,
           dut.buf_count,
-          dut.holes_r
+          dut.wait_r[0]
       );
     if (rst_n && res_valid && res_ready) begin
       res_taken = 1;
@@ -644,6 +649,61 @@ module tb_core_port;
     end
     drain();
     if (owed.size() != 0) fail("results left owing an answer");
+  endtask
+
+  // Results released together meet a stream of back-to-back hits
+  task automatic test_answer_wait();
+    logic [63:0] hot = va39(1, 5, 2);
+    int wanted;
+    gap_pct = 0;
+    map(satp_a, hot, 0, rw_leaf(rand_ppn(0)));
+    for (int i = 0; i < 48; i++) map(satp_a, va39(1, 11, i), 0, rw_leaf(rand_ppn(0)));
+    push(make_req(hot, ACC_LOAD, PRIV_S, satp_a), 0, 1);
+    drain();
+    retry_pct = 0;
+    accept_pct = 100;
+    delay_min = 1;
+    delay_max = 1;
+    for (int round = 0; round < 6; round++) begin
+      router_hold = 1;
+      for (int i = 0; i < 8; i++) push(make_req(va39(1, 11, round * 8 + i), ACC_LOAD, PRIV_S, satp_a), 0, 1);
+      while (items.size() != 0 || cur_valid) step();
+      step(12);
+      if (pending.size() == 0) fail("no result held before the hit stream");
+      wanted = answered + 200;
+      refused = 0;
+      for (int i = 0; i < 200; i++) push(make_req(hot + 64'((i % 500) * 8), ACC_LOAD, PRIV_S, satp_a), 1);
+      step($urandom_range(3, 0));
+      router_hold = 0;
+      drain();
+      if (answered < wanted) fail("hit stream not answered");
+      // Each result may cost at most one refused request, and only a held one
+      if (refused > 8) fail($sformatf("%0d requests refused for 8 results", refused));
+    end
+    if (owed.size() != 0) fail("results left owing an answer");
+  endtask
+
+  // Misses leave their answer slots free, so they stream at one per cycle
+  task automatic test_miss_stream();
+    int first_cycle;
+    int first_accepted;
+    gap_pct = 0;
+    retry_pct = 0;
+    accept_pct = 100;
+    deliver_pct = 100;
+    delay_min = 1;
+    delay_max = 3;
+    for (int i = 0; i < 300; i++) map(satp_a, va39(3, 1 + i / 100, i % 100), 0, rw_leaf(rand_ppn(0)));
+    for (int i = 0; i < 300; i++) push(make_req(va39(3, 1 + i / 100, i % 100), ACC_LOAD, PRIV_S, satp_a), 0, 1);
+    refused = 0;
+    while (accepted == 0) step();
+    first_cycle = cycle;
+    first_accepted = accepted;
+    while (items.size() != 0 || cur_valid) step();
+    if (refused != 0) fail($sformatf("%0d misses refused in a stream of 300", refused));
+    if (accepted - first_accepted + 1 < cycle - first_cycle)
+      fail($sformatf("%0d misses accepted in %0d cycles", accepted - first_accepted, cycle - first_cycle));
+    drain();
   endtask
 
   task automatic test_full_missq();
@@ -1227,6 +1287,8 @@ module tb_core_port;
       "hit_latency": test_hit_latency();
       "hits_under_miss": test_hits_under_miss();
       "answer_slot": test_answer_slot();
+      "answer_wait": test_answer_wait();
+      "miss_stream": test_miss_stream();
       "full_missq": test_full_missq();
       "evict": test_evict();
       "overlap": test_overlap();
