@@ -1,9 +1,9 @@
 // Fully associative L1 TLB of a core port.
-// A lookup compares the stored bits of every entry in its first cycle and checks the
-// SEC-DED codeword of each matching entry in the second, where an entry with an error is
-// dropped and reported and the lookup misses. Fills use a second search port that clears
-// every entry overlapping the new page before the entry is written, so at most one clean
-// entry can ever match an address.
+// A lookup compares the stored bits of every entry in its first cycle. In the second it
+// takes the one matching word and checks its SEC-DED codeword with a single syndrome check,
+// and a codeword error or more than one match drops every matching entry, is reported and
+// makes the lookup miss. Fills use a second search port that clears every entry overlapping
+// the new page, so clean entries never match one address twice.
 module ist_core_port_l1
   import ist_pkg::*;
 #(
@@ -63,18 +63,20 @@ module ist_core_port_l1
   logic       [ENTRIES-1:0] valid_nxt;
   ist_entry_t               data_r       [ENTRIES];
   logic       [CHECK_W-1:0] check_r      [ENTRIES];
-  logic       [CHECK_W-1:0] check_calc   [ENTRIES];
-  logic       [ENTRIES-1:0] bad;
 
   // Lookup pipeline
   logic       [ENTRIES-1:0] match;
   logic       [ENTRIES-1:0] match_r;
   logic       [ENTRIES-1:0] changed;
   logic                     lookup_r;
-  logic       [ENTRIES-1:0] clean;
-  logic       [ENTRIES-1:0] broken;
-  logic       [  IDX_W-1:0] hit_idx;
-  logic       [ENTRIES-1:0] broken_first;
+  logic                     several;
+  ist_entry_t               chosen;
+  logic       [CHECK_W-1:0] chosen_check;
+  logic       [  IDX_W-1:0] chosen_idx;
+  logic       [  HAM_W-1:0] chosen_ham;
+  logic       [CHECK_W-1:0] syndrome;
+  logic                     failed;
+  logic       [ENTRIES-1:0] drop;
 
   // Fill stage
   logic                     fill_valid_r;
@@ -90,26 +92,13 @@ module ist_core_port_l1
   logic                     inj_done_r;
   logic       [ENTRIES-1:0] fence_hit;
 
-  // Error report stages
+  // Error report stage
   logic                     err_valid_r;
-  logic       [  IDX_W-1:0] err_idx_r;
-  ist_entry_t               err_data_r;
-  logic       [CHECK_W-1:0] err_check_r;
-  logic       [  HAM_W-1:0] err_ham;
+  logic       [ENTRIES-1:0] err_match_r;
+  logic       [CHECK_W-1:0] err_syndrome_r;
+  logic       [  IDX_W-1:0] err_idx;
   ist_err_t                 err_nxt;
   ist_err_t                 err_r;
-
-  // Check bits of every stored word
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_check
-    ist_ecc_enc #(
-        .DATA_W (ENTRY_W),
-        .CHECK_W(CHECK_W)
-    ) u_enc (
-        .i_data (data_r[i]),
-        .o_check(check_calc[i])
-    );
-    assign bad[i] = check_calc[i] != check_r[i];
-  end
 
   // Cycle 1: compare stored bits
   always_comb begin
@@ -118,23 +107,38 @@ module ist_core_port_l1
     end
   end
 
-  // Cycle 2: check the codeword of every matching entry
-  assign clean  = match_r & ~bad;
-  assign broken = match_r & bad;
-  assign o_hit  = lookup_r && (clean != '0) && (broken == '0);
+  // Cycle 2: take the matching word
+  assign several = (match_r & (match_r - 1'b1)) != '0;
 
   always_comb begin
-    o_hit_entry = '0;
-    hit_idx = '0;
+    chosen = '0;
+    chosen_check = '0;
+    chosen_idx = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      if (clean[i]) begin
-        o_hit_entry = o_hit_entry | data_r[i];
-        hit_idx = hit_idx | IDX_W'(i);
+      if (match_r[i]) begin
+        chosen = chosen | data_r[i];
+        chosen_check = chosen_check | check_r[i];
+        chosen_idx = chosen_idx | IDX_W'(i);
       end
     end
   end
 
-  assign broken_first = broken & (~broken + 1'b1);
+  // One codeword check per lookup
+  ist_ecc_syn #(
+      .DATA_W(ENTRY_W),
+      .HAM_W (HAM_W)
+  ) u_check (
+      .i_data(chosen),
+      .o_ham (chosen_ham)
+  );
+
+  assign syndrome = {^{chosen, chosen_check}, chosen_ham ^ chosen_check[HAM_W-1:0]};
+
+  // A corrupted tag can make a second entry match, so a multiple match is an error too
+  assign failed = lookup_r && (match_r != '0) && (several || (syndrome != '0));
+  assign drop = failed ? match_r : '0;
+  assign o_hit = lookup_r && (match_r != '0) && !failed;
+  assign o_hit_entry = chosen;
 
   // Fill: clear overlapping pages, then take a free slot or the victim
   always_comb begin
@@ -176,7 +180,7 @@ module ist_core_port_l1
 
   // Valid bits
   always_comb begin
-    valid_nxt = valid_r & ~(broken &{ENTRIES{lookup_r}}) & ~fence_hit;
+    valid_nxt = valid_r & ~drop & ~fence_hit;
     if (fill_go) begin
       valid_nxt = valid_nxt & ~overlap;
       valid_nxt[fill_slot] = 1'b1;
@@ -222,60 +226,54 @@ module ist_core_port_l1
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_touch(fill_go || o_hit),
-      .i_touch_idx(fill_go ? fill_slot : hit_idx),
+      .i_touch_idx(fill_go ? fill_slot : chosen_idx),
       .o_victim(victim)
   );
 
-  // Error report, the syndrome is formed a cycle after detection
+  // Error report, the lowest matching entry is named a cycle after detection
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
       err_r <= '0;
     end else begin
-      err_valid_r <= lookup_r && (broken != '0);
+      err_valid_r <= failed;
       err_r <= err_nxt;
     end
   end
 
+  // A multiple match has no single codeword, so it is reported with a zero syndrome
   always_ff @(posedge i_clk) begin
-    if (lookup_r && (broken != '0)) begin
-      err_data_r  <= '0;
-      err_check_r <= '0;
-      err_idx_r   <= '0;
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (broken_first[i]) begin
-          err_data_r  <= data_r[i];
-          err_check_r <= check_r[i];
-          err_idx_r   <= IDX_W'(i);
-        end
-      end
+    if (failed) begin
+      err_match_r <= match_r;
+      err_syndrome_r <= several ? '0 : syndrome;
     end
   end
 
-  ist_ecc_syn #(
-      .DATA_W(ENTRY_W),
-      .HAM_W (HAM_W)
-  ) u_err_syn (
-      .i_data(err_data_r),
-      .o_ham (err_ham)
-  );
+  always_comb begin
+    err_idx = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (err_match_r[i]) err_idx = IDX_W'(i);
+    end
+  end
 
   always_comb begin
     err_nxt = '0;
     err_nxt.valid = err_valid_r;
     err_nxt.array = ARRAY;
     err_nxt.inst = 4'(PORT_ID);
-    err_nxt.index = SET_W'(err_idx_r);
+    err_nxt.index = SET_W'(err_idx);
     err_nxt.way = '0;
     err_nxt.corrected = 1'b0;
-    err_nxt.syndrome = SYN_W'({^{err_data_r, err_check_r}, err_ham ^ err_check_r[HAM_W-1:0]});
+    err_nxt.syndrome = SYN_W'(err_syndrome_r);
   end
 
   assign o_err = err_r;
 
   // Assertions
-  a_one_clean_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_r |-> $onehot0(clean));
+  a_hit_one_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hit |-> $onehot(match_r));
+  a_failed_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) failed && !fill_go |-> (valid_nxt & match_r) == '0);
   a_match_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (match_r & ~valid_r) == '0);
   a_fill_slot_range :

@@ -1111,6 +1111,64 @@ module tb_core_port;
     drain();
   endtask
 
+  // A flipped tag bit makes a second entry match a clean one; the lookup must drop both,
+  // report the error and miss, and never answer from either word
+  task automatic inject_match(input bit itlb, input int vpn_bit);
+    logic [63:0] clean_va = va39(1, 19, itlb ? 64 : 0);
+    logic [63:0] bent_va = clean_va ^ (64'd1 << (12 + vpn_bit));
+    ist_access_e acc = itlb ? ACC_FETCH : ACC_LOAD;
+    int taken_before = itlb ? itlb_taken : dtlb_taken;
+    int errs;
+    int probes;
+    ist_inj_t inj = '0;
+    map(satp_a, clean_va, 0, rw_leaf(rand_ppn(0)));
+    map(satp_a, bent_va, 0, rw_leaf(rand_ppn(0)));
+    push(make_req(clean_va, acc, PRIV_S, satp_a), 0, 1);
+    drain();
+    push(make_req(clean_va + 8, acc, PRIV_S, satp_a), 1, 0, 1);
+    drain();
+    inj.armed = 1;
+    inj.inst  = 4'(PORT_ID);
+    inj.bit0  = INJ_BIT_W'(ENTRY_W - VPN_W + vpn_bit);
+    @(negedge clk);
+    if (itlb) itlb_inj <= inj;
+    else dtlb_inj <= inj;
+    push(make_req(bent_va, acc, PRIV_S, satp_a), 0, 1, 1);
+    drain();
+    if ((itlb ? itlb_taken : dtlb_taken) != taken_before + 1) fail("injection not taken exactly once");
+
+    // The clean page now matches twice and costs one walk
+    errs = err_log.size();
+    probes = total_probes;
+    push(make_req(clean_va + 16, acc, PRIV_S, satp_a), 0, 1, 1);
+    drain();
+    if (err_log.size() != errs + 1) begin
+      fail($sformatf("%0d error reports for a double match", err_log.size() - errs));
+    end else begin
+      ist_err_t e = err_log[errs];
+      if (e.array != (itlb ? ARR_ITLB : ARR_DTLB) || e.inst != 4'(PORT_ID) || e.corrected ||
+          int'(e.index) >= (itlb ? ITLB_ENTRIES : DTLB_ENTRIES))
+        fail("error report fields");
+    end
+    if (total_probes != probes + 1) fail($sformatf("%0d probes for a double match, want 1", total_probes - probes));
+
+    // Both words are gone: the clean page hits after its refill and the bent page misses once
+    push(make_req(clean_va + 24, acc, PRIV_S, satp_a), 1, 0, 1);
+    push(make_req(bent_va + 8, acc, PRIV_S, satp_a), 0, 1, 1);
+    drain();
+    push(make_req(bent_va + 16, acc, PRIV_S, satp_a), 1, 0, 1);
+    drain();
+    if (err_log.size() != errs + 1) fail("error reported after the double match was dropped");
+  endtask
+
+  task automatic test_inject_match();
+    retry_pct = 0;
+    inject_match(0, 0);
+    inject_match(1, 3);
+    fence_all();
+    inject_match(0, 9);
+  endtask
+
   task automatic test_inject();
     ist_inj_t other = '0;
     int errs;
@@ -1300,6 +1358,7 @@ module tb_core_port;
       "fence_marks": test_fence_marks();
       "fence_race": test_fence_race();
       "inject": test_inject();
+      "inject_match": test_inject_match();
       "reset": test_reset();
       "random": test_random(6000);
       default: fail($sformatf("unknown test %s", test_name));
