@@ -145,7 +145,8 @@ module ist_core_port
   logic          [    TAG_W-1:0] head_tag;
   ist_req_attr_t                 head_attr;
   logic                          head_issued;
-  logic                          head_marked;
+  logic                          head_drop;
+  logic                          head_no_fill;
   ist_pc_t                       head_pc;
   logic                          head_entry;
   logic                          head_fault;
@@ -411,10 +412,10 @@ module ist_core_port
   assign head_entry = buf_head.kind == RES_ENTRY;
   assign head_fault = buf_head.kind == RES_FAULT;
   assign head_walk = head_entry && (head_pc.verdict == PC_WALK);
-  assign head_answers = !head_marked && (head_fault || (head_entry && !head_walk));
+  assign head_answers = !head_drop && (head_fault || (head_entry && !head_walk));
   assign consume = buf_valid && (!head_answers || !answer_lookup);
   assign buf_answer = consume && head_answers;
-  assign fill_valid = buf_answer && head_entry;
+  assign fill_valid = buf_answer && head_entry && !head_no_fill;
 
   always_comb begin
     buf_rsp = '0;
@@ -465,11 +466,12 @@ module ist_core_port
       .o_look_tag(head_tag),
       .o_look_attr(head_attr),
       .o_look_issued(head_issued),
-      .o_look_marked(head_marked),
+      .o_look_drop(head_drop),
+      .o_look_no_fill(head_no_fill),
       .i_done_valid(consume),
       .i_done_mq(buf_head.mq),
       .i_done_free(head_answers),
-      .i_done_force_walk(!head_marked && head_walk),
+      .i_done_force_walk(!head_drop && head_walk),
       .i_fence_start(fence_target),
       .i_fence_op(i_fence_op),
       .i_ctx_mq(i_ctx_mq),

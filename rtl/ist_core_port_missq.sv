@@ -2,8 +2,9 @@
 // Every L1 miss takes an entry that waits until the router accepts its probe and then
 // until its result is consumed. Each slice is offered the oldest waiting entry for it,
 // found with an age matrix. Root pointers are kept once per distinct context in a small
-// reference-counted table, and a fence marks every issued entry that it could cover so
-// that its result is dropped and the probe sent again.
+// reference-counted table. A fence marks every issued entry that it could cover: a local
+// fence lets its result answer without filling the L1, and a broadcast drops its result
+// and sends the probe again.
 module ist_core_port_missq
   import ist_pkg::*;
 #(
@@ -40,7 +41,8 @@ module ist_core_port_missq
     output logic          [TAG_W-1:0] o_look_tag,
     output ist_req_attr_t             o_look_attr,
     output logic                      o_look_issued,
-    output logic                      o_look_marked,
+    output logic                      o_look_drop,
+    output logic                      o_look_no_fill,
 
     // Result consumed: free the entry, or offer its probe again
     input logic            i_done_valid,
@@ -92,8 +94,10 @@ module ist_core_port_missq
   logic          [MISSQ_ENTRIES-1:0] valid_nxt;
   logic          [MISSQ_ENTRIES-1:0] issued_r;
   logic          [MISSQ_ENTRIES-1:0] issued_nxt;
-  logic          [MISSQ_ENTRIES-1:0] marked_r;
-  logic          [MISSQ_ENTRIES-1:0] marked_nxt;
+  logic          [MISSQ_ENTRIES-1:0] drop_r;
+  logic          [MISSQ_ENTRIES-1:0] drop_nxt;
+  logic          [MISSQ_ENTRIES-1:0] no_fill_r;
+  logic          [MISSQ_ENTRIES-1:0] no_fill_nxt;
   logic          [MISSQ_ENTRIES-1:0] force_r;
   logic          [MISSQ_ENTRIES-1:0] force_nxt;
   logic          [MISSQ_ENTRIES-1:0] older_r       [MISSQ_ENTRIES];
@@ -130,6 +134,8 @@ module ist_core_port_missq
 
   // Fence marks
   logic          [MISSQ_ENTRIES-1:0] covered;
+  logic          [MISSQ_ENTRIES-1:0] covered_drop;
+  logic          [MISSQ_ENTRIES-1:0] covered_no_fill;
   logic          [MISSQ_ENTRIES-1:0] done_onehot;
 
   // Free entry and context slot
@@ -206,6 +212,8 @@ module ist_core_port_missq
     for (int i = 0; i < MISSQ_ENTRIES; i++) begin
       covered[i] = i_fence_start && valid_r[i] && issued_r[i] && fence_could_cover(key_r[i], i_fence_op);
     end
+    covered_drop = i_fence_op.broadcast ? covered : '0;
+    covered_no_fill = i_fence_op.broadcast ? '0 : covered;
     done_onehot = '0;
     done_onehot[i_done_mq] = i_done_valid;
   end
@@ -214,7 +222,8 @@ module ist_core_port_missq
   always_comb begin
     valid_nxt  = (valid_r | alloc_onehot) & ~(done_onehot &{MISSQ_ENTRIES{i_done_free}});
     issued_nxt = (issued_r | accepted) & ~done_onehot & ~alloc_onehot;
-    marked_nxt = (marked_r | covered) & ~done_onehot & ~alloc_onehot;
+    drop_nxt = (drop_r | covered_drop) & ~done_onehot & ~alloc_onehot;
+    no_fill_nxt = (no_fill_r | covered_no_fill) & ~done_onehot & ~alloc_onehot;
     force_nxt  = force_r;
     for (int i = 0; i < MISSQ_ENTRIES; i++) begin
       if (alloc_onehot[i]) force_nxt[i] = i_alloc_force_walk;
@@ -240,7 +249,8 @@ module ist_core_port_missq
     if (!i_rst_n) begin
       valid_r  <= '0;
       issued_r <= '0;
-      marked_r <= '0;
+      drop_r   <= '0;
+      no_fill_r <= '0;
       force_r  <= '0;
       used_r   <= '0;
       for (int i = 0; i < MISSQ_ENTRIES; i++) older_r[i] <= '0;
@@ -248,7 +258,8 @@ module ist_core_port_missq
     end else begin
       valid_r <= valid_nxt;
       issued_r <= issued_nxt;
-      marked_r <= marked_nxt;
+      drop_r <= drop_nxt;
+      no_fill_r <= no_fill_nxt;
       force_r <= force_nxt;
       used_r <= used_r + CNT_W'(i_alloc_valid) - CNT_W'(i_done_valid && i_done_free);
       older_r <= older_nxt;
@@ -281,13 +292,15 @@ module ist_core_port_missq
     o_look_tag = '0;
     o_look_attr = '0;
     o_look_issued = 1'b0;
-    o_look_marked = 1'b0;
+    o_look_drop = 1'b0;
+    o_look_no_fill = 1'b0;
     if (32'(i_look_mq) < MISSQ_ENTRIES) begin
       o_look_va = va_r[i_look_mq];
       o_look_tag = tag_r[i_look_mq];
       o_look_attr = attr_r[i_look_mq];
       o_look_issued = valid_r[i_look_mq] && issued_r[i_look_mq];
-      o_look_marked = marked_r[i_look_mq] || covered[i_look_mq];
+      o_look_drop = drop_r[i_look_mq] || covered_drop[i_look_mq];
+      o_look_no_fill = no_fill_r[i_look_mq] || covered_no_fill[i_look_mq];
     end
   end
 
@@ -315,6 +328,8 @@ module ist_core_port_missq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> valid_r[i_done_mq] && issued_r[i_done_mq]);
   a_accept_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_probe_accept & ~o_probe_req) == '0);
+  a_marks_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((drop_r | no_fill_r) & ~issued_r) == '0);
   a_issued_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issued_r & ~valid_r) == '0);
 

@@ -937,7 +937,7 @@ module tb_core_port;
     // Misses in flight with their results held in the router
     router_hold = 1;
     accept_pct  = 100;
-    for (int i = 0; i < 6; i++) push(make_req(cold[i], ACC_LOAD, PRIV_S, satp_a), 0, 1, 1);
+    for (int i = 0; i < 6; i++) push(make_req(cold[i], ACC_LOAD, PRIV_S, satp_a), 0, 1, 0);
     step(40);
     in_flight = 0;
     for (int m = 0; m < MISSQ_ENTRIES; m++) in_flight += int'(probe_out[m]);
@@ -953,7 +953,9 @@ module tb_core_port;
     for (int i = 0; i < 4; i++) push(make_req(hot[i] + 8, ACC_LOAD, PRIV_S, satp_a), 1);
     step(20);
 
-    // New mappings, then this core's fence: L1 entries go and the held results are dropped
+    // New mappings, then this core's fence. The L1 entries go, and the held results still
+    // answer, because the old translation is allowed for requests accepted before the
+    // fence, but they fill nothing and nothing is reissued.
     for (int i = 0; i < 4; i++) map(satp_a, hot[i], 0, rw_leaf(rand_ppn(0)));
     for (int i = 0; i < 6; i++) map(satp_a, cold[i], 0, rw_leaf(rand_ppn(0)));
     probes = total_probes;
@@ -964,8 +966,39 @@ module tb_core_port;
     router_hold = 0;
     for (int i = 0; i < 4; i++) push(make_req(hot[i], ACC_LOAD, PRIV_S, satp_a), 0, 1, 1);
     drain();
-    if (total_probes != probes + 10)
-      fail($sformatf("%0d probes after the fence, want 6 reissued and 4 new", total_probes - probes));
+    if (total_probes != probes + 4)
+      fail($sformatf("%0d probes after a local fence, want 4 new and none reissued", total_probes - probes));
+    for (int i = 0; i < 6; i++) push(make_req(cold[i] + 8, ACC_LOAD, PRIV_S, satp_a), 0, 1, 1);
+    drain();
+
+    // The same with a broadcast from another core: held results are dropped and reissued
+    for (int i = 0; i < 6; i++) begin
+      op = '0;
+      op.kind = FK_VMA;
+      op.has_addr = 1;
+      op.vpn = cold[i][49:12];
+      op.core = CORE_W'(PORT_ID);
+      fence(op);
+    end
+    router_hold = 1;
+    for (int i = 0; i < 6; i++) push(make_req(cold[i] + 16, ACC_LOAD, PRIV_S, satp_a), 0, 1, 1);
+    step(40);
+    for (int i = 0; i < 6; i++) map(satp_a, cold[i], 0, rw_leaf(rand_ppn(0)));
+    probes = total_probes;
+    // A probe is marked by the gigapage around its address, so one address covers all six
+    op = '0;
+    op.kind = FK_VMA;
+    op.has_addr = 1;
+    op.vpn = cold[0][49:12];
+    op.broadcast = 1;
+    op.core = CORE_W'(PORT_ID + 1);
+    fence(op);
+    router_hold = 0;
+    drain();
+    if (total_probes != probes + 6)
+      fail($sformatf("%0d probes after a broadcast, want 6 reissued", total_probes - probes));
+    for (int i = 0; i < 6; i++) push(make_req(cold[i] + 24, ACC_LOAD, PRIV_S, satp_a), 1, 0, 1);
+    drain();
 
     // Address fence of one page, broadcast from another core, and a fence of another ASID
     for (int i = 0; i < 4; i++) push(make_req(hot[i] + 8, ACC_LOAD, PRIV_S, satp_a), 1);
@@ -1016,14 +1049,15 @@ module tb_core_port;
     bound_check = 0;
     delay_min   = 1;
     delay_max   = 1;
-    for (int round = 0; round < 16; round++) begin
+    for (int round = 0; round < 32; round++) begin
       int k = round % 4;
       int done_before;
       logic [63:0] va = va39(1, 18, round);
       ist_fence_op_t op = '0;
       op.kind = FK_VMA;
-      op.core = CORE_W'(PORT_ID);
-      op.has_addr = round >= 8;
+      op.broadcast = round >= 16;
+      op.core = CORE_W'(op.broadcast ? PORT_ID + 1 : PORT_ID);
+      op.has_addr = round % 16 >= 8;
       op.vpn = va[49:12];
       map(satp_a, va, 0, rw_leaf(rand_ppn(0)));
       router_hold = 1;
@@ -1050,20 +1084,22 @@ module tb_core_port;
     end
   endtask
 
-  task automatic test_fence_marks();
-    // Every held result is stale after the fence, so each answer must be the new mapping
+  // Held results of one core meet a fence that covers them all. After a local fence each
+  // answers, with either mapping, and fills nothing. After a broadcast each is dropped and
+  // reissued, so every answer is the new mapping.
+  task automatic fence_marks(input bit broadcast, input int region);
     ist_fence_op_t op;
     logic [63:0] pages[8];
     int probes_before;
     retry_pct   = 0;
     bound_check = 0;
     for (int i = 0; i < 8; i++) begin
-      pages[i] = va48(0, 2, 3, i);
+      pages[i] = va48(0, 2, region, i);
       map(satp_b, pages[i], 0, rw_leaf(rand_ppn(0)));
     end
     router_hold = 1;
     accept_pct  = 100;
-    for (int i = 0; i < 8; i++) push(make_req(pages[i], ACC_STORE, PRIV_S, satp_b), 0, 1, 1);
+    for (int i = 0; i < 8; i++) push(make_req(pages[i], ACC_STORE, PRIV_S, satp_b), 0, 1, broadcast);
     step(30);
     for (int i = 0; i < 8; i++) map(satp_b, pages[i], 0, rw_leaf(rand_ppn(0)));
     probes_before = total_probes;
@@ -1071,12 +1107,27 @@ module tb_core_port;
     op.kind = FK_VMA;
     op.has_addr = 1;
     op.vpn = pages[0][49:12];
-    op.core = CORE_W'(PORT_ID);
+    op.broadcast = broadcast;
+    op.core = CORE_W'(broadcast ? PORT_ID + 1 : PORT_ID);
     fence(op);
     router_hold = 0;
     drain();
-    if (total_probes != probes_before + 8)
-      fail($sformatf("%0d probes after the fence, want 8", total_probes - probes_before));
+    if (total_probes != probes_before + (broadcast ? 8 : 0))
+      fail($sformatf("%0d probes after the fence, want %0d", total_probes - probes_before, broadcast ? 8 : 0));
+
+    // A marked result never fills; a reissued one does
+    probes_before = total_probes;
+    for (int i = 0; i < 8; i++) push(make_req(pages[i] + 8, ACC_STORE, PRIV_S, satp_b), broadcast, !broadcast, 1);
+    drain();
+    if (total_probes != probes_before + (broadcast ? 0 : 8))
+      fail($sformatf("%0d probes after the marked results, want %0d", total_probes - probes_before, broadcast ? 0 : 8));
+  endtask
+
+  task automatic test_fence_marks();
+    fence_marks(0, 3);
+    fence_marks(1, 4);
+    fence_marks(0, 5);
+    fence_marks(1, 6);
   endtask
 
   task automatic inject_one(input bit itlb, input int bit0, input bit two, input int bit1);
