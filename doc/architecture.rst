@@ -142,8 +142,15 @@ A port accepts one request per cycle and answers each one, in any order, with th
 core's tag. The L1s are fully associative with tree pseudo-LRU, and an L1 hit is
 answered two cycles after the request is accepted. Every L1 entry carries SEC-DED
 check bits that are used for detection only, because the injection campaign puts
-double-bit errors into every array and parity would pass them. A lookup that finds an
-error drops the entry and treats the request as a miss.
+double-bit errors into every array and parity would pass them. We check one codeword
+per lookup. The first cycle compares the stored tags of every entry, and the second
+takes the one matching word and runs its codeword through a single syndrome check. A
+codeword error drops the entry, is reported and makes the request a miss. Two matching
+entries can only come from a corrupted tag, because fills keep clean entries apart, so
+a multiple match is treated the same way and every matching entry is dropped. An entry
+is therefore checked whenever it is used, and a corrupted entry that a fence's tag
+compare passes over can never answer. Checking every entry every cycle would need
+about eighty encoders per port, more logic than the L1 flops themselves.
 
 A fill searches the L1 through a second search port and invalidates every entry that
 overlaps the new one. Without that, an L1 could hold a 4 KiB entry and a new 2 MiB
@@ -163,8 +170,13 @@ requester's access type and privilege, with the same permission function the wal
 uses, and then fills the L1. A guest-page fault found on a cached two-stage entry is
 not answered from the entry, because the entry holds no GPA. The request goes to the
 walker as a forced walk, which reports the GPA. The core has one answer slot per
-cycle, so a result from the router waits in a two-entry buffer and the port refuses
-one new request while it waits. L1 hits therefore never starve a miss response.
+cycle. A result from the router waits in a two-entry buffer and takes the slot in any
+cycle that the lookup path leaves free, and a request that misses or a cycle without a
+request leaves it free, so misses stream at one per cycle. When a buffered result has
+waited two cycles, or the buffer is full, the port refuses one request, and the slot
+that this frees two cycles later goes to the oldest waiting result. Each result
+refuses at most one request and is answered within four cycles of reaching the
+buffer, so L1 hits never starve a miss response.
 
 Router
 ------
@@ -312,8 +324,12 @@ once and waits for all of their done pulses.
    VMID retires that VMID's slot instead (see below).
 3. **Ports.** The covered L1s invalidate, which is the issuing core's L1 for a local
    fence and every L1 for a broadcast. Each target port marks its covered miss-queue
-   entries that have a probe out, and a marked entry drops its next result and
-   probes again.
+   entries that have a probe out. After a local fence a marked entry still answers
+   its core, because the request was accepted before the fence and may use the old
+   translation, but its result does not fill the L1. After a broadcast a marked entry
+   drops its next result, whenever it comes, and probes again, because software takes
+   the completion as a promise that no core uses the old translation. A stream of
+   local fences therefore never reissues anything.
 
 Then the fence completes. A local fence is acknowledged to its core, and a broadcast
 command advances the completed sequence number and raises its interrupt if asked.

@@ -61,8 +61,8 @@ in any order relative to other requests.
 ``o_core_req_ready`` does not depend on ``i_core_req_valid``. It is low during reset and
 initialization, while the core's blocking fence is outstanding (see fences), while the
 port's miss queue (16 entries) could not take a request that misses, and for one cycle
-at a time while a miss response waits for the answer slot. The core must keep a request
-stable while it waits for ready.
+when a miss response has waited two cycles for the answer slot or the port's response
+buffer is full. The core must keep a request stable while it waits for ready.
 
 A request that hits in the core's L1 TLB is answered exactly two cycles after it was
 accepted. ACC_FETCH requests use the ITLB and every other access type uses the DTLB.
@@ -305,8 +305,9 @@ Where requests meet
        Each covering fence can restart it once, so a request may wait one walk longer
        per covering fence.
    * - A miss response and an L1 hit due in the same cycle
-     - The hit is answered on time. The miss response waits in a buffer and the port
-       refuses one request, so it is answered within two cycles.
+     - The hit is answered on time. The miss response waits in a buffer and takes the
+       next free slot. After two cycles of waiting the port refuses one request, so the
+       response is answered within four cycles.
    * - A full miss queue
      - The request channel is not ready until an entry frees.
    * - A PMP write against a walk in flight
