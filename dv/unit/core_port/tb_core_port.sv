@@ -1084,6 +1084,52 @@ module tb_core_port;
     end
   endtask
 
+  // One core fences back to back with sixteen misses out. Local fences never reissue, so
+  // every miss is answered from its first probe and nothing that was marked fills the L1.
+  task automatic test_fence_storm();
+    ist_fence_op_t op;
+    logic [63:0] pages[24];
+    int probes_before;
+    int accepted_before;
+    retry_pct   = 0;
+    bound_check = 0;
+    accept_pct  = 100;
+    delay_min   = 40;
+    delay_max   = 90;
+    for (int i = 0; i < 24; i++) begin
+      pages[i] = va39(5, 2, i);
+      map(satp_a, pages[i], 0, rw_leaf(rand_ppn(0)));
+    end
+    probes_before = total_probes;
+    accepted_before = accepted;
+    for (int i = 0; i < 24; i++) push(make_req(pages[i], ACC_LOAD, PRIV_S, satp_a), 0, 1);
+    while (items.size() != 0 || cur_valid || pending.size() != 0 || open_count() != 0) begin
+      op = '0;
+      op.kind = FK_VMA;
+      op.core = CORE_W'(PORT_ID);
+      if ($urandom_range(1)) begin
+        op.has_addr = 1;
+        op.vpn = pages[$urandom_range(23)][49:12];
+      end
+      map(satp_a, pages[$urandom_range(23)], 0, rw_leaf(rand_ppn(0)));
+      fence(op);
+      if (cycle > 20000) begin
+        fail("fence storm never drained");
+        break;
+      end
+    end
+    if (accepted - accepted_before != 24) fail($sformatf("%0d of 24 misses accepted", accepted - accepted_before));
+    if (total_probes != probes_before + 24)
+      fail($sformatf("%0d probes for 24 misses under local fences", total_probes - probes_before));
+
+    // Every page was fenced after its last change, so only the new mappings may answer
+    delay_min = 1;
+    delay_max = 8;
+    fence_all();
+    for (int i = 0; i < 24; i++) push(make_req(pages[i] + 8, ACC_LOAD, PRIV_S, satp_a), 0, 1, 1);
+    drain();
+  endtask
+
   // Held results of one core meet a fence that covers them all. After a local fence each
   // answers, with either mapping, and fills nothing. After a broadcast each is dropped and
   // reissued, so every answer is the new mapping.
@@ -1407,6 +1453,7 @@ module tb_core_port;
       "noncanonical": test_noncanonical();
       "fence": test_fence();
       "fence_marks": test_fence_marks();
+      "fence_storm": test_fence_storm();
       "fence_race": test_fence_race();
       "inject": test_inject();
       "inject_match": test_inject_match();
