@@ -78,6 +78,7 @@ module ist_walker
   ist_walk_start_t                    start;
   ist_walk_key_t                      walk_key        [NUM_WALKERS];
   logic             [NUM_WALKERS-1:0] walk_live;
+  logic             [NUM_WALKERS-1:0] walk_open;
   logic             [NUM_WALKERS-1:0] walk_decided;
   logic             [NUM_WALKERS-1:0] walk_answerable;
   logic             [NUM_WALKERS-1:0] walk_kill;
@@ -105,6 +106,7 @@ module ist_walker
       .o_start(start),
       .i_walk_key(walk_key),
       .i_walk_live(walk_live),
+      .i_walk_open(walk_open),
       .i_walk_decided(walk_decided),
       .i_walk_answerable(walk_answerable),
       .i_walk_kill(walk_kill),
@@ -129,6 +131,7 @@ module ist_walker
       .i_merged_any(merged_any),
       .o_walk_key(walk_key),
       .o_walk_live(walk_live),
+      .o_walk_open(walk_open),
       .o_walk_decided(walk_decided),
       .o_walk_answerable(walk_answerable),
       .o_walk_kill(walk_kill),

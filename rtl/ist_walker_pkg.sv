@@ -60,7 +60,8 @@ package ist_walker_pkg;
   // One walk context
   typedef struct packed {
     ist_walk_state_e    state;
-    logic               marked;
+    logic               marked;    // broadcast: no fill, no answer, restart
+    logic               no_fill;   // local fence: answer but fill nothing
     logic               decided;
     ist_walk_outcome_e  outcome;
     ist_walk_key_t      key;

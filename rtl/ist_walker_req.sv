@@ -35,6 +35,7 @@ module ist_walker_req
     // Walk status
     input  ist_walk_key_t                      i_walk_key       [NUM_WALKERS],
     input  logic             [NUM_WALKERS-1:0] i_walk_live,
+    input  logic             [NUM_WALKERS-1:0] i_walk_open,
     input  logic             [NUM_WALKERS-1:0] i_walk_decided,
     input  logic             [NUM_WALKERS-1:0] i_walk_answerable,
     input  logic             [NUM_WALKERS-1:0] i_walk_kill,
@@ -232,7 +233,7 @@ module ist_walker_req
     start_free_any = 1'b0;
     start_free_walk = '0;
     for (int w = NUM_WALKERS - 1; w >= 0; w--) begin
-      start_match[w] = i_walk_live[w] && ist_walk_key_match(i_walk_key[w], key, i_global_mode);
+      start_match[w] = i_walk_live[w] && i_walk_open[w] && ist_walk_key_match(i_walk_key[w], key, i_global_mode);
       if (start_match[w] && !i_walk_decided[w]) begin
         start_merge = 1'b1;
         start_merge_walk = WALK_W'(w);

@@ -21,6 +21,7 @@ module ist_walker_step
     // Walk status
     output ist_walk_key_t                      o_walk_key       [NUM_WALKERS],
     output logic             [NUM_WALKERS-1:0] o_walk_live,
+    output logic             [NUM_WALKERS-1:0] o_walk_open,
     output logic             [NUM_WALKERS-1:0] o_walk_decided,
     output logic             [NUM_WALKERS-1:0] o_walk_answerable,
     output logic             [NUM_WALKERS-1:0] o_walk_kill,
@@ -176,6 +177,7 @@ module ist_walker_step
     for (int w = 0; w < NUM_WALKERS; w++) begin
       live[w] = (walk_r[w].state != WS_IDLE) && (walk_r[w].state != WS_DRAIN);
       o_walk_key[w] = walk_r[w].key;
+      o_walk_open[w] = !walk_r[w].no_fill;
       o_walk_decided[w] = walk_r[w].decided;
       o_walk_answerable[w] = (walk_r[w].state == WS_ANSWER) && !walk_r[w].marked;
       o_walk_kill[w] = i_watchdog_expire[w] && live[w];
@@ -196,7 +198,8 @@ module ist_walker_step
       wc_req[w]   = (walk_r[w].state == WS_WC_REQ) && !walk_r[w].marked;
       pmp_req[w]  = (walk_r[w].state == WS_PMP_REQ) && !walk_r[w].marked;
       mem_req[w]  = (walk_r[w].state == WS_MEM_REQ) && !walk_r[w].marked;
-      fill_req[w] = (walk_r[w].state == WS_FILL) && !walk_r[w].marked && !(fill_valid_r && (32'(fill_walk_r) == w));
+      fill_req[w] = (walk_r[w].state == WS_FILL) && !walk_r[w].marked && !walk_r[w].no_fill &&
+          !(fill_valid_r && (32'(fill_walk_r) == w));
     end
   end
 
@@ -322,9 +325,10 @@ module ist_walker_step
   );
 
   // Non-leaf PTEs fill the walk cache. A fill in the cycle of a fence start is dropped,
-  // because the cache may apply it after the invalidation.
+  // because the cache may apply it after the invalidation, and a no-fill walk fills nothing.
   always_comb begin
-    o_wc_fill_valid = rsp_use && !rsp_r.err && !pte_fault && !pte_leaf && !i_fence_start;
+    o_wc_fill_valid = rsp_use && !rsp_r.err && !pte_fault && !pte_leaf && !i_fence_start &&
+        !walk_r[rsp_r.walk].no_fill;
     o_wc_fill.vpn = walk_r[rsp_r.walk].key.vpn;
     o_wc_fill.stage = walk_r[rsp_r.walk].key.stage;
     o_wc_fill.s_mode = walk_r[rsp_r.walk].key.s_mode;
@@ -340,11 +344,12 @@ module ist_walker_step
   assign fill_hold = i_fence_start || fence_busy_r || fence_done_r;
   // A fill once shown stays valid until taken, even across a fence start, and the fence
   // done then waits for it to be written
-  assign o_fill_valid = fill_valid_r && (fill_shown_r || (!fill_hold && !walk_r[fill_walk_r].marked));
+  assign o_fill_valid = fill_valid_r && (fill_shown_r || (!fill_hold && !walk_r[fill_walk_r].marked &&
+                                                         !walk_r[fill_walk_r].no_fill));
   assign o_fill = fill_r;
   assign fill_done = o_fill_valid && i_fill_ready;
   assign fill_cancel = fill_valid_r && !fill_shown_r &&
-      (walk_r[fill_walk_r].marked || o_walk_kill[fill_walk_r]);
+      (walk_r[fill_walk_r].marked || walk_r[fill_walk_r].no_fill || o_walk_kill[fill_walk_r]);
   assign fill_take = fill_any && (!fill_valid_r || fill_done || fill_cancel);
 
   always_comb begin
@@ -394,6 +399,12 @@ module ist_walker_step
         walk.mem_pend = 1'b1;
       end
       if (fill_done && (32'(fill_walk_r) == w) && (walk_r[w].state == WS_FILL)) walk.state = WS_ANSWER;
+
+      // A no-fill walk skips its fill unless the router already shows it
+      if (walk_r[w].no_fill && !walk_r[w].marked && (walk_r[w].state == WS_FILL) &&
+          !(fill_shown_r && (32'(fill_walk_r) == w))) begin
+        walk.state = WS_ANSWER;
+      end
 
       // Walk-cache result
       if (i_wc_result_valid && (32'(i_wc_result.walk) == w)) begin
@@ -470,13 +481,17 @@ module ist_walker_step
         walk.table_ppn = walk_r[w].root_ppn;
         walk.glob = 1'b0;
         walk.marked = 1'b0;
+        walk.no_fill = 1'b0;
       end
 
       // Answered
       if (o_walk_end[w]) walk.state = WS_IDLE;
 
-      // Fence mark
-      if (i_fence_start && live[w] && covered[w]) walk.marked = 1'b1;
+      // Fence marks
+      if (i_fence_start && live[w] && covered[w]) begin
+        if (i_fence_op.broadcast) walk.marked = 1'b1;
+        else walk.no_fill = 1'b1;
+      end
 
       // Watchdog expiry
       if (o_walk_kill[w]) walk.state = WS_DRAIN;
@@ -485,6 +500,7 @@ module ist_walker_step
       end
       if ((walk.state == WS_IDLE) || (walk.state == WS_DRAIN)) begin
         walk.marked  = 1'b0;
+        walk.no_fill = 1'b0;
         walk.decided = 1'b0;
       end
 
@@ -496,6 +512,7 @@ module ist_walker_step
         walk.state = WS_WC_REQ;
         walk.decided = 1'b0;
         walk.marked = 1'b0;
+        walk.no_fill = 1'b0;
         walk.level = root_level(i_start.key.s_mode);
         walk.table_ppn = i_start.root_ppn;
         walk.glob = 1'b0;

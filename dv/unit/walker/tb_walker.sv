@@ -117,6 +117,8 @@ module tb_walker;
   bit    wc_on;
   bit    errors_on;
   bit    fences_on;
+  int    p_broadcast;  // percent of fences that are broadcasts
+  int    fence_gap;
   bit    stall_on;
   bit    full_check;
   int    wd_limit;
@@ -458,6 +460,9 @@ module tb_walker;
     int              ctx_id;
     ist_req_attr_t   attr;
     longint          t_first;
+    longint          t_req;      // acceptance that bounds the answer from below
+    bit              dropped;    // a broadcast covered it in flight: drop and reissue
+    int              drop_fence;
     longint          t_ready;    // earliest reissue
     int              retries;
   } requester_t;
@@ -474,6 +479,11 @@ module tb_walker;
   int starts = 0;
   int expiries = 0;
   int fences = 0;
+  int broadcasts = 0;
+  int stale_answers[int];
+  int stale_total = 0;
+  localparam int ANSWER_LIMIT = 5;  // answer FIFO and the selected answer
+  int drops = 0;
   int drv_slot[NS];
   bit miss_taken[NS];
   longint unsigned hot_va[4];
@@ -564,6 +574,8 @@ module tb_walker;
     slot[s].in_walker = 0;
     slot[s].reissue = 1;
     slot[s].t_first = -1;
+    slot[s].t_req = -1;
+    slot[s].dropped = 0;
     slot[s].t_ready = cycle;
     slot[s].retries = 0;
     issued++;
@@ -643,9 +655,40 @@ module tb_walker;
       if (slot[s].retries > 16) fail($sformatf("slot %0d retried %0d times", s, slot[s].retries));
       slot[s].reissue = 1;
       slot[s].t_ready = cycle + 1 + $urandom % 8;
+      if (slot[s].dropped) begin
+        slot[s].dropped = 0;
+        slot[s].t_req = -1;
+      end
       return;
     end
-    candidate_times(slot[s].va, slot[s].ctx_id, slot[s].t_first, cycle, times);
+    // Like the port, drop the answer of a miss that a broadcast covered and send it again.
+    // Only the answers already chosen when the broadcast started may still show the old
+    // memory, and the walker holds at most ANSWER_LIMIT of them.
+    if (slot[s].dropped) begin
+      bit fresh;
+      candidate_times(slot[s].va, slot[s].ctx_id, cycle, cycle, times);
+      fresh = 0;
+      foreach (times[i]) begin
+        model_t m;
+        m = model_walk(slot[s].va, ctxs[slot[s].ctx_id].satp, ctxs[slot[s].ctx_id].pbmte, slot[s].attr, 1, times[i]);
+        if (m.touches_stall && r.kind == RES_FAULT && r.cause == access_cause(slot[s].attr.access)) fresh = 1;
+        if (m.fault && r.kind == RES_FAULT && r.cause == m.cause) fresh = 1;
+        if (!m.fault && r.kind == RES_ENTRY && entry_equal(r.entry, m.entry, s / MQ, !wc_on)) fresh = 1;
+      end
+      if (!fresh) begin
+        stale_answers[slot[s].drop_fence]++;
+        stale_total++;
+        if (stale_answers[slot[s].drop_fence] > ANSWER_LIMIT)
+          fail($sformatf("slot %0d answered from a walk that a broadcast marked", s));
+      end
+      slot[s].dropped = 0;
+      slot[s].t_req = -1;
+      slot[s].reissue = 1;
+      slot[s].t_ready = cycle + 1 + $urandom % 8;
+      drops++;
+      return;
+    end
+    candidate_times(slot[s].va, slot[s].ctx_id, slot[s].t_req, cycle, times);
     ok = 0;
     foreach (times[i]) begin
       model_t m;
@@ -878,13 +921,15 @@ module tb_walker;
         f.op.vpn  = leaf_va[k][49:12];
         f.op.asid = ctxs[leaf_ctx[k]].satp[59:44];
         f.op.core = CORE_W'($urandom % NP);
+        f.op.broadcast = ($urandom % 100) < p_broadcast;
+        if (f.op.broadcast) broadcasts++;
         fence_log.push_back(f);
         fence_start <= 1'b1;
         fence_op <= f.op;
         fence_active = 1;
         fence_t_start = cycle;
         fence_pending_change = -1;
-        fence_t_next = cycle + 40 + $urandom % 200;
+        fence_t_next = cycle + fence_gap + $urandom % (5 * fence_gap);
         fences++;
       end
     end
@@ -933,6 +978,7 @@ module tb_walker;
         s = drv_slot[k];
         if (slot[s].in_walker) fail("slot sent twice");
         slot[s].in_walker = 1;
+        if (slot[s].t_req < 0) slot[s].t_req = cycle;
         if (slot[s].t_first < 0) begin
           slot[s].t_first = cycle;
           outstanding++;
@@ -944,6 +990,15 @@ module tb_walker;
 
     // Answers and fills
     if (res_valid && res_ready) check_answer(res);
+    if (fence_start && fence_op.broadcast) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot[s].busy && slot[s].in_walker && fence_covers(fence_log[$], slot[s].va, slot[s].ctx_id))
+        begin
+          slot[s].dropped = 1;
+          slot[s].drop_fence = fence_log.size() - 1;
+        end
+      end
+    end
     if (fill_valid && !fill_ready && fill_shown_t < 0) fill_shown_t = cycle;
     if (fill_valid && fill_ready) begin
       check_fill(fill);
@@ -1035,6 +1090,8 @@ module tb_walker;
     wc_on = 1;
     errors_on = 0;
     fences_on = 0;
+    p_broadcast = 0;
+    fence_gap = 40;
     stall_on = 0;
     full_check = 0;
     wd_limit = 1 << 30;
@@ -1060,6 +1117,24 @@ module tb_walker;
         p_fill_ready = 25;
         p_res_ready = 50;
         n_requests = 8000;
+      end
+      "fence_bcast", "fence_mix": begin
+        fences_on = 1;
+        global_mode = 1'b1;
+        p_hot = 60;
+        p_fill_ready = 25;
+        p_res_ready = 50;
+        n_requests = 3000;
+        fence_gap = 100;
+        p_broadcast = test_name == "fence_bcast" ? 100 : 50;
+      end
+      "fence_storm": begin
+        fences_on = 1;
+        global_mode = 1'b1;
+        p_hot = 80;
+        p_issue = 60;
+        n_requests = 4000;
+        fence_gap = 2;
       end
       "watchdog": begin
         stall_on = 1;
@@ -1149,6 +1224,11 @@ module tb_walker;
             pmp_req_valid,
             mem_rd_valid
         );
+      if (debug && cycle % 20000 == 0) begin
+        $display("c%0d issued %0d answered %0d fences %0d drops %0d walks %0d", cycle, issued, answered, fences,
+                 drops, starts);
+        $fflush();
+      end
       if (stall_on && !stall_released && cycle > 20000) stall_released = 1;
       if (issued >= n_requests && answered == issued && !fence_active && cycle > 100) break;
       if (cycle > 400000) begin
@@ -1164,12 +1244,13 @@ module tb_walker;
     if (test_name == "merge" && (retries == 0 || 2 * starts >= issued)) fail("no merge or park seen");
     if (test_name == "errors" && access_faults == 0) fail("no access fault seen");
     if (test_name == "watchdog" && (expiries == 0 || access_faults == 0)) fail("no watchdog expiry seen");
-    if (test_name == "fence" && fences == 0) fail("no fence ran");
+    if (fences_on && fences == 0) fail("no fence ran");
+    if (p_broadcast > 0 && (broadcasts == 0 || drops == 0)) fail("no broadcast covered a miss in flight");
     if (entries == 0 || page_faults == 0) fail("no entries or no page faults");
     $display(
-        "requests %0d answers %0d entries %0d page faults %0d access faults %0d retries %0d fills %0d walks %0d expiries %0d fences %0d max outstanding %0d checks %0d",
+        "requests %0d answers %0d entries %0d page faults %0d access faults %0d retries %0d fills %0d walks %0d expiries %0d fences %0d broadcasts %0d drops %0d stale %0d max outstanding %0d checks %0d",
         issued, answered, entries, page_faults, access_faults, retries, fills, starts, expiries, fences,
-        max_outstanding, checks);
+        broadcasts, drops, stale_total, max_outstanding, checks);
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
     $finish;
