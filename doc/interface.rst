@@ -215,6 +215,163 @@ the new translation. A local fence orders only the issuing core's translations:
 another core may keep using a cached translation until it fences itself. A fence that
 covers more than the instruction requires is allowed.
 
+Broadcast invalidation
+----------------------
+
+Software invalidates a translation on every core at once by queuing a broadcast
+command over APB, in place of sending each core an interrupt to run its own fence. The
+block carries the command out on every L1 TLB, every slice, the giant-page array, the
+walk caches and every walk in flight, for requests of every core and in both
+hart-local and global mode. Each accepted command gets a sequence number, commands
+complete in the order they were accepted, and completion shows in BCAST_COMPLETED and,
+when the command asks for it, on ``o_irq_shoot``.
+
+Issuing a command
+~~~~~~~~~~~~~~~~~
+
+Software writes the operands to BCAST_ADDR_LO, BCAST_ADDR_HI and BCAST_ID and then
+writes BCAST_CMD, which queues the command. The queue holds eight commands, counting
+the one being carried out. A BCAST_CMD write that finds it full gets PSLVERR, queues
+nothing, leaves BCAST_ISSUED as it was and counts one in BCAST_REFUSED, and software
+tries again later. The next access after an accepted write reads the command's number
+in BCAST_ISSUED, so harts that share the queue hold a lock from the BCAST_CMD write to
+that read.
+
+Command n is complete when ``(int32_t)(BCAST_COMPLETED - n) >= 0``. At most eight
+commands are outstanding, so this comparison never wraps. A command with IRQ set sets
+IRQ_STATUS.BCAST in the cycle after BCAST_COMPLETED takes its number, and
+``o_irq_shoot`` is high while IRQ_STATUS.BCAST and IRQ_ENABLE.BCAST are both set. A
+handler writes one to IRQ_STATUS.BCAST and then reads BCAST_COMPLETED, so it never
+misses a completion.
+
+A typical unmap on one core looks like this:
+
+1. Store the new PTE and execute a FENCE that orders the store before the APB write.
+2. Write the VA to BCAST_ADDR_LO and BCAST_ADDR_HI and the ASID to BCAST_ID.
+3. Write BCAST_CMD with FORM 0, ADDR, ASID and IRQ, and read BCAST_ISSUED.
+4. Wait for the interrupt or poll BCAST_COMPLETED, then free the old page.
+
+What a command covers
+~~~~~~~~~~~~~~~~~~~~~
+
+A command covers what the named instruction with the same operands covers under the
+privileged specification, for every core. ADDR, ASID and VMID each narrow the command,
+and a command with none of them covers everything of its form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FORM
+     - Covers
+     - ADDR
+     - ASID
+     - VMID
+   * - 0 (SFENCE.VMA)
+     - first-stage translations of V = 0
+     - one VA page
+     - non-global translations of one ASID
+     - ignored
+   * - 1 (HFENCE.VVMA)
+     - VS-stage and two-stage translations
+     - one guest VA page
+     - non-global translations of one guest ASID
+     - one VMID, otherwise every VMID
+   * - 2 (HFENCE.GVMA)
+     - G-stage translations, and every two-stage translation of the VMID
+     - one guest physical page
+     - ignored
+     - one VMID, otherwise every VMID
+
+The common cases are one address (FORM 0 with ADDR), one ASID (FORM 0 with ASID), one
+address in one ASID (FORM 0 with ADDR and ASID), one VMID (FORM 1 or 2 with VMID) and
+everything (FORM 0 with none). In the native build commands of FORM 1 and 2 are
+accepted and complete but remove nothing, because every translation is a V = 0
+translation.
+
+Guarantee at completion
+~~~~~~~~~~~~~~~~~~~~~~~
+
+From the cycle in which BCAST_COMPLETED first reads n, every response to any core for
+a translation that command n covers equals a walk of memory whose PTE reads were all
+made after the BCAST_CMD write of command n. This holds for requests that were
+accepted before the command as well as after it, and for walks that were in flight.
+A response given before that cycle may carry the old or the new translation. Memory
+stores that software makes visible before the BCAST_CMD write are therefore seen by
+every later response. A command may invalidate more than it covers, and a request
+then simply walks again.
+
+How a command is carried out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The command runs through the same three phases as a local fence, as an
+``ist_fence_op_t`` with ``broadcast`` set, and matches entries of every core in both
+modes. Phase 1 marks every walk in flight that the command covers: the walk fills
+nothing, answers nobody and restarts from the root once its outstanding reads have
+returned. A walk restarts once for each covering command, and no command or fence ever
+waits for a walk to end. Phase 2 reads and writes the 4 KiB and 2 MiB sets of an
+address command once in each slice, writes every word invalid without reading for a
+command with neither address nor ASID (256 cycles), and reads and writes every set for
+an ASID or VMID command (up to 512 cycles). VMID slots are not built, so a VMID command
+takes the ASID sweep. Phase 3 invalidates the covered entries of every L1, and every
+covered miss in flight at any port drops its response, whenever it arrives, and probes
+again. Each request is still answered exactly once.
+
+Sharing the sequencer with local fences
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Local fences and broadcast commands share one sequencer that runs one operation at a
+time. When a command waits at the head of the queue and a local fence waits as well,
+they take turns, so neither can starve the other. A command that reaches the head of
+the queue starts after at most one local fence besides the operation running at that
+moment.
+
+Let T_L be the duration of the longest local fence and T_B that of the longest
+command, each counted from the cycle of its phase-1 start to the cycle of its last
+port done. Two operations start at least T + 2 cycles apart, where T is the duration
+of the first. A command whose BCAST_CMD access phase is in cycle A, with k commands
+ahead of it in the queue, waits for at most k + 1 local fences and starts by cycle
+A + 3 + (k + 1)(T_L + 2) + k(T_B + 2). It completes T_B + 1 cycles after its start at
+most. With an empty queue and an idle sequencer it starts in cycle A + 3, and behind
+one local fence by cycle A + T_L + 5. A local fence likewise waits for at most one
+command between two local fences. An ASID-wide local fence is the longest and
+spends up to 512 cycles in its slice sweep.
+
+Where a command meets other work
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A command and a local fence wait together
+     - They run one after the other in turn. The order is otherwise free.
+   * - A local fence and a command on the same address
+     - Both complete and each gives its own guarantee. Which runs first is free.
+   * - A request accepted before the command, answered before its completion
+     - Old or new translation.
+   * - A request of any core, answered after the completion
+     - New translation, by a walk that read memory after the BCAST_CMD write.
+   * - A covered walk in flight, for example a nested walk waiting on a G-stage read
+     - It restarts from the root, once per covering command, and answers only from
+       the restarted walk. No fence or command waits for it.
+   * - A covered miss whose response is on its way
+     - The response is dropped and the probe reissued. The request is answered once.
+   * - A walk fill presented before the command
+     - It is written before phase 2 and removed there, so it never survives the
+       completion.
+   * - A BCAST_CMD write in the cycle of a completion
+     - Both take effect. A full queue with a completion in that cycle still refuses
+       the write.
+   * - A BCAST_CMD write while BCAST_CTRL.HOLD is set
+     - The command is queued and waits until HOLD is cleared.
+   * - Reset with commands queued or running
+     - Every command is abandoned without completion or interrupt, and BCAST_ISSUED,
+       BCAST_COMPLETED and BCAST_STATUS read zero.
+
+Each covering command can add one walk to the time a request waits for its answer,
+which the answer bound below allows for.
+
 Core PMP channel
 ----------------
 
@@ -340,9 +497,12 @@ Performance targets
      - at most 9 cycles
    * - Eight cores missing every cycle on random pages resident in the slices
      - at least 5 translations per cycle over 10,000 cycles
-   * - Broadcast invalidation of one address with 16 walks in flight (not built yet)
+   * - Broadcast invalidation of one address with 16 walks in flight, from the
+       BCAST_CMD access phase to the first cycle in which BCAST_COMPLETED reads its
+       number, with an empty queue and no local fence waiting
      - at most 60 cycles
-   * - Broadcast invalidation of every ASID (not built yet)
+   * - Broadcast invalidation of every ASID (FORM 0 without ADDR and ASID), measured
+       the same way
      - at most 400 cycles
 
 .. include:: registers.rst

@@ -40,7 +40,8 @@ Errors
 - an access to an offset that no table below lists, which includes every offset that is
   not a multiple of four and the reserved ranges,
 - a write to an RO register,
-- a write whose ``pstrb`` is not ``4'hF``.
+- a write whose ``pstrb`` is not ``4'hF``,
+- a write to BCAST_CMD that finds the broadcast queue full or names FORM 3.
 
 A faulted write changes nothing and has no side effect, and a faulted read returns zero.
 Reads ignore ``pstrb``, and every access ignores ``pprot``.
@@ -127,7 +128,43 @@ Register map
      - INJ_COUNT[a]
      - RO
      - ``0x00000000``
-   * - ``0x100`` to ``0x1FC``
+   * - ``0x100``
+     - BCAST_ADDR_LO
+     - RW
+     - ``0x00000000``
+   * - ``0x104``
+     - BCAST_ADDR_HI
+     - RW
+     - ``0x00000000``
+   * - ``0x108``
+     - BCAST_ID
+     - RW
+     - ``0x00000000``
+   * - ``0x10C``
+     - BCAST_CMD
+     - WO
+     - ``0x00000000``
+   * - ``0x110``
+     - BCAST_ISSUED
+     - RO
+     - ``0x00000000``
+   * - ``0x114``
+     - BCAST_COMPLETED
+     - RO
+     - ``0x00000000``
+   * - ``0x118``
+     - BCAST_STATUS
+     - RO
+     - ``0x00000000``
+   * - ``0x11C``
+     - BCAST_REFUSED
+     - RO
+     - ``0x00000000``
+   * - ``0x120``
+     - BCAST_CTRL
+     - RW
+     - ``0x00000000``
+   * - ``0x124`` to ``0x1FC``
      - reserved for the broadcast command queue
      - PSLVERR
      -
@@ -299,10 +336,11 @@ Both registers have the same layout. IRQ_STATUS is W1C and IRQ_ENABLE is RW.
    * - 16
      - BCAST
      - 0
-     - a broadcast command with its interrupt flag completes (not built, never set)
+     - a broadcast command with IRQ set completes
 
 A status bit stays set until software writes a one to it. An event in the same cycle as
-the clearing write keeps the bit set. ``o_irq_ras`` is high while any of bits 8 and 6:0
+the clearing write keeps the bit set. BCAST is set in the cycle after BCAST_COMPLETED takes the
+number of a command with IRQ set. ``o_irq_ras`` is high while any of bits 8 and 6:0
 is set in both registers, and ``o_irq_shoot`` while bit 16 is set in both.
 
 WD_LIMIT (``0x020``)
@@ -572,3 +610,177 @@ INJ_COUNT[a] (``0x0C0 + 4a``)
      - RO
      - 0
      - injections taken by array ``a``, saturates at ``0xFFFF``
+
+BCAST_ADDR_LO (``0x100``), BCAST_ADDR_HI (``0x104``) and BCAST_ID (``0x108``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These hold the operands of the next broadcast command. They are plain storage: a
+BCAST_CMD write copies them into the queue and leaves them unchanged, so commands that
+share operands need only their BCAST_CMD writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - BCAST_ADDR_LO
+     - 31:12
+     - ADDR
+     - RW
+     - 0
+     - address bits 31:12
+   * - BCAST_ADDR_HI
+     - 17:0
+     - ADDR
+     - RW
+     - 0
+     - address bits 49:32
+   * - BCAST_ID
+     - 15:0
+     - ASID
+     - RW
+     - 0
+     - ASID of the command
+   * - BCAST_ID
+     - 29:16
+     - VMID
+     - RW
+     - 0
+     - VMID of the command
+
+The address is a VA for FORM 0, a guest VA for FORM 1 and the guest physical address
+itself (not shifted right by two as in HFENCE.GVMA) for FORM 2. Only bits 49:12 take
+part, so software writes a VA with its sign extension and the page offset is ignored.
+
+BCAST_CMD (``0x10C``)
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Description
+   * - 1:0
+     - FORM
+     - WO
+     - 0 SFENCE.VMA, 1 HFENCE.VVMA, 2 HFENCE.GVMA, 3 reserved (PSLVERR)
+   * - 4
+     - ADDR
+     - WO
+     - limit the command to the page at BCAST_ADDR
+   * - 5
+     - ASID
+     - WO
+     - limit the command to BCAST_ID.ASID (FORM 0 and 1)
+   * - 6
+     - VMID
+     - WO
+     - limit the command to BCAST_ID.VMID (FORM 1 and 2)
+   * - 8
+     - IRQ
+     - WO
+     - set IRQ_STATUS.BCAST when the command completes
+
+A write queues one command with the operands held at that moment and gives it the next
+sequence number, which the next access reads in BCAST_ISSUED. A write that finds eight
+commands in the queue is refused with PSLVERR, queues nothing and counts one in
+BCAST_REFUSED. A write with FORM 3 is refused with PSLVERR and is not counted. ASID is
+ignored for FORM 2 and VMID for FORM 0. The scope of each form is described under
+broadcast invalidation in the interface specification.
+
+BCAST_ISSUED (``0x110``) and BCAST_COMPLETED (``0x114``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - BCAST_ISSUED
+     - 31:0
+     - SEQ
+     - RO
+     - 0
+     - sequence number of the last accepted command
+   * - BCAST_COMPLETED
+     - 31:0
+     - SEQ
+     - RO
+     - 0
+     - sequence number of the last completed command
+
+The first command accepted after reset is number 1, and the numbers wrap from
+``0xFFFFFFFF`` to 0. Commands complete in the order of their numbers, and
+BCAST_COMPLETED steps by one at each completion. BCAST_ISSUED minus BCAST_COMPLETED is
+the number of commands in the queue.
+
+BCAST_STATUS (``0x118``)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 3:0
+     - COUNT
+     - RO
+     - 0
+     - commands accepted and not yet completed, 0 to 8
+   * - 8
+     - FULL
+     - RO
+     - 0
+     - COUNT is 8, so a BCAST_CMD write would be refused
+
+BCAST_REFUSED (``0x11C``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 15:0
+     - COUNT
+     - RO
+     - 0
+     - BCAST_CMD writes refused because the queue was full, wraps at 16 bits
+
+BCAST_CTRL (``0x120``)
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - HOLD
+     - RW
+     - 0
+     - accept commands but start none
+
+While HOLD is set, commands are accepted until the queue is full and none of them
+starts. A command that had started before HOLD was set runs to completion. Clearing
+HOLD lets the queue run again, which is useful to issue a batch at once or to test a
+full queue.

@@ -2,6 +2,8 @@
 #ifndef IST_REGS_H
 #define IST_REGS_H
 
+#include <stdint.h>
+
 #define IST_NUM_ARRAYS 7u
 
 /* Array kinds, as the per-array banks and the log number them */
@@ -33,8 +35,18 @@
 #define IST_REG_ERR_COUNT(a) (0x0A0u + 4u * (a))
 #define IST_REG_INJ_COUNT(a) (0x0C0u + 4u * (a))
 
+/* Broadcast command queue */
+#define IST_REG_BCAST_ADDR_LO 0x100u
+#define IST_REG_BCAST_ADDR_HI 0x104u
+#define IST_REG_BCAST_ID 0x108u
+#define IST_REG_BCAST_CMD 0x10Cu
+#define IST_REG_BCAST_ISSUED 0x110u
+#define IST_REG_BCAST_COMPLETED 0x114u
+#define IST_REG_BCAST_STATUS 0x118u
+#define IST_REG_BCAST_REFUSED 0x11Cu
+#define IST_REG_BCAST_CTRL 0x120u
+
 /* Reserved ranges, PSLVERR in this release */
-#define IST_REG_BCAST_BASE 0x100u
 #define IST_REG_VMID_SLOT_BASE 0x200u
 #define IST_REG_RETIRE_BASE 0x300u
 
@@ -155,5 +167,50 @@
 /* INJ_COUNT[a] */
 #define IST_INJ_COUNT_SHIFT 0u
 #define IST_INJ_COUNT_MASK 0x0000FFFFu
+
+/* BCAST_ADDR_LO and BCAST_ADDR_HI */
+#define IST_BCAST_ADDR_LO_SHIFT 12u
+#define IST_BCAST_ADDR_LO_MASK 0xFFFFF000u
+#define IST_BCAST_ADDR_HI_SHIFT 0u
+#define IST_BCAST_ADDR_HI_MASK 0x0003FFFFu
+
+/* BCAST_ID */
+#define IST_BCAST_ID_ASID_SHIFT 0u
+#define IST_BCAST_ID_ASID_MASK 0x0000FFFFu
+#define IST_BCAST_ID_VMID_SHIFT 16u
+#define IST_BCAST_ID_VMID_MASK 0x3FFF0000u
+
+/* BCAST_CMD */
+#define IST_BCAST_CMD_FORM_SHIFT 0u
+#define IST_BCAST_CMD_FORM_MASK 0x00000003u
+#define IST_BCAST_FORM_VMA 0u
+#define IST_BCAST_FORM_VVMA 1u
+#define IST_BCAST_FORM_GVMA 2u
+#define IST_BCAST_CMD_ADDR_SHIFT 4u
+#define IST_BCAST_CMD_ADDR_MASK 0x00000010u
+#define IST_BCAST_CMD_ASID_SHIFT 5u
+#define IST_BCAST_CMD_ASID_MASK 0x00000020u
+#define IST_BCAST_CMD_VMID_SHIFT 6u
+#define IST_BCAST_CMD_VMID_MASK 0x00000040u
+#define IST_BCAST_CMD_IRQ_SHIFT 8u
+#define IST_BCAST_CMD_IRQ_MASK 0x00000100u
+
+/* BCAST_STATUS */
+#define IST_BCAST_STATUS_COUNT_SHIFT 0u
+#define IST_BCAST_STATUS_COUNT_MASK 0x0000000Fu
+#define IST_BCAST_STATUS_FULL_SHIFT 8u
+#define IST_BCAST_STATUS_FULL_MASK 0x00000100u
+#define IST_BCAST_QUEUE_DEPTH 8u
+
+/* BCAST_REFUSED */
+#define IST_BCAST_REFUSED_SHIFT 0u
+#define IST_BCAST_REFUSED_MASK 0x0000FFFFu
+
+/* BCAST_CTRL */
+#define IST_BCAST_CTRL_HOLD_SHIFT 0u
+#define IST_BCAST_CTRL_HOLD_MASK 0x00000001u
+
+/* Command n is complete once this is true; at most eight are outstanding */
+#define IST_BCAST_DONE(completed, n) ((int32_t)((uint32_t)(completed) - (uint32_t)(n)) >= 0)
 
 #endif
