@@ -1,8 +1,8 @@
 // APB4 register file with the block configuration, interrupts and the software view of
 // ist_ras and ist_shoot. Every access completes in its access phase without wait states,
 // so the read mux and the error decode work straight from the address and writes land at
-// the end of the access phase. Clears and injection arming reach ist_ras as registered
-// one-cycle pulses.
+// the end of the access phase. Clears and injection arming reach ist_ras, and broadcast
+// commands reach ist_shoot, as registered one-cycle pulses.
 module ist_regs
   import ist_pkg::*;
   import ist_regs_pkg::*;
@@ -57,6 +57,15 @@ module ist_regs
   localparam logic [APB_ADDR_W-1:0] REG_INJ_CTRL = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_INJ_BITS = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_INJ_PENDING = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_ADDR_LO = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_ADDR_HI = 12'h104;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_ID = 12'h108;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_CMD = 12'h10C;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_ISSUED = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_COMPLETED = 12'h114;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_STATUS = 12'h118;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_REFUSED = 12'h11C;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_CTRL = 12'h120;
 
   // Per-array banks, one word per array kind
   localparam logic [APB_ADDR_W-1:0] BANK_THRESHOLD = 12'h080;
@@ -85,6 +94,16 @@ module ist_regs
   localparam int INJ_BIT1_LSB = 16;
   localparam int INST_W = 4;
   localparam int WAY_W = 3;
+  localparam int ADDR_LO_LSB = 12;
+  localparam int ADDR_LO_W = 32 - ADDR_LO_LSB;
+  localparam int ADDR_HI_W = VPN_W - ADDR_LO_W;
+  localparam int ID_VMID_LSB = 16;
+  localparam int CMD_FORM_LSB = 0;
+  localparam int CMD_ADDR_BIT = 4;
+  localparam int CMD_ASID_BIT = 5;
+  localparam int CMD_VMID_BIT = 6;
+  localparam int CMD_IRQ_BIT = 8;
+  localparam int STATUS_FULL_BIT = 8;
 
   // Access phase
   logic access;
@@ -116,6 +135,21 @@ module ist_regs
   logic [INST_W-1:0] inj_inst_r;
   logic [INJ_BIT_W-1:0] inj_bit0_r;
   logic [INJ_BIT_W-1:0] inj_bit1_r;
+  logic [ADDR_LO_W-1:0] bcast_addr_lo_r;
+  logic [ADDR_HI_W-1:0] bcast_addr_hi_r;
+  logic [ASID_W-1:0] bcast_asid_r;
+  logic [VMID_W-1:0] bcast_vmid_r;
+  logic bcast_hold_r;
+  logic [COUNT_W-1:0] bcast_refused_r;
+  logic bcast_push_r;
+  ist_bcast_cmd_t bcast_cmd_r;
+
+  // A pushed command reaches the queue count one cycle late, so it is added here
+  logic [BCAST_COUNT_W-1:0] bcast_queued;
+  logic bcast_full;
+
+  assign bcast_queued = i_shoot_stat.bcast_count + BCAST_COUNT_W'(bcast_push_r);
+  assign bcast_full = bcast_queued >= BCAST_COUNT_W'(BCAST_DEPTH);
 
   // Fixed values
   logic [31:0] build_value;
@@ -186,6 +220,31 @@ module ist_regs
         read_value[INJ_BIT1_LSB+:INJ_BIT_W] = inj_bit1_r;
       end
       REG_INJ_PENDING: read_value[NUM_ARRAYS-1:0] = i_ras_stat.inj_pending;
+      REG_BCAST_ADDR_LO: begin
+        writable = 1'b1;
+        read_value[ADDR_LO_LSB+:ADDR_LO_W] = bcast_addr_lo_r;
+      end
+      REG_BCAST_ADDR_HI: begin
+        writable = 1'b1;
+        read_value[ADDR_HI_W-1:0] = bcast_addr_hi_r;
+      end
+      REG_BCAST_ID: begin
+        writable = 1'b1;
+        read_value[ASID_W-1:0] = bcast_asid_r;
+        read_value[ID_VMID_LSB+:VMID_W] = bcast_vmid_r;
+      end
+      REG_BCAST_CMD: writable = 1'b1;
+      REG_BCAST_ISSUED: read_value = i_shoot_stat.bcast_issued;
+      REG_BCAST_COMPLETED: read_value = i_shoot_stat.bcast_completed;
+      REG_BCAST_STATUS: begin
+        read_value[BCAST_COUNT_W-1:0] = bcast_queued;
+        read_value[STATUS_FULL_BIT] = bcast_full;
+      end
+      REG_BCAST_REFUSED: read_value[COUNT_W-1:0] = bcast_refused_r;
+      REG_BCAST_CTRL: begin
+        writable = 1'b1;
+        read_value[0] = bcast_hold_r;
+      end
       default: begin
         mapped = 1'b0;
         if (array_in_range) begin
@@ -207,8 +266,15 @@ module ist_regs
 
   // Response
   logic fault;
+  logic cmd_write;
+  logic cmd_form_reserved;
+  logic cmd_refused;
 
-  assign fault = !mapped || (i_apb_pwrite && (!writable || (i_apb_pstrb != 4'hF)));
+  assign cmd_write = i_apb_pwrite && (i_apb_paddr == REG_BCAST_CMD) && (i_apb_pstrb == 4'hF);
+  assign cmd_form_reserved = i_apb_pwdata[CMD_FORM_LSB+:2] == 2'd3;
+  assign cmd_refused = cmd_write && !cmd_form_reserved && bcast_full;
+  assign fault = !mapped || (i_apb_pwrite && (!writable || (i_apb_pstrb != 4'hF))) ||
+      (cmd_write && (cmd_form_reserved || bcast_full));
   assign write_ok = access && i_apb_pwrite && !fault;
   assign o_apb_pready = i_rst_n;
   assign o_apb_pslverr = access && fault;
@@ -223,6 +289,11 @@ module ist_regs
   logic write_inj_ctrl;
   logic write_inj_bits;
   logic write_threshold;
+  logic write_bcast_addr_lo;
+  logic write_bcast_addr_hi;
+  logic write_bcast_id;
+  logic write_bcast_cmd;
+  logic write_bcast_ctrl;
 
   assign write_ctrl = write_ok && (i_apb_paddr == REG_CTRL);
   assign write_irq_status = write_ok && (i_apb_paddr == REG_IRQ_STATUS);
@@ -232,6 +303,11 @@ module ist_regs
   assign write_inj_ctrl = write_ok && (i_apb_paddr == REG_INJ_CTRL);
   assign write_inj_bits = write_ok && (i_apb_paddr == REG_INJ_BITS);
   assign write_threshold = write_ok && (bank_sel == BANK_THRESHOLD[APB_ADDR_W-1:BANK_LSB]);
+  assign write_bcast_addr_lo = write_ok && (i_apb_paddr == REG_BCAST_ADDR_LO);
+  assign write_bcast_addr_hi = write_ok && (i_apb_paddr == REG_BCAST_ADDR_HI);
+  assign write_bcast_id = write_ok && (i_apb_paddr == REG_BCAST_ID);
+  assign write_bcast_cmd = write_ok && (i_apb_paddr == REG_BCAST_CMD);
+  assign write_bcast_ctrl = write_ok && (i_apb_paddr == REG_BCAST_CTRL);
 
   // Control and limits
   always_ff @(posedge i_clk) begin
@@ -346,8 +422,52 @@ module ist_regs
     o_ras_cfg.wd_clear = wd_clear_r;
   end
 
-  // The broadcast queue is not built, so nothing holds it yet
-  assign o_shoot_cfg = '0;
+  // Broadcast operands and control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bcast_addr_lo_r <= '0;
+      bcast_addr_hi_r <= '0;
+      bcast_asid_r <= '0;
+      bcast_vmid_r <= '0;
+      bcast_hold_r <= 1'b0;
+      bcast_refused_r <= '0;
+    end else begin
+      if (write_bcast_addr_lo) bcast_addr_lo_r <= i_apb_pwdata[ADDR_LO_LSB+:ADDR_LO_W];
+      if (write_bcast_addr_hi) bcast_addr_hi_r <= i_apb_pwdata[ADDR_HI_W-1:0];
+      if (write_bcast_id) begin
+        bcast_asid_r <= i_apb_pwdata[ASID_W-1:0];
+        bcast_vmid_r <= i_apb_pwdata[ID_VMID_LSB+:VMID_W];
+      end
+      if (write_bcast_ctrl) bcast_hold_r <= i_apb_pwdata[0];
+      if (access && cmd_refused) bcast_refused_r <= bcast_refused_r + 1'b1;
+    end
+  end
+
+  // Command push to ist_shoot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) bcast_push_r <= 1'b0;
+    else bcast_push_r <= write_bcast_cmd;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_bcast_cmd) begin
+      bcast_cmd_r.form <= ist_fence_kind_e'(i_apb_pwdata[CMD_FORM_LSB+:2]);
+      bcast_cmd_r.has_addr <= i_apb_pwdata[CMD_ADDR_BIT];
+      bcast_cmd_r.has_asid <= i_apb_pwdata[CMD_ASID_BIT];
+      bcast_cmd_r.has_vmid <= i_apb_pwdata[CMD_VMID_BIT];
+      bcast_cmd_r.irq <= i_apb_pwdata[CMD_IRQ_BIT];
+      bcast_cmd_r.vpn <= {bcast_addr_hi_r, bcast_addr_lo_r};
+      bcast_cmd_r.asid <= bcast_asid_r;
+      bcast_cmd_r.vmid <= bcast_vmid_r;
+    end
+  end
+
+  always_comb begin
+    o_shoot_cfg = '0;
+    o_shoot_cfg.bcast_hold = bcast_hold_r;
+    o_shoot_cfg.bcast_push = bcast_push_r;
+    o_shoot_cfg.bcast_cmd = bcast_cmd_r;
+  end
 
   // APB protocol
   a_setup_then_access :
@@ -373,5 +493,9 @@ module ist_regs
   ) && $stable(
       thr_enable_r
   ) && !inj_arm_r && !log_clear_r && (ce_clear_r == '0));
+  a_fault_no_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pslverr |=> !bcast_push_r);
+  a_push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bcast_queued <= BCAST_COUNT_W'(BCAST_DEPTH));
 
 endmodule

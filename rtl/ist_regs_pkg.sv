@@ -35,15 +35,36 @@ package ist_regs_pkg;
     logic [WALK_W-1:0]                  wd_walk;          // lowest walk context of the last expiry
   } ist_ras_stat_t;
 
+  // Broadcast command queue
+  localparam int BCAST_DEPTH = 8;
+  localparam int BCAST_COUNT_W = $clog2(BCAST_DEPTH + 1);
+  localparam int SEQ_W = 32;
+
+  typedef struct packed {
+    ist_fence_kind_e   form;
+    logic              has_addr;
+    logic              has_asid;
+    logic              has_vmid;
+    logic              irq;
+    logic [VPN_W-1:0]  vpn;
+    logic [ASID_W-1:0] asid;
+    logic [VMID_W-1:0] vmid;
+  } ist_bcast_cmd_t;
+
   // Software controls of ist_shoot
   typedef struct packed {
-    logic bcast_hold;  // keep the broadcast queue from starting commands
+    logic           bcast_hold;  // keep the broadcast queue from starting commands
+    logic           bcast_push;  // pulse: queue bcast_cmd, never while the queue is full
+    ist_bcast_cmd_t bcast_cmd;
   } ist_shoot_cfg_t;
 
   // State that ist_shoot shows to software
   typedef struct packed {
-    logic [COUNT_W-1:0] fences_done;  // local fences completed, wraps
-    logic               bcast_done;   // pulse when a broadcast command completes with its interrupt flag
+    logic [COUNT_W-1:0]       fences_done;      // local fences completed, wraps
+    logic                     bcast_done;       // pulse when a broadcast command completes with its interrupt flag
+    logic [BCAST_COUNT_W-1:0] bcast_count;      // commands accepted and not completed
+    logic [SEQ_W-1:0]         bcast_issued;     // sequence number of the last accepted command
+    logic [SEQ_W-1:0]         bcast_completed;  // sequence number of the last completed command
   } ist_shoot_stat_t;
 
 endpackage

@@ -1,8 +1,10 @@
-// Fence engine for the cores' local fences.
+// Fence engine for the cores' local fences and the broadcast command queue.
 // Each core has a short queue of invalidations. Blocking fences and SFENCE.INVAL.IR hold
 // the core busy until they finish, and the Svinval forms are acknowledged as soon as they
-// are queued. A round-robin pick among the queue heads runs one fence at a time through
-// the walk, shared-array and port phases, each of which waits for every target's done.
+// are queued. Software queues broadcast commands through ist_regs, and a command stays
+// in its queue until it completes, so the queue count is what software sees. One
+// sequencer runs a local fence or a broadcast at a time through the walk, shared-array
+// and port phases, and takes the two sources in turn when both wait.
 module ist_shoot
   import ist_pkg::*;
   import ist_regs_pkg::*;
@@ -39,10 +41,7 @@ module ist_shoot
     input  logic [NUM_CORES-1:0] i_port_fence_done,
 
     // Register file
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the broadcast command queue reads the configuration, and it is not built yet
     input  ist_shoot_cfg_t  i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     output ist_shoot_stat_t o_stat
 );
 
@@ -81,9 +80,13 @@ module ist_shoot
   logic                          seq_finish;
   logic         [CORE_IDX_W-1:0] seq_core_r;
   logic                          seq_blocking_r;
+  logic                          seq_bcast_r;
   logic         [ NUM_CORES-1:0] pick;
   logic         [CORE_IDX_W-1:0] pick_idx;
   logic                          pick_valid;
+  logic                          pick_local;
+  logic                          pick_bcast;
+  logic                          seq_start;
 
   // Per-core queues and acknowledgement
   logic         [ NUM_CORES-1:0] queue_push;
@@ -152,7 +155,8 @@ module ist_shoot
     assign queue_empty[c] = count == '0;
 
     // SFENCE.INVAL.IR finishes once nothing of its core is queued or running
-    assign ir_finish[c] = ir_wait_r[c] && queue_empty[c] && !(!seq_idle && (32'(seq_core_r) == c));
+    assign ir_finish[c] = ir_wait_r[c] && queue_empty[c] &&
+        !(!seq_idle && !seq_bcast_r && (32'(seq_core_r) == c));
     assign blocking_finish[c] = seq_finish && seq_blocking_r && (32'(seq_core_r) == c);
 
     always_ff @(posedge i_clk) begin
@@ -175,6 +179,62 @@ module ist_shoot
     assign o_core_fence_busy[c] = busy_r[c] || accept_blocking[c] || accept_ir[c];
   end
 
+  // Broadcast command queue
+  logic                     bcast_valid;
+  logic                     bcast_ready;
+  logic                     bcast_push_ready;
+  logic                     bcast_finish;
+  logic                     bcast_done_r;
+  logic                     last_bcast_r;
+  ist_bcast_cmd_t           bcast_head;
+  logic [BCAST_COUNT_W-1:0] bcast_count;
+  logic [SEQ_W-1:0]         issued_r;
+  logic [SEQ_W-1:0]         completed_r;
+
+  ist_fifo #(
+      .WIDTH($bits(ist_bcast_cmd_t)),
+      .DEPTH(BCAST_DEPTH)
+  ) u_bcast_queue (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(i_cfg.bcast_push),
+      .o_push_ready(bcast_push_ready),
+      .i_push_data(i_cfg.bcast_cmd),
+      .o_pop_valid(bcast_valid),
+      .i_pop_ready(bcast_finish),
+      .o_pop_data(bcast_head),
+      .o_count(bcast_count)
+  );
+
+  assign bcast_finish = seq_finish && seq_bcast_r;
+
+  // A broadcast names its own scope, so a VVMA command without VMID covers every VMID
+  ist_fence_op_t bcast_op;
+
+  always_comb begin
+    bcast_op = '0;
+    bcast_op.kind = bcast_head.form;
+    bcast_op.has_addr = bcast_head.has_addr;
+    bcast_op.vpn = bcast_head.vpn;
+    bcast_op.has_asid = bcast_head.has_asid && (bcast_head.form != FK_GVMA);
+    bcast_op.asid = bcast_head.asid;
+    bcast_op.has_vmid = bcast_head.has_vmid && (bcast_head.form != FK_VMA);
+    bcast_op.vmid = bcast_head.vmid;
+    bcast_op.broadcast = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_r <= '0;
+      completed_r <= '0;
+      bcast_done_r <= 1'b0;
+    end else begin
+      if (i_cfg.bcast_push) issued_r <= issued_r + 1'b1;
+      if (bcast_finish) completed_r <= completed_r + 1'b1;
+      bcast_done_r <= bcast_finish && bcast_head.irq;
+    end
+  end
+
   // Round-robin pick among the queue heads
   ist_rr_arb #(
       .N(NUM_CORES)
@@ -182,13 +242,19 @@ module ist_shoot
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_req(queue_valid),
-      .i_advance(seq_idle),
+      .i_advance(pick_local),
       .o_grant(pick),
       .o_grant_idx(pick_idx),
       .o_valid(pick_valid)
   );
 
-  assign queue_pop = seq_idle ? pick : '0;
+  // Local fences and broadcasts take turns when both wait
+  assign bcast_ready = bcast_valid && !i_cfg.bcast_hold;
+  assign pick_bcast = seq_idle && bcast_ready && (!pick_valid || !last_bcast_r);
+  assign pick_local = seq_idle && pick_valid && !pick_bcast;
+  assign seq_start = pick_bcast || pick_local;
+
+  assign queue_pop = pick_local ? pick : '0;
 
   // Phase sequencer
   typedef enum logic [1:0] {
@@ -226,7 +292,7 @@ module ist_shoot
   always_comb begin
     state_nxt = state_r;
     case (state_r)
-      S_IDLE:  if (pick_valid) state_nxt = S_WALK;
+      S_IDLE:  if (seq_start) state_nxt = S_WALK;
       S_WALK:  if (walk_phase_done) state_nxt = S_ARRAY;
       S_ARRAY: if (array_phase_done) state_nxt = S_PORT;
       default: if (port_phase_done) state_nxt = S_IDLE;
@@ -241,24 +307,29 @@ module ist_shoot
       port_start_r <= 1'b0;
       seq_core_r <= '0;
       seq_blocking_r <= 1'b0;
+      seq_bcast_r <= 1'b0;
+      last_bcast_r <= 1'b0;
       fences_done_r <= '0;
     end else begin
       state_r <= state_nxt;
-      walk_start_r <= (state_r == S_IDLE) && pick_valid;
+      walk_start_r <= seq_start;
       array_start_r <= (state_r == S_WALK) && walk_phase_done;
       port_start_r <= (state_r == S_ARRAY) && array_phase_done;
-      if (seq_idle && pick_valid) begin
+      if (seq_start) begin
         seq_core_r <= pick_idx;
-        seq_blocking_r <= queue_head[pick_idx].blocking;
+        seq_blocking_r <= pick_local && queue_head[pick_idx].blocking;
+        seq_bcast_r <= pick_bcast;
+        last_bcast_r <= pick_bcast;
       end
-      if (seq_finish) fences_done_r <= fences_done_r + 1'b1;
+      if (seq_finish && !seq_bcast_r) fences_done_r <= fences_done_r + 1'b1;
     end
   end
 
   // Operation held from the first start to the last done
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) op_r <= '0;
-    else if (seq_idle && pick_valid) op_r <= queue_head[pick_idx].op;
+    else if (pick_bcast) op_r <= bcast_op;
+    else if (pick_local) op_r <= queue_head[pick_idx].op;
   end
 
   // Done collection, cleared as the phase is entered so that no done of the previous
@@ -300,6 +371,10 @@ module ist_shoot
   always_comb begin
     o_stat = '0;
     o_stat.fences_done = fences_done_r;
+    o_stat.bcast_done = bcast_done_r;
+    o_stat.bcast_count = bcast_count;
+    o_stat.bcast_issued = issued_r;
+    o_stat.bcast_completed = completed_r;
   end
 
   // Phase and handshake checks
@@ -326,6 +401,20 @@ module ist_shoot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_port_fence_done != '0 |-> state_r == S_PORT && !port_start_r &&
       (i_port_fence_done & port_seen_r) == '0);
+  // Broadcast queue checks
+  a_bcast_no_refused_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.bcast_push |-> bcast_push_ready);
+  a_bcast_count_is_sequence_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      SEQ_W'(bcast_count) == issued_r - completed_r);
+  a_bcast_runs_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_bcast_r && !seq_idle |-> bcast_valid);
+  a_bcast_op_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_idle |-> op_r.broadcast == seq_bcast_r);
+  a_sources_alternate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seq_start && pick_valid && bcast_ready |-> pick_bcast != last_bcast_r);
+
   a_start_on_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != S_IDLE && $past(
       state_r

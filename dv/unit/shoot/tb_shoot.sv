@@ -128,12 +128,29 @@ module tb_shoot;
   int ops_started = 0;
   int completed_serial[int];
 
+  // Broadcast commands, from the queue head on; the head may be running
+  ist_bcast_cmd_t bcast_queue[$];
+  bit bcast_running = 1'b0;
+  bit bcast_hold = 1'b0;
+  logic [31:0] issued_expected = '0;
+  logic [31:0] completed_expected = '0;
+  bit bcast_done_expected = 1'b0;
+  int bcasts_completed = 0;
+
+  // Turn taking between the two sources
+  bit both_waited = 1'b0;
+  bit last_was_bcast = 1'b0;
+  int turn_checks = 0;
+  int locals_while_head_waits = 0;
+  int max_locals_while_head_waits = 0;
+
   // Fence in progress
   bit in_fence = 1'b0;
   int phase = 0;
   ist_fence_op_t cur_op;
   int cur_serial;
   int cur_core;
+  bit cur_bcast;
   bit walk_seen;
   bit wc_seen;
   bit giant_seen;
@@ -178,6 +195,34 @@ module tb_shoot;
     for (int s = 0; s < NUM_SLICES; s++) slice_due[s] = -1;
     for (int p = 0; p < NUM_CORES; p++) port_due[p] = -1;
     count_expected = '0;
+    bcast_queue.delete();
+    bcast_running = 1'b0;
+    issued_expected = '0;
+    completed_expected = '0;
+    bcast_done_expected = 1'b0;
+    both_waited = 1'b0;
+    last_was_bcast = 1'b0;
+    locals_while_head_waits = 0;
+  endfunction
+
+  // Operation that a broadcast command must send, from the register map's scope rules
+  function automatic ist_fence_op_t expected_bcast_op(input ist_bcast_cmd_t cmd);
+    ist_fence_op_t op;
+    op = '0;
+    op.kind = cmd.form;
+    op.has_addr = cmd.has_addr;
+    op.vpn = cmd.vpn;
+    op.has_asid = cmd.has_asid && cmd.form != FK_GVMA;
+    op.asid = cmd.asid;
+    op.has_vmid = cmd.has_vmid && cmd.form != FK_VMA;
+    op.vmid = cmd.vmid;
+    op.broadcast = 1'b1;
+    return op;
+  endfunction
+
+  function automatic bit local_waiting();
+    for (int c = 0; c < NUM_CORES; c++) if (queued_ops[c].size() > 0) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Everything is sampled at the rising edge, before the design's registers move
@@ -185,8 +230,33 @@ module tb_shoot;
     if (!rst_n) begin
       clear_model();
     end else begin
+      bit bcast_waits;
       check(shoot_stat.fences_done == count_expected, "completed fence count");
-      check(shoot_stat.bcast_done == 1'b0, "no broadcast completion");
+      check(shoot_stat.bcast_issued == issued_expected, $sformatf(
+            "issued sequence %0d, expected %0d", shoot_stat.bcast_issued, issued_expected));
+      check(shoot_stat.bcast_completed == completed_expected, $sformatf(
+            "completed sequence %0d, expected %0d", shoot_stat.bcast_completed, completed_expected));
+      check(int'(shoot_stat.bcast_count) == bcast_queue.size(), $sformatf(
+            "queue count %0d, expected %0d", shoot_stat.bcast_count, bcast_queue.size()));
+      check(shoot_stat.bcast_done == bcast_done_expected, "broadcast interrupt pulse");
+      bcast_done_expected = 1'b0;
+
+      // A start shown now was decided in the previous cycle, whose waiting sources
+      // were recorded at the previous edge before any update
+      bcast_waits = bcast_queue.size() > 0 && !bcast_running && !shoot_cfg.bcast_hold;
+      if (walk_start) begin
+        if (both_waited) begin
+          turn_checks++;
+          check(fence_op.broadcast != last_was_bcast, "sources take turns when both wait");
+          if (!fence_op.broadcast) locals_while_head_waits++;
+        end
+        if (fence_op.broadcast) locals_while_head_waits = 0;
+        last_was_bcast = fence_op.broadcast;
+        if (locals_while_head_waits > max_locals_while_head_waits)
+          max_locals_while_head_waits = locals_while_head_waits;
+        check(locals_while_head_waits <= 1, "at most one local fence while a command waits");
+      end
+      both_waited = bcast_waits && local_waiting();
 
       // Responder outputs must answer a start
       if (walk_done) check(in_fence && phase == 1 && !walk_seen, "walk done without start");
@@ -211,6 +281,7 @@ module tb_shoot;
         phase = 1;
         cur_op = fence_op;
         cur_core = int'(fence_op.core);
+        cur_bcast = fence_op.broadcast;
         walk_seen = 1'b0;
         wc_seen = 1'b0;
         giant_seen = 1'b0;
@@ -218,7 +289,19 @@ module tb_shoot;
         port_seen = '0;
         walk_due = cycle + pick_delay();
         wc_due = cycle + pick_delay();
-        if (queued_ops[cur_core].size() == 0) begin
+        if (cur_bcast) begin
+          ist_fence_op_t got;
+          got = fence_op;
+          got.core = '0;
+          cur_serial = -1;
+          if (bcast_queue.size() == 0 || bcast_running) begin
+            check(1'b0, "broadcast start with no command waiting");
+          end else begin
+            check(got == expected_bcast_op(bcast_queue[0]), "broadcast operation of the queue head");
+            check(!bcast_hold, "broadcast start while held");
+            bcast_running = 1'b1;
+          end
+        end else if (queued_ops[cur_core].size() == 0) begin
           check(1'b0, $sformatf("start for core %0d with nothing queued", cur_core));
           cur_serial = -1;
         end else begin
@@ -230,15 +313,17 @@ module tb_shoot;
         ops_started++;
 
         // round robin: no core starts twice while another one waits
-        for (int d = 0; d < NUM_CORES; d++) begin
+        if (!cur_bcast) for (int d = 0; d < NUM_CORES; d++) begin
           if (d != cur_core && wait_from[d] >= 0) begin
             starts_while_waiting[d][cur_core]++;
             check(starts_while_waiting[d][cur_core] <= 1, $sformatf(
                   "core %0d starts twice while core %0d waits", cur_core, d));
           end
         end
-        for (int d = 0; d < NUM_CORES; d++) starts_while_waiting[cur_core][d] = 0;
-        wait_from[cur_core] = queued_ops[cur_core].size() > 0 ? cycle : -1;
+        if (!cur_bcast) begin
+          for (int d = 0; d < NUM_CORES; d++) starts_while_waiting[cur_core][d] = 0;
+          wait_from[cur_core] = queued_ops[cur_core].size() > 0 ? cycle : -1;
+        end
       end
 
       if (array_start) begin
@@ -257,6 +342,16 @@ module tb_shoot;
       end
 
       // Completion after the last port done
+      if (in_fence && phase == 3 && port_seen == '1 && cur_bcast) begin
+        in_fence = 1'b0;
+        phase = 0;
+        ops_completed++;
+        bcasts_completed++;
+        completed_expected++;
+        bcast_done_expected = bcast_queue[0].irq;
+        void'(bcast_queue.pop_front());
+        bcast_running = 1'b0;
+      end
       if (in_fence && phase == 3 && port_seen == '1) begin
         in_fence = 1'b0;
         phase = 0;
@@ -273,7 +368,7 @@ module tb_shoot;
       for (int c = 0; c < NUM_CORES; c++) begin
         foreach (pending[c][i]) begin
           if (pending[c][i].insn == FI_SFENCE_INVAL_IR && pending[c][i].ready_cycle < 0) begin
-            if (queued_ops[c].size() == 0 && !(in_fence && cur_core == c))
+            if (queued_ops[c].size() == 0 && !(in_fence && !cur_bcast && cur_core == c))
               pending[c][i].ready_cycle = cycle + 1;
           end
         end
@@ -332,6 +427,13 @@ module tb_shoot;
           pending[c].push_back(entry);
         end
       end
+
+      // Broadcast pushes, and the sources that wait in the next cycle
+      if (shoot_cfg.bcast_push) begin
+        check(bcast_queue.size() < BCAST_DEPTH, "push only with room");
+        bcast_queue.push_back(shoot_cfg.bcast_cmd);
+        issued_expected++;
+      end
     end
     cycle <= cycle + 1;
   end
@@ -386,6 +488,37 @@ module tb_shoot;
     for (int c = 0; c < NUM_CORES; c++) core_fence_ready_sampled[c] <= core_fence_ready[c] && rst_n;
   end
 
+  // Broadcast commands, pushed only with room as the register file does
+  int bcast_percent = 0;
+  int bcast_irq_percent = 50;
+  bit forced_push = 1'b0;
+  ist_bcast_cmd_t forced_cmd;
+
+  function automatic ist_bcast_cmd_t random_cmd();
+    ist_bcast_cmd_t cmd;
+    cmd.form = ist_fence_kind_e'($urandom_range(0, 2));
+    cmd.has_addr = 1'($urandom);
+    cmd.has_asid = 1'($urandom);
+    cmd.has_vmid = 1'($urandom);
+    cmd.irq = $urandom_range(0, 99) < bcast_irq_percent;
+    cmd.vpn = VPN_W'({$urandom, $urandom});
+    cmd.asid = 16'($urandom);
+    cmd.vmid = 14'($urandom);
+    return cmd;
+  endfunction
+
+  always @(negedge clk) begin
+    shoot_cfg.bcast_push = 1'b0;
+    if (forced_push) begin
+      shoot_cfg.bcast_push = 1'b1;
+      shoot_cfg.bcast_cmd = forced_cmd;
+      forced_push = 1'b0;
+    end else if (rst_n && bcast_queue.size() < BCAST_DEPTH && $urandom_range(0, 99) < bcast_percent) begin
+      shoot_cfg.bcast_push = 1'b1;
+      shoot_cfg.bcast_cmd  = random_cmd();
+    end
+  end
+
   task automatic idle(input int n);
     repeat (n) @(posedge clk);
   endtask
@@ -397,7 +530,8 @@ module tb_shoot;
     while (cycle < limit) begin
       bit busy;
       @(posedge clk);
-      busy = in_fence;
+      bcast_percent = 0;
+      busy = in_fence || bcast_queue.size() > 0 || shoot_cfg.bcast_push;
       for (int c = 0; c < NUM_CORES; c++)
       if (pending[c].size() > 0 || queued_ops[c].size() > 0 || core_fence_valid[c]) busy = 1'b1;
       if (!busy) break;
@@ -494,6 +628,119 @@ module tb_shoot;
     end
   endtask
 
+  // One command of every form and scope, each run alone
+  task automatic t_bcast_each_scope();
+    enable_cores(0);
+    max_delay = 2;
+    for (int form = 0; form < 3; form++) begin
+      for (int scope = 0; scope < 8; scope++) begin
+        ist_bcast_cmd_t cmd;
+        cmd = random_cmd();
+        cmd.form = ist_fence_kind_e'(form);
+        {cmd.has_vmid, cmd.has_asid, cmd.has_addr} = 3'(scope);
+        cmd.irq = scope[0] ^ form[0];
+        forced_cmd = cmd;
+        forced_push = 1'b1;
+        @(negedge clk);
+        drain();
+      end
+    end
+    check(completed_expected == 24, "every command completed");
+  endtask
+
+  // Eight commands held in the queue, then released; they complete in order
+  task automatic t_bcast_queue_full();
+    logic [31:0] completed_before;
+    completed_before = shoot_stat.bcast_completed;
+    enable_cores(0);
+    max_delay = 4;
+    shoot_cfg.bcast_hold = 1'b1;
+    bcast_percent = 100;
+    idle(40);
+    bcast_percent = 0;
+    idle(2);
+    check(bcast_queue.size() == BCAST_DEPTH, "queue filled");
+    check(shoot_stat.bcast_count == BCAST_COUNT_W'(BCAST_DEPTH), "count reads eight");
+    check(shoot_stat.bcast_completed == completed_before && !in_fence, "nothing starts while held");
+    @(negedge clk);
+    shoot_cfg.bcast_hold = 1'b0;
+    drain();
+    check(shoot_stat.bcast_completed == completed_before + 32'(BCAST_DEPTH), "all eight complete");
+  endtask
+
+  // A stream of local fences from every core against a stream of commands
+  task automatic t_bcast_fairness();
+    int locals_before;
+    int bcasts_before;
+    enable_cores(NUM_CORES);
+    max_delay = 3;
+    set_weights(2, 1, 1, 1, 1, 1, 0, 0);
+    issue_percent = 100;
+    bcast_percent = 100;
+    turn_checks = 0;
+    max_locals_while_head_waits = 0;
+    locals_before = int'(count_expected);
+    bcasts_before = bcasts_completed;
+    idle(6000);
+    check(turn_checks > 200, $sformatf("both sources waited often (%0d)", turn_checks));
+    check(bcasts_completed - bcasts_before > 100, "commands progress under local fences");
+    check(int'(count_expected) - locals_before > 100, "local fences progress under commands");
+    check(max_locals_while_head_waits <= 1, "one local fence at most while a command waits");
+    drain();
+  endtask
+
+  // Random mix with random phase delays and the hold bit toggling
+  task automatic t_bcast_mixed();
+    enable_cores(NUM_CORES);
+    set_weights(3, 2, 2, 3, 2, 2, 1, 2);
+    for (int round = 0; round < 6; round++) begin
+      max_delay = (round % 3 == 0) ? 1 : (round % 3 == 1 ? 6 : 25);
+      issue_percent = 5 + 8 * round;
+      bcast_percent = 3 + 6 * round;
+      for (int i = 0; i < 10; i++) begin
+        @(negedge clk);
+        shoot_cfg.bcast_hold = $urandom_range(0, 3) == 0;
+        idle(150);
+      end
+      @(negedge clk);
+      shoot_cfg.bcast_hold = 1'b0;
+      drain();
+    end
+  endtask
+
+  // Reset with commands queued abandons them, and a push in the first cycle after reset
+  // is taken and numbered one
+  task automatic t_bcast_reset();
+    enable_cores(NUM_CORES);
+    set_weights(2, 1, 1, 2, 1, 1, 1, 1);
+    for (int round = 0; round < 4; round++) begin
+      max_delay = 10;
+      issue_percent = 20;
+      bcast_percent = 30;
+      shoot_cfg.bcast_hold = round[0];
+      idle(100 + $urandom_range(0, 100));
+      check(bcast_queue.size() > 0, "commands queued at reset");
+      issue_percent = 0;
+      bcast_percent = 0;
+      @(negedge clk);
+      rst_n = 1'b0;
+      shoot_cfg.bcast_hold = 1'b0;
+      @(negedge clk);
+      @(posedge clk);
+      #1;
+      forced_cmd = random_cmd();
+      forced_cmd.irq = 1'b1;
+      forced_push = 1'b1;
+      @(negedge clk);
+      rst_n = 1'b1;
+      @(posedge clk);
+      #1;
+      check(shoot_stat.bcast_issued == 32'd1 && shoot_stat.bcast_count == 1, "push after reset numbered one");
+      drain();
+      check(shoot_stat.bcast_completed == 32'd1, "command after reset completes");
+    end
+  endtask
+
   task automatic run(input string name);
     test_errors = 0;
     case (name)
@@ -503,6 +750,11 @@ module tb_shoot;
       "fairness": t_fairness();
       "blocking_busy": t_blocking_busy();
       "reset_in_traffic": t_reset_in_traffic();
+      "bcast_each_scope": t_bcast_each_scope();
+      "bcast_queue_full": t_bcast_queue_full();
+      "bcast_fairness": t_bcast_fairness();
+      "bcast_mixed": t_bcast_mixed();
+      "bcast_reset": t_bcast_reset();
       default: check(1'b0, {"unknown test ", name});
     endcase
     if (ops_started == 0) check(1'b0, "no fence ran");
@@ -530,6 +782,11 @@ module tb_shoot;
     run("fairness");
     run("blocking_busy");
     run("reset_in_traffic");
+    run("bcast_each_scope");
+    run("bcast_queue_full");
+    run("bcast_fairness");
+    run("bcast_mixed");
+    run("bcast_reset");
     $display("RESULT %0d passed, %0d failed", passed, failed);
     $finish;
   end
