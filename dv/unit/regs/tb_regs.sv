@@ -25,6 +25,15 @@ module tb_regs;
   localparam logic [11:0] INJ_CTRL = 12'h040;
   localparam logic [11:0] INJ_BITS = 12'h044;
   localparam logic [11:0] INJ_PENDING = 12'h048;
+  localparam logic [11:0] BCAST_ADDR_LO = 12'h100;
+  localparam logic [11:0] BCAST_ADDR_HI = 12'h104;
+  localparam logic [11:0] BCAST_ID = 12'h108;
+  localparam logic [11:0] BCAST_CMD = 12'h10C;
+  localparam logic [11:0] BCAST_ISSUED = 12'h110;
+  localparam logic [11:0] BCAST_COMPLETED = 12'h114;
+  localparam logic [11:0] BCAST_STATUS = 12'h118;
+  localparam logic [11:0] BCAST_REFUSED = 12'h11C;
+  localparam logic [11:0] BCAST_CTRL = 12'h120;
   localparam logic [31:0] ID_VALUE = 32'h4953_0100;
   localparam logic [31:0] BUILD_NATIVE = 32'h1008_0800;
   localparam logic [31:0] IRQ_MASK = 32'h0001_017F;
@@ -158,6 +167,10 @@ module tb_regs;
   ist_err_t model_log;
   logic [15:0] model_wd_count;
   logic [3:0] model_wd_walk;
+  logic [31:0] model_bcast_addr_lo;
+  logic [31:0] model_bcast_addr_hi;
+  logic [31:0] model_bcast_id;
+  logic [31:0] model_bcast_ctrl;
 
   task automatic model_reset();
     model_global = 1'b0;
@@ -179,6 +192,10 @@ module tb_regs;
     model_log = '0;
     model_wd_count = '0;
     model_wd_walk = '0;
+    model_bcast_addr_lo = '0;
+    model_bcast_addr_hi = '0;
+    model_bcast_id = '0;
+    model_bcast_ctrl = '0;
   endtask
 
   function automatic logic [15:0] sat16(input int value);
@@ -192,6 +209,9 @@ module tb_regs;
       ID, BUILD, CTRL, FENCE_COUNT, IRQ_STATUS, IRQ_ENABLE, WD_LIMIT, WD_STATUS, RAS_CLEAR,
       LOG_STATUS, LOG_LOCATION, LOG_SYNDROME, INJ_CTRL, INJ_BITS, INJ_PENDING:
       return 1'b1;
+      BCAST_ADDR_LO, BCAST_ADDR_HI, BCAST_ID, BCAST_CMD, BCAST_ISSUED, BCAST_COMPLETED, BCAST_STATUS,
+      BCAST_REFUSED, BCAST_CTRL:
+      return 1'b1;
       default: ;
     endcase
     for (int a = 0; a < NUM_ARRAYS; a++) begin
@@ -203,6 +223,7 @@ module tb_regs;
   function automatic bit model_writable(input logic [11:0] addr);
     case (addr)
       CTRL, IRQ_STATUS, IRQ_ENABLE, WD_LIMIT, RAS_CLEAR, INJ_CTRL, INJ_BITS: return 1'b1;
+      BCAST_ADDR_LO, BCAST_ADDR_HI, BCAST_ID, BCAST_CMD, BCAST_CTRL: return 1'b1;
       default: ;
     endcase
     for (int a = 0; a < NUM_ARRAYS; a++) if (addr == threshold_reg(a)) return 1'b1;
@@ -227,6 +248,13 @@ module tb_regs;
       INJ_CTRL: return model_inj_ctrl;
       INJ_BITS: return model_inj_bits;
       INJ_PENDING: return {25'b0, model_pending};
+      BCAST_ADDR_LO: return model_bcast_addr_lo;
+      BCAST_ADDR_HI: return model_bcast_addr_hi;
+      BCAST_ID: return model_bcast_id;
+      BCAST_ISSUED: return shoot_stat.bcast_issued;
+      BCAST_COMPLETED: return shoot_stat.bcast_completed;
+      BCAST_STATUS: return {23'b0, shoot_stat.bcast_count == 4'd8, 4'b0, shoot_stat.bcast_count};
+      BCAST_CTRL: return model_bcast_ctrl;
       default: ;
     endcase
     for (int a = 0; a < NUM_ARRAYS; a++) begin
@@ -268,6 +296,10 @@ module tb_regs;
         end
       end
       INJ_BITS: model_inj_bits = data & 32'h01FF_01FF;
+      BCAST_ADDR_LO: model_bcast_addr_lo = data & 32'hFFFF_F000;
+      BCAST_ADDR_HI: model_bcast_addr_hi = data & 32'h0003_FFFF;
+      BCAST_ID: model_bcast_id = data & 32'h3FFF_FFFF;
+      BCAST_CTRL: model_bcast_ctrl = data & 32'h1;
       default: begin
         for (int a = 0; a < NUM_ARRAYS; a++) if (addr == threshold_reg(a)) model_threshold[a] = data[15:0];
       end
@@ -306,6 +338,7 @@ module tb_regs;
                                    input logic [3:0] strb);
     bit exp_err;
     exp_err = !model_mapped(addr) || (write && (!model_writable(addr) || strb != 4'hF));
+    if (write && addr == BCAST_CMD && data[1:0] == 2'd3) exp_err = 1'b1;
     apb_drive(write, addr, data, strb);
     check(last_err == exp_err, $sformatf(
           "pslverr %0b for %s %03h strb %h", last_err, write ? "write" : "read", addr, strb));
@@ -382,6 +415,11 @@ module tb_regs;
     rd(INJ_CTRL);
     rd(INJ_BITS);
     rd(INJ_PENDING);
+    rd(BCAST_ADDR_LO);
+    rd(BCAST_ADDR_HI);
+    rd(BCAST_ID);
+    rd(BCAST_STATUS);
+    rd(BCAST_CTRL);
     for (int a = 0; a < NUM_ARRAYS; a++) begin
       rd(threshold_reg(a));
       rd(err_count_reg(a));
@@ -659,7 +697,7 @@ module tb_regs;
         12'h0BC,
         12'h0DC,
         12'h0E0,
-        12'h100,
+        12'h124,
         12'h1FC,
         12'h200,
         12'h2FC,
@@ -682,9 +720,24 @@ module tb_regs;
         LOG_STATUS,
         LOG_LOCATION,
         LOG_SYNDROME,
-        INJ_PENDING
+        INJ_PENDING,
+        BCAST_ISSUED,
+        BCAST_COMPLETED,
+        BCAST_STATUS,
+        BCAST_REFUSED
     };
-    logic [11:0] writable[$] = '{CTRL, IRQ_STATUS, IRQ_ENABLE, WD_LIMIT, RAS_CLEAR, INJ_CTRL, INJ_BITS};
+    logic [11:0] writable[$] = '{
+        CTRL,
+        IRQ_STATUS,
+        IRQ_ENABLE,
+        WD_LIMIT,
+        RAS_CLEAR,
+        INJ_CTRL,
+        INJ_BITS,
+        BCAST_ADDR_LO,
+        BCAST_CMD,
+        BCAST_CTRL
+    };
     logic [3:0] bad_strb[$] = '{4'h0, 4'h1, 4'h3, 4'h7, 4'hE, 4'h8, 4'hC};
     for (int a = 0; a < NUM_ARRAYS; a++) begin
       read_only.push_back(err_count_reg(a));
