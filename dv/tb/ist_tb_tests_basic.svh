@@ -537,7 +537,7 @@ task automatic test_regs();
   require(err, "unaligned offset raises pslverr");
   u_apb.read('h09c, data, err);
   require(err, "eighth word of a bank is unmapped");
-  u_apb.read('h100, data, err);
+  u_apb.read('h124, data, err);
   require(err, "reserved range raises pslverr");
   u_apb.transfer(1'b1, REG_CTRL, 32'h1, 4'h3, data, err);
   require(err, "partial strobe raises pslverr");
