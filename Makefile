@@ -6,7 +6,7 @@ FULL_F := rtl/ist_full.f
 TOP := ist_top
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model mutants clean
+.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign mutants clean
 
 all: ci
 
@@ -46,6 +46,10 @@ test-top:
 
 model:
 	model/run.sh $(BUILD)/model
+
+# The injection campaign of the fourth target, outside CI (a shorter run is in test-top)
+campaign:
+	PLUSARGS=+injections=20000 TIMEOUT=36000 dv/run_top.sh campaign:1
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs 4

@@ -387,6 +387,13 @@ function automatic int unsigned total_responses();
   return n;
 endfunction
 
+function automatic int unsigned total_outstanding();
+  int unsigned n;
+  n = 0;
+  for (int c = 0; c < NUM_CORES; c++) n += outstanding[c];
+  return n;
+endfunction
+
 function automatic int unsigned total_cause(int cause);
   int unsigned n;
   n = 0;

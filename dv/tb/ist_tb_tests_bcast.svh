@@ -130,6 +130,10 @@ task automatic bcast_latency_sample(bit all, bit with_fences, output int unsigne
   longint unsigned seen_at;
   int unsigned     in_flight;
   page_t           walked[$];
+  int unsigned     reads_before;
+  int unsigned     answered_before;
+  reads_before = u_axi.reads;
+  answered_before = total_responses();
   for (int c = 0; c < NUM_CORES; c++) begin
     for (int i = 0; i < 2; i++) begin
       page_t p;
@@ -138,9 +142,12 @@ task automatic bcast_latency_sample(bit all, bit with_fences, output int unsigne
       push_req(c, p.va, ACC_LOAD);
     end
   end
-  for (int n = 0; n < 400 && u_axi.pending.size() < 16; n++) tick(1);
-  in_flight = u_axi.pending.size();
-  require(in_flight >= 16, $sformatf("sixteen walks in flight at the command (%0d reads out)", in_flight));
+  // Sixteen misses accepted and each walk has made its first read, none answered
+  for (int n = 0; n < 400 && (u_axi.reads - reads_before < 16 || total_outstanding() < 16); n++) tick(1);
+  in_flight = total_responses() == answered_before ? total_outstanding() : 0;
+  require(in_flight >= 16 && u_axi.reads - reads_before >= 16, $sformatf(
+          "sixteen walks in flight at the command (%0d misses out, %0d reads made)", in_flight,
+          u_axi.reads - reads_before));
   if (with_fences)
     for (int c = 0; c < NUM_CORES; c++) directed_fence[c].push_back(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0));
 

@@ -10,6 +10,7 @@ typedef struct {
   int unsigned undetected;
   int unsigned walks;
   int unsigned walks_max;
+  int unsigned disturbed;
 } campaign_stats_t;
 
 localparam string ARRAY_NAMES[ARR_COUNT] = '{"itlb", "dtlb", "giant", "slice", "walk_cache"};
@@ -119,6 +120,13 @@ endfunction
 
 int slice_target = 0;
 
+function automatic int unsigned fences_completed();
+  int unsigned n;
+  n = 0;
+  for (int c = 0; c < NUM_CORES; c++) n += core_stats[c].fences_done;
+  return n;
+endfunction
+
 // One injection. The L1 episodes run on a quiet probe core so that its L1s see
 // nothing else. The others run on a core whose own traffic goes on, and arm once
 // the walk has issued the read whose answer it writes, so that other cores' fills
@@ -142,9 +150,16 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
   logic     [31:0] pending;
   ist_access_e     fill_access;
   ist_access_e     read_access;
+  int              saved_fence_rate;
+  int unsigned     fences_before;
 
-  if (array <= ARR_DTLB) c = probe;
-  else take_core($urandom_range(NUM_CORES - 1), 1, c);
+  if (array <= ARR_DTLB) begin
+    c = probe;
+  end else begin
+    take_core($urandom_range(NUM_CORES - 1), 1, c);
+    saved_fence_rate = core_cfg[c].fence_rate;
+    core_cfg[c].fence_rate = 0;
+  end
   inst = array <= ARR_DTLB ? c : array == ARR_SLICE ? $urandom_range(7) : 0;
   if (array == ARR_SLICE) slice_target = inst;
   two = $urandom_range(1) == 1;
@@ -218,6 +233,7 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
   // Readback from the array that holds the word: the same L1, the other L1 so that
   // the shared arrays answer, or a sibling walk through the same pointer
   error_counts(array, ce_before, ue_before);
+  fences_before = fences_completed();
   reads_before = leaf_reads_of(readback.slot);
   push_req(c, readback.va + 8, read_access);
   target++;
@@ -228,7 +244,10 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
   wait_directed(c, target, 40000);
   tick(4);
   error_counts(array, ce_after, ue_after);
-  if (array > ARR_DTLB) core_owned[c] = 1'b0;
+  if (array > ARR_DTLB) begin
+    core_cfg[c].fence_rate = saved_fence_rate;
+    core_owned[c] = 1'b0;
+  end
 
   // The sibling's first walk is its own, so only further walks count
   walks = leaf_reads_of(readback.slot) - reads_before;
@@ -237,11 +256,16 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
   if (ue_after > ue_before) stats.dropped++;
   if (ce_after == ce_before && ue_after == ue_before) stats.undetected++;
   if (ce_after > ce_before || ue_after > ue_before) stats.walks += walks;
-  if (walks > stats.walks_max) stats.walks_max = walks;
+  // A fence of any core may invalidate more than it covers, and then the readback
+  // walks once more for the fence, so such readbacks are only counted
   checked++;
-  if (walks > 1)
-    tb_error($sformatf("%s inst %0d bits %0d %0d two %0d: recovery cost %0d walks", ARRAY_NAMES[array], inst, bit0,
-                       bit1, two, walks));
+  if (walks > 1 && fences_completed() != fences_before) begin
+    stats.disturbed++;
+  end else if (walks > 1) begin
+    tb_error($sformatf("%s inst %0d core %0d bits %0d %0d two %0d va %h: recovery cost %0d walks", ARRAY_NAMES[array],
+                       inst, c, bit0, bit1, two, readback.va, walks));
+  end
+  if (walks > stats.walks_max && fences_completed() == fences_before) stats.walks_max = walks;
 endtask
 
 // Injections into one array kind. An L1 thread keeps a quiet probe core for
@@ -322,9 +346,9 @@ task automatic test_campaign();
   for (int a = 0; a < ARR_COUNT; a++) begin
     reg_read(REG_INJ_COUNT + 4 * a, data);
     $display(
-        "FIGURE campaign_%s = %0d injections (%0d double, %0d taken by their episode, INJ_COUNT %0d), %0d corrected, %0d dropped, %0d not detected, walks per readback max %0d (reported, no target) measured by make campaign",
+        "FIGURE campaign_%s = %0d injections (%0d double, %0d taken by their episode, INJ_COUNT %0d), %0d corrected, %0d dropped, %0d not detected, walks per readback max %0d, %0d readbacks with a fence of any core (reported, no target) measured by make campaign",
         ARRAY_NAMES[a], stats[a].injections, stats[a].doubles, stats[a].taken, data[15:0], stats[a].corrected,
-        stats[a].dropped, stats[a].undetected, stats[a].walks_max);
+        stats[a].dropped, stats[a].undetected, stats[a].walks_max, stats[a].disturbed);
     total_walks += stats[a].walks;
     recoveries += stats[a].corrected + stats[a].dropped;
     if (stats[a].walks_max > worst) worst = stats[a].walks_max;
