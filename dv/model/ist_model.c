@@ -500,6 +500,31 @@ static void walk_pte(walk_t *w, int level, uint64_t pte, int resp, uint64_t star
   }
 }
 
+// An L1 keeps the whole 64 KiB of a NAPOT leaf that a walk of another 4 KiB region
+// of the range found, so any NAPOT leaf among the sixteen PTEs of the range may
+// answer a request without its own PTE being read
+static void walk_napot_siblings(walk_t *w, uint64_t table, int global) {
+  uint64_t own = (w->va >> 12) & 0x1ff;
+  uint64_t j;
+  int i;
+  for (j = own & ~0xfull; j < (own & ~0xfull) + 16; j++) {
+    uint64_t addr = (table + j * 8) & PA_MASK;
+    word_t *word;
+    if (j == own || !pma_memory(addr) || !(pmp_verdicts(w, addr) & 1)) continue;
+    word = mem_find(addr, 0);
+    if (!word) continue;
+    for (i = 0; i < word->count; i++) {
+      uint64_t pte = word->versions[i].data;
+      uint64_t start = word->versions[i].time;
+      uint64_t end = i + 1 < word->count ? word->versions[i + 1].time : ~0ull;
+      if (word->versions[i].resp != RESP_OKAY || !overlaps(start, end, w->lo_full, w->resp)) continue;
+      if (!(pte & PTE_V) || !(pte & PTE_N) || !(pte & (PTE_R | PTE_X)) || ((pte >> PTE_PPN_SHIFT) & 0xf) != 0x8)
+        continue;
+      walk_pte(w, 0, pte, RESP_OKAY, start, end, global);
+    }
+  }
+}
+
 static void walk_level(walk_t *w, int level, uint64_t table, int global) {
   uint64_t vpn_i = (w->va >> (12 + 9 * level)) & 0x1ff;
   uint64_t addr = (table + vpn_i * 8) & PA_MASK;
@@ -507,6 +532,7 @@ static void walk_level(walk_t *w, int level, uint64_t table, int global) {
   word_t *word;
   int i;
 
+  if (level == 0 && !w->exact) walk_napot_siblings(w, table, global);
   if (!pma_memory(addr)) {
     add_result(w, 1, access_cause(w->access), 0, 0, 0);
     return;

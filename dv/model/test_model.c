@@ -341,11 +341,33 @@ static void test_broadcast(void) {
   expect_check("asid broadcast new", 1, 0, va, satp, 1300, 1900, 0, 0, 0x400000ull, SZ_4K);
 }
 
+// A NAPOT leaf cached from one region of its range answers the others
+static void test_napot_sibling(void) {
+  uint64_t root;
+  uint64_t satp;
+  uint64_t va = 0x7700000ull;
+  int j;
+
+  ist_model_clear();
+  pmp_open(0, 0);
+  root = ist_pt_alloc(0);
+  satp = SV39 | (3ull << 44) | (root >> 12);
+  for (j = 0; j < 16; j++) ist_pt_map(root, 3, va + (uint64_t)j * 0x1000, 0, pte_of(0x4448, LEAF_RWX | PTE_N), 0);
+  ist_mem_set_err(ist_pt_slot(root, 3, va + 0x5000, 0, 0), RESP_SLVERR, 0);
+  expect_check("napot region with a bus error, own read", 1, 0, va + 0x5010, satp, 100, 200, 1, 5, 0, 0);
+  expect_check("napot region with a bus error, from a sibling", 1, 0, va + 0x5010, satp, 100, 200, 0, 0,
+               0x4445010ull, SZ_64K);
+  expect_check("napot sibling gives the right offset only", 0, 0, va + 0x5010, satp, 100, 200, 0, 0, 0x4440010ull,
+               SZ_64K);
+  expect_check("4k translation never", 0, 0, va + 0x5010, satp, 100, 200, 0, 0, 0x4445010ull, SZ_4K);
+}
+
 int main(void) {
   test_sizes();
   test_faults();
   test_ordering();
   test_broadcast();
+  test_napot_sibling();
   printf("%d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
 }
