@@ -1,13 +1,15 @@
-// First-stage non-leaf walk cache, a fully associative flop array with SEC-DED per entry.
-// A lookup compares the stored bits of every entry and picks the deepest table, and in its
-// second cycle confirms that entry against the corrected word, scrubbing a corrected word and
-// dropping one that is uncorrectable or no longer matches. Fences invalidate by stored bits
-// at once and then sweep every word for check-bit errors. The G-stage and GPA-to-HPA caches
-// of the full build are not built yet.
+// Walk caches. This module holds the first-stage non-leaf cache, a fully associative flop
+// array with SEC-DED per entry, and in the full build the G-stage non-leaf and GPA-to-HPA
+// caches as submodules. A lookup compares the stored bits of every entry and picks the deepest
+// table, and in its second cycle confirms that entry against the corrected word, scrubbing a
+// corrected word and dropping one that is uncorrectable or no longer matches. Fences invalidate
+// by stored bits at once and then sweep every word for check-bit errors.
 module ist_walk_cache
   import ist_pkg::*;
 #(
-    parameter int S1_ENTRIES = ist_cfg_pkg::WC_S1_ENTRIES
+    parameter int S1_ENTRIES = ist_cfg_pkg::WC_S1_ENTRIES,
+    parameter int G_ENTRIES = ist_cfg_pkg::WC_G_ENTRIES,
+    parameter int GPA_ENTRIES = ist_cfg_pkg::WC_GPA_ENTRIES
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,13 +23,33 @@ module ist_walk_cache
     input logic         i_fill_valid,
     input ist_wc_fill_t i_fill,
 
+    input  logic            i_g_lookup_valid,
+    input  ist_wcg_lookup_t i_g_lookup,
+    output logic            o_g_result_valid,
+    output ist_wc_result_t  o_g_result,
+    input  logic            i_g_fill_valid,
+    input  ist_wcg_fill_t   i_g_fill,
+
+    input  logic            i_gpa_lookup_valid,
+    input  ist_wcg_lookup_t i_gpa_lookup,
+    output logic            o_gpa_result_valid,
+    output ist_gpa_result_t o_gpa_result,
+    input  logic            i_gpa_fill_valid,
+    input  ist_gpa_fill_t   i_gpa_fill,
+
     input  logic          i_fence_start,
     input  ist_fence_op_t i_fence_op,
     output logic          o_fence_done,
 
     output ist_err_t o_err,
     input  ist_inj_t i_inj,
-    output logic     o_inj_taken
+    output logic     o_inj_taken,
+    output ist_err_t o_g_err,
+    input  ist_inj_t i_g_inj,
+    output logic     o_g_inj_taken,
+    output ist_err_t o_gpa_err,
+    input  ist_inj_t i_gpa_inj,
+    output logic     o_gpa_inj_taken
 );
 
   localparam int INDEX_W = 9;
@@ -379,7 +401,85 @@ module ist_walk_cache
     end
   end
 
-  assign o_fence_done = fence_done_r;
+  // G-stage caches, full build only
+  logic g_fence_done;
+  logic gpa_fence_done;
+
+  if (ist_cfg_pkg::FULL_BUILD) begin : g_full
+    ist_walk_cache_g #(
+        .ENTRIES(G_ENTRIES)
+    ) u_g (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_global_mode(i_global_mode),
+        .i_lookup_valid(i_g_lookup_valid),
+        .i_lookup(i_g_lookup),
+        .o_result_valid(o_g_result_valid),
+        .o_result(o_g_result),
+        .i_fill_valid(i_g_fill_valid),
+        .i_fill(i_g_fill),
+        .i_fence_start(i_fence_start),
+        .i_fence_op(i_fence_op),
+        .o_fence_done(g_fence_done),
+        .o_err(o_g_err),
+        .i_inj(i_g_inj),
+        .o_inj_taken(o_g_inj_taken)
+    );
+
+    ist_walk_cache_gpa #(
+        .ENTRIES(GPA_ENTRIES)
+    ) u_gpa (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_global_mode(i_global_mode),
+        .i_lookup_valid(i_gpa_lookup_valid),
+        .i_lookup(i_gpa_lookup),
+        .o_result_valid(o_gpa_result_valid),
+        .o_result(o_gpa_result),
+        .i_fill_valid(i_gpa_fill_valid),
+        .i_fill(i_gpa_fill),
+        .i_fence_start(i_fence_start),
+        .i_fence_op(i_fence_op),
+        .o_fence_done(gpa_fence_done),
+        .o_err(o_gpa_err),
+        .i_inj(i_gpa_inj),
+        .o_inj_taken(o_gpa_inj_taken)
+    );
+  end else begin : g_native
+    assign o_g_result_valid = 1'b0;
+    assign o_g_result = '0;
+    assign o_gpa_result_valid = 1'b0;
+    assign o_gpa_result = '0;
+    assign g_fence_done = 1'b0;
+    assign gpa_fence_done = 1'b0;
+    assign o_g_err = '0;
+    assign o_g_inj_taken = 1'b0;
+    assign o_gpa_err = '0;
+    assign o_gpa_inj_taken = 1'b0;
+
+    logic unused_g_inputs;
+    assign unused_g_inputs = ^{i_g_lookup_valid, i_g_lookup, i_g_fill_valid, i_g_fill, i_gpa_lookup_valid,
+                               i_gpa_lookup, i_gpa_fill_valid, i_gpa_fill, i_g_inj, i_gpa_inj};
+  end
+
+  // One fence done for all caches, once the slowest sweep has finished
+  localparam int CACHES = 3;
+  localparam logic [CACHES-1:0] CACHES_BUILT = ist_cfg_pkg::FULL_BUILD ? 3'b111 : 3'b001;
+
+  logic [CACHES-1:0] fence_wait_r;
+  logic [CACHES-1:0] cache_done;
+  logic [CACHES-1:0] fence_left;
+
+  assign cache_done = {gpa_fence_done, g_fence_done, fence_done_r};
+  assign fence_left = fence_wait_r & ~cache_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fence_wait_r <= '0;
+    else if (i_fence_start) fence_wait_r <= CACHES_BUILT;
+    else fence_wait_r <= fence_left;
+  end
+
+  assign o_fence_done = (fence_wait_r != '0) && (fence_left == '0);
 
   // Injection into the next fill or scrub that lands
   logic inj_done_r;
@@ -506,7 +606,14 @@ module ist_walk_cache
   a_fence_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fence_start |-> !fence_busy_r);
   a_fence_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fence_done |-> $past(fence_busy_r) && !fence_busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_done_r |-> $past(fence_busy_r) && !fence_busy_r);
+  a_fence_done_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fence_done |-> !i_fence_start && !fence_busy_r);
+  a_sub_done_waited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cache_done & ~fence_wait_r) == '0);
+  a_native_no_g :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ist_cfg_pkg::FULL_BUILD || !(i_g_lookup_valid || i_g_fill_valid || i_gpa_lookup_valid || i_gpa_fill_valid));
   a_inj_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj_taken |-> !(inj_on_fill || inj_on_scrub));
   a_err_syndrome :
