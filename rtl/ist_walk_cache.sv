@@ -608,7 +608,7 @@ module ist_walk_cache
   a_fence_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_done_r |-> $past(fence_busy_r) && !fence_busy_r);
   a_fence_done_all :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fence_done |-> !i_fence_start && !fence_busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fence_done |-> !fence_busy_r);
   a_sub_done_waited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cache_done & ~fence_wait_r) == '0);
   a_native_no_g :

@@ -13,6 +13,8 @@ sources=(
   "$rtl_dir/ist_ecc_enc.sv"
   "$rtl_dir/ist_ecc_dec.sv"
   "$rtl_dir/ist_plru.sv"
+  "$rtl_dir/ist_walk_cache_g.sv"
+  "$rtl_dir/ist_walk_cache_gpa.sv"
   "$rtl_dir/ist_walk_cache.sv"
   "$root/dv/unit/walk_cache/tb_walk_cache.sv"
 )
