@@ -1,42 +1,52 @@
 #!/usr/bin/env bash
-# Builds and runs the ist_mem unit testbench; the last line is the pass/fail count
+# Builds and runs the ist_mem unit testbench in both builds; the last line is the pass/fail count
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 rtl_dir=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build/mem}
 mkdir -p "$build"
 
-sources=(
-  "$rtl_dir/ist_cfg_native_pkg.sv"
-  "$rtl_dir/ist_pkg.sv"
-  "$rtl_dir/ist_fifo.sv"
-  "$rtl_dir/ist_mem.sv"
-  "$root/dv/unit/mem/tb_mem.sv"
-)
+total_pass=0
+total_fail=0
+for cfg in native full; do
+  sources=(
+    "$rtl_dir/ist_cfg_${cfg}_pkg.sv"
+    "$rtl_dir/ist_pkg.sv"
+    "$rtl_dir/ist_fifo.sv"
+    "$rtl_dir/ist_mem.sv"
+    "$root/dv/unit/mem/tb_mem.sv"
+  )
+  obj=$build/obj-$cfg
+  log=$build/sim-$cfg.log
 
-if ! verilator --binary --timing --assert -j 0 -Wno-fatal --top-module tb_mem \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  -Mdir "$build/obj" "${sources[@]}" >"$build/build.log" 2>&1; then
-  tail -n 30 "$build/build.log"
-  echo "BUILD FAILED"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
+  if ! verilator --binary --timing --assert -j 0 -Wno-fatal --top-module tb_mem \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    -Mdir "$obj" "${sources[@]}" >"$build/build-$cfg.log" 2>&1; then
+    tail -n 30 "$build/build-$cfg.log"
+    echo "BUILD FAILED ($cfg)"
+    total_fail=$((total_fail + 1))
+    continue
+  fi
 
-"$build/obj/Vtb_mem" 2>&1 | tee "$build/sim.log"
-rc=${PIPESTATUS[0]}
-summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/sim.log" | tail -n 1)
-failed=$(echo "$summary" | awk '{print $3}')
-passed=$(echo "$summary" | awk '{print $1}')
-if [[ -z $summary ]]; then
-  echo "simulation ended without a result (exit $rc)"
-  echo "${passed:-0} passed, 1 failed"
-  exit 1
-fi
-if [[ $rc -ne 0 ]] || grep -q '%Error' "$build/sim.log"; then
-  echo "simulation reported an error (exit $rc)"
-  echo "$passed passed, $((failed + 1)) failed"
-  exit 1
-fi
-echo "$summary"
-[[ $failed -eq 0 ]]
+  echo "== $cfg build"
+  "$obj/Vtb_mem" 2>&1 | tee "$log"
+  rc=${PIPESTATUS[0]}
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
+  if [[ -z $summary ]]; then
+    echo "simulation ended without a result (exit $rc)"
+    total_fail=$((total_fail + 1))
+    continue
+  fi
+  passed=$(echo "$summary" | awk '{print $1}')
+  failed=$(echo "$summary" | awk '{print $3}')
+  if [[ $rc -ne 0 ]] || grep -q '%Error' "$log"; then
+    echo "simulation reported an error (exit $rc)"
+    failed=$((failed + 1))
+  fi
+  total_pass=$((total_pass + passed))
+  total_fail=$((total_fail + failed))
+done
+
+if grep -q '^BUILD FAILED' <(cat "$build"/build-*.log 2>/dev/null) ; then :; fi
+echo "$total_pass passed, $total_fail failed"
+[[ $total_fail -eq 0 ]]

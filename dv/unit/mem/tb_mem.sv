@@ -1,6 +1,8 @@
-// ist_mem unit testbench with an out-of-order AXI4 read slave
+// ist_mem unit testbench with an out-of-order AXI slave for reads and AtomicCompare
 module tb_mem;
   import ist_pkg::*;
+
+  localparam bit FULL = ist_cfg_pkg::FULL_BUILD;
 
   localparam int NUM_WALKERS = 16;
   localparam int NUM_IDS = 16;
@@ -15,6 +17,11 @@ module tb_mem;
   localparam logic [1:0] EXP_BURST = 2'b01;
   localparam logic [3:0] EXP_CACHE = 4'b1111;
   localparam logic [2:0] EXP_PROT = 3'b011;
+
+  // AtomicCompare: AWATOP 110001, INCR from the lower half of the 16-byte container, WRAP
+  // from the upper half
+  localparam logic [5:0] ATOP_COMPARE = 6'b110001;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -194,17 +201,52 @@ module tb_mem;
     logic [WALK_W-1:0] walk;
     logic [63:0]       data;
     bit                err;
+    bit                amo;
+    logic [PA_W-1:0]   addr;
   } answer_t;
+
+  typedef struct {
+    logic [WALK_W-1:0] walk;
+    logic [PA_W-1:0]   addr;
+    logic [63:0]       compare;
+    logic [63:0]       swap;
+    longint            born;
+  } amo_t;
+
+  // An AtomicCompare that the slave has carried out, with its R and B still to send
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [WALK_W-1:0]   walk;
+    logic [PA_W-1:0]     addr;
+    logic [63:0]         old;
+    bit                  r_err;
+    bit                  b_err;
+    bit                  r_sent;
+    bit                  b_sent;
+    longint              r_due;
+    longint              b_due;
+    longint              r_cycle;
+  } slave_amo_t;
 
   read_t not_issued[$];  // accepted, not yet seen on AR
   read_t in_flight[$];  // accepted, response not yet delivered on o_rsp
   pending_t slave_q[$];  // AR seen, R not yet sent
-  answer_t answers[$];  // R sent, o_rsp not yet seen
+  answer_t answers[$];  // every response sent, o_rsp not yet seen
+  amo_t amo_not_issued[$];  // accepted, not yet carried out by the slave
+  amo_t amo_in_flight[$];  // accepted, response not yet delivered on o_rsp
+  pending_t aw_q[$];  // AW seen, waiting for its two W beats
+  logic [63:0] w_q[$];  // W beats not yet matched to an AW
+  bit w_last_q[$];
+  slave_amo_t slave_amo[$];
+  logic [63:0] mem_written[logic [PA_W-1:0]];
+  bit id_out[NUM_IDS];  // ID seen on AR or AW and some response still unsent
   int walk_count[NUM_WALKERS];
-  int axi_outstanding;  // accepted reads whose R beat has not been sent
+  int axi_outstanding;  // accepted transactions whose responses have not all been sent
   int accepted_total;
   int answered_total;
   int error_total;
+  int amo_answered_total;
+  bit stall_due;  // a B completed an atomic whose R came earlier, so R and B wait one cycle
 
   // Slave and driver knobs
   int arready_pct;
@@ -213,18 +255,38 @@ module tb_mem;
   int latency_max;
   int err_pct;
   int req_pct;
+  int amo_pct;
+  int awready_pct;
+  int wready_pct;
+  int bvalid_pct;
+  int amo_r_min;
+  int amo_r_max;
+  int amo_b_min;
+  int amo_b_max;
+  int amo_match_pct;
+  int force_r_resp;  // response code for every atomic R beat, or -1
+  int force_b_resp;
   bit hold_responses;
+  bit hold_b;
   logic last_ar_stall;
   logic [AXI_ID_W-1:0] last_arid;
   logic [PA_W-1:0] last_araddr;
+  logic last_aw_stall;
+  logic [AXI_ID_W-1:0] last_awid;
+  logic [PA_W-1:0] last_awaddr;
+  logic last_w_stall;
+  logic [63:0] last_wdata;
+  logic last_wlast;
+  longint last_r_amo_cycle;
+  longint last_b_cycle;
+  longint last_amo_rsp_cycle;
+  logic [AXI_ID_W-1:0] last_aw_id;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic int find_in_flight(logic [WALK_W-1:0] walk, logic [PA_W-1:0] addr);
-    foreach (in_flight[i]) begin
-      if (in_flight[i].walk == walk && in_flight[i].addr == addr) return i;
-    end
-    return -1;
+  function automatic logic [63:0] mem_value(logic [PA_W-1:0] addr);
+    if (mem_written.exists(addr)) return mem_written[addr];
+    return mem_word(addr);
   endfunction
 
   function automatic bit addr_in_use(logic [PA_W-1:0] addr);
@@ -234,47 +296,152 @@ module tb_mem;
     return 1'b0;
   endfunction
 
+  // Reads stay below the atomic pool, so atomics never change what a read returns
   function automatic logic [PA_W-1:0] fresh_addr();
     logic [PA_W-1:0] a;
-    do a = PA_W'(rand64()) & ~PA_W'(7); while (addr_in_use(a));
+    do begin
+      a = PA_W'(rand64()) & ~PA_W'(7);
+      a[PA_W-1] = 1'b0;
+    end while (addr_in_use(a));
     return a;
   endfunction
+
+  localparam logic [PA_W-1:0] AMO_POOL = {1'b1, 55'h0};
+  localparam int AMO_POOL_WORDS = 32;
+
+  function automatic bit amo_addr_in_use(logic [PA_W-1:0] addr);
+    foreach (amo_in_flight[i]) begin
+      if (amo_in_flight[i].addr == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int find_slave_amo(logic [AXI_ID_W-1:0] id);
+    foreach (slave_amo[i]) begin
+      if (slave_amo[i].id == id) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit resp_err(logic [1:0] resp);
+    return (resp == RESP_SLVERR) || (resp == RESP_DECERR);
+  endfunction
+
+  function automatic logic [1:0] roll_resp();
+    int roll;
+    roll = rand_below(100);
+    if (roll < err_pct / 2) return RESP_SLVERR;
+    if (roll < err_pct) return RESP_DECERR;
+    return RESP_OKAY;
+  endfunction
+
+  // Both responses of an atomic have been sent
+  task automatic amo_complete(int k);
+    answers.push_back('{walk: slave_amo[k].walk, data: slave_amo[k].old, err: slave_amo[k].r_err || slave_amo[k].b_err,
+                      amo: 1'b1, addr: slave_amo[k].addr});
+    id_out[slave_amo[k].id] = 1'b0;
+    slave_amo.delete(k);
+    axi_outstanding--;
+  endtask
 
   // One clock cycle: sample handshakes, clock, check, drive the next cycle
   task automatic tick(bit drive_requests = 1'b1);
     bit rd_take;
+    bit amo_take;
     bit ar_take;
+    bit aw_take;
+    bit w_take;
     bit r_sent;
+    bit b_sent;
+    bit r_held;
+    bit b_held;
     read_t taken_rd;
+    amo_t taken_amo;
     logic [AXI_ID_W-1:0] ar_id;
     logic [PA_W-1:0] ar_addr;
+    logic [AXI_ID_W-1:0] aw_id;
+    logic [PA_W-1:0] aw_addr;
+    logic [7:0] aw_len;
+    logic [2:0] aw_size;
+    logic [1:0] aw_burst;
+    logic [5:0] aw_atop;
+    logic aw_lock;
+    logic [3:0] aw_cache;
+    logic [2:0] aw_prot;
+    logic [63:0] w_data;
+    logic [7:0] w_strb;
+    logic w_last;
     logic [AXI_ID_W-1:0] r_id;
     logic [63:0] r_data;
     logic [1:0] r_resp;
+    logic [AXI_ID_W-1:0] b_id;
+    logic [1:0] b_resp;
+    bit stall_now;
 
-    // Handshakes of the ending cycle
+    // Handshakes of the ending cycle, sampled once the ready signals have settled on this
+    // cycle's requests
+    #2;
     rd_take = rd_valid && rd_ready;
+    amo_take = amo_valid && amo_ready;
     taken_rd = '{walk: rd.walk, addr: rd.addr, born: cycle};
+    taken_amo = '{walk: amo.walk, addr: amo.addr, compare: amo.compare, swap: amo.swap, born: cycle};
     ar_take = arvalid && arready;
     last_ar_stall = arvalid && !arready;
     last_arid = arid;
     last_araddr = araddr;
     ar_id = arid;
     ar_addr = araddr;
-    r_sent = rvalid;
+    aw_take = awvalid && awready;
+    last_aw_stall = awvalid && !awready;
+    last_awid = awid;
+    last_awaddr = awaddr;
+    aw_id = awid;
+    aw_addr = awaddr;
+    aw_len = awlen;
+    aw_size = awsize;
+    aw_burst = awburst;
+    aw_atop = awatop;
+    aw_lock = awlock;
+    aw_cache = awcache;
+    aw_prot = awprot;
+    w_take = wvalid && wready;
+    last_w_stall = wvalid && !wready;
+    last_wdata = wdata;
+    last_wlast = wlast;
+    w_data = wdata;
+    w_strb = wstrb;
+    w_last = wlast;
+    r_sent = rvalid && rready;
+    r_held = rvalid && !rready;
     r_id = rid;
     r_data = rdata;
     r_resp = rresp;
+    b_sent = bvalid && bready;
+    b_held = bvalid && !bready;
+    b_id = bid;
+    b_resp = bresp;
+    stall_now = stall_due;
 
     @(posedge clk);
     #1;
     if (!rst_n) return;
 
-    // Stability of a stalled AR
+    // Stability of stalled address and data beats
     if (last_ar_stall) begin
       check(arvalid, "arvalid dropped before arready");
       check(arid == last_arid && araddr == last_araddr, "AR payload changed while stalled");
     end
+    if (last_aw_stall) begin
+      check(awvalid, "awvalid dropped before awready");
+      check(awid == last_awid && awaddr == last_awaddr, "AW payload changed while stalled");
+    end
+    if (last_w_stall) begin
+      check(wvalid, "wvalid dropped before wready");
+      check(wdata == last_wdata && wlast == last_wlast, "W payload changed while stalled");
+    end
+
+    if (stall_now) check(!r_sent && !b_sent, "response taken in the held cycle");
+    stall_due = 1'b0;
 
     if (rd_take) begin
       not_issued.push_back(taken_rd);
@@ -283,6 +450,15 @@ module tb_mem;
       axi_outstanding++;
       accepted_total++;
     end
+    if (amo_take) begin
+      check(FULL, "atomic accepted in the native build");
+      amo_not_issued.push_back(taken_amo);
+      amo_in_flight.push_back(taken_amo);
+      walk_count[taken_amo.walk]++;
+      axi_outstanding++;
+      accepted_total++;
+    end
+    check(!(rd_take && amo_take), "read and atomic accepted in one cycle");
 
     if (ar_take) begin
       int hit;
@@ -292,18 +468,77 @@ module tb_mem;
       end
       check(hit >= 0, $sformatf("AR address %h was never requested", ar_addr));
       if (hit >= 0) not_issued.delete(hit);
-      foreach (slave_q[i]) check(slave_q[i].id != ar_id, $sformatf("AR ID %0d reused while outstanding", ar_id));
+      check(!id_out[ar_id], $sformatf("AR ID %0d reused while outstanding", ar_id));
+      id_out[ar_id] = 1'b1;
       check(ar_addr[2:0] == 3'b000, "AR address not 8-byte aligned");
       slave_q.push_back('{id: ar_id, addr: ar_addr,
                         due: cycle + longint'(latency_min + rand_below(latency_max - latency_min + 1))});
     end
 
+    if (aw_take) begin
+      check(!id_out[aw_id], $sformatf("AW ID %0d reused while outstanding", aw_id));
+      id_out[aw_id] = 1'b1;
+      last_aw_id = aw_id;
+      check(aw_len == 8'd1 && aw_size == 3'd3, "AtomicCompare must be two 8-byte beats");
+      check(aw_atop == ATOP_COMPARE, $sformatf("awatop %b", aw_atop));
+      check(aw_burst == (aw_addr[3] ? BURST_WRAP : EXP_BURST), $sformatf(
+            "awburst %b for address %h", aw_burst, aw_addr));
+      check(aw_lock == 1'b0 && aw_cache == EXP_CACHE && aw_prot == EXP_PROT, "AW attribute fields");
+      aw_q.push_back('{id: aw_id, addr: aw_addr, due: 0});
+    end
+
+    if (w_take) begin
+      check(w_strb == 8'hFF, "W strobes");
+      w_q.push_back(w_data);
+      w_last_q.push_back(w_last);
+    end
+
+    // The slave carries out an atomic once its address and both data beats are in
+    if (aw_q.size() > 0 && w_q.size() >= 2) begin
+      pending_t head;
+      int hit;
+      slave_amo_t op;
+      head = aw_q.pop_front();
+      check(!w_last_q[0] && w_last_q[1], "wlast must mark the second beat only");
+      hit = -1;
+      foreach (amo_not_issued[i]) begin
+        if (hit < 0 && amo_not_issued[i].addr == head.addr) hit = i;
+      end
+      check(hit >= 0, $sformatf("AW address %h was never requested", head.addr));
+      op.id = head.id;
+      op.addr = head.addr;
+      op.old = mem_value(head.addr);
+      op.r_err = force_r_resp >= 0 ? resp_err(2'(force_r_resp)) : resp_err(roll_resp());
+      op.b_err = force_b_resp >= 0 ? resp_err(2'(force_b_resp)) : resp_err(roll_resp());
+      op.r_sent = 1'b0;
+      op.b_sent = 1'b0;
+      op.r_due = cycle + longint'(amo_r_min + rand_below(amo_r_max - amo_r_min + 1));
+      op.b_due = cycle + longint'(amo_b_min + rand_below(amo_b_max - amo_b_min + 1));
+      op.r_cycle = 0;
+      op.walk = '0;
+      if (hit >= 0) begin
+        check(w_q[0] == amo_not_issued[hit].compare, "first beat is not the compare value");
+        check(w_q[1] == amo_not_issued[hit].swap, "second beat is not the swap value");
+        op.walk = amo_not_issued[hit].walk;
+        // An erroring slave leaves memory alone
+        if (!op.r_err && !op.b_err && op.old == w_q[0]) mem_written[head.addr] = w_q[1];
+        amo_not_issued.delete(hit);
+      end
+      void'(w_q.pop_front());
+      void'(w_q.pop_front());
+      void'(w_last_q.pop_front());
+      void'(w_last_q.pop_front());
+      slave_amo.push_back(op);
+    end
+
     if (r_sent) begin
       int hit;
+      int k;
       hit = -1;
       foreach (slave_q[i]) begin
         if (slave_q[i].id == r_id) hit = i;
       end
+      k = find_slave_amo(r_id);
       if (hit >= 0) begin
         int owner;
         owner = -1;
@@ -312,12 +547,37 @@ module tb_mem;
         end
         check(owner >= 0, "slave answered an address with no request");
         if (owner >= 0) begin
-          answers.push_back('{walk: in_flight[owner].walk, data: r_data,
-                            err: (r_resp == RESP_SLVERR) || (r_resp == RESP_DECERR)});
+          answers.push_back('{walk: in_flight[owner].walk, data: r_data, err: resp_err(r_resp), amo: 1'b0,
+                            addr: in_flight[owner].addr});
         end
         slave_q.delete(hit);
+        id_out[r_id] = 1'b0;
         axi_outstanding--;
+      end else if (k >= 0) begin
+        slave_amo[k].r_sent = 1'b1;
+        slave_amo[k].r_cycle = cycle;
+        last_r_amo_cycle = cycle;
       end
+    end
+
+    if (b_sent) begin
+      int k;
+      k = find_slave_amo(b_id);
+      check(k >= 0, "B sent for no atomic");
+      last_b_cycle = cycle;
+      if (k >= 0) begin
+        slave_amo[k].b_sent = 1'b1;
+        if (slave_amo[k].r_sent && slave_amo[k].r_cycle != cycle) stall_due = 1'b1;
+      end
+    end
+
+    // R and B wait exactly in the cycle after a B that completes an atomic whose R came first
+    check(rready == !stall_due && bready == !stall_due, $sformatf(
+          "rready %0b bready %0b, expected %0b", rready, bready, !stall_due));
+
+    // An atomic whose R and B have both been sent is due on o_rsp
+    for (int k = slave_amo.size() - 1; k >= 0; k--) begin
+      if (slave_amo[k].r_sent && slave_amo[k].b_sent) amo_complete(k);
     end
 
     // Response toward the walker
@@ -325,68 +585,116 @@ module tb_mem;
       int hit;
       hit = -1;
       foreach (answers[i]) begin
-        if (hit < 0 && answers[i].walk == rsp.walk && answers[i].data == rsp.data && answers[i].err == rsp.err) hit = i;
+        if (hit < 0 && answers[i].walk == rsp.walk && answers[i].data == rsp.data && answers[i].err == rsp.err &&
+            answers[i].amo == rsp.amo)
+          hit = i;
       end
-      check(hit >= 0, $sformatf("unexpected response walk %0d data %h err %0b", rsp.walk, rsp.data, rsp.err));
-      check(rsp.amo == 1'b0, "read response flagged as AtomicCompare");
+      check(hit >= 0, $sformatf(
+            "unexpected response walk %0d data %h err %0b amo %0b", rsp.walk, rsp.data, rsp.err, rsp.amo));
       if (hit >= 0) begin
         int owner;
-        answers.delete(hit);
-        error_total += int'(rsp.err);
         owner = -1;
-        foreach (in_flight[i]) begin
-          if (owner < 0 && in_flight[i].walk == rsp.walk && mem_word(in_flight[i].addr) == rsp.data) owner = i;
+        error_total += int'(rsp.err);
+        if (answers[hit].amo) begin
+          foreach (amo_in_flight[i]) begin
+            if (owner < 0 && amo_in_flight[i].addr == answers[hit].addr) owner = i;
+          end
+          check(owner >= 0, "atomic response for no atomic in flight");
+          if (owner >= 0) begin
+            check(cycle - amo_in_flight[owner].born < longint'(ANSWER_BOUND), "response later than the bound");
+            amo_in_flight.delete(owner);
+          end
+          amo_answered_total++;
+          last_amo_rsp_cycle = cycle;
+        end else begin
+          foreach (in_flight[i]) begin
+            if (owner < 0 && in_flight[i].walk == rsp.walk && mem_word(in_flight[i].addr) == rsp.data) owner = i;
+          end
+          check(owner >= 0, "response data is not the word at any address in flight for that walk");
+          if (owner >= 0) begin
+            check(cycle - in_flight[owner].born < longint'(ANSWER_BOUND), "response later than the bound");
+            in_flight.delete(owner);
+          end
         end
-        check(owner >= 0, "response data is not the word at any address in flight for that walk");
-        if (owner >= 0) begin
-          check(cycle - in_flight[owner].born < longint'(ANSWER_BOUND), "response later than the bound");
-          in_flight.delete(owner);
-        end
+        answers.delete(hit);
         answered_total++;
       end
     end
 
     // Busy covers a walk from acceptance until its last response has been shown
     for (int w = 0; w < NUM_WALKERS; w++) begin
-      check(busy[w] == (walk_count[w] > 0), $sformatf("busy[%0d] %0b with %0d reads", w, busy[w], walk_count[w]));
+      check(busy[w] == (walk_count[w] > 0), $sformatf("busy[%0d] %0b with %0d transactions", w, busy[w], walk_count[w]));
     end
     if (rsp_valid) walk_count[rsp.walk]--;
 
     // Fixed signals
-    check(rready == 1'b1, "rready low");
-    check(!awvalid && !wvalid && bready, "write channels not idle");
-    check(!amo_ready, "amo_ready high in the native build");
+    if (!FULL) begin
+      check(!awvalid && !wvalid, "write channels not idle");
+      check(!amo_ready, "amo_ready high in the native build");
+    end
     if (arvalid) begin
       check(arlen == EXP_LEN && arsize == EXP_SIZE && arburst == EXP_BURST, "AR burst fields");
       check(arlock == 1'b0 && arcache == EXP_CACHE && arprot == EXP_PROT, "AR attribute fields");
     end
-    if (axi_outstanding >= NUM_IDS) check(!rd_ready, "ready with every ID in use");
+    if (axi_outstanding >= NUM_IDS) check(!rd_ready && !amo_ready, "ready with every ID in use");
 
     // Drive the next cycle
     arready = rand_below(100) < arready_pct;
+    awready = rand_below(100) < awready_pct;
+    wready  = rand_below(100) < wready_pct;
 
-    rvalid = 1'b0;
-    rid = '0;
-    rdata = '0;
-    rresp = RESP_OKAY;
-    if (!hold_responses && rand_below(100) < rvalid_pct) begin
-      int ready_idx[$];
-      foreach (slave_q[i]) begin
-        if (slave_q[i].due <= cycle) ready_idx.push_back(i);
-      end
-      if (ready_idx.size() > 0) begin
-        int pick;
-        int roll;
-        pick = ready_idx[rand_below(ready_idx.size())];
-        rvalid = 1'b1;
-        rid = slave_q[pick].id;
-        rdata = mem_word(slave_q[pick].addr);
-        roll = rand_below(100);
-        if (roll < err_pct / 2) rresp = RESP_SLVERR;
-        else if (roll < err_pct) rresp = RESP_DECERR;
+    if (!r_held) begin
+      rvalid = 1'b0;
+      rid = '0;
+      rdata = '0;
+      rresp = RESP_OKAY;
+      if (!hold_responses && rand_below(100) < rvalid_pct) begin
+        int ready_idx[$];
+        int amo_idx[$];
+        foreach (slave_q[i]) begin
+          if (slave_q[i].due <= cycle) ready_idx.push_back(i);
+        end
+        foreach (slave_amo[i]) begin
+          if (!slave_amo[i].r_sent && slave_amo[i].r_due <= cycle) amo_idx.push_back(i);
+        end
+        if (ready_idx.size() + amo_idx.size() > 0) begin
+          int pick;
+          pick = rand_below(ready_idx.size() + amo_idx.size());
+          rvalid = 1'b1;
+          if (pick < ready_idx.size()) begin
+            rid = slave_q[ready_idx[pick]].id;
+            rdata = mem_word(slave_q[ready_idx[pick]].addr);
+            rresp = roll_resp();
+          end else begin
+            int k;
+            k = amo_idx[pick-ready_idx.size()];
+            rid = slave_amo[k].id;
+            rdata = slave_amo[k].old;
+            rresp = slave_amo[k].r_err ? (force_r_resp >= 0 ? 2'(force_r_resp) : RESP_SLVERR) : RESP_OKAY;
+          end
+        end
       end
     end
     rlast = 1'b1;
+
+    if (!b_held) begin
+      bvalid = 1'b0;
+      bid = '0;
+      bresp = RESP_OKAY;
+      if (!hold_b && rand_below(100) < bvalid_pct) begin
+        int amo_idx[$];
+        foreach (slave_amo[i]) begin
+          if (!slave_amo[i].b_sent && slave_amo[i].b_due <= cycle) amo_idx.push_back(i);
+        end
+        if (amo_idx.size() > 0) begin
+          int k;
+          k = amo_idx[rand_below(amo_idx.size())];
+          bvalid = 1'b1;
+          bid = slave_amo[k].id;
+          bresp = slave_amo[k].b_err ? (force_b_resp >= 0 ? 2'(force_b_resp) : RESP_DECERR) : RESP_OKAY;
+        end
+      end
+    end
 
     // Hold a request that was not taken, else maybe offer a new one
     if (!(rd_valid && !rd_take)) begin
@@ -397,6 +705,20 @@ module tb_mem;
         rd.addr  = fresh_addr();
       end
     end
+    if (!(amo_valid && !amo_take)) begin
+      amo_valid = 1'b0;
+      if (FULL && drive_requests && rand_below(100) < amo_pct) begin
+        logic [PA_W-1:0] a;
+        a = AMO_POOL + PA_W'(8 * rand_below(AMO_POOL_WORDS));
+        if (!amo_addr_in_use(a)) begin
+          amo_valid = 1'b1;
+          amo.walk = WALK_W'(rand_below(NUM_WALKERS));
+          amo.addr = a;
+          amo.compare = rand_below(100) < amo_match_pct ? mem_value(a) : rand64();
+          amo.swap = rand64();
+        end
+      end
+    end
   endtask
 
   task automatic reset_models();
@@ -404,15 +726,27 @@ module tb_mem;
     in_flight.delete();
     slave_q.delete();
     answers.delete();
+    amo_not_issued.delete();
+    amo_in_flight.delete();
+    aw_q.delete();
+    w_q.delete();
+    w_last_q.delete();
+    slave_amo.delete();
+    for (int i = 0; i < NUM_IDS; i++) id_out[i] = 1'b0;
     for (int w = 0; w < NUM_WALKERS; w++) walk_count[w] = 0;
     axi_outstanding = 0;
-    last_ar_stall   = 1'b0;
+    last_ar_stall = 1'b0;
+    last_aw_stall = 1'b0;
+    last_w_stall = 1'b0;
+    stall_due = 1'b0;
   endtask
 
   task automatic do_reset();
     rst_n = 1'b0;
     rd_valid = 1'b0;
+    amo_valid = 1'b0;
     rvalid = 1'b0;
+    bvalid = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     reset_models();
@@ -422,12 +756,13 @@ module tb_mem;
   task automatic drain(int limit = 3000);
     int n;
     n = 0;
-    while ((in_flight.size() > 0 || rd_valid) && n < limit) begin
+    while ((in_flight.size() > 0 || amo_in_flight.size() > 0 || rd_valid || amo_valid) && n < limit) begin
       tick(1'b0);
       n++;
     end
     check(in_flight.size() == 0, $sformatf("%0d reads never answered", in_flight.size()));
-    check(!rd_valid, "a request was never accepted");
+    check(amo_in_flight.size() == 0, $sformatf("%0d atomics never answered", amo_in_flight.size()));
+    check(!rd_valid && !amo_valid, "a request was never accepted");
     repeat (3) tick(1'b0);
   endtask
 
@@ -439,6 +774,29 @@ module tb_mem;
     err_pct = err;
     req_pct = req;
     hold_responses = 1'b0;
+    hold_b = 1'b0;
+    amo_pct = 0;
+    awready_pct = 100;
+    wready_pct = 100;
+    bvalid_pct = 100;
+    amo_r_min = lat_min;
+    amo_r_max = lat_max;
+    amo_b_min = lat_min;
+    amo_b_max = lat_max;
+    amo_match_pct = 50;
+    force_r_resp = -1;
+    force_b_resp = -1;
+  endtask
+
+  task automatic set_amo_knobs(int amo, int aw_pct, int w_pct, int b_pct, int r_min, int r_max, int b_min, int b_max);
+    amo_pct = amo;
+    awready_pct = aw_pct;
+    wready_pct = w_pct;
+    bvalid_pct = b_pct;
+    amo_r_min = r_min;
+    amo_r_max = r_max;
+    amo_b_min = b_min;
+    amo_b_max = b_max;
   endtask
 
   // Tests
@@ -542,6 +900,7 @@ module tb_mem;
     rst_n = 1'b0;
     rd_valid = 1'b0;
     rvalid = 1'b0;
+    bvalid = 1'b0;
     @(posedge clk);
     #1;
     check(!rsp_valid, "no response in reset");
@@ -557,6 +916,176 @@ module tb_mem;
     set_knobs(100, 100, 3, 3, 0, 0);
     tick(1'b0);
     check(accepted_total > 0 && in_flight.size() == 1, "first read after reset taken");
+    drain();
+    end_test();
+  endtask
+
+  // One atomic with fixed R and B latencies; it is answered only after both responses
+  task automatic one_amo(logic [WALK_W-1:0] walk, logic [PA_W-1:0] addr, bit equal, int r_lat, int b_lat,
+                         int r_resp, int b_resp, bit expect_err);
+    logic [63:0] old_value;
+    logic [63:0] swap;
+    int amo_before;
+    int errors_before;
+    old_value = mem_value(addr);
+    swap = rand64();
+    amo_before = amo_answered_total;
+    errors_before = error_total;
+    set_amo_knobs(0, 100, 100, 100, r_lat, r_lat, b_lat, b_lat);
+    force_r_resp = r_resp;
+    force_b_resp = b_resp;
+    amo_valid = 1'b1;
+    amo.walk = walk;
+    amo.addr = addr;
+    amo.compare = equal ? old_value : ~old_value;
+    amo.swap = swap;
+    tick(1'b0);
+    while (amo_valid && !amo_ready) tick(1'b0);
+    drain();
+    check(amo_answered_total == amo_before + 1, "atomic answered once");
+    check(error_total - errors_before == int'(expect_err), $sformatf(
+          "error flag %0d, expected %0b", error_total - errors_before, expect_err));
+    check(last_amo_rsp_cycle >= last_b_cycle && last_amo_rsp_cycle >= last_r_amo_cycle,
+          "atomic answered before both responses");
+    check(mem_value(addr) == ((equal && !expect_err) ? swap : old_value), "memory after the compare");
+    check(!busy[walk], "walk busy after its atomic");
+    force_r_resp = -1;
+    force_b_resp = -1;
+  endtask
+
+  task automatic test_amo_order();
+    begin_test("amo_r_before_b");
+    do_reset();
+    set_knobs(100, 100, 1, 1, 0, 0);
+    one_amo(4'd2, AMO_POOL, 1'b1, 2, 12, 0, 0, 1'b0);
+    one_amo(4'd2, AMO_POOL + 8, 1'b0, 3, 30, 0, 0, 1'b0);
+    one_amo(4'd5, AMO_POOL + 16, 1'b1, 1, 2, 0, 0, 1'b0);
+    end_test();
+
+    begin_test("amo_b_before_r");
+    do_reset();
+    set_knobs(100, 100, 1, 1, 0, 0);
+    one_amo(4'd7, AMO_POOL + 24, 1'b1, 14, 2, 0, 0, 1'b0);
+    one_amo(4'd7, AMO_POOL + 32, 1'b0, 25, 1, 0, 0, 1'b0);
+    one_amo(4'd1, AMO_POOL + 40, 1'b1, 2, 1, 0, 0, 1'b0);
+    end_test();
+
+    begin_test("amo_r_and_b_together");
+    do_reset();
+    set_knobs(100, 100, 1, 1, 0, 0);
+    one_amo(4'd3, AMO_POOL + 48, 1'b1, 4, 4, 0, 0, 1'b0);
+    one_amo(4'd3, AMO_POOL + 56, 1'b0, 9, 9, 0, 0, 1'b0);
+    end_test();
+  endtask
+
+  // SLVERR or DECERR on either channel, in either order, flags the atomic
+  task automatic test_amo_errors();
+    begin_test("amo_errors");
+    do_reset();
+    set_knobs(100, 100, 1, 1, 0, 0);
+    one_amo(4'd4, AMO_POOL + 64, 1'b1, 2, 10, int'(RESP_SLVERR), 0, 1'b1);
+    one_amo(4'd4, AMO_POOL + 72, 1'b1, 10, 2, int'(RESP_DECERR), 0, 1'b1);
+    one_amo(4'd4, AMO_POOL + 80, 1'b1, 2, 10, 0, int'(RESP_SLVERR), 1'b1);
+    one_amo(4'd4, AMO_POOL + 88, 1'b1, 10, 2, 0, int'(RESP_DECERR), 1'b1);
+    one_amo(4'd4, AMO_POOL + 96, 1'b1, 5, 5, int'(RESP_SLVERR), int'(RESP_DECERR), 1'b1);
+    one_amo(4'd4, AMO_POOL + 104, 1'b1, 5, 5, 0, 0, 1'b0);
+    end_test();
+  endtask
+
+  // An atomic whose B is held keeps its ID and its walk busy while reads use the other
+  // fifteen IDs; once B arrives the ID goes back to the pool
+  task automatic test_amo_id_reuse();
+    logic [AXI_ID_W-1:0] held_id;
+    int seen_reuse;
+    int max_reads;
+    begin_test("amo_id_reuse");
+    do_reset();
+    set_knobs(100, 100, 1, 4, 0, 0);
+    set_amo_knobs(0, 100, 100, 100, 1, 1, 1, 1);
+    hold_b = 1'b1;
+    amo_valid = 1'b1;
+    amo.walk = 4'd6;
+    amo.addr = AMO_POOL + 8;
+    amo.compare = mem_value(AMO_POOL + 8);
+    amo.swap = rand64();
+    tick(1'b0);
+    repeat (10) tick(1'b0);
+    held_id = last_aw_id;
+    check(slave_amo.size() == 1 && slave_amo[0].r_sent, "atomic R sent, B held");
+    req_pct = 100;
+    max_reads = 0;
+    for (int i = 0; i < 600; i++) begin
+      // Read responses stop for a while so that the reads fill every free ID
+      hold_responses = (i % 200) < 60;
+      tick();
+      if (in_flight.size() > max_reads) max_reads = in_flight.size();
+      if (arvalid && arid == held_id) check(1'b0, "held atomic ID sent on AR");
+      check(busy[6], "walk of the held atomic not busy");
+    end
+    hold_responses = 1'b0;
+    check(max_reads == NUM_IDS - 1, $sformatf("%0d reads in flight beside the held atomic", max_reads));
+    check(amo_in_flight.size() == 1, "atomic answered without its B");
+    hold_b = 1'b0;
+    seen_reuse = 0;
+    for (int i = 0; i < 300; i++) begin
+      tick();
+      if (arvalid && arready && arid == held_id) seen_reuse++;
+    end
+    check(amo_in_flight.size() == 0, "atomic not answered after its B");
+    check(seen_reuse > 0, "ID of the finished atomic never used again");
+    req_pct = 0;
+    drain();
+    end_test();
+  endtask
+
+  // Reads and atomics at random with backpressure on every channel and errors
+  task automatic test_amo_random(string name, int cycles, int amo, int ready_pct, int lat_max, int err);
+    int start_total;
+    int amo_start;
+    begin_test(name);
+    do_reset();
+    set_knobs(ready_pct, 70, 1, lat_max, err, 60);
+    set_amo_knobs(amo, ready_pct, ready_pct, 70, 1, lat_max, 1, lat_max);
+    start_total = answered_total;
+    amo_start = amo_answered_total;
+    repeat (cycles) tick();
+    drain();
+    check(answered_total - start_total > cycles / 20, $sformatf("only %0d answers", answered_total - start_total));
+    check(amo_answered_total - amo_start > cycles / 200, $sformatf(
+          "only %0d atomics answered", amo_answered_total - amo_start));
+    end_test();
+  endtask
+
+  // Reset with atomics in flight, then an atomic in the first cycle after reset
+  task automatic test_amo_reset();
+    begin_test("amo_reset_in_traffic");
+    do_reset();
+    set_knobs(80, 50, 10, 60, 10, 40);
+    set_amo_knobs(30, 70, 70, 60, 5, 60, 5, 60);
+    repeat (300) tick();
+    check(amo_in_flight.size() > 0 || slave_amo.size() > 0, "atomics in flight old_value reset");
+    rst_n = 1'b0;
+    rd_valid = 1'b0;
+    amo_valid = 1'b0;
+    rvalid = 1'b0;
+    bvalid = 1'b0;
+    @(posedge clk);
+    #1;
+    check(!rsp_valid && !awvalid && !wvalid, "quiet in reset");
+    repeat (2) @(posedge clk);
+    #1;
+    reset_models();
+    check(busy == '0 && !awvalid && !wvalid && !rsp_valid, "idle after reset");
+    rst_n = 1'b1;
+    check(amo_ready, "atomic ready in the first cycle after reset");
+    set_knobs(100, 100, 3, 3, 0, 0);
+    amo_valid = 1'b1;
+    amo.walk = 4'd9;
+    amo.addr = AMO_POOL + 120;
+    amo.compare = mem_value(AMO_POOL + 120);
+    amo.swap = rand64();
+    tick(1'b0);
+    check(amo_in_flight.size() == 1, "first atomic after reset taken");
     drain();
     end_test();
   endtask
@@ -589,6 +1118,12 @@ module tb_mem;
     accepted_total = 0;
     answered_total = 0;
     error_total = 0;
+    amo_answered_total = 0;
+    last_r_amo_cycle = 0;
+    last_b_cycle = 0;
+    last_amo_rsp_cycle = 0;
+    last_aw_id = '0;
+    set_knobs(100, 100, 1, 1, 0, 0);
     reset_models();
 
     test_random("random_fast", 5000, 90, 90, 1, 8, 5, 80);
@@ -599,6 +1134,14 @@ module tb_mem;
     test_errors();
     test_busy_one_walk();
     test_reset_traffic();
+    if (FULL) begin
+      test_amo_order();
+      test_amo_errors();
+      test_amo_id_reuse();
+      test_amo_random("amo_random_fast", 8000, 20, 90, 8, 5);
+      test_amo_random("amo_random_slow_backpressure", 10000, 30, 40, 120, 10);
+      test_amo_reset();
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
