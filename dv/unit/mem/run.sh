@@ -47,6 +47,5 @@ for cfg in native full; do
   total_fail=$((total_fail + failed))
 done
 
-if grep -q '^BUILD FAILED' <(cat "$build"/build-*.log 2>/dev/null) ; then :; fi
 echo "$total_pass passed, $total_fail failed"
 [[ $total_fail -eq 0 ]]
