@@ -261,10 +261,25 @@ Sv39x4 and Sv48x4, up to 24 reads for Sv48 over Sv48x4. At each level it consult
 walk caches. The first-stage non-leaf cache keeps the next table address as the PTE
 gives it (a GPA in a nested walk), so G-stage fences never need to touch it. Table
 GPAs are translated through the GPA-to-HPA cache or a G-stage walk, which checks
-those accesses as implicit loads. The caches are flop arrays with SEC-DED per entry.
-Lookups and fences compare the stored bits, and a stored match is confirmed against
-the corrected word in the next stage, where a mismatch or an uncorrectable error
-drops the entry. The giant array follows the same rule.
+those accesses as implicit loads. The G-stage non-leaf cache (32 entries) keeps G-stage
+table addresses by GPA, and the GPA-to-HPA cache (64 entries) keeps G-stage leaves with
+U and A set, with their size, NAPOT bit, G-stage permissions and PBMT. Both are tagged
+by VMID, G-stage mode and core (compared in hart-local mode only), and neither exists in
+the native build. All three caches are fully associative flop arrays with SEC-DED per
+entry, one lookup per cycle each and tree pseudo-LRU replacement. Lookups and fences
+compare the stored bits, and a stored match is confirmed against the corrected word in
+the next stage, where a mismatch or an uncorrectable error drops the entry and the
+lookup misses. A corrected word is used and scrubbed. The giant array follows the same
+rule.
+
+A stored-bit compare can miss an entry whose key bits have flipped, so every fence also
+sweeps each cache, eight entries per cycle, and drops every word whose check bits show
+an error. The sweep takes four cycles for 32 entries and eight for 64, plus one cycle
+per word that it drops. HFENCE.GVMA drops every G-stage table of its VMID and, in the
+GPA-to-HPA cache, the leaves of its VMID that hold its GPA. First-stage fences leave
+the G-stage caches alone apart from the sweep. While a fence runs, a G-stage lookup
+that finds a correctable error drops the word and misses, because the flipped bit could
+be the one that hid the entry from the fence.
 
 At the leaf the walk checks the PTE (reserved bits, misaligned superpage, NAPOT
 encoding, PBMT) and then the leaf again for every merged requester, because merged
@@ -280,11 +295,18 @@ Memory and PMP
 --------------
 
 ist_mem gives each AXI transaction a free ID from sixteen and maps the response back
-to its walk, so responses can return in any order. An ID is never reused while a
-response is outstanding. PTE reads are single 8-byte beats, and an A/D update is an
-AXI5 AtomicCompare that is complete when both its R and B responses have arrived.
-SLVERR or DECERR becomes an access fault of the original access, and an AtomicCompare
-that fails this way updates and fills nothing. ist_pmp checks every implicit access
+to its walk, so responses can return in any order. Reads and AtomicCompares share the
+IDs, and an ID is never reused while either response of its transaction is
+outstanding. PTE reads are single 8-byte beats, and an A/D update is an AXI5
+AtomicCompare of the 8-byte PTE, sent as the compare value and the swap value in two
+beats. It is complete when both its R and B responses have arrived, in either order,
+and the walker gets one answer with the old PTE value. An R beat that comes before its
+B waits in one of four data slots, which also bounds the atomics in flight. SLVERR or
+DECERR on either channel becomes an access fault of the original access, and an
+AtomicCompare that fails this way updates and fills nothing. The native build never
+issues an AW or W beat. Because a walk's busy flag covers every ID that it holds, the
+watchdog's recovery keeps the walk context out of use until the last response of each
+of its transactions, atomics included, has returned. ist_pmp checks every implicit access
 against the PMP entries of the core whose request started the walk, and against the
 PMA table, in two pipeline stages.
 

@@ -95,6 +95,104 @@ cached table. ``level`` is the level of the table that ``ppn`` points to (3 is t
 root level, 0 the last). Fills arrive on ``i_fill_valid`` and ``i_fill`` and are never
 refused.
 
+In the full build the walk cache also holds the G-stage non-leaf cache
+(``WC_G_ENTRIES``, 32) and the GPA-to-HPA cache (``WC_GPA_ENTRIES``, 64). Both are keyed
+by ``ist_wcg_lookup_t``, whose ``gvpn`` is GPA bits 49:12, and each takes one lookup per
+cycle and answers exactly two cycles later, like the first-stage cache. In the native
+build their results stay invalid and their inputs must stay idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Type
+     - Meaning
+   * - ``i_g_lookup_valid``, ``i_g_lookup``
+     - ``ist_wcg_lookup_t``
+     - G-stage table lookup
+   * - ``o_g_result_valid``, ``o_g_result``
+     - ``ist_wc_result_t``
+     - deepest cached G-stage table; ``level`` is the level of the table that ``ppn``
+       points to (2 down to 0)
+   * - ``i_g_fill_valid``, ``i_g_fill``
+     - ``ist_wcg_fill_t``
+     - G-stage table address, never refused
+   * - ``i_gpa_lookup_valid``, ``i_gpa_lookup``
+     - ``ist_wcg_lookup_t``
+     - GPA-to-HPA lookup
+   * - ``o_gpa_result_valid``, ``o_gpa_result``
+     - ``ist_gpa_result_t``
+     - G-stage leaf whose page holds the GPA: base PPN, size, NAPOT, G-stage R W X D, PBMT
+   * - ``i_gpa_fill_valid``, ``i_gpa_fill``
+     - ``ist_gpa_fill_t``
+     - G-stage leaf with U and A set, ``ppn`` cleared below ``size``, never refused
+   * - ``o_g_err``, ``o_gpa_err``
+     - ``ist_err_t``
+     - detections, array ``ARR_WC_G`` and ``ARR_WC_GPA``, index is the entry
+   * - ``i_g_inj``, ``i_gpa_inj``, ``o_g_inj_taken``, ``o_gpa_inj_taken``
+     - ``ist_inj_t``
+     - injection into the next fill or scrub, instance 0
+
+A GPA-to-HPA entry matches the GPA bits above its ``size``. The walker chooses how it
+fills a NAPOT leaf: with ``size = SZ_64K`` the entry serves the whole 64 KiB range, and
+with ``size = SZ_4K`` only the walked page. When several entries match, either one may
+answer. Both caches compare the core only in hart-local mode. A fill that arrives in the
+cycle of a fence start, or while a fence runs, is dropped.
+
+A fence start reaches all three caches, and ``o_fence_done`` pulses once the last of
+them has finished its sweep. HFENCE.GVMA (``FK_GVMA``) drops every G-stage table of its
+VMID, or of every VMID without one, whatever the address. In the GPA-to-HPA cache it
+drops the leaves of its VMID that hold its GPA, or all of them without an address.
+``FK_VMA`` and ``FK_VVMA`` leave both G-stage caches alone, but every fence form sweeps
+all three caches and drops every word whose check bits show an error. While a fence
+runs, a G-stage lookup that finds a correctable error answers a miss and drops the
+word. For example, a 2 MiB leaf whose stored size reads 4 KiB escapes the compare of a
+fence on another page of that 2 MiB range, and until the sweep reaches it the corrected
+word would still confirm a lookup of its first page.
+
+An injection flips codeword bits, numbered from bit 0 of the data word, with the check
+bits (seven Hamming bits and the overall parity) above the data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - G-stage table entry
+     - GPA-to-HPA entry
+   * - ``ppn``
+     - 43:0
+     - 43:0
+   * - ``pbmt``
+     -
+     - 45:44
+   * - G-stage D, X, W, R
+     -
+     - 46, 47, 48, 49
+   * - ``napot``
+     -
+     - 50
+   * - ``level`` or ``size``
+     - 45:44
+     - 53:51
+   * - ``core``
+     - 48:46
+     - 56:54
+   * - ``vmid``
+     - 62:49
+     - 70:57
+   * - ``g_mode``
+     - 63
+     - 71
+   * - GPA bits
+     - 92:64 (bits 49:21, cleared below the table)
+     - 109:72 (bits 49:12, cleared below the size)
+   * - valid
+     - 93
+     - 110
+   * - check bits
+     - 101:94
+     - 118:111
+
 ist_pmp takes one request per cycle and answers exactly two cycles later. ``ok`` is
 low when the access is denied by PMP for an S-mode access of that core, or when the
 address lies outside every memory region of the PMA table, or when a write goes to a
@@ -102,10 +200,28 @@ region without atomics.
 
 ist_mem takes reads on ``i_rd_valid``, ``i_rd`` and ``o_rd_ready`` and AtomicCompares
 on ``i_amo_valid``, ``i_amo`` and ``o_amo_ready``. Ready is low while no AXI ID is
-free. Responses leave on ``o_rsp_valid`` and ``o_rsp`` and are always taken.
-``o_busy[w]`` is high while walk context ``w`` has an AXI transaction whose responses
-have not all arrived. A read answers with the 8-byte PTE, or with ``err`` set for
-SLVERR and DECERR.
+free. Reads and atomics share the sixteen IDs, and at most one of them is taken per
+cycle, the atomic first, so ``o_rd_ready`` is low in a cycle where an atomic is taken.
+At most four atomics (``AMO_SLOTS``) are outstanding. The native build never raises
+``o_amo_ready``, and the walker must never raise ``i_amo_valid`` there. Responses leave
+on ``o_rsp_valid`` and ``o_rsp`` and are always taken. ``o_busy[w]`` is high while walk
+context ``w`` has an AXI transaction whose responses have not all arrived, or whose
+answer is on ``o_rsp`` in that cycle.
+
+A read answers with the 8-byte PTE, or with ``err`` set for SLVERR and DECERR. An
+AtomicCompare answers once, with ``amo`` set, after both its R beat and its B response
+have arrived, in either order. ``data`` is the old value of the PTE that R returned, so
+the walker sees that the swap happened when ``data`` equals the compare value, and
+``err`` is set when either response is SLVERR or DECERR. Its ID stays in use until
+that answer.
+
+On AXI an AtomicCompare is one AW with ``awatop = 6'b110001``, ``awlen = 1`` and
+``awsize = 3`` at the PTE address, and two W beats with all strobes: the compare value
+first and the swap value second, with ``wlast`` on the second. A PTE in the lower half
+of its 16-byte container uses ``awburst = INCR``, and one in the upper half uses
+``WRAP``, so the first beat always goes to the PTE itself. When a B completes an atomic
+whose R came in an earlier cycle, ``rready`` and ``bready`` are low in the next cycle,
+while that answer goes out. At every other time both are high.
 
 ``o_walk_active[w]`` is high while walk context ``w`` holds a walk, and
 ``o_walk_restart[w]`` pulses when the walk starts or restarts. ist_ras raises

@@ -7,7 +7,7 @@ module ist_mem
   import ist_pkg::*;
 #(
     parameter int NUM_WALKERS = ist_cfg_pkg::NUM_WALKERS,
-    parameter int AMO_SLOTS = 4
+    parameter int AMO_SLOTS   = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -193,7 +193,7 @@ module ist_mem
   assign b_done_nxt = b_take && !b_same && !r_due_r[i_axi_bid];
 
   always_comb begin
-    id_used_nxt = id_used_r;
+    id_used_nxt   = id_used_r;
     slot_used_nxt = slot_used_r;
     if (rd_take || amo_take) id_used_nxt[alloc_id] = 1'b1;
     if (amo_take) slot_used_nxt[alloc_slot] = 1'b1;
@@ -370,10 +370,10 @@ module ist_mem
     assign unused_amo = ^{i_amo, i_axi_awready, i_axi_wready};
   end
 
-  assign o_axi_awsize = AX_SIZE_8B;
-  assign o_axi_awlock = 1'b0;
+  assign o_axi_awsize  = AX_SIZE_8B;
+  assign o_axi_awlock  = 1'b0;
   assign o_axi_awcache = AX_CACHE_WB;
-  assign o_axi_awprot = AX_PROT_PRIV_NS_DATA;
+  assign o_axi_awprot  = AX_PROT_PRIV_NS_DATA;
 
   // SLVERR and DECERR are treated alike
   logic unused_inputs;
@@ -445,8 +445,9 @@ module ist_mem
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid && !o_rd_ready |=> i_rd_valid && $stable(i_rd));
   a_amo_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_amo_valid && !o_amo_ready |=> i_amo_valid && $stable(i_amo));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_amo_valid && !o_amo_ready |=> i_amo_valid && $stable(
+      i_amo
+  ));
   a_rd_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd.addr[2:0] == 3'b000);
   a_amo_aligned :

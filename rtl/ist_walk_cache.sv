@@ -7,8 +7,8 @@
 module ist_walk_cache
   import ist_pkg::*;
 #(
-    parameter int S1_ENTRIES = ist_cfg_pkg::WC_S1_ENTRIES,
-    parameter int G_ENTRIES = ist_cfg_pkg::WC_G_ENTRIES,
+    parameter int S1_ENTRIES  = ist_cfg_pkg::WC_S1_ENTRIES,
+    parameter int G_ENTRIES   = ist_cfg_pkg::WC_G_ENTRIES,
     parameter int GPA_ENTRIES = ist_cfg_pkg::WC_GPA_ENTRIES
 ) (
     input logic i_clk,

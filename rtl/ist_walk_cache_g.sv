@@ -40,7 +40,7 @@ module ist_walk_cache_g
 
   // Stored word, data bits from ppn upwards, then the check bits
   typedef struct packed {
-    logic [TAG_VPN_W-1:0] gvpn;  // GPA bits 49:21, cleared below the table's level
+    logic [TAG_VPN_W-1:0] gvpn;    // GPA bits 49:21, cleared below the table's level
     logic                 g_mode;
     logic [VMID_W-1:0]    vmid;
     logic [CORE_W-1:0]    core;
@@ -95,10 +95,10 @@ module ist_walk_cache_g
   logic [CHECK_W-1:0] lookup_check;
 
   always_comb begin
-    lookup_tag.gvpn = i_lookup.gvpn[VPN_W-1:INDEX_W];
+    lookup_tag.gvpn   = i_lookup.gvpn[VPN_W-1:INDEX_W];
     lookup_tag.g_mode = i_lookup.g_mode;
-    lookup_tag.vmid = i_lookup.vmid;
-    lookup_tag.core = i_lookup.core;
+    lookup_tag.vmid   = i_lookup.vmid;
+    lookup_tag.core   = i_lookup.core;
   end
 
   always_comb begin
@@ -184,8 +184,7 @@ module ist_walk_cache_g
   // While a fence runs, a corrected word is dropped rather than used, because the sweep has
   // not yet reached every word that the fence's stored-bit compare may have passed over.
   assign confirm = tag_match(fixed.valid, fixed.level, fixed.tag, s1_tag_r, s1_global_r);
-  assign result_hit = s1_valid_r && s1_hit_r && confirm && !lookup_uncorrectable &&
-      !(lookup_corrected && fence_active);
+  assign result_hit = s1_valid_r && s1_hit_r && confirm && !lookup_uncorrectable && !(lookup_corrected && fence_active);
 
   // A word rewritten since stage 1 read it is left alone, because the repair would undo the
   // newer write
@@ -387,8 +386,8 @@ module ist_walk_cache_g
 
   // Write port per entry: fence invalidation, then fill, then lookup repair
   logic [ENTRIES-1:0] clear;
-  logic [CODE_W-1:0] fill_code;
-  logic [CODE_W-1:0] repair_code;
+  logic [ CODE_W-1:0] fill_code;
+  logic [ CODE_W-1:0] repair_code;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin

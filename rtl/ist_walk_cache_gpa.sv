@@ -36,7 +36,7 @@ module ist_walk_cache_gpa
 
   // Stored word, data bits from ppn upwards, then the check bits
   typedef struct packed {
-    logic [VPN_W-1:0]  gvpn;  // GPA bits 49:12, cleared below the page size
+    logic [VPN_W-1:0]  gvpn;    // GPA bits 49:12, cleared below the page size
     logic              g_mode;
     logic [VMID_W-1:0] vmid;
     logic [CORE_W-1:0] core;
@@ -88,10 +88,10 @@ module ist_walk_cache_gpa
   logic [CHECK_W-1:0] lookup_check;
 
   always_comb begin
-    lookup_tag.gvpn = i_lookup.gvpn;
+    lookup_tag.gvpn   = i_lookup.gvpn;
     lookup_tag.g_mode = i_lookup.g_mode;
-    lookup_tag.vmid = i_lookup.vmid;
-    lookup_tag.core = i_lookup.core;
+    lookup_tag.vmid   = i_lookup.vmid;
+    lookup_tag.core   = i_lookup.core;
   end
 
   always_comb begin
@@ -172,8 +172,7 @@ module ist_walk_cache_gpa
   // hide a leaf from an address fence and still match a lookup, and the sweep may not have
   // reached it yet.
   assign confirm = tag_match(fixed.valid, fixed.size, fixed.tag, s1_tag_r, s1_global_r);
-  assign result_hit = s1_valid_r && s1_hit_r && confirm && !lookup_uncorrectable &&
-      !(lookup_corrected && fence_active);
+  assign result_hit = s1_valid_r && s1_hit_r && confirm && !lookup_uncorrectable && !(lookup_corrected && fence_active);
 
   // A word rewritten since stage 1 read it is left alone, because the repair would undo the
   // newer write
@@ -382,8 +381,8 @@ module ist_walk_cache_gpa
 
   // Write port per entry: fence invalidation, then fill, then lookup repair
   logic [ENTRIES-1:0] clear;
-  logic [CODE_W-1:0] fill_code;
-  logic [CODE_W-1:0] repair_code;
+  logic [ CODE_W-1:0] fill_code;
+  logic [ CODE_W-1:0] repair_code;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -484,8 +483,9 @@ module ist_walk_cache_gpa
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r && s1_hit_r && !lookup_corrected && !lookup_uncorrectable |-> confirm);
   a_fill_base :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fill_valid |-> (i_fill.ppn[VPN_W-1:0] & ~ist_size_mask(i_fill.size)) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_valid |-> (i_fill.ppn[VPN_W-1:0] & ~ist_size_mask(
+      i_fill.size
+  )) == '0);
   a_fence_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fence_start |-> !fence_busy_r);
   a_fence_done :
