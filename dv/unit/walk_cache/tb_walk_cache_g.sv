@@ -291,6 +291,7 @@ module tb_walk_cache_g;
   longint cycle = 0;
   int hits_seen;
   int misses_seen;
+  int gpa_hits_seen;
 
   task automatic check(bit cond, string what);
     checks++;
@@ -431,6 +432,7 @@ module tb_walk_cache_g;
         check(found, $sformatf("%s: hit ppn %h size %0d matches no cached leaf", p_pipe[1].what, p_result.ppn,
                                p_result.size));
         hits_seen++;
+        gpa_hits_seen++;
       end else begin
         check(p_pipe[1].bound == 4, $sformatf("%s: miss while a leaf is cached", p_pipe[1].what));
         misses_seen++;
@@ -1092,6 +1094,7 @@ module tb_walk_cache_g;
     mark_injected = inject;
     hits_seen = 0;
     misses_seen = 0;
+    gpa_hits_seen = 0;
     gpas = wide ? 8 : 2;
     pages = wide ? 64 : 4;
     vmids = wide ? 3 : 2;
@@ -1167,8 +1170,8 @@ module tb_walk_cache_g;
     p_inj.armed = 1'b0;
     wait_fence();
     idle(4);
-    check(hits_seen > cycles / 20 && misses_seen > cycles / 50, $sformatf("hits %0d misses %0d", hits_seen, misses_seen
-          ));
+    check(hits_seen > cycles / 20 && misses_seen > cycles / 50 && gpa_hits_seen > cycles / 100, $sformatf(
+          "hits %0d (GPA %0d) misses %0d", hits_seen, gpa_hits_seen, misses_seen));
     if (inject) begin
       single_reports = 0;
       double_reports = 0;
