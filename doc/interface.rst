@@ -270,18 +270,129 @@ register and a write whose ``pstrb`` is not ``4'hF``, and a faulted write change
 nothing. ``pprot`` is ignored. ``o_irq_ras`` and ``o_irq_shoot`` are level interrupts,
 high while an enabled status bit is set. The registers are listed below.
 
-Errors
-------
+Errors and recovery
+-------------------
 
-Every array is protected, and every entry is a clean copy of memory. An error that
-SEC-DED can correct is used and scrubbed. Any other error drops the entry, and the
-request that found it is served from another level or by a walk, so a request never
-receives a wrong translation because of an error. Each recovery costs at most one walk.
-Software sees each detection in the error log, counters and interrupts, and injects
-errors through the injection registers: the next word written into the chosen array
-instance has the chosen one or two codeword bits inverted. The codeword of each array
-numbers its data bits first and then its check bits; the bit numbers are given with
-each array's injection register.
+Every array is protected, and every entry is a clean copy of memory, so recovery never
+needs more than dropping an entry and walking again. A request never receives a wrong
+translation because of an error, and each recovery costs the request that found the
+error at most one walk. Software sees each detection in the error log, the counters and
+the interrupts, and injects errors through the injection registers: the next word
+written into the chosen array instance has the chosen one or two codeword bits
+inverted. The codeword of each array numbers its data bits first and then its check
+bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Code
+     - Codeword bits
+   * - ITLB, DTLB
+     - SEC-DED check bits, used for detection only
+     - given by the port's entry format
+   * - giant array
+     - SEC-DED
+     - 0 to 142 ``ist_entry_t``, 143 valid, 144 to 152 check bits
+   * - slice
+     - SEC-DED
+     - 0 to 128 the word fields of ``ist_slice_word_t`` below ``scrubbed``, 129
+       ``scrubbed``, 130 valid, 131 to 139 check bits
+   * - first-stage walk cache
+     - SEC-DED
+     - given by the walk cache's entry format
+
+Recovery rules
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detection
+     - What the block does
+     - Counted as
+   * - Uncorrectable error in a slice, giant or walk-cache word, or any error in an L1
+       entry
+     - The entry is dropped. The request that found it is served as if the entry had
+       been absent: by another slice way that hits cleanly, by the slice, or by a walk.
+     - UE, once per detection
+   * - Corrected error
+     - The corrected entry is used, and the word is rewritten with the corrected value
+       (scrubbed). Reads of the word before the scrub lands are not counted again.
+     - CE, once until its scrub lands
+   * - Corrected error in a word that has been scrubbed and not filled since (a stuck
+       bit)
+     - The word is dropped and its location goes on the retire list of its array. The
+       request that found it still uses the corrected entry.
+     - CE
+   * - Corrected error in a slice word whose valid bit is clear
+     - Nothing. The word holds no translation and its next fill rewrites it.
+     - not counted
+   * - CE count reaching THRESHOLD[a]
+     - IRQ_STATUS.THRESHOLD[a] is set. No array is flushed or changed.
+     -
+   * - Walk watchdog expiry
+     - The walk ends (below).
+     - WD_STATUS.COUNT
+   * - AXI SLVERR or DECERR on a page-table read, PMP or PMA denial
+     - Access fault of the request's access type.
+     -
+
+An error in a giant word is found by the slice that the lookup went to. A giant word
+whose corrected value no longer matches the lookup is dropped like an uncorrectable
+one and counted as UE, because its stored tag was what matched. A fence also drops
+every giant and walk-cache word whose check bits show an error, whether it covers the
+word or not.
+
+Walk watchdog
+~~~~~~~~~~~~~
+
+Each walk context counts the cycles of its walk from its last start or restart, and it
+expires at the limit in WD_LIMIT. On expiry the walk ends at once. Every request that
+was merged into it is answered with an access fault of its own access type (cause 1, 5
+or 7), and every request that was waiting for it to end goes back to its slice and is
+served again. A fill that the walk offered in the cycle of the expiry or earlier may
+still land, and it is a correct translation. The context and the AXI IDs of
+its reads stay out of use until every read that the walk issued has returned, so a late
+response can never reach a later walk. That read is dropped when it arrives. Note that
+with memory stalled a new walk may therefore wait for a context until the stalled reads
+of expired walks return.
+
+Retire lists
+~~~~~~~~~~~~
+
+A stuck bit comes back after every scrub, so the block takes the word out of use
+instead of scrubbing it again and again. ist_ras keeps one retire list per array kind,
+each with four entries. An entry names the instance, the index and the way of one word,
+as the error log does (the slice set and way 0 to 7, or the giant-array entry with
+way 0).
+
+* A word is listed when its array reports it stuck. It takes the lowest free entry of
+  its list, and a word that is already listed is not listed twice. At most one word per
+  array kind is listed in a cycle; a second word reported stuck in the same cycle is
+  dropped like any stuck word and is listed the next time it is found.
+* A listed word is never chosen by a fill and never answers a lookup, and errors in it
+  are not reported. A fill that finds every way of its set listed is not written, and
+  the request is answered from its walk all the same.
+* When a word is reported stuck and its list is full, RETIRE_STATUS.OVERFLOW[a] is set
+  and the word is only dropped. It can be filled again, and each time its error comes
+  back after a scrub it is dropped again and its next request walks.
+* Software reads the lists in RETIRE[a][i] and frees an entry by writing one to its
+  VALID bit. The word is then used again from its next fill. A stuck word is listed
+  within four cycles of the read that found it.
+
+In this release the slices and the giant array find stuck words and honour their
+lists. The slices mark each scrubbed word with the ``scrubbed`` bit of the word, which
+every fill clears, and a corrected error in a word with ``scrubbed`` set is a stuck bit.
+The giant array keeps the mark in a flop per entry, and finds a stuck bit in the cycle
+after the scrub, because every entry has its own decoder. The L1s and the walk cache
+report no stuck words, so their lists stay empty. An L1 entry with a stuck bit is
+dropped on each use and its request is served by the slice, and a walk-cache entry with
+a stuck bit is scrubbed on each use.
+
+An injected error is never taken for a stuck bit, because injection only changes a word
+as it is filled and the scrub or drop then removes the error. A run of injections alone
+therefore leaves every retire list empty.
 
 Where requests meet
 -------------------
@@ -316,6 +427,12 @@ Where requests meet
    * - An injected error against traffic
      - The next written word of that instance carries it. The request that reads the
        word gets a correct answer.
+   * - A stuck word found while a fill for its set is in the slice
+     - The fill may still choose the word's way before the list entry lands. That entry
+       is then ignored like any listed word, and the fill's request is answered from its
+       walk.
+   * - Software frees a retire entry while its word is in use
+     - The order is free. The word is a miss until it is filled again.
 
 Bounds
 ------

@@ -135,14 +135,20 @@ Register map
      - reserved for the VMID slot table
      - PSLVERR
      -
-   * - ``0x300`` to ``0x3FC``
-     - reserved for the retire lists and the recovery sequencer
-     - PSLVERR
-     -
+   * - ``0x300``
+     - RETIRE_STATUS
+     - W1C
+     - ``0x00000000``
+   * - ``0x380 + 16a + 4i``
+     - RETIRE[a][i]
+     - RO, W1C
+     - ``0x00000000``
 
 The banks at ``0x080``, ``0x0A0`` and ``0x0C0`` hold one word for each array kind ``a``
 from 0 to 6, numbered as ``ist_array_e``. The eighth word of each bank (``a = 7``) is
-unmapped.
+unmapped. The retire bank at ``0x380`` holds four words for each array kind, entry ``i``
+from 0 to 3, and the words for ``a = 7`` (``0x3F0`` to ``0x3FC``) are unmapped, as are
+``0x304`` to ``0x37C``.
 
 .. list-table::
    :header-rows: 1
@@ -572,3 +578,65 @@ INJ_COUNT[a] (``0x0C0 + 4a``)
      - RO
      - 0
      - injections taken by array ``a``, saturates at ``0xFFFF``
+
+RETIRE_STATUS (``0x300``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 6:0
+     - OVERFLOW[a]
+     - W1C
+     - 0
+     - a word of array ``a`` was reported stuck while its retire list was full
+
+A stuck report in the same cycle as the clearing write keeps the bit set. A word
+reported stuck in cycle ``t`` sets OVERFLOW from cycle ``t + 2``.
+
+RETIRE[a][i] (``0x380 + 16a + 4i``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Entry ``i`` of the retire list of array ``a``. The fields use the layout of
+LOG_LOCATION, so a logged error and its retire entry compare directly. Writes are
+accepted, and only a one in VALID acts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 7:4
+     - INST
+     - RO
+     - 0
+     - instance of the retired word
+   * - 10:8
+     - WAY
+     - RO
+     - 0
+     - way within the set (slices), otherwise 0
+   * - 23:16
+     - INDEX
+     - RO
+     - 0
+     - set or entry index
+   * - 31
+     - VALID
+     - W1C
+     - 0
+     - the entry holds a retired word, and writing one frees it
+
+A freed entry reads zero in VALID from the next access, and its word is used again
+from its next fill. INST, WAY and INDEX keep their values after the entry is freed,
+until the entry is used again. A word reported stuck in cycle ``t`` is in its list from
+cycle ``t + 2``, and the array ignores it from then on. A word that the array has
+already listed is not listed again, and the lowest free entry is always taken first.

@@ -403,6 +403,7 @@ package ist_pkg;
     logic [2:0]       way;
     logic             corrected;
     logic [SYN_W-1:0] syndrome;
+    logic             stuck;      // corrected again after its scrub: retire the word
   } ist_err_t;
 
   typedef struct packed {
@@ -412,6 +413,28 @@ package ist_pkg;
     logic [INJ_BIT_W-1:0] bit0;  // codeword bit: data bits first, then check bits
     logic [INJ_BIT_W-1:0] bit1;
   } ist_inj_t;
+
+  // Retire list of one array kind, kept by ist_ras and read by every instance
+  localparam int RETIRE_ENTRIES = 4;
+
+  typedef struct packed {
+    logic             valid;
+    logic [3:0]       inst;
+    logic [SET_W-1:0] index;
+    logic [2:0]       way;
+  } ist_retire_t;
+
+  typedef ist_retire_t [RETIRE_ENTRIES-1:0] ist_retire_list_t;
+
+  function automatic logic ist_retired(input ist_retire_list_t list, input logic [3:0] inst,
+                                       input logic [SET_W-1:0] index, input logic [2:0] way);
+    logic hit;
+    hit = 1'b0;
+    for (int i = 0; i < RETIRE_ENTRIES; i++) begin
+      if (list[i].valid && (list[i].inst == inst) && (list[i].index == index) && (list[i].way == way)) hit = 1'b1;
+    end
+    return hit;
+  endfunction
 
   // Permission check verdict
   typedef enum logic [1:0] {

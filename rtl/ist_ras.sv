@@ -1,8 +1,9 @@
-// Error logging, correctable-error counters, injection arming and the walk watchdogs.
-// Error reports are registered first, then the first-error log is updated and the
-// per-array hits of the cycle are counted, and the counters add them a cycle later.
-// Injection holds one armed request per array kind until an instance takes it. Every
-// walk context has its own watchdog that restarts with the walk.
+// Error logging, correctable-error counters, retire lists, injection arming and the walk
+// watchdogs. Error reports are registered first, then the first-error log is updated and
+// the per-array hits of the cycle are counted, and the counters add them a cycle later.
+// A report marked stuck puts its word into the retire list of its array, which every
+// instance of that array reads. Injection holds one armed request per array kind until an
+// instance takes it. Every walk context has its own watchdog that restarts with the walk.
 module ist_ras
   import ist_pkg::*;
   import ist_regs_pkg::*;
@@ -15,6 +16,9 @@ module ist_ras
 
     // Error reports
     input ist_err_t i_err[NUM_ERR_SRC],
+
+    // Retire lists
+    output ist_retire_list_t o_retire[NUM_ARRAYS],
 
     // Injection
     output ist_inj_t                  o_inj      [NUM_ARRAYS],
@@ -162,6 +166,66 @@ module ist_ras
     end
   end
 
+  // Retire lists
+  // One stuck word per array enters its list per cycle. Its array has already dropped it,
+  // so a word that loses to another of the same cycle is simply found again later.
+  ist_retire_list_t [NUM_ARRAYS-1:0]                     retire_r;
+  ist_retire_list_t [NUM_ARRAYS-1:0]                     retire_kept;
+  logic             [NUM_ARRAYS-1:0]                     retire_overflow_r;
+  logic             [NUM_ARRAYS-1:0]                     stuck_any;
+  ist_retire_t      [NUM_ARRAYS-1:0]                     stuck_word;
+  logic             [NUM_ARRAYS-1:0]                     stuck_listed;
+  logic             [NUM_ARRAYS-1:0]                     stuck_lost;
+  logic             [NUM_ARRAYS-1:0][RETIRE_ENTRIES-1:0] retire_take;
+
+  always_comb begin
+    for (int a = 0; a < NUM_ARRAYS; a++) begin
+      stuck_any[a]  = 1'b0;
+      stuck_word[a] = '0;
+      for (int s = NUM_ERR_SRC - 1; s >= 0; s--) begin
+        if (err_valid_r[s] && err_r[s].stuck && (int'(err_r[s].array) == a)) begin
+          stuck_any[a] = 1'b1;
+          stuck_word[a].valid = 1'b1;
+          stuck_word[a].inst = err_r[s].inst;
+          stuck_word[a].index = err_r[s].index;
+          stuck_word[a].way = err_r[s].way;
+        end
+      end
+
+      // A clear frees its entry for a word of the same cycle
+      retire_kept[a] = retire_r[a];
+      for (int i = 0; i < RETIRE_ENTRIES; i++) begin
+        if (i_cfg.retire_clear[a][i]) retire_kept[a][i].valid = 1'b0;
+      end
+      stuck_listed[a] = ist_retired(retire_kept[a], stuck_word[a].inst, stuck_word[a].index, stuck_word[a].way);
+
+      retire_take[a] = '0;
+      for (int i = RETIRE_ENTRIES - 1; i >= 0; i--) begin
+        if (!retire_kept[a][i].valid) retire_take[a] = RETIRE_ENTRIES'(1) << i;
+      end
+      if (!stuck_any[a] || stuck_listed[a]) retire_take[a] = '0;
+      stuck_lost[a] = stuck_any[a] && !stuck_listed[a] && (retire_take[a] == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_r <= '0;
+      retire_overflow_r <= '0;
+    end else begin
+      for (int a = 0; a < NUM_ARRAYS; a++) begin
+        for (int i = 0; i < RETIRE_ENTRIES; i++) begin
+          retire_r[a][i] <= retire_take[a][i] ? stuck_word[a] : retire_kept[a][i];
+        end
+        retire_overflow_r[a] <= (retire_overflow_r[a] && !i_cfg.retire_overflow_clear[a]) || stuck_lost[a];
+      end
+    end
+  end
+
+  for (genvar a = 0; a < NUM_ARRAYS; a++) begin : g_retire_out
+    assign o_retire[a] = retire_r[a];
+  end
+
   // Injection
   ist_inj_t [NUM_ARRAYS-1:0]              inj_r;
   logic     [NUM_ARRAYS-1:0][COUNT_W-1:0] inj_count_r;
@@ -283,6 +347,8 @@ module ist_ras
     o_stat.wd_event  = wd_event_r;
     o_stat.wd_count  = wd_count_r;
     o_stat.wd_walk   = wd_walk_r;
+    o_stat.retire = retire_r;
+    o_stat.retire_overflow = retire_overflow_r;
   end
 
   // Invariants
@@ -301,5 +367,30 @@ module ist_ras
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_inj_taken & ~o_stat.inj_pending) == '0);
   a_arm_shows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(inj_arm) & ~o_stat.inj_pending) == '0);
+
+  for (genvar src = 0; src < NUM_ERR_SRC; src++) begin : g_report_checks
+    a_stuck_corrected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) err_valid_r[src] && err_r[src].stuck |-> err_r[src].corrected);
+  end
+
+  for (genvar a = 0; a < NUM_ARRAYS; a++) begin : g_retire_checks
+    logic full;
+
+    always_comb begin
+      full = 1'b1;
+      for (int i = 0; i < RETIRE_ENTRIES; i++) full &= retire_r[a][i].valid;
+    end
+
+    a_lost_when_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stuck_lost[a] |-> full);
+    for (genvar i = 0; i < RETIRE_ENTRIES; i++) begin : g_entry
+      for (genvar j = i + 1; j < RETIRE_ENTRIES; j++) begin : g_other
+        a_listed_once :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n) !(retire_r[a][i].valid && retire_r[a][j].valid &&
+            (retire_r[a][i].inst == retire_r[a][j].inst) && (retire_r[a][i].index == retire_r[a][j].index) &&
+            (retire_r[a][i].way == retire_r[a][j].way)));
+      end
+    end
+  end
 
 endmodule

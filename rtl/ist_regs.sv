@@ -66,6 +66,12 @@ module ist_regs
   localparam int BANK_SEL_W = APB_ADDR_W - BANK_LSB;
   localparam int ARRAY_SEL_W = 3;
 
+  // Retire lists: overflow flags, then one word per list entry, 16 bytes per array kind
+  localparam logic [APB_ADDR_W-1:0] REG_RETIRE_STATUS = 12'h300;
+  localparam logic [APB_ADDR_W-1:0] BANK_RETIRE = 12'h380;
+  localparam int RETIRE_BANK_LSB = 7;
+  localparam int RETIRE_VALID_BIT = 31;
+
   localparam logic [31:0] ID_VALUE = 32'h4953_0100;
 
   // Field positions
@@ -100,6 +106,16 @@ module ist_regs
   assign array_sel = i_apb_paddr[BANK_LSB-1:2];
   assign bank_sel = i_apb_paddr[APB_ADDR_W-1:BANK_LSB];
   assign array_in_range = (32'(array_sel) < NUM_ARRAYS) && (i_apb_paddr[1:0] == 2'b00);
+
+  // Retire entry decode
+  logic retire_sel;
+  logic [ARRAY_SEL_W-1:0] retire_array;
+  logic [1:0] retire_entry;
+
+  assign retire_array = i_apb_paddr[6:4];
+  assign retire_entry = i_apb_paddr[3:2];
+  assign retire_sel = (i_apb_paddr[APB_ADDR_W-1:RETIRE_BANK_LSB] == BANK_RETIRE[APB_ADDR_W-1:RETIRE_BANK_LSB]) &&
+      (32'(retire_array) < NUM_ARRAYS) && (i_apb_paddr[1:0] == 2'b00);
 
   // Register state
   logic global_r;
@@ -186,8 +202,20 @@ module ist_regs
         read_value[INJ_BIT1_LSB+:INJ_BIT_W] = inj_bit1_r;
       end
       REG_INJ_PENDING: read_value[NUM_ARRAYS-1:0] = i_ras_stat.inj_pending;
+      REG_RETIRE_STATUS: begin
+        writable = 1'b1;
+        read_value[NUM_ARRAYS-1:0] = i_ras_stat.retire_overflow;
+      end
       default: begin
         mapped = 1'b0;
+        if (retire_sel) begin
+          mapped = 1'b1;
+          writable = 1'b1;
+          read_value[4+:INST_W] = i_ras_stat.retire[retire_array][retire_entry].inst;
+          read_value[8+:WAY_W] = i_ras_stat.retire[retire_array][retire_entry].way;
+          read_value[16+:SET_W] = i_ras_stat.retire[retire_array][retire_entry].index;
+          read_value[RETIRE_VALID_BIT] = i_ras_stat.retire[retire_array][retire_entry].valid;
+        end
         if (array_in_range) begin
           if (bank_sel == BANK_THRESHOLD[APB_ADDR_W-1:BANK_LSB]) begin
             mapped = 1'b1;
@@ -223,6 +251,8 @@ module ist_regs
   logic write_inj_ctrl;
   logic write_inj_bits;
   logic write_threshold;
+  logic write_retire_status;
+  logic write_retire;
 
   assign write_ctrl = write_ok && (i_apb_paddr == REG_CTRL);
   assign write_irq_status = write_ok && (i_apb_paddr == REG_IRQ_STATUS);
@@ -232,6 +262,8 @@ module ist_regs
   assign write_inj_ctrl = write_ok && (i_apb_paddr == REG_INJ_CTRL);
   assign write_inj_bits = write_ok && (i_apb_paddr == REG_INJ_BITS);
   assign write_threshold = write_ok && (bank_sel == BANK_THRESHOLD[APB_ADDR_W-1:BANK_LSB]);
+  assign write_retire_status = write_ok && (i_apb_paddr == REG_RETIRE_STATUS);
+  assign write_retire = write_ok && retire_sel;
 
   // Control and limits
   always_ff @(posedge i_clk) begin
@@ -307,6 +339,8 @@ module ist_regs
   logic [NUM_ARRAYS-1:0] ce_clear_r;
   logic [NUM_ARRAYS-1:0] ue_clear_r;
   logic [NUM_ARRAYS-1:0] inj_count_clear_r;
+  logic [NUM_ARRAYS-1:0][RETIRE_ENTRIES-1:0] retire_clear_r;
+  logic [NUM_ARRAYS-1:0] retire_overflow_clear_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -316,6 +350,8 @@ module ist_regs
       ce_clear_r <= '0;
       ue_clear_r <= '0;
       inj_count_clear_r <= '0;
+      retire_clear_r <= '0;
+      retire_overflow_clear_r <= '0;
     end else begin
       inj_arm_r <= write_inj_ctrl && i_apb_pwdata[INJ_ARM_BIT];
       log_clear_r <= write_clear && i_apb_pwdata[CLEAR_LOG_BIT];
@@ -323,6 +359,9 @@ module ist_regs
       ce_clear_r <= write_clear ? i_apb_pwdata[CLEAR_CE_LSB+:NUM_ARRAYS] : '0;
       ue_clear_r <= write_clear ? i_apb_pwdata[CLEAR_UE_LSB+:NUM_ARRAYS] : '0;
       inj_count_clear_r <= write_clear ? i_apb_pwdata[CLEAR_INJ_LSB+:NUM_ARRAYS] : '0;
+      retire_clear_r <= '0;
+      if (write_retire) retire_clear_r[retire_array][retire_entry] <= i_apb_pwdata[RETIRE_VALID_BIT];
+      retire_overflow_clear_r <= write_retire_status ? i_apb_pwdata[NUM_ARRAYS-1:0] : '0;
     end
   end
 
@@ -344,6 +383,8 @@ module ist_regs
     o_ras_cfg.ue_clear = ue_clear_r;
     o_ras_cfg.inj_count_clear = inj_count_clear_r;
     o_ras_cfg.wd_clear = wd_clear_r;
+    o_ras_cfg.retire_clear = retire_clear_r;
+    o_ras_cfg.retire_overflow_clear = retire_overflow_clear_r;
   end
 
   // The broadcast queue is not built, so nothing holds it yet
@@ -372,6 +413,6 @@ module ist_regs
       threshold_r
   ) && $stable(
       thr_enable_r
-  ) && !inj_arm_r && !log_clear_r && (ce_clear_r == '0));
+  ) && !inj_arm_r && !log_clear_r && (ce_clear_r == '0) && (retire_clear_r == '0));
 
 endmodule

@@ -18,6 +18,8 @@ package ist_regs_pkg;
     logic [NUM_ARRAYS-1:0]              ue_clear;         // pulses
     logic [NUM_ARRAYS-1:0]              inj_count_clear;  // pulses
     logic                               wd_clear;         // pulse
+    logic [NUM_ARRAYS-1:0][RETIRE_ENTRIES-1:0] retire_clear;           // pulses, one per list entry
+    logic [NUM_ARRAYS-1:0]                     retire_overflow_clear;  // pulses
   } ist_ras_cfg_t;
 
   // State that ist_ras shows to software
@@ -33,6 +35,8 @@ package ist_regs_pkg;
     logic                               wd_event;         // pulse when a walk watchdog expires
     logic [COUNT_W-1:0]                 wd_count;
     logic [WALK_W-1:0]                  wd_walk;          // lowest walk context of the last expiry
+    ist_retire_list_t [NUM_ARRAYS-1:0]  retire;
+    logic [NUM_ARRAYS-1:0]              retire_overflow;
   } ist_ras_stat_t;
 
   // Software controls of ist_shoot

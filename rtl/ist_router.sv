@@ -50,7 +50,8 @@ module ist_router
     input  ist_fence_op_t i_fence_op,
     output logic          o_fence_done,
 
-    // Errors and injection
+    // Errors, retire list and injection
+    input  ist_retire_list_t i_giant_retire,
     output ist_err_t o_giant_err,
     input  ist_inj_t i_giant_inj,
     output logic     o_giant_inj_taken
@@ -137,6 +138,7 @@ module ist_router
       .i_fence_start(i_fence_start),
       .i_fence_op(i_fence_op),
       .o_fence_done(o_fence_done),
+      .i_retire(i_giant_retire),
       .o_err(o_giant_err),
       .i_inj(i_giant_inj),
       .o_inj_taken(o_giant_inj_taken)

@@ -2,7 +2,9 @@
 // Lookups compare the stored bits of every entry with up to one key per slice in the
 // allocation cycle and hand the first match on uncorrected, so the slice confirms it.
 // Every entry has its own decoder, which lets fences drop any word with a check-bit
-// error in one cycle and lets scrubs rewrite a word from its own corrected copy.
+// error in one cycle and lets scrubs rewrite a word from its own corrected copy. A word
+// that still shows an error after its scrub has a stuck bit, so it is dropped and
+// reported stuck, and entries on the retire list are never matched or filled.
 module ist_router_giant
   import ist_pkg::*;
 #(
@@ -36,7 +38,8 @@ module ist_router_giant
     input  ist_fence_op_t i_fence_op,
     output logic          o_fence_done,
 
-    // Errors and injection
+    // Errors, retire list and injection
+    input  ist_retire_list_t i_retire,
     output ist_err_t o_err,
     input  ist_inj_t i_inj,
     output logic     o_inj_taken
@@ -58,6 +61,10 @@ module ist_router_giant
   logic       [GIANT_ENTRIES-1:0] word_error;
   logic       [GIANT_ENTRIES-1:0] word_bad;
   logic       [GIANT_ENTRIES-1:0] unused_corrected;
+  logic       [GIANT_ENTRIES-1:0] retired;
+  logic       [GIANT_ENTRIES-1:0] scrubbed_r;
+  logic       [GIANT_ENTRIES-1:0] scrubbed_nxt;
+  logic       [GIANT_ENTRIES-1:0] stuck;
 
   // Fence, fill, repair and report state
   logic                           fence_busy_r;
@@ -66,6 +73,8 @@ module ist_router_giant
   logic       [GIANT_ENTRIES-1:0] fill_overlap;
   logic       [GIANT_ENTRIES-1:0] fill_free;
   logic       [        IDX_W-1:0] fill_idx;
+  logic                           fill_room;
+  logic                           fill_write;
   logic       [        IDX_W-1:0] plru_victim;
   logic       [ GIANT_DATA_W-1:0] fill_data;
   logic       [GIANT_CHECK_W-1:0] fill_check;
@@ -84,6 +93,8 @@ module ist_router_giant
   logic       [GIANT_ENTRIES-1:0] report_pend_nxt;
   logic       [GIANT_ENTRIES-1:0] report_corr_r;
   logic       [GIANT_ENTRIES-1:0] report_corr_nxt;
+  logic       [GIANT_ENTRIES-1:0] report_stuck_r;
+  logic       [GIANT_ENTRIES-1:0] report_stuck_nxt;
   logic       [        SYN_W-1:0] report_syn_r     [GIANT_ENTRIES];
   logic       [        SYN_W-1:0] report_syn_nxt   [GIANT_ENTRIES];
   logic       [GIANT_ENTRIES-1:0] report_pick;
@@ -128,6 +139,8 @@ module ist_router_giant
     );
 
     assign word_error[e] = syndrome[e] != '0;
+    assign retired[e] = ist_retired(i_retire, 4'd0, SET_W'(e), 3'd0);
+    assign stuck[e] = scrubbed_r[e] && word_error[e] && !word_bad[e] && !retired[e];
   end
 
   // Lookups on stored bits
@@ -138,7 +151,7 @@ module ist_router_giant
       o_lookup_data[s]  = '0;
       o_lookup_check[s] = '0;
       for (int e = GIANT_ENTRIES - 1; e >= 0; e--) begin
-        if (stored_valid[e] && ist_key_match(
+        if (stored_valid[e] && !retired[e] && ist_key_match(
                 stored_entry[e], i_lookup_key[s], i_global_mode, 1'b0
             )) begin
           o_lookup_hit[s]   = 1'b1;
@@ -165,16 +178,24 @@ module ist_router_giant
 
   assign o_fence_done = fence_busy_r;
 
-  // Fill placement: overlapping words go, then a free word or the victim
+  // Fill placement: overlapping words go, then a free word or the victim, never a retired
+  // entry. With every entry retired the fill is taken and not written.
   assign fill_blocked = i_fence_start || fence_busy_r;
   assign o_fill_taken = i_fill_valid && !fill_blocked;
+  assign fill_room = retired != '1;
+  assign fill_write = o_fill_taken && fill_room;
 
   always_comb begin
     for (int e = 0; e < GIANT_ENTRIES; e++) begin
       fill_overlap[e] = stored_valid[e] && keys_overlap(stored_entry[e], i_fill, i_global_mode);
-      fill_free[e] = !stored_valid[e] || fill_overlap[e];
+      fill_free[e] = (!stored_valid[e] || fill_overlap[e]) && !retired[e];
     end
     fill_idx = plru_victim;
+    if (retired[plru_victim]) begin
+      for (int e = GIANT_ENTRIES - 1; e >= 0; e--) begin
+        if (!retired[e]) fill_idx = IDX_W'(e);
+      end
+    end
     for (int e = GIANT_ENTRIES - 1; e >= 0; e--) begin
       if (fill_free[e]) fill_idx = IDX_W'(e);
     end
@@ -200,7 +221,7 @@ module ist_router_giant
   end
 
   assign fill_data   = {1'b1, i_fill} ^ inj_mask[GIANT_DATA_W-1:0];
-  assign o_inj_taken = o_fill_taken && inj_here;
+  assign o_inj_taken = fill_write && inj_here;
 
   // Repairs from the slices. Drops always land, because a dropped word is never needed.
   always_comb begin
@@ -248,21 +269,25 @@ module ist_router_giant
     for (int e = 0; e < GIANT_ENTRIES; e++) begin
       data_nxt[e] = data_r[e];
       check_nxt[e] = check_r[e];
+      scrubbed_nxt[e] = scrubbed_r[e];
       scrub_pend_nxt[e] = scrub_pend_r[e] && !scrub_pick[e];
       if (fix_scrub[e] && word_error[e] && !fix_drop[e]) scrub_pend_nxt[e] = 1'b1;
 
-      if (o_fill_taken && (32'(fill_idx) == e)) begin
+      if (fill_write && (32'(fill_idx) == e)) begin
         data_nxt[e] = fill_data;
         check_nxt[e] = fill_check ^ inj_mask[CODE_W-1:GIANT_DATA_W];
         scrub_pend_nxt[e] = 1'b0;
+        scrubbed_nxt[e] = 1'b0;
       end else if (fence_drop[e] || fix_drop[e] || (o_fill_taken && fill_overlap[e]) ||
-                   (scrub_pick[e] && word_bad[e])) begin
+                   (scrub_pick[e] && word_bad[e]) || stuck[e]) begin
         data_nxt[e] = '0;
         check_nxt[e] = '0;
         scrub_pend_nxt[e] = 1'b0;
+        scrubbed_nxt[e] = 1'b0;
       end else if (scrub_pick[e] && word_error[e]) begin
         data_nxt[e]  = scrub_data;
         check_nxt[e] = scrub_check;
+        scrubbed_nxt[e] = 1'b1;
       end
     end
   end
@@ -274,19 +299,24 @@ module ist_router_giant
         check_r[e] <= '0;
       end
       scrub_pend_r <= '0;
+      scrubbed_r <= '0;
     end else begin
       data_r <= data_nxt;
       check_r <= check_nxt;
       scrub_pend_r <= scrub_pend_nxt;
+      scrubbed_r <= scrubbed_nxt;
     end
   end
 
   // Error reports. A fix counts only while the word still shows an error, and a corrected
   // word counts once until its scrub lands. Reports for one entry that meet before the
-  // first has left are merged, with a drop winning.
+  // first has left are merged, with a drop winning over a plain correction. A retired
+  // entry reports nothing.
   always_comb begin
     for (int e = 0; e < GIANT_ENTRIES; e++) begin
       report_new[e] = word_error[e] && (fix_drop[e] || (fix_scrub[e] && !scrub_pend_r[e]));
+      if (stuck[e]) report_new[e] = 1'b1;
+      if (retired[e]) report_new[e] = 1'b0;
     end
 
     report_pick = '0;
@@ -302,6 +332,7 @@ module ist_router_giant
         err_nxt.index = SET_W'(e);
         err_nxt.corrected = report_corr_r[e];
         err_nxt.syndrome = report_syn_r[e];
+        err_nxt.stuck = report_stuck_r[e];
       end
     end
 
@@ -309,11 +340,19 @@ module ist_router_giant
       report_pend_nxt[e] = report_pend_r[e] && !report_pick[e];
       report_corr_nxt[e] = report_corr_r[e];
       report_syn_nxt[e]  = report_syn_r[e];
+      report_stuck_nxt[e] = report_stuck_r[e];
       if (report_new[e]) begin
-        if (!report_pend_nxt[e]) begin
-          report_corr_nxt[e] = !fix_drop[e];
-          report_syn_nxt[e]  = fix_syndrome[e];
-        end else if (fix_drop[e] && report_corr_r[e]) begin
+        if (stuck[e]) begin
+          if (!report_pend_nxt[e] || report_corr_r[e]) begin
+            report_corr_nxt[e]  = 1'b1;
+            report_stuck_nxt[e] = 1'b1;
+            report_syn_nxt[e]   = SYN_W'(syndrome[e]);
+          end
+        end else if (!report_pend_nxt[e]) begin
+          report_corr_nxt[e]  = !fix_drop[e];
+          report_syn_nxt[e]   = fix_syndrome[e];
+          report_stuck_nxt[e] = 1'b0;
+        end else if (fix_drop[e] && report_corr_r[e] && !report_stuck_r[e]) begin
           report_corr_nxt[e] = 1'b0;
           report_syn_nxt[e]  = fix_syndrome[e];
         end
@@ -333,8 +372,9 @@ module ist_router_giant
   end
 
   always_ff @(posedge i_clk) begin
-    report_corr_r <= report_corr_nxt;
-    report_syn_r  <= report_syn_nxt;
+    report_corr_r  <= report_corr_nxt;
+    report_syn_r   <= report_syn_nxt;
+    report_stuck_r <= report_stuck_nxt;
   end
 
   assign o_err = err_r;
@@ -382,9 +422,13 @@ module ist_router_giant
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_busy_r |-> !o_fill_taken);
   a_fill_lands :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fill_taken && !inj_here |=> stored_valid[$past(
+      fill_write && !inj_here |=> stored_valid[$past(
       fill_idx
   )]);
+  a_fill_not_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_write |-> !retired[fill_idx]);
+  a_stuck_report_corrected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_r.valid && err_r.stuck |-> err_r.corrected);
   a_fence_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_busy_r |=> (stored_valid & $past(
       fence_drop
@@ -394,6 +438,9 @@ module ist_router_giant
     a_fix_index :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_fix_valid[s] |-> 32'(i_fix[s].idx) < GIANT_ENTRIES);
+    a_no_retired_hit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_lookup_hit[s] |-> !retired[o_lookup_idx[s][IDX_W-1:0]]);
   end
 
   if (GIANT_ENTRIES > (1 << GIANT_W) || GIANT_ENTRIES < 2) begin : g_bad_size

@@ -3,6 +3,8 @@
 // fence, fill, scrub and drop, or a probe, in that order, and reads or writes the ways.
 // ist_slice_lookup corrects and compares the words in S2 and S3. A probe is accepted only
 // when no write is due and both output queues have room for its outcome, so no stage stalls.
+// A word whose corrected error comes back after its scrub is dropped and reported stuck,
+// and the ways that ist_ras then lists as retired are never filled or hit.
 module ist_slice
   import ist_pkg::*;
   import ist_slice_pkg::*;
@@ -45,7 +47,8 @@ module ist_slice
     input  ist_fence_op_t i_fence_op,
     output logic          o_fence_done,
 
-    // Errors and injection
+    // Errors, retire list and injection
+    input  ist_retire_list_t i_retire,
     output ist_err_t o_err,
     input  ist_inj_t i_inj,
     output logic     o_inj_taken
@@ -105,6 +108,8 @@ module ist_slice
   fill_state_e                                                fill_state_r;
   ist_entry_t                                                 fill_r;
   logic             [                  WAY_W-1:0]             fill_way_r;
+  logic                                                       fill_placed_r;
+  logic                                                       fill_placed;
   logic             [                   WAYS-1:0]             fill_kill_r;
   logic             [                   WAYS-1:0]             fill_kill;
   ist_slice_word_t                                            fill_word;
@@ -163,6 +168,7 @@ module ist_slice
   logic             [                  WAY_W-1:0]             err_way;
   logic             [                  IDX_W-1:0]             err_set;
   logic                                                       err_corrected;
+  logic                                                       err_stuck;
   logic             [           WORD_CHECK_W-1:0]             err_syndrome;
   ist_slice_word_t                                            err_word;
   logic                                                       fill_done;
@@ -276,7 +282,7 @@ module ist_slice
       S1_FILL_WR: begin
         wr_valid = 1'b1;
         wr_addr  = {2{fill_set}};
-        wr_mask  = (WAYS'(1) << fill_way_r) | fill_kill_r;
+        wr_mask  = (WAYS'(fill_placed_r) << fill_way_r) | fill_kill_r;
         wr_word  = fill_word;
       end
       S1_FILL_RD: begin
@@ -309,7 +315,7 @@ module ist_slice
       .o_check(wr_check)
   );
 
-  assign inj_take = (s1_op == S1_FILL_WR) && i_inj.armed && (32'(i_inj.inst) == SLICE_ID);
+  assign inj_take = (s1_op == S1_FILL_WR) && fill_placed_r && i_inj.armed && (32'(i_inj.inst) == SLICE_ID);
   assign inj_flip = (CODE_W'(1) << i_inj.bit0) | (i_inj.two ? (CODE_W'(1) << i_inj.bit1) : '0);
   assign wr_code  = {wr_check, wr_word} ^ (inj_take ? inj_flip : '0);
   assign wr_zero  = (s1_op == S1_FILL_WR) ? fill_kill_r : '0;
@@ -333,12 +339,14 @@ module ist_slice
 
   // S2 and S3
   ist_slice_lookup #(
+      .SLICE_ID(SLICE_ID),
       .NUM_SETS(NUM_SETS),
       .IDX_W(IDX_W)
   ) u_lookup (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_global_mode(i_global_mode),
+      .i_retire(i_retire),
       .i_rd_valid(rd_valid),
       .i_rd_kind(rd_kind),
       .i_rd_addr(rd_addr),
@@ -362,9 +370,11 @@ module ist_slice
       .o_err_way(err_way),
       .o_err_set(err_set),
       .o_err_corrected(err_corrected),
+      .o_err_stuck(err_stuck),
       .o_err_syndrome(err_syndrome),
       .o_err_word(err_word),
       .o_fill_done(fill_done),
+      .o_fill_placed(fill_placed),
       .o_fill_way(fill_way),
       .o_fill_kill(fill_kill),
       .o_fence_wr_valid(fence_wr_valid),
@@ -406,8 +416,9 @@ module ist_slice
   always_ff @(posedge i_clk) begin
     if (fill_accept) fill_r <= i_fill;
     if (fill_done) begin
-      fill_way_r  <= fill_way;
-      fill_kill_r <= fill_kill;
+      fill_way_r    <= fill_way;
+      fill_placed_r <= fill_placed;
+      fill_kill_r   <= fill_kill;
     end
   end
 
@@ -507,8 +518,9 @@ module ist_slice
     if (repair_push) begin
       repair_way_r[repair_slot]  <= err_way;
       repair_set_r[repair_slot]  <= err_set;
-      repair_drop_r[repair_slot] <= !err_corrected;
+      repair_drop_r[repair_slot] <= !err_corrected || err_stuck;
       repair_word_r[repair_slot] <= err_word;
+      repair_word_r[repair_slot].scrubbed <= 1'b1;
     end
   end
 
@@ -572,6 +584,7 @@ module ist_slice
       err_r.way         <= err_way;
       err_r.corrected   <= err_corrected;
       err_r.syndrome    <= SYN_W'(err_syndrome);
+      err_r.stuck       <= err_stuck;
       giant_fix_valid_r <= giant_fix_valid;
       inj_taken_r       <= inj_take;
     end

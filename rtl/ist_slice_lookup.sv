@@ -3,17 +3,20 @@
 // compares the corrected words and produces the outcome of the read: the hit or miss of
 // a probe, the way that a fill overwrites, or the words that a fence invalidates. It also
 // names the first error found, for the caller to report and repair, and keeps the
-// per-set pseudo-LRU.
+// per-set pseudo-LRU. Ways named in the slice's retire list are left out of every hit,
+// error report and fill choice.
 module ist_slice_lookup
   import ist_pkg::*;
   import ist_slice_pkg::*;
 #(
+    parameter int SLICE_ID = 0,
     parameter int NUM_SETS = 256,
     parameter int IDX_W = $clog2(NUM_SETS)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_global_mode,
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_global_mode,
+    input ist_retire_list_t i_retire,
 
     // Read issued in S1
     input logic                                   i_rd_valid,
@@ -51,11 +54,13 @@ module ist_slice_lookup
     output logic            [       WAY_W-1:0] o_err_way,
     output logic            [       IDX_W-1:0] o_err_set,
     output logic                               o_err_corrected,
+    output logic                               o_err_stuck,
     output logic            [WORD_CHECK_W-1:0] o_err_syndrome,
     output ist_slice_word_t                    o_err_word,
 
     // Fill placement
     output logic             o_fill_done,
+    output logic             o_fill_placed,
     output logic [WAY_W-1:0] o_fill_way,
     output logic [ WAYS-1:0] o_fill_kill,
 
@@ -86,6 +91,7 @@ module ist_slice_lookup
   logic             [         WAYS-1:0]                   s3_unc_r;
   logic             [         WAYS-1:0][WORD_CHECK_W-1:0] s3_syn_r;
   logic             [         WAYS-1:0]                   s3_hazard_r;
+  logic             [         WAYS-1:0]                   s3_retired_r;
   logic             [ GIANT_DATA_W-1:0]                   s3_giant_data_r;
   logic                                                   s3_giant_corr_r;
   logic                                                   s3_giant_unc_r;
@@ -104,6 +110,7 @@ module ist_slice_lookup
   logic                                                   giant_dec_corr;
   logic                                                   giant_dec_unc;
   logic             [         WAYS-1:0]                   s2_write_hit;
+  logic             [         WAYS-1:0]                   s2_retired;
 
   // S3 compare
   logic             [         WAYS-1:0]                   s3_write_hit;
@@ -118,6 +125,9 @@ module ist_slice_lookup
   logic             [         WAYS-1:0]                   err_cand;
   logic             [   GROUP_WAYS-1:0]                   fill_match;
   logic             [   GROUP_WAYS-1:0]                   fill_free;
+  logic             [   GROUP_WAYS-1:0]                   fill_usable;
+  logic             [   GROUP_WAYS-1:0]                   fill_spare;
+  logic             [              1:0]                   fill_victim;
   logic             [              1:0]                   fill_pick;
   logic                                                   s3_probe;
   logic                                                   s3_fill;
@@ -179,6 +189,10 @@ module ist_slice_lookup
 
   assign s2_write_hit = write_hits(s2_addr_r);
 
+  for (genvar w = 0; w < WAYS; w++) begin : g_retired
+    assign s2_retired[w] = ist_retired(i_retire, 4'(SLICE_ID), SET_W'(s2_addr_r[w/GROUP_WAYS]), 3'(w));
+  end
+
   // S2 to S3
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s3_valid_r <= 1'b0;
@@ -198,6 +212,7 @@ module ist_slice_lookup
       s3_unc_r        <= dec_unc & s2_en_r;
       s3_syn_r        <= dec_syn;
       s3_hazard_r     <= s2_write_hit;
+      s3_retired_r    <= s2_retired;
       s3_giant_data_r <= giant_dec_data;
       s3_giant_corr_r <= giant_dec_corr;
       s3_giant_unc_r  <= giant_dec_unc;
@@ -216,7 +231,7 @@ module ist_slice_lookup
   // Probe compare
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      clean_hit[w] = s3_en_r[w] && !s3_unc_r[w] && s3_word_r[w].valid &&
+      clean_hit[w] = s3_en_r[w] && !s3_unc_r[w] && !s3_retired_r[w] && s3_word_r[w].valid &&
           ist_key_match(ist_slice_entry_of(s3_word_r[w]), s3_probe_r.key, i_global_mode, 1'b1);
     end
   end
@@ -256,30 +271,41 @@ module ist_slice_lookup
   assign o_giant_fix.idx = s3_giant_idx_r;
   assign o_giant_fix.syndrome = SYN_W'(s3_giant_syn_r);
 
-  // Fill placement in its own group: a word it replaces, a free way, or the victim
+  // Fill placement in its own group: a word it replaces, a free way, or the victim, never
+  // a retired way. A matching word in a retired way is still written invalid, so that no
+  // key ever finds two words once software clears the list.
   always_comb begin
     for (int i = 0; i < GROUP_WAYS; i++) begin
       fill_match[i] = !s3_unc_r[{i_fill_group, 2'(i)}] && s3_word_r[{i_fill_group, 2'(i)}].valid &&
           ist_slice_overlap(s3_word_r[{i_fill_group, 2'(i)}], i_fill_word, i_global_mode);
       fill_free[i] = s3_unc_r[{i_fill_group, 2'(i)}] || !s3_word_r[{i_fill_group, 2'(i)}].valid;
+      fill_usable[i] = !s3_retired_r[{i_fill_group, 2'(i)}];
     end
   end
 
   always_comb begin
-    fill_pick = ist_slice_plru_victim(plru_r[i_fill_group][s3_addr_r[i_fill_group]]);
-    for (int i = GROUP_WAYS - 1; i >= 0; i--) begin
-      if (fill_free[i]) fill_pick = 2'(i);
+    fill_victim = ist_slice_plru_victim(plru_r[i_fill_group][s3_addr_r[i_fill_group]]);
+    fill_pick = fill_victim;
+    if (!fill_usable[fill_victim]) begin
+      for (int i = GROUP_WAYS - 1; i >= 0; i--) begin
+        if (fill_usable[i]) fill_pick = 2'(i);
+      end
     end
     for (int i = GROUP_WAYS - 1; i >= 0; i--) begin
-      if (fill_match[i]) fill_pick = 2'(i);
+      if (fill_free[i] && fill_usable[i]) fill_pick = 2'(i);
+    end
+    for (int i = GROUP_WAYS - 1; i >= 0; i--) begin
+      if (fill_match[i] && fill_usable[i]) fill_pick = 2'(i);
     end
   end
 
-  // Every other word that shares a key with the fill is written invalid with it
+  // Every other word that shares a key with the fill is written invalid with it. With
+  // every way of the set retired the fill is not written at all.
   assign o_fill_done = s3_fill;
+  assign o_fill_placed = fill_usable != '0;
   assign o_fill_way = {i_fill_group, fill_pick};
-  assign o_fill_kill = i_fill_group ? {fill_match & ~(GROUP_WAYS'(1) << fill_pick), {GROUP_WAYS{1'b0}}} :
-      {{GROUP_WAYS{1'b0}}, fill_match & ~(GROUP_WAYS'(1) << fill_pick)};
+  assign fill_spare = fill_match & ~(GROUP_WAYS'(o_fill_placed) << fill_pick);
+  assign o_fill_kill = i_fill_group ? {fill_spare, {GROUP_WAYS{1'b0}}} : {{GROUP_WAYS{1'b0}}, fill_spare};
 
   // Fence: covered words and every uncorrectable word
   always_comb begin
@@ -295,11 +321,14 @@ module ist_slice_lookup
   assign o_fence_wr_mask  = covered;
   assign o_fence_rd_busy  = (s2_valid_r && (s2_kind_r == RD_FENCE)) || s3_fence;
 
-  // First error. A fence reports only the words that it invalidates.
+  // First error. A fence reports only the words that it invalidates. A corrected invalid
+  // word is left alone, because it holds nothing and its next fill rewrites it, and that
+  // keeps a stuck bit in a dropped word from reporting on every read.
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       if (s3_fence) err_cand[w] = covered[w] && (s3_corr_r[w] || s3_unc_r[w]);
-      else err_cand[w] = s3_valid_r && (s3_corr_r[w] || s3_unc_r[w]) && !hazard[w];
+      else err_cand[w] = s3_valid_r && (s3_unc_r[w] || (s3_corr_r[w] && s3_word_r[w].valid)) && !hazard[w];
+      if (s3_retired_r[w]) err_cand[w] = 1'b0;
     end
   end
 
@@ -314,6 +343,7 @@ module ist_slice_lookup
   assign o_err_repair = !s3_fence;
   assign o_err_set = s3_addr_r[o_err_way[WAY_W-1]];
   assign o_err_corrected = !s3_unc_r[o_err_way];
+  assign o_err_stuck = o_err_corrected && s3_word_r[o_err_way].scrubbed;
   assign o_err_syndrome = s3_syn_r[o_err_way];
   assign o_err_word = s3_word_r[o_err_way];
 
@@ -348,6 +378,11 @@ module ist_slice_lookup
   a_force_walk_misses :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_probe && s3_probe_r.force_walk |-> o_miss_push);
+  a_no_retired_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (clean_hit & s3_retired_r) == '0);
+  a_fill_not_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_fill && o_fill_placed |-> !s3_retired_r[o_fill_way]);
   a_fill_in_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_fill |-> (i_fill_group ? s3_en_r[GROUP_WAYS-1:0] : s3_en_r[WAYS-1:GROUP_WAYS]) == '0);

@@ -7,9 +7,11 @@ package ist_slice_pkg;
   localparam int WAY_W = 3;
 
   // One way of one set. The VMID is held as its slot. size is SZ_4K or SZ_2M, and a
-  // NAPOT piece is kept at SZ_4K with napot set.
+  // NAPOT piece is kept at SZ_4K with napot set. A scrub writes scrubbed set and a fill
+  // writes it clear, so a corrected error in a scrubbed word marks a stuck bit.
   typedef struct packed {
     logic              valid;
+    logic              scrubbed;
     logic [VPN_W-1:0]  vpn;
     logic [PPN_W-1:0]  ppn;
     ist_size_e         size;
@@ -53,6 +55,7 @@ package ist_slice_pkg;
   function automatic ist_slice_word_t ist_slice_word_of(input ist_entry_t e);
     ist_slice_word_t w;
     w.valid = 1'b1;
+    w.scrubbed = 1'b0;
     w.vpn = e.vpn;
     w.ppn = e.ppn;
     w.size = (e.size == SZ_2M) ? SZ_2M : SZ_4K;

@@ -184,6 +184,7 @@ module ist_top
   // Errors and injection
   ist_err_t err[NUM_ERR_SRC];
   ist_inj_t inj[NUM_ARRAYS];
+  ist_retire_list_t retire[NUM_ARRAYS];
   logic [NUM_ERR_SRC-1:0] inj_taken_src;
   logic [NUM_ARRAYS-1:0] inj_taken;
 
@@ -266,6 +267,7 @@ module ist_top
       .i_fence_start(array_fence_start),
       .i_fence_op(fence_op),
       .o_fence_done(giant_fence_done),
+      .i_giant_retire(retire[ARR_GIANT]),
       .o_giant_err(err[ERR_GIANT]),
       .i_giant_inj(inj[ARR_GIANT]),
       .o_giant_inj_taken(inj_taken_src[ERR_GIANT])
@@ -299,6 +301,7 @@ module ist_top
         .i_fence_start(array_fence_start),
         .i_fence_op(fence_op),
         .o_fence_done(slice_fence_done[s]),
+        .i_retire(retire[ARR_SLICE]),
         .o_err(err[ERR_SLICE0+s]),
         .i_inj(inj[ARR_SLICE]),
         .o_inj_taken(inj_taken_src[ERR_SLICE0+s])
@@ -495,6 +498,7 @@ module ist_top
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_err(err),
+      .o_retire(retire),
       .o_inj(inj),
       .i_inj_taken(inj_taken),
       .i_walk_active(walk_active),

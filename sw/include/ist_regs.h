@@ -32,11 +32,13 @@
 #define IST_REG_THRESHOLD(a) (0x080u + 4u * (a))
 #define IST_REG_ERR_COUNT(a) (0x0A0u + 4u * (a))
 #define IST_REG_INJ_COUNT(a) (0x0C0u + 4u * (a))
+#define IST_REG_RETIRE_STATUS 0x300u
+#define IST_REG_RETIRE(a, i) (0x380u + 16u * (a) + 4u * (i))
+#define IST_RETIRE_ENTRIES 4u
 
 /* Reserved ranges, PSLVERR in this release */
 #define IST_REG_BCAST_BASE 0x100u
 #define IST_REG_VMID_SLOT_BASE 0x200u
-#define IST_REG_RETIRE_BASE 0x300u
 
 /* ID */
 #define IST_ID_VALUE 0x49530100u
@@ -155,5 +157,20 @@
 /* INJ_COUNT[a] */
 #define IST_INJ_COUNT_SHIFT 0u
 #define IST_INJ_COUNT_MASK 0x0000FFFFu
+
+/* RETIRE_STATUS */
+#define IST_RETIRE_STATUS_OVERFLOW_SHIFT 0u
+#define IST_RETIRE_STATUS_OVERFLOW_MASK 0x0000007Fu
+#define IST_RETIRE_STATUS_OVERFLOW(a) (1u << (a))
+
+/* RETIRE[a][i] */
+#define IST_RETIRE_INST_SHIFT 4u
+#define IST_RETIRE_INST_MASK 0x000000F0u
+#define IST_RETIRE_WAY_SHIFT 8u
+#define IST_RETIRE_WAY_MASK 0x00000700u
+#define IST_RETIRE_INDEX_SHIFT 16u
+#define IST_RETIRE_INDEX_MASK 0x00FF0000u
+#define IST_RETIRE_VALID_SHIFT 31u
+#define IST_RETIRE_VALID_MASK 0x80000000u
 
 #endif

@@ -35,6 +35,11 @@ module tb_regs;
   function automatic logic [11:0] err_count_reg(input int a);
     return 12'(12'h0A0 + 4 * a);
   endfunction
+  // Retire lists: nothing here reports a stuck word, so they stay empty
+  function automatic bit retire_reg(input logic [11:0] addr);
+    return (addr == 12'h300) || ((addr >= 12'h380) && (addr < 12'h3F0) && (addr[1:0] == 2'b00));
+  endfunction
+
   function automatic logic [11:0] inj_count_reg(input int a);
     return 12'(12'h0C0 + 4 * a);
   endfunction
@@ -197,7 +202,7 @@ module tb_regs;
     for (int a = 0; a < NUM_ARRAYS; a++) begin
       if (addr == threshold_reg(a) || addr == err_count_reg(a) || addr == inj_count_reg(a)) return 1'b1;
     end
-    return 1'b0;
+    return retire_reg(addr);
   endfunction
 
   function automatic bit model_writable(input logic [11:0] addr);
@@ -206,7 +211,7 @@ module tb_regs;
       default: ;
     endcase
     for (int a = 0; a < NUM_ARRAYS; a++) if (addr == threshold_reg(a)) return 1'b1;
-    return 1'b0;
+    return retire_reg(addr);
   endfunction
 
   function automatic logic [31:0] model_read(input logic [11:0] addr);
@@ -411,6 +416,7 @@ module tb_regs;
     e.way = 3'($urandom);
     e.corrected = corrected;
     e.syndrome = 10'($urandom);
+    e.stuck = 1'b0;
     return e;
   endfunction
 
@@ -663,7 +669,9 @@ module tb_regs;
         12'h1FC,
         12'h200,
         12'h2FC,
-        12'h300,
+        12'h304,
+        12'h37C,
+        12'h3F0,
         12'h3FC,
         12'h400,
         12'hFFC,

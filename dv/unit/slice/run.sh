@@ -38,6 +38,7 @@ tests=(
   "slice_scrub_behind_fill 16 1" "slice_scrub_behind_fill 256 1"
   "slice_outcome_queue_full 16 1" "slice_outcome_queue_full 16 2"
   "reset_mid 16 7" "reset_mid 256 8"
+  "stuck_retire 16 1" "stuck_retire 256 1"
   "random 16 1" "random 16 2" "random 256 3"
   "random_reset 16 4" "random_reset 256 5"
 )

@@ -11,9 +11,9 @@ module tb_slice
   localparam int WATCHDOG = 200000;
   localparam int PROBE_LIMIT = 4000;
 
-  // Codeword layout of a slice word, from the word fields: valid, vpn, ppn, size,
+  // Codeword layout of a slice word, from the word fields: valid, scrubbed, vpn, ppn, size,
   // leaf_size, napot, stage, s_mode, g_mode, asid, glob, slot, core, perm, gperm, pbmt
-  localparam int SLICE_WORD_W = 1 + VPN_W + PPN_W + 3 + 3 + 1 + 2 + 1 + 1 + ASID_W + 1 + SLOT_W +
+  localparam int SLICE_WORD_W = 1 + 1 + VPN_W + PPN_W + 3 + 3 + 1 + 2 + 1 + 1 + ASID_W + 1 + SLOT_W +
       CORE_W + 5 + 4 + 2;
   localparam int SLICE_CODE_W = SLICE_WORD_W + ist_ecc_check_w(SLICE_WORD_W);
 
@@ -43,6 +43,7 @@ module tb_slice
   ist_err_t         err;
   ist_inj_t         inj;
   logic             inj_taken;
+  ist_retire_list_t retire;
 
   ist_slice #(
       .SLICE_ID(SLICE_ID),
@@ -70,6 +71,7 @@ module tb_slice
       .i_fence_start(fence_start),
       .i_fence_op(fence_op),
       .o_fence_done(fence_done),
+      .i_retire(retire),
       .o_err(err),
       .i_inj(inj),
       .o_inj_taken(inj_taken)
@@ -680,7 +682,12 @@ module tb_slice
         end
       end
     end
-    if (rst_n && err.valid) m.check_report(err);
+    if (rst_n && err.valid) begin
+      if (stuck_on && int'(err.index) == stuck_set && int'(err.way) == stuck_way) stuck_reports.push_back(err);
+      else m.check_report(err);
+      if (err.stuck && !(stuck_on && int'(err.index) == stuck_set && int'(err.way) == stuck_way))
+        m.fail("stuck report for a word without a stuck bit");
+    end
     if (rst_n && fence_done) begin
       if (!fence_running || fence_dones > 0) m.fail("o_fence_done without a running fence");
       else if (m.cyc == fence_t_start) m.fail("o_fence_done in the cycle of the start");
@@ -692,6 +699,46 @@ module tb_slice
     end
     if (rst_n && (probe_ready || fill_ready) && !init_done) m.fail("ready before initialization");
   endtask
+
+  // Stuck cell: one bit of one way and set is put back to its stuck value after every
+  // clock edge, so every read sees it whatever was written
+  bit       stuck_on = 0;
+  int       stuck_way;
+  int       stuck_set;
+  int       stuck_bit;
+  bit       stuck_value;
+  ist_err_t stuck_reports[$];
+
+  task automatic put_cell(input int way, input int set, input int b, input bit value);
+    case (way)
+      0: u_dut.g_way[0].u_ram.mem[set][b] = value;
+      1: u_dut.g_way[1].u_ram.mem[set][b] = value;
+      2: u_dut.g_way[2].u_ram.mem[set][b] = value;
+      3: u_dut.g_way[3].u_ram.mem[set][b] = value;
+      4: u_dut.g_way[4].u_ram.mem[set][b] = value;
+      5: u_dut.g_way[5].u_ram.mem[set][b] = value;
+      6: u_dut.g_way[6].u_ram.mem[set][b] = value;
+      default: u_dut.g_way[7].u_ram.mem[set][b] = value;
+    endcase
+  endtask
+
+  function automatic logic [SLICE_CODE_W-1:0] get_word(input int way, input int set);
+    case (way)
+      0: return u_dut.g_way[0].u_ram.mem[set];
+      1: return u_dut.g_way[1].u_ram.mem[set];
+      2: return u_dut.g_way[2].u_ram.mem[set];
+      3: return u_dut.g_way[3].u_ram.mem[set];
+      4: return u_dut.g_way[4].u_ram.mem[set];
+      5: return u_dut.g_way[5].u_ram.mem[set];
+      6: return u_dut.g_way[6].u_ram.mem[set];
+      default: return u_dut.g_way[7].u_ram.mem[set];
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    #1;
+    if (stuck_on) put_cell(stuck_way, stuck_set, stuck_bit, stuck_value);
+  end
 
   // The word of the fill being written carries the injection
   task automatic note_injection();
@@ -1424,6 +1471,141 @@ module tb_slice
     do_fence(op, cycles);
   endtask
 
+  // Slice word of an entry in the documented layout, with its check bits
+  function automatic logic [SLICE_CODE_W-1:0] code_of(input ist_entry_t e, input bit valid);
+    logic [SLICE_WORD_W-1:0] w;
+    w = {valid, 1'b0, e.vpn, e.ppn, e.size, e.leaf_size, e.napot, e.stage, e.s_mode, e.g_mode, e.asid,
+         e.glob, e.slot, e.core, e.perm, e.gperm, e.pbmt};
+    return {SLICE_CODE_W'(m.ecc_check(256'(w), SLICE_WORD_W)) << SLICE_WORD_W} | SLICE_CODE_W'(w);
+  endfunction
+
+  task automatic put_word(input int way, input int set, input logic [SLICE_CODE_W-1:0] code);
+    for (int b = 0; b < SLICE_CODE_W; b++) put_cell(way, set, b, code[b]);
+  endtask
+
+  // A 4 KiB entry in the same region as e that lands in the same group and set
+  function automatic ist_entry_t same_set(input ist_entry_t e, input int skip);
+    ist_entry_t c;
+    int found;
+    found = 0;
+    for (int k = 1; k < 512; k++) begin
+      c = e;
+      c.vpn[8:0] = 9'(k);
+      c.ppn = e.ppn + 44'(k);
+      if (c.vpn == e.vpn || m.place_set(c) != m.place_set(e) || m.place_group(c) != m.place_group(e)) continue;
+      if (found == skip) return c;
+      found++;
+    end
+    m.fail("no entry found in the same set");
+    return e;
+  endfunction
+
+  task automatic expect_stuck_reports(input int count, input bit last_stuck, input string what);
+    repeat (4) step();
+    if (stuck_reports.size() != count) begin
+      m.fail($sformatf("%s: %0d reports of the stuck word, expected %0d", what, stuck_reports.size(), count));
+    end else if (count > 0) begin
+      ist_err_t e;
+      e = stuck_reports[count-1];
+      if (!e.corrected || e.stuck != last_stuck || e.array != ARR_SLICE || int'(e.inst) != SLICE_ID)
+        m.fail($sformatf("%s: report corrected %0d stuck %0d, expected corrected and stuck %0d", what,
+                         e.corrected, e.stuck, last_stuck));
+    end
+  endtask
+
+  // A stuck bit in one way: the word is used and scrubbed, its error comes back, so it is
+  // reported stuck and dropped. Once ist_ras lists the way, fills skip it and lookups and
+  // error reports ignore it. With the list full the word keeps being dropped and refilled.
+  task automatic test_stuck_retire();
+    int init_cycles;
+    ist_entry_t x;
+    ist_entry_t y;
+    ist_entry_t z;
+    ist_entry_t others[3];
+    logic [SLICE_CODE_W-1:0] y_code;
+    logic [SLICE_CODE_W-1:0] seen;
+    bit hit;
+    ist_entry_t answer;
+    int hits;
+    do_reset(init_cycles);
+    x = m.plain_entry(38'h1a_0000_0023, SZ_4K);
+    stuck_set = m.place_set(x);
+    stuck_way = 4 * int'(m.place_group(x));
+    stuck_bit = 7;  // perm.u, clear in plain entries
+    stuck_value = 1'b1;
+    stuck_reports.delete();
+    stuck_on = 1;
+
+    // An empty slice fills the lowest way of the group
+    do_fill(x);
+    m.recs[m.recs.size()-1].uncertain = 1;
+    expect_hit(x, "stuck word, first read");
+    expect_stuck_reports(1, 1'b0, "first read");
+    expect_hit(x, "stuck word, read after its scrub");
+    expect_stuck_reports(2, 1'b1, "read after the scrub");
+
+    // Playing ist_ras, which lists the word two cycles after the report
+    retire[0].valid = 1'b1;
+    retire[0].inst = 4'(SLICE_ID);
+    retire[0].index = SET_W'(stuck_set);
+    retire[0].way = 3'(stuck_way);
+    expect_miss(m.key_of(x), "stuck word dropped");
+    expect_stuck_reports(2, 1'b1, "retired way reads");
+
+    // The refill goes to another way and reads clean
+    do_fill(x);
+    expect_hit(x, "refill skips the retired way");
+    expect_stuck_reports(2, 1'b1, "refill");
+
+    // A valid word placed in the retired way by hand, with the stuck bit wrong in it,
+    // never answers and is never reported
+    y = same_set(x, 0);
+    y_code = code_of(y, 1'b1);
+    put_word(stuck_way, stuck_set, y_code);
+    y_code[stuck_bit] = stuck_value;
+    expect_miss(m.key_of(y), "word in the retired way");
+    expect_stuck_reports(2, 1'b1, "word in the retired way");
+
+    // Fills into the set never choose the retired way
+    foreach (others[i]) begin
+      others[i] = same_set(x, i + 1);
+      do_fill(others[i]);
+    end
+    foreach (m.recs[i]) m.recs[i].uncertain = 1;
+    seen = get_word(stuck_way, stuck_set);
+    if (seen != y_code) m.fail("a fill wrote the retired way");
+    hits = 0;
+    do_probe(m.key_of(x), hit, answer);
+    hits += hit;
+    foreach (others[i]) begin
+      do_probe(m.key_of(others[i]), hit, answer);
+      hits += hit;
+    end
+    $display("INFO %0d of 4 entries held by the three usable ways", hits);
+    if (hits > 3) m.fail("more entries held than usable ways");
+    if (hits < 2) m.fail("the usable ways hold too few entries");
+    expect_miss(m.key_of(y), "word in the retired way, later");
+    expect_stuck_reports(2, 1'b1, "fills into the set");
+
+    // A full list: the way stays in use and the stuck word is dropped each time. An
+    // invalid word with a corrected error is not reported.
+    retire = '0;
+    put_word(stuck_way, stuck_set, code_of(y, 1'b0));
+    expect_miss(m.key_of(y), "invalid word in the freed way");
+    expect_stuck_reports(2, 1'b1, "invalid word in the freed way");
+    z = same_set(x, 4);
+    for (int round = 0; round < 2; round++) begin
+      do_fill(z);
+      m.recs[m.recs.size()-1].uncertain = 1;
+      expect_hit(z, $sformatf("round %0d, first read", round));
+      expect_stuck_reports(3 + 2 * round, 1'b0, "full list, first read");
+      expect_hit(z, $sformatf("round %0d, read after the scrub", round));
+      expect_stuck_reports(4 + 2 * round, 1'b1, "full list, read after the scrub");
+      expect_miss(m.key_of(z), $sformatf("round %0d, dropped", round));
+    end
+    stuck_on = 0;
+  endtask
+
   // Reset with probes, a fill and a fence in flight
   task automatic test_reset_mid();
     int init_cycles;
@@ -1460,6 +1642,7 @@ module tb_slice
     m.drv_probe = '0;
     m.drv_fill = '0;
     inj = '0;
+    retire = '0;
     inj_pending = 0;
     fence_running = 0;
     probe_at_init = 0;
@@ -1484,6 +1667,7 @@ module tb_slice
       "evict": test_evict();
       "global_mode": test_global_mode();
       "reset_mid": test_reset_mid();
+      "stuck_retire": test_stuck_retire();
       "slice_fence_behind_fill": test_slice_fence_behind_fill();
       "slice_fills_back_to_back": test_slice_fills_back_to_back();
       "slice_scrub_behind_fill": test_slice_scrub_behind_fill();
