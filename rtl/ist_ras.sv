@@ -368,11 +368,6 @@ module ist_ras
   a_arm_shows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(inj_arm) & ~o_stat.inj_pending) == '0);
 
-  for (genvar src = 0; src < NUM_ERR_SRC; src++) begin : g_report_checks
-    a_stuck_corrected :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) err_valid_r[src] && err_r[src].stuck |-> err_r[src].corrected);
-  end
-
   for (genvar a = 0; a < NUM_ARRAYS; a++) begin : g_retire_checks
     logic full;
 

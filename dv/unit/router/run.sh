@@ -69,5 +69,29 @@ if build small 2 2 4; then
   run small reset 1
 fi
 
+# Giant-array stuck bits and retire list, with the testbench playing slices and ist_ras
+build_giant() {
+  local name=$1
+  if verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style \
+      --top-module tb_router_giant -GNG="$2" --Mdir "$BUILD/$name" -o tb \
+      "$RTL/ist_pkg.sv" "$RTL/ist_ecc_syn.sv" "$RTL/ist_ecc_enc.sv" "$RTL/ist_ecc_dec.sv" \
+      "$RTL/ist_plru.sv" "$RTL/ist_router_giant.sv" "$ROOT/dv/unit/router/tb_router_giant.sv" \
+      >"$BUILD/$name.build.log" 2>&1; then
+    return 0
+  fi
+  echo "BUILD FAILED: $name, see $BUILD/$name.build.log"
+  failed=$((failed + 1))
+  return 1
+}
+
+if build_giant giant16 16; then
+  run giant16 stuck 1
+fi
+
+if build_giant giant4 4; then
+  run giant4 stuck 1
+  run giant4 all_retired 1
+fi
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
