@@ -1483,14 +1483,14 @@ module tb_slice
     for (int b = 0; b < SLICE_CODE_W; b++) put_cell(way, set, b, code[b]);
   endtask
 
-  // A 4 KiB entry in the same region as e that lands in the same group and set
+  // Another 4 KiB entry that lands in the same group and set as e
   function automatic ist_entry_t same_set(input ist_entry_t e, input int skip);
     ist_entry_t c;
     int found;
     found = 0;
-    for (int k = 1; k < 512; k++) begin
+    for (int k = 1; k < (1 << 18); k++) begin
       c = e;
-      c.vpn[8:0] = 9'(k);
+      c.vpn = e.vpn + VPN_W'(k);
       c.ppn = e.ppn + 44'(k);
       if (c.vpn == e.vpn || m.place_set(c) != m.place_set(e) || m.place_group(c) != m.place_group(e)) continue;
       if (found == skip) return c;
