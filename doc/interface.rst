@@ -322,8 +322,8 @@ Recovery rules
      - CE, once until its scrub lands
    * - Corrected error in a word that has been scrubbed and not filled since (a stuck
        bit)
-     - The word is dropped and its location goes on the retire list of its array. The
-       request that found it still uses the corrected entry.
+     - The word is dropped and its location goes on the retire list of its array. When a
+       lookup found it, that request still uses the corrected entry.
      - CE
    * - Corrected error in a slice word whose valid bit is clear
      - Nothing. The word holds no translation and its next fill rewrites it.
@@ -352,9 +352,9 @@ expires at the limit in WD_LIMIT. On expiry the walk ends at once. Every request
 was merged into it is answered with an access fault of its own access type (cause 1, 5
 or 7), and every request that was waiting for it to end goes back to its slice and is
 served again. A fill that the walk offered in the cycle of the expiry or earlier may
-still land, and it is a correct translation. The context and the AXI IDs of
-its reads stay out of use until every read that the walk issued has returned, so a late
-response can never reach a later walk. That read is dropped when it arrives. Note that
+still land, and it is a correct translation. The context and the AXI IDs of its reads
+stay out of use until every read that the walk issued has returned, so a late response
+can never reach a later walk, and that response is dropped when it arrives. Note that
 with memory stalled a new walk may therefore wait for a context until the stalled reads
 of expired walks return.
 
@@ -369,7 +369,7 @@ way 0).
 
 * A word is listed when its array reports it stuck. It takes the lowest free entry of
   its list, and a word that is already listed is not listed twice. At most one word per
-  array kind is listed in a cycle; a second word reported stuck in the same cycle is
+  array kind is listed in a cycle. A second word reported stuck in the same cycle is
   dropped like any stuck word and is listed the next time it is found.
 * A listed word is never chosen by a fill and never answers a lookup, and errors in it
   are not reported. A fill that finds every way of its set listed is not written, and
