@@ -61,8 +61,8 @@ in any order relative to other requests.
 ``o_core_req_ready`` does not depend on ``i_core_req_valid``. It is low during reset and
 initialization, while the core's blocking fence is outstanding (see fences), while the
 port's miss queue (16 entries) could not take a request that misses, and for one cycle
-at a time while a miss response waits for the answer slot. The core must keep a request
-stable while it waits for ready.
+when a miss response has waited two cycles for the answer slot or the port's response
+buffer is full. The core must keep a request stable while it waits for ready.
 
 A request that hits in the core's L1 TLB is answered exactly two cycles after it was
 accepted. ACC_FETCH requests use the ITLB and every other access type uses the DTLB.
@@ -215,6 +215,163 @@ the new translation. A local fence orders only the issuing core's translations:
 another core may keep using a cached translation until it fences itself. A fence that
 covers more than the instruction requires is allowed.
 
+Broadcast invalidation
+----------------------
+
+Software invalidates a translation on every core at once by queuing a broadcast
+command over APB, in place of sending each core an interrupt to run its own fence. The
+block carries the command out on every L1 TLB, every slice, the giant-page array, the
+walk caches and every walk in flight, for requests of every core and in both
+hart-local and global mode. Each accepted command gets a sequence number, commands
+complete in the order they were accepted, and completion shows in BCAST_COMPLETED and,
+when the command asks for it, on ``o_irq_shoot``.
+
+Issuing a command
+~~~~~~~~~~~~~~~~~
+
+Software writes the operands to BCAST_ADDR_LO, BCAST_ADDR_HI and BCAST_ID and then
+writes BCAST_CMD, which queues the command. The queue holds eight commands, counting
+the one being carried out. A BCAST_CMD write that finds it full gets PSLVERR, queues
+nothing, leaves BCAST_ISSUED as it was and counts one in BCAST_REFUSED, and software
+tries again later. The next access after an accepted write reads the command's number
+in BCAST_ISSUED, so harts that share the queue hold a lock from the BCAST_CMD write to
+that read.
+
+Command n is complete when ``(int32_t)(BCAST_COMPLETED - n) >= 0``. At most eight
+commands are outstanding, so this comparison never wraps. A command with IRQ set sets
+IRQ_STATUS.BCAST in the cycle after BCAST_COMPLETED takes its number, and
+``o_irq_shoot`` is high while IRQ_STATUS.BCAST and IRQ_ENABLE.BCAST are both set. A
+handler writes one to IRQ_STATUS.BCAST and then reads BCAST_COMPLETED, so it never
+misses a completion.
+
+A typical unmap on one core looks like this:
+
+1. Store the new PTE and execute a FENCE that orders the store before the APB write.
+2. Write the VA to BCAST_ADDR_LO and BCAST_ADDR_HI and the ASID to BCAST_ID.
+3. Write BCAST_CMD with FORM 0, ADDR, ASID and IRQ, and read BCAST_ISSUED.
+4. Wait for the interrupt or poll BCAST_COMPLETED, then free the old page.
+
+What a command covers
+~~~~~~~~~~~~~~~~~~~~~
+
+A command covers what the named instruction with the same operands covers under the
+privileged specification, for every core. ADDR, ASID and VMID each narrow the command,
+and a command with none of them covers everything of its form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FORM
+     - Covers
+     - ADDR
+     - ASID
+     - VMID
+   * - 0 (SFENCE.VMA)
+     - first-stage translations of V = 0
+     - one VA page
+     - non-global translations of one ASID
+     - ignored
+   * - 1 (HFENCE.VVMA)
+     - VS-stage and two-stage translations
+     - one guest VA page
+     - non-global translations of one guest ASID
+     - one VMID, otherwise every VMID
+   * - 2 (HFENCE.GVMA)
+     - G-stage translations, and every two-stage translation of the VMID
+     - one guest physical page
+     - ignored
+     - one VMID, otherwise every VMID
+
+The common cases are one address (FORM 0 with ADDR), one ASID (FORM 0 with ASID), one
+address in one ASID (FORM 0 with ADDR and ASID), one VMID (FORM 1 or 2 with VMID) and
+everything (FORM 0 with none). In the native build commands of FORM 1 and 2 are
+accepted and complete but remove nothing, because every translation is a V = 0
+translation.
+
+Guarantee at completion
+~~~~~~~~~~~~~~~~~~~~~~~
+
+From the cycle in which BCAST_COMPLETED first reads n, every response to any core for
+a translation that command n covers equals a walk of memory whose PTE reads were all
+made after the BCAST_CMD write of command n. This holds for requests that were
+accepted before the command as well as after it, and for walks that were in flight.
+A response given before that cycle may carry the old or the new translation. Memory
+stores that software makes visible before the BCAST_CMD write are therefore seen by
+every later response. A command may invalidate more than it covers, and a request
+then simply walks again.
+
+How a command is carried out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The command runs through the same three phases as a local fence, as an
+``ist_fence_op_t`` with ``broadcast`` set, and matches entries of every core in both
+modes. Phase 1 marks every walk in flight that the command covers: the walk fills
+nothing, answers nobody and restarts from the root once its outstanding reads have
+returned. A walk restarts once for each covering command, and no command or fence ever
+waits for a walk to end. Phase 2 reads and writes the 4 KiB and 2 MiB sets of an
+address command once in each slice, writes every word invalid without reading for a
+command with neither address nor ASID (256 cycles), and reads and writes every set for
+an ASID or VMID command (up to 512 cycles). VMID slots are not built, so a VMID command
+takes the ASID sweep. Phase 3 invalidates the covered entries of every L1, and every
+covered miss in flight at any port drops its response, whenever it arrives, and probes
+again. Each request is still answered exactly once.
+
+Sharing the sequencer with local fences
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Local fences and broadcast commands share one sequencer that runs one operation at a
+time. When a command waits at the head of the queue and a local fence waits as well,
+they take turns, so neither can starve the other. A command that reaches the head of
+the queue starts after at most one local fence besides the operation running at that
+moment.
+
+Let T_L be the duration of the longest local fence and T_B that of the longest
+command, each counted from the cycle of its phase-1 start to the cycle of its last
+port done. Two operations start at least T + 2 cycles apart, where T is the duration
+of the first. A command whose BCAST_CMD access phase is in cycle A, with k commands
+ahead of it in the queue, waits for at most k + 1 local fences and starts by cycle
+A + 3 + (k + 1)(T_L + 2) + k(T_B + 2). It completes T_B + 1 cycles after its start at
+most. With an empty queue and an idle sequencer it starts in cycle A + 3, and behind
+one local fence by cycle A + T_L + 5. A local fence likewise waits for at most one
+command between two local fences. An ASID-wide local fence is the longest and
+spends up to 512 cycles in its slice sweep.
+
+Where a command meets other work
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A command and a local fence wait together
+     - They run one after the other in turn. The order is otherwise free.
+   * - A local fence and a command on the same address
+     - Both complete and each gives its own guarantee. Which runs first is free.
+   * - A request accepted before the command, answered before its completion
+     - Old or new translation.
+   * - A request of any core, answered after the completion
+     - New translation, by a walk that read memory after the BCAST_CMD write.
+   * - A covered walk in flight, for example a nested walk waiting on a G-stage read
+     - It restarts from the root, once per covering command, and answers only from
+       the restarted walk. No fence or command waits for it.
+   * - A covered miss whose response is on its way
+     - The response is dropped and the probe reissued. The request is answered once.
+   * - A walk fill presented before the command
+     - It is written before phase 2 and removed there, so it never survives the
+       completion.
+   * - A BCAST_CMD write in the cycle of a completion
+     - Both take effect. A full queue with a completion in that cycle still refuses
+       the write.
+   * - A BCAST_CMD write while BCAST_CTRL.HOLD is set
+     - The command is queued and waits until HOLD is cleared.
+   * - Reset with commands queued or running
+     - Every command is abandoned without completion or interrupt, and BCAST_ISSUED,
+       BCAST_COMPLETED and BCAST_STATUS read zero.
+
+Each covering command can add one walk to the time a request waits for its answer,
+which the answer bound below allows for.
+
 Core PMP channel
 ----------------
 
@@ -270,18 +427,129 @@ register and a write whose ``pstrb`` is not ``4'hF``, and a faulted write change
 nothing. ``pprot`` is ignored. ``o_irq_ras`` and ``o_irq_shoot`` are level interrupts,
 high while an enabled status bit is set. The registers are listed below.
 
-Errors
-------
+Errors and recovery
+-------------------
 
-Every array is protected, and every entry is a clean copy of memory. An error that
-SEC-DED can correct is used and scrubbed. Any other error drops the entry, and the
-request that found it is served from another level or by a walk, so a request never
-receives a wrong translation because of an error. Each recovery costs at most one walk.
-Software sees each detection in the error log, counters and interrupts, and injects
-errors through the injection registers: the next word written into the chosen array
-instance has the chosen one or two codeword bits inverted. The codeword of each array
-numbers its data bits first and then its check bits; the bit numbers are given with
-each array's injection register.
+Every array is protected, and every entry is a clean copy of memory, so recovery never
+needs more than dropping an entry and walking again. A request never receives a wrong
+translation because of an error, and each recovery costs the request that found the
+error at most one walk. Software sees each detection in the error log, the counters and
+the interrupts, and injects errors through the injection registers: the next word
+written into the chosen array instance has the chosen one or two codeword bits
+inverted. The codeword of each array numbers its data bits first and then its check
+bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Code
+     - Codeword bits
+   * - ITLB, DTLB
+     - SEC-DED check bits, used for detection only
+     - given by the port's entry format
+   * - giant array
+     - SEC-DED
+     - 0 to 142 ``ist_entry_t``, 143 valid, 144 to 152 check bits
+   * - slice
+     - SEC-DED
+     - 0 to 128 the word fields of ``ist_slice_word_t`` below ``scrubbed``, 129
+       ``scrubbed``, 130 valid, 131 to 139 check bits
+   * - first-stage walk cache
+     - SEC-DED
+     - given by the walk cache's entry format
+
+Recovery rules
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detection
+     - What the block does
+     - Counted as
+   * - Uncorrectable error in a slice, giant or walk-cache word, or any error in an L1
+       entry
+     - The entry is dropped. The request that found it is served as if the entry had
+       been absent: by another slice way that hits cleanly, by the slice, or by a walk.
+     - UE, once per detection
+   * - Corrected error
+     - The corrected entry is used, and the word is rewritten with the corrected value
+       (scrubbed). Reads of the word before the scrub lands are not counted again.
+     - CE, once until its scrub lands
+   * - Corrected error in a word that has been scrubbed and not filled since (a stuck
+       bit)
+     - The word is dropped and its location goes on the retire list of its array. When a
+       lookup found it, that request still uses the corrected entry.
+     - CE
+   * - Corrected error in a slice word whose valid bit is clear
+     - Nothing. The word holds no translation and its next fill rewrites it.
+     - not counted
+   * - CE count reaching THRESHOLD[a]
+     - IRQ_STATUS.THRESHOLD[a] is set. No array is flushed or changed.
+     -
+   * - Walk watchdog expiry
+     - The walk ends (below).
+     - WD_STATUS.COUNT
+   * - AXI SLVERR or DECERR on a page-table read, PMP or PMA denial
+     - Access fault of the request's access type.
+     -
+
+An error in a giant word is found by the slice that the lookup went to. A giant word
+whose corrected value no longer matches the lookup is dropped like an uncorrectable
+one and counted as UE, because its stored tag was what matched. A fence also drops
+every giant and walk-cache word whose check bits show an error, whether it covers the
+word or not.
+
+Walk watchdog
+~~~~~~~~~~~~~
+
+Each walk context counts the cycles of its walk from its last start or restart, and it
+expires at the limit in WD_LIMIT. On expiry the walk ends at once. Every request that
+was merged into it is answered with an access fault of its own access type (cause 1, 5
+or 7), and every request that was waiting for it to end goes back to its slice and is
+served again. A fill that the walk offered in the cycle of the expiry or earlier may
+still land, and it is a correct translation. The context and the AXI IDs of its reads
+stay out of use until every read that the walk issued has returned, so a late response
+can never reach a later walk, and that response is dropped when it arrives. Note that
+with memory stalled a new walk may therefore wait for a context until the stalled reads
+of expired walks return.
+
+Retire lists
+~~~~~~~~~~~~
+
+A stuck bit comes back after every scrub, so the block takes the word out of use
+instead of scrubbing it again and again. ist_ras keeps one retire list per array kind,
+each with four entries. An entry names the instance, the index and the way of one word,
+as the error log does (the slice set and way 0 to 7, or the giant-array entry with
+way 0).
+
+* A word is listed when its array reports it stuck. It takes the lowest free entry of
+  its list, and a word that is already listed is not listed twice. At most one word per
+  array kind is listed in a cycle. A second word reported stuck in the same cycle is
+  dropped like any stuck word and is listed the next time it is found.
+* A listed word is never chosen by a fill and never answers a lookup, and errors in it
+  are not reported. A fill that finds every way of its set listed is not written, and
+  the request is answered from its walk all the same.
+* When a word is reported stuck and its list is full, RETIRE_STATUS.OVERFLOW[a] is set
+  and the word is only dropped. It can be filled again, and each time its error comes
+  back after a scrub it is dropped again and its next request walks.
+* Software reads the lists in RETIRE[a][i] and frees an entry by writing one to its
+  VALID bit. The word is then used again from its next fill. A stuck word is listed
+  within four cycles of the read that found it.
+
+In this release the slices and the giant array find stuck words and honour their
+lists. The slices mark each scrubbed word with the ``scrubbed`` bit of the word, which
+every fill clears, and a corrected error in a word with ``scrubbed`` set is a stuck bit.
+The giant array keeps the mark in a flop per entry, and finds a stuck bit in the cycle
+after the scrub, because every entry has its own decoder. The L1s and the walk cache
+report no stuck words, so their lists stay empty. An L1 entry with a stuck bit is
+dropped on each use and its request is served by the slice, and a walk-cache entry with
+a stuck bit is scrubbed on each use.
+
+An injected error is never taken for a stuck bit, because injection only changes a word
+as it is filled and the scrub or drop then removes the error. A run of injections alone
+therefore leaves every retire list empty.
 
 Where requests meet
 -------------------
@@ -305,8 +573,9 @@ Where requests meet
        Each covering fence can restart it once, so a request may wait one walk longer
        per covering fence.
    * - A miss response and an L1 hit due in the same cycle
-     - The hit is answered on time. The miss response waits in a buffer and the port
-       refuses one request, so it is answered within two cycles.
+     - The hit is answered on time. The miss response waits in a buffer and takes the
+       next free slot. After two cycles of waiting the port refuses one request, so the
+       response is answered within four cycles.
    * - A full miss queue
      - The request channel is not ready until an entry frees.
    * - A PMP write against a walk in flight
@@ -316,6 +585,12 @@ Where requests meet
    * - An injected error against traffic
      - The next written word of that instance carries it. The request that reads the
        word gets a correct answer.
+   * - A stuck word found while a fill for its set is in the slice
+     - The fill may still choose the word's way before the list entry lands. That entry
+       is then ignored like any listed word, and the fill's request is answered from its
+       walk.
+   * - Software frees a retire entry while its word is in use
+     - The order is free. The word is a miss until it is filled again.
 
 Bounds
 ------
@@ -340,9 +615,12 @@ Performance targets
      - at most 9 cycles
    * - Eight cores missing every cycle on random pages resident in the slices
      - at least 5 translations per cycle over 10,000 cycles
-   * - Broadcast invalidation of one address with 16 walks in flight (not built yet)
+   * - Broadcast invalidation of one address with 16 walks in flight, from the
+       BCAST_CMD access phase to the first cycle in which BCAST_COMPLETED reads its
+       number, with an empty queue and no local fence waiting
      - at most 60 cycles
-   * - Broadcast invalidation of every ASID (not built yet)
+   * - Broadcast invalidation of every ASID (FORM 0 without ADDR and ASID), measured
+       the same way
      - at most 400 cycles
 
 .. include:: registers.rst
