@@ -26,7 +26,7 @@ lint-slang:
 # CI elaborates every unit at reduced sizes, because Yosys needs far over ten minutes
 # for the default sizes; elab-full runs them outside CI
 SMALL := -G NUM_CORES=2 -G NUM_SLICES=2 -G ITLB_ENTRIES=4 -G DTLB_ENTRIES=4 -G MISSQ_ENTRIES=4 \
-  -G GIANT_ENTRIES=4 -G SLICE_SETS=16 -G NUM_WALKERS=4 -G WC_S1_ENTRIES=4
+  -G GIANT_ENTRIES=4 -G SLICE_SETS=16 -G NUM_WALKERS=4 -G WC_S1_ENTRIES=4 -G WC_G_ENTRIES=4 -G WC_GPA_ENTRIES=4
 
 elab:
 	scripts/elab.sh $(NATIVE_F) $(TOP) $(BUILD)/elab $(SMALL)

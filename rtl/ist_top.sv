@@ -15,6 +15,8 @@ module ist_top
     parameter int SLICE_SETS = ist_cfg_pkg::SLICE_SETS,
     parameter int NUM_WALKERS = ist_cfg_pkg::NUM_WALKERS,
     parameter int WC_S1_ENTRIES = ist_cfg_pkg::WC_S1_ENTRIES,
+    parameter int WC_G_ENTRIES = ist_cfg_pkg::WC_G_ENTRIES,
+    parameter int WC_GPA_ENTRIES = ist_cfg_pkg::WC_GPA_ENTRIES,
     parameter int PMP_ENTRIES = ist_cfg_pkg::PMP_ENTRIES
 ) (
     input logic i_clk,
@@ -95,10 +97,12 @@ module ist_top
     output logic o_irq_shoot
 );
 
-  localparam int NUM_ERR_SRC = 2 * NUM_CORES + NUM_SLICES + 2;
+  localparam int NUM_ERR_SRC = 2 * NUM_CORES + NUM_SLICES + 4;
   localparam int ERR_GIANT = 2 * NUM_CORES;
   localparam int ERR_SLICE0 = 2 * NUM_CORES + 1;
   localparam int ERR_WC = 2 * NUM_CORES + NUM_SLICES + 1;
+  localparam int ERR_WC_G = ERR_WC + 1;
+  localparam int ERR_WC_GPA = ERR_WC + 2;
 
   // Configuration from the register file
   logic global_mode;
@@ -360,8 +364,18 @@ module ist_top
   );
 
   // Walk caches
+  // Guest lookups stay idle until the walker walks two stages
+  logic wcg_result_valid;
+  ist_wc_result_t wcg_result;
+  logic gpa_result_valid;
+  ist_gpa_result_t gpa_result;
+  logic unused_guest_results;
+  assign unused_guest_results = ^{wcg_result_valid, wcg_result, gpa_result_valid, gpa_result};
+
   ist_walk_cache #(
-      .S1_ENTRIES(WC_S1_ENTRIES)
+      .S1_ENTRIES(WC_S1_ENTRIES),
+      .G_ENTRIES(WC_G_ENTRIES),
+      .GPA_ENTRIES(WC_GPA_ENTRIES)
   ) u_walk_cache (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -372,12 +386,30 @@ module ist_top
       .o_result(wc_result),
       .i_fill_valid(wc_fill_valid),
       .i_fill(wc_fill),
+      .i_g_lookup_valid(1'b0),
+      .i_g_lookup('0),
+      .o_g_result_valid(wcg_result_valid),
+      .o_g_result(wcg_result),
+      .i_g_fill_valid(1'b0),
+      .i_g_fill('0),
+      .i_gpa_lookup_valid(1'b0),
+      .i_gpa_lookup('0),
+      .o_gpa_result_valid(gpa_result_valid),
+      .o_gpa_result(gpa_result),
+      .i_gpa_fill_valid(1'b0),
+      .i_gpa_fill('0),
       .i_fence_start(walk_fence_start),
       .i_fence_op(fence_op),
       .o_fence_done(wc_fence_done),
       .o_err(err[ERR_WC]),
       .i_inj(inj[ARR_WC_S1]),
-      .o_inj_taken(inj_taken_src[ERR_WC])
+      .o_inj_taken(inj_taken_src[ERR_WC]),
+      .o_g_err(err[ERR_WC_G]),
+      .i_g_inj(inj[ARR_WC_G]),
+      .o_g_inj_taken(inj_taken_src[ERR_WC_G]),
+      .o_gpa_err(err[ERR_WC_GPA]),
+      .i_gpa_inj(inj[ARR_WC_GPA]),
+      .o_gpa_inj_taken(inj_taken_src[ERR_WC_GPA])
   );
 
   // PMP and PMA
@@ -488,6 +520,8 @@ module ist_top
     if (s < 2 * NUM_CORES) return int'(ARR_DTLB);
     if (s == ERR_GIANT) return int'(ARR_GIANT);
     if (s < ERR_WC) return int'(ARR_SLICE);
+    if (s == ERR_WC_G) return int'(ARR_WC_G);
+    if (s == ERR_WC_GPA) return int'(ARR_WC_GPA);
     return int'(ARR_WC_S1);
   endfunction
 
