@@ -506,13 +506,13 @@ module ist_core_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid |-> head_issued);
   a_alloc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> 32'(mq_used) < MISSQ_ENTRIES);
-  // A refused request leaves the slot free two cycles later
   for (genvar p = 0; p < BUF_DEPTH; p++) begin : g_buf_check
     a_wait_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) in_buf[p] |-> 32'(wait_r[p]) <= WAIT_BOUND);
     a_asked_in_buf :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) asked_r[p] |-> in_buf[p]);
   end
+  // A refused request leaves the slot free two cycles later
   a_refused_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_req_ready |-> ##2 !s2_valid_r);
   a_fence_done :

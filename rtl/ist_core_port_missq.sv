@@ -212,6 +212,7 @@ module ist_core_port_missq
     for (int i = 0; i < MISSQ_ENTRIES; i++) begin
       covered[i] = i_fence_start && valid_r[i] && issued_r[i] && fence_could_cover(key_r[i], i_fence_op);
     end
+    // Local fences stop the fill, broadcasts drop the result
     covered_drop = i_fence_op.broadcast ? covered : '0;
     covered_no_fill = i_fence_op.broadcast ? '0 : covered;
     done_onehot = '0;
