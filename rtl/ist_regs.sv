@@ -75,6 +75,12 @@ module ist_regs
   localparam int BANK_SEL_W = APB_ADDR_W - BANK_LSB;
   localparam int ARRAY_SEL_W = 3;
 
+  // Retire lists: overflow flags, then one word per list entry, 16 bytes per array kind
+  localparam logic [APB_ADDR_W-1:0] REG_RETIRE_STATUS = 12'h300;
+  localparam logic [APB_ADDR_W-1:0] BANK_RETIRE = 12'h380;
+  localparam int RETIRE_BANK_LSB = 7;
+  localparam int RETIRE_VALID_BIT = 31;
+
   localparam logic [31:0] ID_VALUE = 32'h4953_0100;
 
   // Field positions
@@ -119,6 +125,16 @@ module ist_regs
   assign array_sel = i_apb_paddr[BANK_LSB-1:2];
   assign bank_sel = i_apb_paddr[APB_ADDR_W-1:BANK_LSB];
   assign array_in_range = (32'(array_sel) < NUM_ARRAYS) && (i_apb_paddr[1:0] == 2'b00);
+
+  // Retire entry decode
+  logic retire_sel;
+  logic [ARRAY_SEL_W-1:0] retire_array;
+  logic [1:0] retire_entry;
+
+  assign retire_array = i_apb_paddr[6:4];
+  assign retire_entry = i_apb_paddr[3:2];
+  assign retire_sel = (i_apb_paddr[APB_ADDR_W-1:RETIRE_BANK_LSB] == BANK_RETIRE[APB_ADDR_W-1:RETIRE_BANK_LSB]) &&
+      (32'(retire_array) < NUM_ARRAYS) && (i_apb_paddr[1:0] == 2'b00);
 
   // Register state
   logic global_r;
@@ -245,8 +261,20 @@ module ist_regs
         writable = 1'b1;
         read_value[0] = bcast_hold_r;
       end
+      REG_RETIRE_STATUS: begin
+        writable = 1'b1;
+        read_value[NUM_ARRAYS-1:0] = i_ras_stat.retire_overflow;
+      end
       default: begin
         mapped = 1'b0;
+        if (retire_sel) begin
+          mapped = 1'b1;
+          writable = 1'b1;
+          read_value[4+:INST_W] = i_ras_stat.retire[retire_array][retire_entry].inst;
+          read_value[8+:WAY_W] = i_ras_stat.retire[retire_array][retire_entry].way;
+          read_value[16+:SET_W] = i_ras_stat.retire[retire_array][retire_entry].index;
+          read_value[RETIRE_VALID_BIT] = i_ras_stat.retire[retire_array][retire_entry].valid;
+        end
         if (array_in_range) begin
           if (bank_sel == BANK_THRESHOLD[APB_ADDR_W-1:BANK_LSB]) begin
             mapped = 1'b1;
@@ -294,6 +322,8 @@ module ist_regs
   logic write_bcast_id;
   logic write_bcast_cmd;
   logic write_bcast_ctrl;
+  logic write_retire_status;
+  logic write_retire;
 
   assign write_ctrl = write_ok && (i_apb_paddr == REG_CTRL);
   assign write_irq_status = write_ok && (i_apb_paddr == REG_IRQ_STATUS);
@@ -308,6 +338,8 @@ module ist_regs
   assign write_bcast_id = write_ok && (i_apb_paddr == REG_BCAST_ID);
   assign write_bcast_cmd = write_ok && (i_apb_paddr == REG_BCAST_CMD);
   assign write_bcast_ctrl = write_ok && (i_apb_paddr == REG_BCAST_CTRL);
+  assign write_retire_status = write_ok && (i_apb_paddr == REG_RETIRE_STATUS);
+  assign write_retire = write_ok && retire_sel;
 
   // Control and limits
   always_ff @(posedge i_clk) begin
@@ -383,6 +415,8 @@ module ist_regs
   logic [NUM_ARRAYS-1:0] ce_clear_r;
   logic [NUM_ARRAYS-1:0] ue_clear_r;
   logic [NUM_ARRAYS-1:0] inj_count_clear_r;
+  logic [NUM_ARRAYS-1:0][RETIRE_ENTRIES-1:0] retire_clear_r;
+  logic [NUM_ARRAYS-1:0] retire_overflow_clear_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -392,6 +426,8 @@ module ist_regs
       ce_clear_r <= '0;
       ue_clear_r <= '0;
       inj_count_clear_r <= '0;
+      retire_clear_r <= '0;
+      retire_overflow_clear_r <= '0;
     end else begin
       inj_arm_r <= write_inj_ctrl && i_apb_pwdata[INJ_ARM_BIT];
       log_clear_r <= write_clear && i_apb_pwdata[CLEAR_LOG_BIT];
@@ -399,6 +435,9 @@ module ist_regs
       ce_clear_r <= write_clear ? i_apb_pwdata[CLEAR_CE_LSB+:NUM_ARRAYS] : '0;
       ue_clear_r <= write_clear ? i_apb_pwdata[CLEAR_UE_LSB+:NUM_ARRAYS] : '0;
       inj_count_clear_r <= write_clear ? i_apb_pwdata[CLEAR_INJ_LSB+:NUM_ARRAYS] : '0;
+      retire_clear_r <= '0;
+      if (write_retire) retire_clear_r[retire_array][retire_entry] <= i_apb_pwdata[RETIRE_VALID_BIT];
+      retire_overflow_clear_r <= write_retire_status ? i_apb_pwdata[NUM_ARRAYS-1:0] : '0;
     end
   end
 
@@ -420,6 +459,8 @@ module ist_regs
     o_ras_cfg.ue_clear = ue_clear_r;
     o_ras_cfg.inj_count_clear = inj_count_clear_r;
     o_ras_cfg.wd_clear = wd_clear_r;
+    o_ras_cfg.retire_clear = retire_clear_r;
+    o_ras_cfg.retire_overflow_clear = retire_overflow_clear_r;
   end
 
   // Broadcast operands and control
@@ -492,7 +533,7 @@ module ist_regs
       threshold_r
   ) && $stable(
       thr_enable_r
-  ) && !inj_arm_r && !log_clear_r && (ce_clear_r == '0));
+  ) && !inj_arm_r && !log_clear_r && (ce_clear_r == '0) && (retire_clear_r == '0));
   a_fault_no_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pslverr |=> !bcast_push_r);
   a_push_has_room :
