@@ -137,7 +137,7 @@ task automatic bcast_latency_sample(bit all, bit with_fences, output int unsigne
   for (int c = 0; c < NUM_CORES; c++) begin
     for (int i = 0; i < 2; i++) begin
       page_t p;
-      p = map_page(root48, 4, SZ_4K, LEAF_RWX, 0);
+      p = map_page(c < 4 ? root39 : root48, c < 4 ? 3 : 4, SZ_4K, LEAF_RWX, 0);
       walked.push_back(p);
       push_req(c, p.va, ACC_LOAD);
     end
