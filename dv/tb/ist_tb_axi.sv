@@ -62,6 +62,7 @@ module ist_tb_axi
   // Counters, by address for the recovery checks
   int unsigned reads;
   int unsigned read_count      [longint unsigned];
+  longint unsigned last_read   [longint unsigned];
   int unsigned in_flight_max;
 
   read_t       pending         [ $];
@@ -126,6 +127,7 @@ module ist_tb_axi
         pending.push_back(r);
         reads++;
         read_count[r.addr]++;
+        last_read[r.addr] = now;
         if (pending.size() > in_flight_max) in_flight_max = pending.size();
       end
 

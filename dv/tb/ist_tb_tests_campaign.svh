@@ -233,6 +233,8 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
   // Readback from the array that holds the word: the same L1, the other L1 so that
   // the shared arrays answer, or a sibling walk through the same pointer
   error_counts(array, ce_before, ue_before);
+  core_cfg[c].log_responses = 1'b1;
+  rsp_log[c].delete();
   fences_before = fences_completed();
   reads_before = leaf_reads_of(readback.slot);
   push_req(c, readback.va + 8, read_access);
@@ -264,7 +266,13 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
   end else if (walks > 1) begin
     tb_error($sformatf("%s inst %0d core %0d bits %0d %0d two %0d va %h: recovery cost %0d walks", ARRAY_NAMES[array],
                        inst, c, bit0, bit1, two, readback.va, walks));
+    foreach (rsp_log[c][i])
+      if (rsp_log[c][i].req.va >> 12 == readback.va >> 12)
+        $display("  readback accepted %0d answered %0d pa %h fault %0d, last leaf read %0d", rsp_log[c][i].accept,
+                 rsp_log[c][i].answer, rsp_log[c][i].rsp.pa, rsp_log[c][i].rsp.fault, u_axi.last_read[readback.slot]);
   end
+  core_cfg[c].log_responses = 1'b0;
+  rsp_log[c].delete();
   if (walks > stats.walks_max && fences_completed() == fences_before) stats.walks_max = walks;
 endtask
 
