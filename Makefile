@@ -5,7 +5,7 @@ NATIVE_F := rtl/ist_native.f
 TOP := ist_top
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model mutants clean
+.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model synth mutants clean
 
 all: ci
 
@@ -42,6 +42,10 @@ test-top:
 
 model:
 	model/run.sh $(BUILD)/model
+
+# Outside CI: each unit at its default sizes on ASAP7, timed at the slow corner
+synth:
+	syn/run.sh $(BUILD)/syn
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs 4

@@ -1,0 +1,51 @@
+# Yosys synthesis of one unit onto ASAP7 cells
+yosys -import
+set top $::env(UNIT)
+set out $::env(OUT_DIR)
+set lib_dir $::env(LIB_DIR)
+set clock_ps $::env(CLOCK_PS)
+
+set cell_libs [glob $lib_dir/asap7sc7p5t_*.lib]
+set macro_libs [glob $lib_dir/fakeram*.lib]
+set lib_args {}
+foreach lib [concat $cell_libs $macro_libs] {
+  lappend lib_args -liberty $lib
+}
+set dont_use_args {}
+foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  lappend dont_use_args -dont_use $cell
+}
+
+# Macros as black boxes
+foreach lib $macro_libs {
+  read_liberty -lib $lib
+}
+read_slang --ignore-assertions --top $top {*}[split [string trim $::env(SOURCES)]]
+hierarchy -check -top $top
+
+synth -top $top -flatten -run :fine
+synth -top $top -noabc -run fine:
+chformal -remove
+delete t:\$print
+rename -wire
+opt -purge
+
+dfflibmap {*}$lib_args {*}$dont_use_args
+opt
+setundef -zero
+
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args {*}$dont_use_args \
+  -constr $out/abc.constr -D $clock_ps
+
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+
+tee -o $out/check.txt check
+tee -o $out/stat.txt stat {*}$lib_args
+check -assert -mapped
+write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
