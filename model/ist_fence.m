@@ -9,13 +9,17 @@ const
   GIANT   : 0;  -- 1: the page is a 1 GiB leaf held in the giant array
 
   -- Design rules, each cleared alone by run.sh to show the fault it prevents
-  FIX_MARK_NOFILL  : 1;  -- a marked walk neither fills nor answers, and restarts
+  FIX_MARK_RESTART : 1;  -- a broadcast-marked walk neither fills nor answers, and restarts
   FIX_MARK_NOWC    : 1;  -- a marked walk does not fill the walk cache
+  FIX_LOCAL_NOFILL : 1;  -- a walk marked by a local fence fills nothing
+  FIX_NOFILL_MERGE : 1;  -- a walk marked by a local fence takes no new merges
   FIX_FILL_IDLE    : 1;  -- the pool's done waits until every earlier fill is written
   FIX_ERR_FENCE    : 1;  -- a fence also drops flop-array entries with check-bit errors
   FIX_SCRUB_CANCEL : 1;  -- a fence entering the slice cancels pending scrubs and drops
-  FIX_PORT_MARK    : 1;  -- phase 3 marks miss-queue entries in flight
-  FIX_REMARK       : 1;  -- every covering fence marks again (0: wait for the answer)
+  FIX_PORT_MARK    : 1;  -- a broadcast marks covered miss-queue entries to drop and reissue
+  FIX_PORT_NOL1    : 1;  -- a local fence marks covered miss-queue entries not to fill the L1
+  FIX_REMARK       : 1;  -- every covering broadcast marks again (0: wait for the answer)
+  FIX_LOCAL_GENTLE : 1;  -- a local fence never restarts a walk or reissues a probe
 
 type
   port_t : scalarset(NP);
@@ -44,7 +48,9 @@ type
   mq_state_t : enum { M_IDLE, M_WAIT, M_ISSUED };
   mq_t : record
     st     : mq_state_t;
-    marked : boolean;
+    marked : boolean;  -- drop the next result and reissue
+    nol1   : boolean;  -- answer the core without filling the L1
+    local  : boolean;  -- the drop mark came from a local fence (FIX_LOCAL_GENTLE = 0 only)
     floor  : ver_t;
   end;
 
@@ -69,7 +75,9 @@ type
     rd_val    : ver_t;    -- value the read sampled
     tbl       : ver_t;    -- leaf table from the non-leaf PTE
     ver       : ver_t;    -- leaf version
-    marked    : boolean;
+    marked    : boolean;  -- restart once the outstanding read returns
+    nofill    : boolean;  -- answer the held requesters, fill nothing
+    local     : boolean;  -- a local fence set the mark (FIX_LOCAL_GENTLE = 0 only)
     restarted : boolean;  -- restarted by a fence (FIX_REMARK = 0 only)
     awaited   : boolean;  -- the running fence waits for its answer (FIX_REMARK = 0 only)
   end;
@@ -170,6 +178,15 @@ begin
   undefine res[p].ver;
 end;
 
+procedure clear_mq(p : port_t);
+begin
+  mq[p].st := M_IDLE;
+  mq[p].marked := false;
+  mq[p].nol1 := false;
+  mq[p].local := false;
+  undefine mq[p].floor;
+end;
+
 procedure send_res(p : port_t; k : res_kind_t; v : ver_t);
 begin
   if res[p].valid then
@@ -195,18 +212,27 @@ begin
   undefine wk.tbl;
   undefine wk.ver;
   wk.marked := false;
+  wk.nofill := false;
+  wk.local := false;
   wk.restarted := false;
   wk.awaited := false;
 end;
 
+-- Every read after the restart samples memory written before the fences that
+-- marked the walk, so the restart also clears a local fence's no-fill mark.
 procedure walk_restart();
 begin
+  if wk.local then
+    error "a local fence restarts a walk";
+  end;
   wk.st := W_NL;
   wk.rd_out := false;
   undefine wk.rd_val;
   undefine wk.tbl;
   undefine wk.ver;
   wk.marked := false;
+  wk.nofill := false;
+  wk.local := false;
   if FIX_REMARK = 0 then
     wk.restarted := true;
   end;
@@ -219,7 +245,27 @@ end;
 
 function core_covered(p : port_t) : boolean;
 begin
-  return f_bcast | p = f_core;
+  if f_bcast then
+    return true;
+  end;
+  return p = f_core;
+end;
+
+-- The fence restarts walks and reissues probes like a broadcast
+function fence_redoes() : boolean;
+begin
+  return f_bcast | FIX_LOCAL_GENTLE = 0;
+end;
+
+-- A marked walk that must restart instead of filling or answering
+function walk_stopped() : boolean;
+begin
+  return wk.marked & FIX_MARK_RESTART = 1;
+end;
+
+function walk_may_fill() : boolean;
+begin
+  return !wk.marked & !(wk.nofill & FIX_LOCAL_NOFILL = 1);
 end;
 
 -- A slice word or giant entry that a lookup can use
@@ -234,7 +280,7 @@ begin
   if rq[p] != Q_NONE then
     error "requester slot already in use";
   end;
-  if wk.st = W_IDLE then
+  if wk.st = W_IDLE | (wk.nofill & FIX_NOFILL_MERGE = 1) then
     rq[p] := Q_WAIT;
   elsif wk.st = W_NL | wk.st = W_LF then
     rq[p] := Q_MERGED;
@@ -263,9 +309,7 @@ begin
     f_port_pend[p] := false;
     core_floor[p] := 0;
     core_block[p] := false;
-    mq[p].st := M_IDLE;
-    mq[p].marked := false;
-    undefine mq[p].floor;
+    clear_mq(p);
     l1[p].valid := false;
     undefine l1[p].ver;
     clear_res(p);
@@ -316,18 +360,25 @@ ruleset c : port_t; b : boolean do
   begin
     fphase := F_P1;
     f_bcast := b;
-    f_core := c;
-    f_floor := mem_cur;
-    if !b then
+    if b then
+      undefine f_core;
+    else
+      f_core := c;
       core_block[c] := true;
     end;
+    f_floor := mem_cur;
 
     -- Phase 1: marks, walk cache and the fill hold start in the same cycle
     if wk.st != W_IDLE then
-      if FIX_REMARK = 1 | !wk.restarted then
-        wk.marked := true;
+      if fence_redoes() then
+        wk.local := wk.local | !b;
+        if FIX_REMARK = 1 | !wk.restarted then
+          wk.marked := true;
+        else
+          wk.awaited := true;
+        end;
       else
-        wk.awaited := true;
+        wk.nofill := true;
       end;
     end;
     if wc.valid & (wc.ecc = E_OK | wc.ecc = E_UE | FIX_ERR_FENCE = 1) then
@@ -399,14 +450,23 @@ ruleset p : port_t do
     if core_covered(p) then
       l1[p].valid := false;
       undefine l1[p].ver;
-      if FIX_PORT_MARK = 1 & mq[p].st = M_ISSUED then
-        mq[p].marked := true;
+      if mq[p].st = M_ISSUED then
+        if fence_redoes() then
+          if FIX_PORT_MARK = 1 then
+            mq[p].marked := true;
+            mq[p].local := mq[p].local | !f_bcast;
+          end;
+        elsif FIX_PORT_NOL1 = 1 then
+          mq[p].nol1 := true;
+        end;
       end;
     end;
     f_port_pend[p] := false;
   end;
 end;
 
+-- A broadcast promises that no core uses the old translation after completion,
+-- so requests still in flight then take its floor as well.
 rule "fence complete"
   fphase = F_P3 & forall p : port_t do !f_port_pend[p] end
 ==>
@@ -415,11 +475,18 @@ begin
     if core_covered(p) & core_floor[p] < f_floor then
       core_floor[p] := f_floor;
     end;
+    if f_bcast & mq[p].st != M_IDLE then
+      if mq[p].floor < f_floor then
+        mq[p].floor := f_floor;
+      end;
+    end;
   end;
   if glob_floor < f_floor then
     glob_floor := f_floor;
   end;
-  core_block[f_core] := false;
+  if !f_bcast then
+    core_block[f_core] := false;
+  end;
   fphase := F_IDLE;
   undefine f_bcast;
   undefine f_core;
@@ -501,7 +568,12 @@ ruleset p : port_t do
       error "result for an idle miss-queue entry";
     end;
     if mq[p].marked then
+      if mq[p].local then
+        error "a local fence reissues a probe";
+      end;
+      -- The reissued probe follows the fences' completion, so no mark is kept
       mq[p].marked := false;
+      mq[p].nol1 := false;
       mq[p].st := M_WAIT;
     elsif res[p].kind = R_RETRY then
       mq[p].st := M_WAIT;
@@ -509,10 +581,11 @@ ruleset p : port_t do
       if res[p].ver < mq[p].floor then
         error "response older than the last covering fence before the request";
       end;
-      l1[p].valid := true;
-      l1[p].ver := res[p].ver;
-      mq[p].st := M_IDLE;
-      undefine mq[p].floor;
+      if !mq[p].nol1 then
+        l1[p].valid := true;
+        l1[p].ver := res[p].ver;
+      end;
+      clear_mq(p);
     end;
     clear_res(p);
   end;
@@ -559,12 +632,12 @@ rule "non-leaf read returns"
   wk.st = W_NL & wk.rd_out
 ==>
 begin
-  if !wk.marked | FIX_MARK_NOWC = 0 then
+  if (!wk.marked & !wk.nofill) | FIX_MARK_NOWC = 0 then
     wc.valid := true;
     wc.tbl := wk.rd_val;
     wc.ecc := E_OK;
   end;
-  if wk.marked & FIX_MARK_NOFILL = 1 then
+  if walk_stopped() then
     walk_restart();
   else
     wk.tbl := wk.rd_val;
@@ -586,7 +659,7 @@ rule "leaf read returns"
   wk.st = W_LF & wk.rd_out
 ==>
 begin
-  if wk.marked & FIX_MARK_NOFILL = 1 then
+  if walk_stopped() then
     walk_restart();
   else
     wk.ver := wk.rd_val;
@@ -599,18 +672,17 @@ end;
 
 -- A marked walk with nothing outstanding restarts at once
 rule "marked walk restarts"
-  (wk.st = W_FILL | wk.st = W_ANS) & wk.marked & FIX_MARK_NOFILL = 1
+  (wk.st = W_FILL | wk.st = W_ANS) & walk_stopped()
 ==>
 begin
   walk_restart();
 end;
 
 rule "walk sends its fill"
-  wk.st = W_FILL & !hold & !fill_out.valid &
-  !(wk.marked & FIX_MARK_NOFILL = 1)
+  wk.st = W_FILL & !hold & !fill_out.valid & !walk_stopped()
 ==>
 begin
-  if !wk.marked then
+  if walk_may_fill() then
     fill_out.valid := true;
     fill_out.ver := wk.ver;
   end;
@@ -619,7 +691,7 @@ end;
 
 ruleset p : port_t do
   rule "walk answers a merged requester"
-    wk.st = W_ANS & rq[p] = Q_MERGED & !(wk.marked & FIX_MARK_NOFILL = 1)
+    wk.st = W_ANS & rq[p] = Q_MERGED & !walk_stopped()
   ==>
   begin
     send_res(p, R_ENTRY, wk.ver);
@@ -628,8 +700,7 @@ ruleset p : port_t do
 
   rule "walk retries a parked requester"
     wk.st = W_ANS & rq[p] = Q_PARKED &
-    !(exists q : port_t do rq[q] = Q_MERGED end) &
-    !(wk.marked & FIX_MARK_NOFILL = 1)
+    !(exists q : port_t do rq[q] = Q_MERGED end) & !walk_stopped()
   ==>
   begin
     send_res(p, R_RETRY, 0);
@@ -638,7 +709,7 @@ ruleset p : port_t do
 end;
 
 rule "walk ends"
-  wk.st = W_ANS & !(wk.marked & FIX_MARK_NOFILL = 1) &
+  wk.st = W_ANS & !walk_stopped() &
   forall p : port_t do rq[p] != Q_MERGED & rq[p] != Q_PARKED end
 ==>
 begin
@@ -750,8 +821,8 @@ invariant "no shared structure holds a translation older than the last fence"
 invariant "no L1 holds a translation older than its core's last fence"
   forall p : port_t do l1[p].valid -> l1[p].ver >= core_floor[p] end;
 
-invariant "no unmarked walk carries an old translation after a fence"
-  (fphase = F_IDLE & !wk.marked & (wk.st = W_FILL | wk.st = W_ANS)) ->
+invariant "no walk that may still fill carries an old translation after a fence"
+  (fphase = F_IDLE & walk_may_fill() & (wk.st = W_FILL | wk.st = W_ANS)) ->
   wk.ver >= glob_floor;
 
 invariant "no fill in flight is older than the last fence"

@@ -74,31 +74,40 @@ run() {
   fi
 }
 
-small=(NP=2 MAXV=1 MAXERR=0 GIANT=0)
-ecc=(NP=1 MAXV=1 MAXERR=1 GIANT=0)
-giant=(NP=2 MAXV=1 MAXERR=1 GIANT=1)
+small=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=0)
+ecc=(NP=1 NWAY=2 MAXV=1 MAXERR=1 GIANT=0)
+giant=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=1)
+giant_ecc=(NP=1 NWAY=1 MAXV=1 MAXERR=1 GIANT=1)
 
 # Any report of an old translation after a fence
-stale='older than'
-
+stale='older than|old translation'
 
 # Clean runs
 run fence_base ist_fence.m pass "${small[@]}"
 run fence_ecc ist_fence.m pass "${ecc[@]}"
 run fence_giant ist_fence.m pass "${giant[@]}"
+run fence_giant_ecc ist_fence.m pass "${giant_ecc[@]}"
 run slice_pipe ist_slice_pipe.m pass
 
 # Each rule removed alone must break a property
-run fence_no_mark_nofill ist_fence.m "$stale" \
-  "${small[@]}" FIX_MARK_NOFILL=0
+run fence_no_mark_restart ist_fence.m "$stale" \
+  "${small[@]}" FIX_MARK_RESTART=0
 run fence_no_mark_nowc ist_fence.m "$stale" \
   "${small[@]}" FIX_MARK_NOWC=0
+run fence_no_local_nofill ist_fence.m "$stale" \
+  "${small[@]}" FIX_LOCAL_NOFILL=0
+run fence_no_nofill_merge ist_fence.m "$stale" \
+  "${small[@]}" FIX_NOFILL_MERGE=0
 run fence_no_fill_idle ist_fence.m "$stale" \
   "${small[@]}" FIX_FILL_IDLE=0
 run fence_no_port_mark ist_fence.m "$stale" \
   "${small[@]}" FIX_PORT_MARK=0
+run fence_no_port_nol1 ist_fence.m "$stale" \
+  "${small[@]}" FIX_PORT_NOL1=0
 run fence_no_remark ist_fence.m "deadlock|can complete" \
   "${small[@]}" FIX_REMARK=0
+run fence_local_redo ist_fence.m "local fence (restarts a walk|reissues a probe)" \
+  "${small[@]}" FIX_LOCAL_GENTLE=0
 run fence_no_err_fence ist_fence.m "$stale" \
   "${ecc[@]}" FIX_ERR_FENCE=0
 run fence_no_scrub_cancel ist_fence.m "$stale" \

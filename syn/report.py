@@ -47,6 +47,9 @@ def main():
     for unit in sys.argv[2:]:
         stat = build / unit / "stat.txt"
         timing = build / unit / "timing.txt"
+        if not (build / unit).exists():
+            print(f"| {unit} | not run | | | | | | |")
+            continue
         if not stat.exists() or not timing.exists():
             print(f"| {unit} | failed | | | | | | |")
             continue

@@ -5,7 +5,9 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(dirname "$here")
 out=$(mkdir -p "$1" && cd "$1" && pwd)
 shift
-units=${*:-ist_core_port ist_router ist_slice ist_walker ist_walk_cache ist_mem ist_pmp ist_shoot ist_ras ist_regs}
+all_units="ist_core_port ist_router ist_slice ist_walker ist_walk_cache ist_mem ist_pmp ist_shoot ist_ras ist_regs"
+units=${*:-$all_units}
+jobs_max=${SYNTH_JOBS:-2}
 
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 export TMPDIR=/tmp
@@ -54,7 +56,7 @@ run_unit() {
 # Two runs at a time, to leave memory for the rest of the machine
 status=0
 for unit in $units; do
-  while [ "$(jobs -rp | wc -l)" -ge 2 ]; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
     wait -n || status=1
   done
   run_unit "$unit" &
@@ -63,6 +65,6 @@ while [ "$(jobs -rp | wc -l)" -gt 0 ]; do
   wait -n || status=1
 done
 
-python3 "$here/report.py" "$out" $units > "$out/report.md"
+python3 "$here/report.py" "$out" $all_units > "$out/report.md"
 cat "$out/report.md"
 exit $status

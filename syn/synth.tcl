@@ -7,9 +7,13 @@ set clock_ps $::env(CLOCK_PS)
 
 set cell_libs [glob $lib_dir/asap7sc7p5t_*.lib]
 set macro_libs [glob $lib_dir/fakeram*.lib]
-set lib_args {}
-foreach lib [concat $cell_libs $macro_libs] {
-  lappend lib_args -liberty $lib
+set cell_args {}
+foreach lib $cell_libs {
+  lappend cell_args -liberty $lib
+}
+set stat_args $cell_args
+foreach lib $macro_libs {
+  lappend stat_args -liberty $lib
 }
 set dont_use_args {}
 foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
@@ -27,10 +31,10 @@ synth -top $top -flatten -run :fine
 synth -top $top -noabc -run fine:
 chformal -remove
 delete t:\$print
-rename -wire
+yosys rename -wire
 opt -purge
 
-dfflibmap {*}$lib_args {*}$dont_use_args
+dfflibmap {*}$cell_args {*}$dont_use_args
 opt
 setundef -zero
 
@@ -38,7 +42,7 @@ set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
-abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args {*}$dont_use_args \
+abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$cell_args {*}$dont_use_args \
   -constr $out/abc.constr -D $clock_ps
 
 splitnets
@@ -46,6 +50,6 @@ opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 tee -o $out/check.txt check
-tee -o $out/stat.txt stat {*}$lib_args
+tee -o $out/stat.txt stat {*}$stat_args
 check -assert -mapped
 write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
