@@ -37,7 +37,12 @@ def worst_path(path):
     slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", text, re.M)
     if not (start and end and slack):
         return None
-    return float(slack[1]), start[1], end[1]
+    return float(slack[1]), register_name(start[1]), register_name(end[1])
+
+
+# Flops keep their register name with a suffix for the Yosys cell type
+def register_name(pin):
+    return re.sub(r"\$_[A-Z0-9_]+_$", "", pin)
 
 
 def main():

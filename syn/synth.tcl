@@ -20,9 +20,9 @@ foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
   lappend dont_use_args -dont_use $cell
 }
 
-# Macros as black boxes
-foreach lib $macro_libs {
-  read_liberty -lib $lib
+# Cells and macros as black boxes
+foreach lib [concat $cell_libs $macro_libs] {
+  read_liberty -lib -overwrite $lib
 }
 read_slang --ignore-assertions --top $top {*}[split [string trim $::env(SOURCES)]]
 hierarchy -check -top $top
