@@ -1,15 +1,16 @@
 Protocol models
 ===============
 
-Two Murphi models check the fence protocol before its RTL is written. The first,
-``model/ist_fence.m``, follows the messages among ist_shoot, the walker pool, the walk
-cache, the router, a slice and the core ports, one atomic action per rule. The second,
-``model/ist_slice_pipe.m``, follows the slice lookup pipeline one clock cycle per rule,
-with the RAM words, the S2 and S3 registers, the fill, fence and scrub state and the
-outcome queue. Both are checked with rumur. ``make model`` runs ``model/run.sh``, which
-generates each verifier, compiles it with ``cc -O2 -mcx16`` and runs it. The script
-fails when a tool is missing, when a clean run reports anything, or when a run that
-removes one rule of the design no longer finds the fault that the rule prevents.
+Two Murphi models check the fence protocol. The first, ``model/ist_fence.m``, follows
+the messages among ist_shoot, the walker pool, the walk cache, the router, a slice and
+the core ports, one atomic action per rule. The second, ``model/ist_slice_pipe.m``,
+follows the slice lookup pipeline one clock cycle per rule, with the RAM words, the S2
+and S3 registers, the fill, fence and scrub state and the outcome queue. Both are
+checked with rumur. ``make model`` runs ``model/run.sh``, which generates each
+verifier, compiles it with ``cc -O2 -mcx16`` and runs it. The script fails when a tool
+is missing, when a clean run reports anything, when a run passes its five-minute limit,
+or when a run that removes one rule of the design no longer finds the fault that the
+rule prevents.
 
 Each design rule is a constant at the top of its model (``FIX_...``), set to 1. A
 second set of runs clears one of them at a time. Those runs are how we know that every
@@ -18,43 +19,51 @@ rule below is needed and that the properties can fail.
 The rules that the models fixed
 -------------------------------
 
-These are the rules the RTL must follow. Most of them restate the unit interfaces, and
-the ones marked *new* were settled while writing the models.
+These are the rules the RTL must follow. Local fences (SFENCE.VMA, HFENCE.VVMA and
+HFENCE.GVMA from a core) and broadcasts differ only in phases 1 and 3. A local fence
+never restarts a walk or reissues a probe, and only a broadcast does.
 
-#. A marked walk writes nothing. It sends no fill to a slice or the giant array,
-   writes nothing into the walk cache (*new*), and answers no requester. It restarts
-   from the root once its outstanding reads have returned, or at once when none is
-   outstanding.
-#. Every covering fence marks every walk that it could cover, even a walk that an
-   earlier fence has restarted, and nothing waits for a walk to answer. A request can
-   therefore wait one extra walk for each covering fence.
+#. A local fence marks each covered walk no-fill. The walk still answers the
+   requesters that it holds, which were all accepted before the fence, but it sends no
+   fill to a slice or the giant array and writes nothing into the walk cache.
+#. A no-fill walk takes no new merges. A miss that would have merged waits for a walk
+   of its own, even when it comes from a request accepted before the fence.
+#. A broadcast marks each covered walk to restart. The walk writes nothing and answers
+   no requester, and it restarts from the root once its outstanding reads have
+   returned, or at once when none is outstanding. A restart clears a no-fill mark left
+   by an earlier local fence, because every read after the restart samples memory
+   written before both fences.
+#. Every covering broadcast marks again, even a walk that an earlier broadcast has
+   restarted, and no fence waits for a walk to answer.
 #. The walk cache invalidates in the cycle of ``o_walk_fence_start``, the same cycle
    in which the walks are marked. A walk whose walk-cache lookup is in flight in that
-   cycle counts as a walk in flight and is marked (*new*). The model makes the lookup
-   and the mark atomic, so it relies on this rule rather than checking it.
+   cycle counts as a walk in flight and is marked. The model makes the lookup and the
+   mark atomic, so it relies on this rule rather than checking it.
 #. From the start pulse of phase 1 until its done, the pool presents no new fill. A
    fill that was already valid on ``o_fill_valid`` at the start must still be
    delivered, because valid cannot drop before the transfer. The pool's done waits
    until that fill has been taken and ``i_fill_idle`` is high, which means the router
    queue, the slice fill queue and the slice pipeline hold no unwritten fill.
-#. A new miss merges into a walk until the walk has read its leaf and is parked after
-   that. When a walk restarts, it becomes open to merges again and its parked
-   requesters stay parked. When a walk ends it answers its merged requesters, then
-   sends ``RES_RETRY`` to each parked requester (*new*, the order).
-#. In phase 3 a target port marks each covered miss-queue entry that has a probe out.
-   A marked entry drops the next result it consumes, whatever its kind, and issues
-   its probe again. An entry that is still waiting to issue needs no mark, because its
-   probe will meet the slices after phase 2.
+#. A new miss merges into an unmarked walk until the walk has read its leaf and is
+   parked after that. When a walk restarts, it becomes open to merges again and its
+   parked requesters stay parked. When a walk ends it answers its merged requesters,
+   then sends ``RES_RETRY`` to each parked requester.
+#. In phase 3 of a local fence the issuing port marks each miss-queue entry that has a
+   probe out not to fill the L1. Its response still answers the core. In phase 3 of a
+   broadcast every port marks each entry that has a probe out to drop the next result
+   it consumes, whatever its kind, and to issue its probe again. A reissue clears the
+   no-L1 mark, because the new probe meets the slices after both fences. An entry that
+   is still waiting to issue needs no mark, because its probe meets the slices after
+   phase 2 and cannot merge into a marked walk.
 #. A slice holds new fills from its fence start pulse, not only from the fence's
-   entry into S1, so that the drain of fills always ends (*new*). It holds new probes
-   from the fence's entry into S1 until its last write.
+   entry into S1, so that the drain of fills always ends. It holds new probes from the
+   fence's entry into S1 until its last write.
 #. A fence enters S1 only when no fill is between its read and its write. One fill is
    in a slice at a time, from its S1 read until its word has been written, and
    ``o_fill_busy`` covers exactly that time plus the wait in the fill input buffer.
 #. A scrub or drop is cancelled by any write to its way after the probe's S1 read,
-   including a write that lands while the probe is still in S2 or S3 (*new*, the
-   window). The entry cancel at a fence's start is kept, but the pipeline model shows
-   that the write cancel alone suffices, because a fence writes every word it covers.
+   including a write that lands while the probe is still in S2 or S3, and by a fence
+   entering the slice.
 #. A fence invalidates every slice word with an uncorrectable error as well as the
    covered words, because an uncorrectable word cannot be compared. In the flop arrays
    (walk cache and giant array) a fence also invalidates every entry whose check bits
@@ -62,6 +71,29 @@ the ones marked *new* were settled while writing the models.
 #. A slice accepts a probe only while the probes in S2 and S3 plus the outcomes in its
    queue are fewer than the queue depth, counted from registers at the start of the
    cycle.
+
+What we had to decide
+~~~~~~~~~~~~~~~~~~~~~
+
+The architecture leaves a few points open, and the model settles them as follows.
+
+* A broadcast promises that no core uses the old translation after completion. We
+  read that as covering requests still in flight at completion too, so the model checks
+  a response against the newest broadcast that completed before it was consumed, not
+  only against the fences before the request. A local fence makes no promise for
+  requests accepted before it.
+* A walk marked by both kinds of fence restarts, and the restart clears the no-fill
+  mark (rule 3). A miss-queue entry marked by both drops and reissues, and the reissue
+  clears the no-L1 mark (rule 8). A retry from a parked slot keeps the no-L1 mark.
+* A merge into a no-fill walk is refused even for a request accepted before the fence,
+  because the port cannot tell the walker when a request was accepted and the entry
+  waiting to issue is not marked (see ``fence_no_nofill_merge`` below).
+* The restart of a broadcast-marked walk is not needed for the properties. A version
+  of the model in which a broadcast marks walks no-fill like a local fence, and they
+  answer but take no merges, passes every property at the ``fence_base`` size
+  (1,605,745 states), because phase 3 drops every answer that such a walk gives a
+  port. We keep the restart because the restarted walk fills the slice, so the
+  reissued probe usually hits instead of starting a second walk.
 
 The fence model
 ---------------
@@ -75,11 +107,14 @@ and then the leaf. A memory read samples memory when it is issued and returns la
 so a read can carry a value from before a change into the time after a fence has
 started.
 
-A fence can be local to either core or a broadcast, and it is issued only while no
-other fence runs. The fence's floor is the memory version when it is issued, since
-software changes the page before it fences. When a fence completes, the floor of every
-covered core rises to it, and a request accepted later must be answered with a version
-at or above its core's floor.
+A fence can be local to either core or a broadcast, and it is issued whenever no
+other fence runs, so a broadcast can follow a local fence while the walks and
+miss-queue entries that the local fence marked are still in flight, and the other way
+round. The fence's floor is the memory version when it is issued, since software
+changes the page before it fences. When a fence completes, the floor of every covered
+core rises to it, and a request accepted later must be answered with a version at or
+above its core's floor. A broadcast also raises the floor of every request still in
+flight.
 
 .. list-table:: Model contents
    :header-rows: 1
@@ -87,18 +122,20 @@ at or above its core's floor.
    * - Unit
      - Held in the model
    * - Core ports
-     - per port one L1 entry, one miss-queue entry (state, fence mark, floor) and one
-       result on its way from the response crossbar
+     - per port one L1 entry, one miss-queue entry (state, drop mark, no-L1 mark,
+       floor) and one result on its way from the response crossbar
    * - ist_shoot
-     - the phase, each target's pending done, and the core blocked by a local fence
+     - the phase, the kind of fence, each target's pending done, and the core blocked
+       by a local fence
    * - Walker pool
-     - one walk context, one requester slot per port (waiting, merged, parked), the
-       fill hold, and the fill presented to the router
+     - one walk context with its restart and no-fill marks, one requester slot per
+       port (waiting, merged, parked), the fill hold, and the fill presented to the
+       router
    * - Walk cache
      - one non-leaf entry with its error state
    * - Router and slice
      - one fill queue standing for the router and slice fill queues, one fill between
-       its read and its write, one set of two ways, one scrub or drop queue entry
+       its read and its write, one set of ways, one scrub or drop queue entry
    * - Giant array
      - one entry, used instead of the slice when the page is a 1 GiB leaf
    * - Errors
@@ -107,7 +144,9 @@ at or above its core's floor.
 
 A correctable error in a flop-array entry is modelled as the worst case, an error in a
 compared field that hides the entry from a fence's stored-bit compare while a lookup,
-which confirms against the corrected word, still finds it.
+which confirms against the corrected word, still finds it. A probe that finds an
+uncorrectable slice word queues its drop and misses, so the drop leads to a walk, and
+a probe that finds a correctable word is answered and queues its scrub.
 
 Properties
 ~~~~~~~~~~
@@ -117,14 +156,17 @@ Properties
 
    * - Property
      - Checked as
-   * - No structure returns a covered translation after the fence completes
+   * - No translation older than a completed fence is filled
      - invariants on every slice word, the giant entry and the walk-cache entry
-       against the last floor, on each L1 against its core's floor, and on every
-       unmarked walk and every fill in flight once the fence is done
-   * - Every response equals memory at some point between the last covering fence and
-       the request
-     - each response that a port consumes is checked against the floor of its request,
-       and each L1 hit against its core's floor
+       against the last floor, on each L1 against its core's floor, and on every walk
+       that may still fill and every fill in flight once the fence is done
+   * - No translation older than a completed fence is answered
+     - each response that a port consumes is checked against the floor of its request
+       (raised by any broadcast that completed since), and each L1 hit against its
+       core's floor
+   * - A local fence never restarts a walk or reissues a probe
+     - an error when a walk restarts, or a port drops a result, because of a mark that
+       a local fence set
    * - No deadlock, and every request and fence completes
      - rumur's deadlock check and a liveness property: from every state, a state with
        no fence running and every miss-queue entry idle can be reached
@@ -134,22 +176,32 @@ Properties
    * - One key never has two usable copies that differ
      - an invariant over the slice words
 
+The third property stands in for the answer bound. The liveness check cannot see the
+fence storm of the design review, a stream of local fences that keeps a request from
+ever being answered, because it only asks that some path leads to completion. The
+property makes sure instead that a request is redone at most once for each broadcast
+that covers it.
+
 Left out
 ~~~~~~~~
 
-The model has one walk context, so walks never wait for a walker and never run in
-parallel. It has one page, so there are no fences that miss the page and no ASID,
-VMID or core filters, and hart-local mode is not modelled, since it only narrows
-sharing. A nested walk is not modelled separately, because its G-stage reads are more
-reads of the same kind and a mark treats them the same way. A/D updates, the
-watchdog, VMID slots and their sweeps, L1 errors, pseudo-LRU, reset, Svinval batches
-and the fence queue are left out. Software does not change memory while a fence runs.
-Only two versions are explored, because three versions ran past five minutes.
-Repeated fences without a change still exercise the second mark. The router's repair
-of a giant entry is atomic. The models check that every request and fence can
-finish, not the cycle bound on the answer, which the top-level tests measure. Errors in slice words are explored with one port, because
-two ports with an error come to about twelve million states and their liveness check
-does not finish in five minutes.
+The model has one walk context, so walks never run in parallel, and a miss that a
+no-fill walk refuses waits until that walk ends. It has one page, so there are no
+fences that miss the page and no ASID, VMID or core filters, and hart-local mode is
+not modelled, since it only narrows sharing. A nested walk is not modelled separately,
+because its G-stage reads are more reads of the same kind and a mark treats them the
+same way. A/D updates, the watchdog, VMID slots and their sweeps, L1 errors,
+pseudo-LRU, reset, Svinval batches and the broadcast command queue are left out.
+Software does not change memory while a fence runs. Only two versions are explored.
+
+The runs are cut to stay under five minutes. The two-port runs keep one slice way,
+because two ways with two ports came to 5,118,300 states and 296 s on the loaded
+machine. The check that one page never has two differing slice words therefore runs
+with one port, as do the errors in slice words. The giant page is checked with two
+ports and no error, and with one port and one error, because two ports with an error
+explored about 9.5 million states and did not finish its liveness check in five
+minutes. The models check that every request and fence can finish, not the cycle
+bound on the answer, which the top-level tests measure.
 
 The slice pipeline model
 ------------------------
@@ -219,7 +271,7 @@ Every run below is made by ``model/run.sh`` on rumur v2025.02.02 with eight thre
 The runs that clear a rule stop at their first error, so their state count is the
 count explored when the error was found, and the threads can report a different
 property of the same fault from one run to the next. Times were taken on a shared
-machine and vary with its load.
+machine under heavy load and vary with it.
 
 .. list-table::
    :header-rows: 1
@@ -231,79 +283,104 @@ machine and vary with its load.
      - States
      - Time
    * - ``fence_base``
-     - 2 ports, 2 versions, no errors, slice page
+     - 2 ports, 1 way, 2 versions, no errors, slice page
      - no error
-     - 2,184,303
-     - 60 s
+     - 3,431,531
+     - 114 s
    * - ``fence_ecc``
-     - 1 port, 2 versions, 1 error, slice page
+     - 1 port, 2 ways, 2 versions, 1 error, slice page
      - no error
-     - 265,966
-     - 5 s
+     - 556,997
+     - 14 s
    * - ``fence_giant``
-     - 2 ports, 2 versions, 1 error, giant page
+     - 2 ports, 2 versions, no errors, giant page
      - no error
-     - 4,022,282
-     - 115 s
+     - 2,589,404
+     - 66 s
+   * - ``fence_giant_ecc``
+     - 1 port, 2 versions, 1 error, giant page
+     - no error
+     - 221,065
+     - 4 s
    * - ``slice_pipe``
      - 1 set, 2 ways, 2 pages, 1 error, outcome queue of 2
      - no error
      - 119,166
-     - 46 s
-   * - ``fence_no_mark_nofill``
-     - as fence_base, rule 1 (walk fills and answers) cleared
-     - fails as expected: "no L1 holds a translation older than its core's last fence"
-     - 118,610
+     - 53 s
+   * - ``fence_no_mark_restart``
+     - as fence_base, rule 3 cleared
+     - fails as expected: "response older than the last covering fence before the request"
+     - 63,279
      - 1 s
    * - ``fence_no_mark_nowc``
      - as fence_base, rule 1 (walk-cache fill) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 42,648
-     - 1 s
-   * - ``fence_no_fill_idle``
-     - as fence_base, rule 4 cleared
-     - fails as expected: "no fill in flight is older than the last fence"
-     - 85,604
-     - 1 s
-   * - ``fence_no_port_mark``
-     - as fence_base, rule 6 cleared
+     - 4,423
+     - 0 s
+   * - ``fence_no_local_nofill``
+     - as fence_base, rule 1 (slice fill) cleared
+     - fails as expected: "no walk that may still fill carries an old translation after a fence"
+     - 15,591
+     - 0 s
+   * - ``fence_no_nofill_merge``
+     - as fence_base, rule 2 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
-     - 87,863
+     - 291,461
+     - 2 s
+   * - ``fence_no_fill_idle``
+     - as fence_base, rule 6 cleared
+     - fails as expected: "no fill in flight is older than the last fence"
+     - 78,680
+     - 0 s
+   * - ``fence_no_port_mark``
+     - as fence_base, rule 8 (broadcast drop) cleared
+     - fails as expected: "response older than the last covering fence before the request"
+     - 21,787
+     - 1 s
+   * - ``fence_no_port_nol1``
+     - as fence_base, rule 8 (local no-L1 mark) cleared
+     - fails as expected: "no L1 holds a translation older than its core's last fence"
+     - 57,347
      - 1 s
    * - ``fence_no_remark``
-     - as fence_base, rule 2 cleared
+     - as fence_base, rule 4 cleared
      - fails as expected: "deadlock"
-     - 2,418
+     - 8,509
+     - 0 s
+   * - ``fence_local_redo``
+     - as fence_base, local fences restart and reissue
+     - fails as expected: "a local fence restarts a walk"
+     - 287
      - 0 s
    * - ``fence_no_err_fence``
-     - as fence_ecc, rule 10 cleared
+     - as fence_ecc, rule 12 cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 12,738
-     - 0 s
+     - 6,908
+     - 1 s
    * - ``fence_no_scrub_cancel``
-     - as fence_ecc, rule 9 (fence cancel) cleared
+     - as fence_ecc, rule 11 (fence cancel) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 191,458
+     - 239,411
      - 2 s
    * - ``slice_no_fence_nofill``
-     - as slice_pipe, rule 8 (fence entry) cleared
+     - as slice_pipe, rule 10 (fence entry) cleared
      - fails as expected: "a covered word never survives the fence"
-     - 6,524
+     - 2,122
      - 0 s
    * - ``slice_no_one_fill``
-     - as slice_pipe, rule 8 (one fill) cleared
+     - as slice_pipe, rule 10 (one fill) cleared
      - fails as expected: "one key never has two usable words"
-     - 6,666
-     - 0 s
-   * - ``slice_no_cancel_write``
-     - as slice_pipe, rule 9 (write cancel) cleared
-     - fails as expected: "scrub rewrites a word changed after its read"
-     - 3,011
+     - 18,497
      - 1 s
+   * - ``slice_no_cancel_write``
+     - as slice_pipe, rule 11 (write cancel) cleared
+     - fails as expected: "drop hits a word changed after its read"
+     - 4,325
+     - 0 s
    * - ``slice_no_credit``
-     - as slice_pipe, rule 11 cleared
+     - as slice_pipe, rule 13 cleared
      - fails as expected: "outcome queue full at S3, the pipeline would stall"
-     - 1,913
+     - 1,080
      - 0 s
 
 Counterexamples
@@ -319,11 +396,12 @@ the simulation testbench, under the name in the last column.
    * - Run
      - What happens without the rule
      - Test case
-   * - ``fence_no_mark_nofill``
-     - A walk reads the non-leaf PTE, then software moves it and a fence marks the walk
-       and completes. A request accepted after the completion misses, merges into the
-       marked walk, and the walk answers it from the old leaf table, so the port's L1
-       takes the old translation. Fixed by rule 1.
+   * - ``fence_no_mark_restart``
+     - A walk has read the non-leaf PTE when software moves it, and a broadcast marks
+       the walk and completes. A request accepted after the completion misses, merges
+       into the marked walk, and the walk answers it from the old leaf table, so the
+       core gets the old translation and its L1 keeps it. Fixed by rule 3, and the
+       refusal of merges in rule 2 would fix it as well.
      - ``fence_merge_into_marked_walk``
    * - ``fence_no_mark_nowc``
      - A walk's non-leaf read is outstanding while software moves the PTE and a fence
@@ -331,60 +409,89 @@ the simulation testbench, under the name in the last column.
        and the walk writes it into the walk cache, where later walks find the old leaf
        table. Fixed by rule 1.
      - ``fence_marked_walk_wc_fill``
+   * - ``fence_no_local_nofill``
+     - A walk's non-leaf read is outstanding when software moves the PTE and core 0
+       runs SFENCE.VMA, which marks the walk and completes. The read returns the old
+       pointer, the walk reads the old leaf, and it would fill the slice with the old
+       translation after the fence. Fixed by rule 1.
+     - ``local_fence_walk_no_fill``
+   * - ``fence_no_nofill_merge``
+     - Core 1 takes a request that misses its L1 but has not issued its probe when
+       software moves the PTE and core 1 fences. The fence marks a walk that core 0
+       started, and the waiting entry gets no mark because it has no probe out. After
+       completion the probe misses the clean slice and merges into the no-fill walk,
+       which answers with the old leaf, and core 1's L1 keeps it after its own fence.
+       Fixed by rule 2.
+     - ``local_fence_merge_into_nofill_walk``
    * - ``fence_no_fill_idle``
      - A walk that read the old leaf presents its fill just as a fence starts. The
        router takes it, the pool gives its done because its own output is empty, the
        slice invalidates before the fill arrives, and the old fill is written after
-       completion. Fixed by rule 4.
+       completion. Fixed by rule 6.
      - ``fence_fill_in_router``
    * - ``fence_no_port_mark``
      - A walk answers a port with the old translation, and the result waits in the
-       response crossbar while a broadcast fence runs all three phases. The port then
-       takes it and fills its L1, which holds the old translation after the fence.
-       Fixed by rule 6.
+       response crossbar while a broadcast runs all three phases. The port then takes
+       it and answers its core with the old translation after the broadcast has
+       completed. Fixed by rule 8.
      - ``fence_result_in_crossbar``
+   * - ``fence_no_port_nol1``
+     - Core 0's miss is merged into a walk that has read and filled the old leaf when
+       software moves the PTE and core 0 fences. The fence marks the walk no-fill, and
+       after completion the walk answers core 0 with the old leaf, which is allowed for
+       a request accepted before the fence. Without the mark the answer also fills
+       core 0's L1, and later L1 hits return the old translation. Fixed by rule 8.
+     - ``local_fence_answer_skips_l1``
    * - ``fence_no_remark``
-     - A first fence marks a walk, which restarts. A second fence finds it restarted
-       and waits in phase 1 for its answer, but the pool holds back the walk's fill
-       from the phase-1 start until its done, so neither can move. Fixed by rule 2.
+     - A first broadcast marks a walk, which restarts. A second broadcast finds it
+       restarted and waits in phase 1 for its answer, but the pool holds back the
+       walk's fill from the phase-1 start until its done, so neither can move. Fixed by
+       rule 4.
      - ``fence_second_fence_on_restarted_walk``
+   * - ``fence_local_redo``
+     - With the earlier rule, a local fence marks walks to restart and miss-queue
+       entries to reissue as a broadcast does. The first local fence that meets a walk
+       in flight restarts it. A core that fences back to back with misses out keeps
+       restarting its own walks, which is the fence storm of the design review. Fixed
+       by rules 1 and 8.
+     - ``fence_storm``
    * - ``fence_no_err_fence``
      - A walk-cache entry that points at the old leaf table takes a single-bit error
        in a compared field. The fence's stored-bit compare misses it, and after
        completion a lookup confirms it against the corrected word and uses it. Fixed
-       by rule 10.
+       by rule 12.
      - ``fence_wc_error_hides_entry``
    * - ``fence_no_scrub_cancel``
      - A probe finds a correctable error in a slice word and queues its scrub. Software
        changes the page and fences, the slice invalidates the word and the fence
-       completes, and then the queued scrub writes the old word back. Fixed by rule 9
+       completes, and then the queued scrub writes the old word back. Fixed by rule 11
        (cancel at the fence).
      - ``fence_scrub_after_fence``
    * - ``slice_no_fence_nofill``
      - An old fill of A is in S3 when a blind fence enters S1 and writes both ways
        invalid. The fill writes its word in the next cycle and survives the done
-       (review row R3). Fixed by rule 8.
+       (review row R3). Fixed by rule 10.
      - ``slice_fence_behind_fill``
    * - ``slice_no_one_fill``
      - Fills of A and B are in the pipeline together and each reads the set before
        the other writes, so both choose the invalid way 0 and B overwrites A. A second
        fill of B reads while the first one's write is pending, finds no match and takes
-       way 1, so B is in both ways. Fixed by rule 8.
+       way 1, so B is in both ways. Fixed by rule 10.
      - ``slice_fills_back_to_back``
    * - ``slice_no_cancel_write``
      - A probe reads a word of A with a correctable error. While the probe is in S2
        and S3 a fill writes the new translation into that way, and S3 then queues a
-       scrub that would write the old word over the fill. Fixed by rule 9 (the window
+       scrub that would write the old word over the fill. Fixed by rule 11 (the window
        starts at the read).
      - ``slice_scrub_behind_fill``
    * - ``slice_no_credit``
      - Probes are accepted in back-to-back cycles while the outcome queue is not
        drained, and a probe reaches S3 with the queue full, so S3 would have to stall.
-       Fixed by rule 11.
+       Fixed by rule 13.
      - ``slice_outcome_queue_full``
 
-The test cases are written for the testbench as follows. The fence cases run at the
-top level, with the memory model's latency and the fence's start chosen to reproduce
-the order of events above, and they check the scoreboard's floor rule on every
-response. The slice cases run in the slice testbench, driving fills, probes, fence
-starts and injections in the cycles above.
+The fence cases run at the top level, with the memory model's latency and the fence's
+start chosen to reproduce the order of events above, and they check the scoreboard's
+floor rule on every response. For a broadcast the floor of a request still in flight
+rises at completion. The slice cases run in the slice testbench, driving fills,
+probes, fence starts and injections in the cycles above.

@@ -15,7 +15,8 @@ for tool in rumur cc timeout; do
   fi
 done
 
-failures=0
+failed="$out/failed"
+: >"$failed"
 
 # run NAME MODEL EXPECT [CONST=VALUE ...]
 # EXPECT is "pass", or an extended regular expression that the reported error or
@@ -31,7 +32,7 @@ run() {
     value="${setting#*=}"
     if ! grep -Eq "^  $key +: [0-9]+;" "$src"; then
       echo "FAIL $name: constant $key not in $model" >&2
-      failures=$((failures + 1))
+      echo "$name" >>"$failed"
       return
     fi
     sed -Ei "s/^(  $key +: )[0-9]+;/\1$value;/" "$src"
@@ -40,7 +41,7 @@ run() {
   if ! rumur --quiet --deadlock-detection stuck --output "$out/$name.c" "$src" ||
     ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread; then
     echo "FAIL $name: does not build" >&2
-    failures=$((failures + 1))
+    echo "$name" >>"$failed"
     return
   fi
 
@@ -53,13 +54,13 @@ run() {
 
   if [ "$status" -eq 124 ]; then
     echo "FAIL $name: no result within ${limit} s" >&2
-    failures=$((failures + 1))
+    echo "$name" >>"$failed"
   elif [ "$expect" = pass ]; then
     if [ "$status" -eq 0 ] && grep -q 'No error found' "$out/$name.log"; then
       echo "PASS $name: $states, $((end - start)) s"
     else
       echo "FAIL $name: see $out/$name.log" >&2
-      failures=$((failures + 1))
+      echo "$name" >>"$failed"
     fi
   else
     local found
@@ -69,7 +70,7 @@ run() {
       echo "PASS $name: finds '$found', $states, $((end - start)) s"
     else
       echo "FAIL $name: expected \"$expect\", see $out/$name.log" >&2
-      failures=$((failures + 1))
+      echo "$name" >>"$failed"
     fi
   fi
 }
@@ -89,40 +90,49 @@ run fence_giant ist_fence.m pass "${giant[@]}"
 run fence_giant_ecc ist_fence.m pass "${giant_ecc[@]}"
 run slice_pipe ist_slice_pipe.m pass
 
-# Each rule removed alone must break a property
-run fence_no_mark_restart ist_fence.m "$stale" \
+# Each rule removed alone must break a property. These runs are small, so they build
+# and run four at a time.
+removal() {
+  while [ "$(jobs -rp | wc -l)" -ge 4 ]; do
+    wait -n || true
+  done
+  run "$@" &
+}
+
+removal fence_no_mark_restart ist_fence.m "$stale" \
   "${small[@]}" FIX_MARK_RESTART=0
-run fence_no_mark_nowc ist_fence.m "$stale" \
+removal fence_no_mark_nowc ist_fence.m "$stale" \
   "${small[@]}" FIX_MARK_NOWC=0
-run fence_no_local_nofill ist_fence.m "$stale" \
+removal fence_no_local_nofill ist_fence.m "$stale" \
   "${small[@]}" FIX_LOCAL_NOFILL=0
-run fence_no_nofill_merge ist_fence.m "$stale" \
+removal fence_no_nofill_merge ist_fence.m "$stale" \
   "${small[@]}" FIX_NOFILL_MERGE=0
-run fence_no_fill_idle ist_fence.m "$stale" \
+removal fence_no_fill_idle ist_fence.m "$stale" \
   "${small[@]}" FIX_FILL_IDLE=0
-run fence_no_port_mark ist_fence.m "$stale" \
+removal fence_no_port_mark ist_fence.m "$stale" \
   "${small[@]}" FIX_PORT_MARK=0
-run fence_no_port_nol1 ist_fence.m "$stale" \
+removal fence_no_port_nol1 ist_fence.m "$stale" \
   "${small[@]}" FIX_PORT_NOL1=0
-run fence_no_remark ist_fence.m "deadlock|can complete" \
+removal fence_no_remark ist_fence.m "deadlock|can complete" \
   "${small[@]}" FIX_REMARK=0
-run fence_local_redo ist_fence.m "local fence (restarts a walk|reissues a probe)" \
+removal fence_local_redo ist_fence.m "local fence (restarts a walk|reissues a probe)" \
   "${small[@]}" FIX_LOCAL_GENTLE=0
-run fence_no_err_fence ist_fence.m "$stale" \
+removal fence_no_err_fence ist_fence.m "$stale" \
   "${ecc[@]}" FIX_ERR_FENCE=0
-run fence_no_scrub_cancel ist_fence.m "$stale" \
+removal fence_no_scrub_cancel ist_fence.m "$stale" \
   "${ecc[@]}" FIX_SCRUB_CANCEL=0
-run slice_no_fence_nofill ist_slice_pipe.m "covered" \
+removal slice_no_fence_nofill ist_slice_pipe.m "covered" \
   FIX_FENCE_NOFILL=0
-run slice_no_one_fill ist_slice_pipe.m "two usable words|one key differently" \
+removal slice_no_one_fill ist_slice_pipe.m "two usable words|one key differently" \
   FIX_ONE_FILL=0
-run slice_no_cancel_write ist_slice_pipe.m "changed after its read" \
+removal slice_no_cancel_write ist_slice_pipe.m "changed after its read" \
   FIX_CANCEL_WRITE=0
-run slice_no_credit ist_slice_pipe.m "outcome queue full at S3" \
+removal slice_no_credit ist_slice_pipe.m "outcome queue full at S3" \
   FIX_CREDIT=0
 
-if [ "$failures" -ne 0 ]; then
-  echo "$failures model run(s) failed" >&2
+wait
+if [ -s "$failed" ]; then
+  echo "$(wc -l <"$failed") model run(s) failed" >&2
   exit 1
 fi
 echo "all model runs passed"
