@@ -11,7 +11,9 @@ module tb_core_port;
   localparam int SLICE_W = $clog2(NUM_SLICES);
   localparam int NUM_TAGS = 1 << TAG_W;
   localparam int REQ_BOUND = 5000;
-  localparam int ANSWER_BOUND = 3;
+  // A result reaches the buffer a cycle after the handover, its head may wait two cycles
+  // before the port refuses a request, and the freed slot comes two cycles after that
+  localparam int ANSWER_BOUND = 5;
 
   // DUT ports
   logic clk = 1'b0;
@@ -124,6 +126,7 @@ module tb_core_port;
   int misses = 0;
   int direct = 0;
   int miss_answers = 0;
+  int refused = 0;
   bit check_direct_hits = 1;
 
   // Router model state
@@ -141,6 +144,7 @@ module tb_core_port;
   int retry_pct = 10;
   int delay_min = 1;
   int delay_max = 12;
+  int deliver_pct = 85;
   bit router_hold = 0;
   bit res_taken = 0;
   bit res_answers_cur = 0;
@@ -208,6 +212,7 @@ module tb_core_port;
   // Request and response monitor
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n && !init && req_valid && !req_ready) refused++;
     if (rst_n && req_valid && req_ready) begin
       int t;
       t = int'(req.tag);
@@ -391,7 +396,7 @@ module tb_core_port;
           int due[$];
           due.delete();
           foreach (pending[i]) if (pending[i].due <= cycle) due.push_back(i);
-          if (due.size() != 0 && $urandom_range(99) < 85) begin
+          if (due.size() != 0 && $urandom_range(99) < deliver_pct) begin
             int pick;
             pick = due[$urandom_range(due.size()-1)];
             res <= pending[pick].res;
@@ -410,7 +415,7 @@ module tb_core_port;
   always @(posedge clk) begin
     if (trace)
       $display(
-          "T %0d rv %0d rr %0d kind %0d mq %0d | qv %0d qr %0d | sv %0d tag %0d | bufcnt %0d holes %0d",
+          "T %0d rv %0d rr %0d kind %0d mq %0d | qv %0d qr %0d | sv %0d tag %0d | bufcnt %0d wait %0d",
           cycle,
           res_valid,
           res_ready,
@@ -421,7 +426,7 @@ module tb_core_port;
           rsp_valid,
           rsp.tag,
           dut.buf_count,
-          dut.holes_r
+          dut.wait_r[0]
       );
     if (rst_n && res_valid && res_ready) begin
       res_taken = 1;
@@ -644,6 +649,61 @@ module tb_core_port;
     end
     drain();
     if (owed.size() != 0) fail("results left owing an answer");
+  endtask
+
+  // Results released together meet a stream of back-to-back hits
+  task automatic test_answer_wait();
+    logic [63:0] hot = va39(1, 5, 2);
+    int wanted;
+    gap_pct = 0;
+    map(satp_a, hot, 0, rw_leaf(rand_ppn(0)));
+    for (int i = 0; i < 48; i++) map(satp_a, va39(1, 11, i), 0, rw_leaf(rand_ppn(0)));
+    push(make_req(hot, ACC_LOAD, PRIV_S, satp_a), 0, 1);
+    drain();
+    retry_pct = 0;
+    accept_pct = 100;
+    delay_min = 1;
+    delay_max = 1;
+    for (int round = 0; round < 6; round++) begin
+      router_hold = 1;
+      for (int i = 0; i < 8; i++) push(make_req(va39(1, 11, round * 8 + i), ACC_LOAD, PRIV_S, satp_a), 0, 1);
+      while (items.size() != 0 || cur_valid) step();
+      step(12);
+      if (pending.size() == 0) fail("no result held before the hit stream");
+      wanted = answered + 200;
+      refused = 0;
+      for (int i = 0; i < 200; i++) push(make_req(hot + 64'((i % 500) * 8), ACC_LOAD, PRIV_S, satp_a), 1);
+      step($urandom_range(3, 0));
+      router_hold = 0;
+      drain();
+      if (answered < wanted) fail("hit stream not answered");
+      // Each result may cost at most one refused request, and only a held one
+      if (refused > 8) fail($sformatf("%0d requests refused for 8 results", refused));
+    end
+    if (owed.size() != 0) fail("results left owing an answer");
+  endtask
+
+  // Misses leave their answer slots free, so they stream at one per cycle
+  task automatic test_miss_stream();
+    int first_cycle;
+    int first_accepted;
+    gap_pct = 0;
+    retry_pct = 0;
+    accept_pct = 100;
+    deliver_pct = 100;
+    delay_min = 1;
+    delay_max = 3;
+    for (int i = 0; i < 300; i++) map(satp_a, va39(3, 1 + i / 100, i % 100), 0, rw_leaf(rand_ppn(0)));
+    for (int i = 0; i < 300; i++) push(make_req(va39(3, 1 + i / 100, i % 100), ACC_LOAD, PRIV_S, satp_a), 0, 1);
+    refused = 0;
+    while (accepted == 0) step();
+    first_cycle = cycle;
+    first_accepted = accepted;
+    while (items.size() != 0 || cur_valid) step();
+    if (refused != 0) fail($sformatf("%0d misses refused in a stream of 300", refused));
+    if (accepted - first_accepted + 1 < cycle - first_cycle)
+      fail($sformatf("%0d misses accepted in %0d cycles", accepted - first_accepted, cycle - first_cycle));
+    drain();
   endtask
 
   task automatic test_full_missq();
@@ -877,7 +937,7 @@ module tb_core_port;
     // Misses in flight with their results held in the router
     router_hold = 1;
     accept_pct  = 100;
-    for (int i = 0; i < 6; i++) push(make_req(cold[i], ACC_LOAD, PRIV_S, satp_a), 0, 1, 1);
+    for (int i = 0; i < 6; i++) push(make_req(cold[i], ACC_LOAD, PRIV_S, satp_a), 0, 1, 0);
     step(40);
     in_flight = 0;
     for (int m = 0; m < MISSQ_ENTRIES; m++) in_flight += int'(probe_out[m]);
@@ -893,7 +953,9 @@ module tb_core_port;
     for (int i = 0; i < 4; i++) push(make_req(hot[i] + 8, ACC_LOAD, PRIV_S, satp_a), 1);
     step(20);
 
-    // New mappings, then this core's fence: L1 entries go and the held results are dropped
+    // New mappings, then this core's fence. The L1 entries go, and the held results still
+    // answer, because the old translation is allowed for requests accepted before the
+    // fence, but they fill nothing and nothing is reissued.
     for (int i = 0; i < 4; i++) map(satp_a, hot[i], 0, rw_leaf(rand_ppn(0)));
     for (int i = 0; i < 6; i++) map(satp_a, cold[i], 0, rw_leaf(rand_ppn(0)));
     probes = total_probes;
@@ -904,8 +966,39 @@ module tb_core_port;
     router_hold = 0;
     for (int i = 0; i < 4; i++) push(make_req(hot[i], ACC_LOAD, PRIV_S, satp_a), 0, 1, 1);
     drain();
-    if (total_probes != probes + 10)
-      fail($sformatf("%0d probes after the fence, want 6 reissued and 4 new", total_probes - probes));
+    if (total_probes != probes + 4)
+      fail($sformatf("%0d probes after a local fence, want 4 new and none reissued", total_probes - probes));
+    for (int i = 0; i < 6; i++) push(make_req(cold[i] + 8, ACC_LOAD, PRIV_S, satp_a), 0, 1, 1);
+    drain();
+
+    // The same with a broadcast from another core: held results are dropped and reissued
+    for (int i = 0; i < 6; i++) begin
+      op = '0;
+      op.kind = FK_VMA;
+      op.has_addr = 1;
+      op.vpn = cold[i][49:12];
+      op.core = CORE_W'(PORT_ID);
+      fence(op);
+    end
+    router_hold = 1;
+    for (int i = 0; i < 6; i++) push(make_req(cold[i] + 16, ACC_LOAD, PRIV_S, satp_a), 0, 1, 1);
+    step(40);
+    for (int i = 0; i < 6; i++) map(satp_a, cold[i], 0, rw_leaf(rand_ppn(0)));
+    probes = total_probes;
+    // A probe is marked by the gigapage around its address, so one address covers all six
+    op = '0;
+    op.kind = FK_VMA;
+    op.has_addr = 1;
+    op.vpn = cold[0][49:12];
+    op.broadcast = 1;
+    op.core = CORE_W'(PORT_ID + 1);
+    fence(op);
+    router_hold = 0;
+    drain();
+    if (total_probes != probes + 6)
+      fail($sformatf("%0d probes after a broadcast, want 6 reissued", total_probes - probes));
+    for (int i = 0; i < 6; i++) push(make_req(cold[i] + 24, ACC_LOAD, PRIV_S, satp_a), 1, 0, 1);
+    drain();
 
     // Address fence of one page, broadcast from another core, and a fence of another ASID
     for (int i = 0; i < 4; i++) push(make_req(hot[i] + 8, ACC_LOAD, PRIV_S, satp_a), 1);
@@ -956,14 +1049,15 @@ module tb_core_port;
     bound_check = 0;
     delay_min   = 1;
     delay_max   = 1;
-    for (int round = 0; round < 16; round++) begin
+    for (int round = 0; round < 32; round++) begin
       int k = round % 4;
       int done_before;
       logic [63:0] va = va39(1, 18, round);
       ist_fence_op_t op = '0;
       op.kind = FK_VMA;
-      op.core = CORE_W'(PORT_ID);
-      op.has_addr = round >= 8;
+      op.broadcast = round >= 16;
+      op.core = CORE_W'(op.broadcast ? PORT_ID + 1 : PORT_ID);
+      op.has_addr = round % 16 >= 8;
       op.vpn = va[49:12];
       map(satp_a, va, 0, rw_leaf(rand_ppn(0)));
       router_hold = 1;
@@ -990,20 +1084,68 @@ module tb_core_port;
     end
   endtask
 
-  task automatic test_fence_marks();
-    // Every held result is stale after the fence, so each answer must be the new mapping
+  // One core fences back to back with sixteen misses out. Local fences never reissue, so
+  // every miss is answered from its first probe and nothing that was marked fills the L1.
+  task automatic test_fence_storm();
+    ist_fence_op_t op;
+    logic [63:0] pages[24];
+    int probes_before;
+    int accepted_before;
+    retry_pct   = 0;
+    bound_check = 0;
+    accept_pct  = 100;
+    delay_min   = 40;
+    delay_max   = 90;
+    for (int i = 0; i < 24; i++) begin
+      pages[i] = va39(5, 2, i);
+      map(satp_a, pages[i], 0, rw_leaf(rand_ppn(0)));
+    end
+    probes_before = total_probes;
+    accepted_before = accepted;
+    for (int i = 0; i < 24; i++) push(make_req(pages[i], ACC_LOAD, PRIV_S, satp_a), 0, 1);
+    while (items.size() != 0 || cur_valid || pending.size() != 0 || open_count() != 0) begin
+      op = '0;
+      op.kind = FK_VMA;
+      op.core = CORE_W'(PORT_ID);
+      if ($urandom_range(1)) begin
+        op.has_addr = 1;
+        op.vpn = pages[$urandom_range(23)][49:12];
+      end
+      map(satp_a, pages[$urandom_range(23)], 0, rw_leaf(rand_ppn(0)));
+      fence(op);
+      if (cycle > 20000) begin
+        fail("fence storm never drained");
+        break;
+      end
+    end
+    if (accepted - accepted_before != 24) fail($sformatf("%0d of 24 misses accepted", accepted - accepted_before));
+    if (total_probes != probes_before + 24)
+      fail($sformatf("%0d probes for 24 misses under local fences", total_probes - probes_before));
+
+    // Every page was fenced after its last change, so only the new mappings may answer
+    delay_min = 1;
+    delay_max = 8;
+    fence_all();
+    for (int i = 0; i < 24; i++) push(make_req(pages[i] + 8, ACC_LOAD, PRIV_S, satp_a), 0, 1, 1);
+    drain();
+  endtask
+
+  // Held results of one core meet a fence that covers them all. After a local fence each
+  // answers, with either mapping, and fills nothing. After a broadcast each is dropped and
+  // reissued, so every answer is the new mapping.
+  task automatic fence_marks(input bit broadcast, input int region);
     ist_fence_op_t op;
     logic [63:0] pages[8];
     int probes_before;
     retry_pct   = 0;
     bound_check = 0;
     for (int i = 0; i < 8; i++) begin
-      pages[i] = va48(0, 2, 3, i);
+      pages[i] = va48(0, 2, region, i);
       map(satp_b, pages[i], 0, rw_leaf(rand_ppn(0)));
     end
     router_hold = 1;
     accept_pct  = 100;
-    for (int i = 0; i < 8; i++) push(make_req(pages[i], ACC_STORE, PRIV_S, satp_b), 0, 1, 1);
+    for (int i = 0; i < 8; i++) push(make_req(pages[i], ACC_STORE, PRIV_S, satp_b), 0, 1, broadcast);
     step(30);
     for (int i = 0; i < 8; i++) map(satp_b, pages[i], 0, rw_leaf(rand_ppn(0)));
     probes_before = total_probes;
@@ -1011,12 +1153,27 @@ module tb_core_port;
     op.kind = FK_VMA;
     op.has_addr = 1;
     op.vpn = pages[0][49:12];
-    op.core = CORE_W'(PORT_ID);
+    op.broadcast = broadcast;
+    op.core = CORE_W'(broadcast ? PORT_ID + 1 : PORT_ID);
     fence(op);
     router_hold = 0;
     drain();
-    if (total_probes != probes_before + 8)
-      fail($sformatf("%0d probes after the fence, want 8", total_probes - probes_before));
+    if (total_probes != probes_before + (broadcast ? 8 : 0))
+      fail($sformatf("%0d probes after the fence, want %0d", total_probes - probes_before, broadcast ? 8 : 0));
+
+    // A marked result never fills; a reissued one does
+    probes_before = total_probes;
+    for (int i = 0; i < 8; i++) push(make_req(pages[i] + 8, ACC_STORE, PRIV_S, satp_b), broadcast, !broadcast, 1);
+    drain();
+    if (total_probes != probes_before + (broadcast ? 0 : 8))
+      fail($sformatf("%0d probes after the marked results, want %0d", total_probes - probes_before, broadcast ? 0 : 8));
+  endtask
+
+  task automatic test_fence_marks();
+    fence_marks(0, 3);
+    fence_marks(1, 4);
+    fence_marks(0, 5);
+    fence_marks(1, 6);
   endtask
 
   task automatic inject_one(input bit itlb, input int bit0, input bit two, input int bit1);
@@ -1049,6 +1206,64 @@ module tb_core_port;
     end
     push(make_req(va + 16, acc, PRIV_S, satp_a), 1);
     drain();
+  endtask
+
+  // A flipped tag bit makes a second entry match a clean one; the lookup must drop both,
+  // report the error and miss, and never answer from either word
+  task automatic inject_match(input bit itlb, input int vpn_bit);
+    logic [63:0] clean_va = va39(1, 19, itlb ? 64 : 0);
+    logic [63:0] bent_va = clean_va ^ (64'd1 << (12 + vpn_bit));
+    ist_access_e acc = itlb ? ACC_FETCH : ACC_LOAD;
+    int taken_before = itlb ? itlb_taken : dtlb_taken;
+    int errs;
+    int probes;
+    ist_inj_t inj = '0;
+    map(satp_a, clean_va, 0, rw_leaf(rand_ppn(0)));
+    map(satp_a, bent_va, 0, rw_leaf(rand_ppn(0)));
+    push(make_req(clean_va, acc, PRIV_S, satp_a), 0, 1);
+    drain();
+    push(make_req(clean_va + 8, acc, PRIV_S, satp_a), 1, 0, 1);
+    drain();
+    inj.armed = 1;
+    inj.inst  = 4'(PORT_ID);
+    inj.bit0  = INJ_BIT_W'(ENTRY_W - VPN_W + vpn_bit);
+    @(negedge clk);
+    if (itlb) itlb_inj <= inj;
+    else dtlb_inj <= inj;
+    push(make_req(bent_va, acc, PRIV_S, satp_a), 0, 1, 1);
+    drain();
+    if ((itlb ? itlb_taken : dtlb_taken) != taken_before + 1) fail("injection not taken exactly once");
+
+    // The clean page now matches twice and costs one walk
+    errs = err_log.size();
+    probes = total_probes;
+    push(make_req(clean_va + 16, acc, PRIV_S, satp_a), 0, 1, 1);
+    drain();
+    if (err_log.size() != errs + 1) begin
+      fail($sformatf("%0d error reports for a double match", err_log.size() - errs));
+    end else begin
+      ist_err_t e = err_log[errs];
+      if (e.array != (itlb ? ARR_ITLB : ARR_DTLB) || e.inst != 4'(PORT_ID) || e.corrected ||
+          int'(e.index) >= (itlb ? ITLB_ENTRIES : DTLB_ENTRIES))
+        fail("error report fields");
+    end
+    if (total_probes != probes + 1) fail($sformatf("%0d probes for a double match, want 1", total_probes - probes));
+
+    // Both words are gone: the clean page hits after its refill and the bent page misses once
+    push(make_req(clean_va + 24, acc, PRIV_S, satp_a), 1, 0, 1);
+    push(make_req(bent_va + 8, acc, PRIV_S, satp_a), 0, 1, 1);
+    drain();
+    push(make_req(bent_va + 16, acc, PRIV_S, satp_a), 1, 0, 1);
+    drain();
+    if (err_log.size() != errs + 1) fail("error reported after the double match was dropped");
+  endtask
+
+  task automatic test_inject_match();
+    retry_pct = 0;
+    inject_match(0, 0);
+    inject_match(1, 3);
+    fence_all();
+    inject_match(0, 9);
   endtask
 
   task automatic test_inject();
@@ -1227,6 +1442,8 @@ module tb_core_port;
       "hit_latency": test_hit_latency();
       "hits_under_miss": test_hits_under_miss();
       "answer_slot": test_answer_slot();
+      "answer_wait": test_answer_wait();
+      "miss_stream": test_miss_stream();
       "full_missq": test_full_missq();
       "evict": test_evict();
       "overlap": test_overlap();
@@ -1236,8 +1453,10 @@ module tb_core_port;
       "noncanonical": test_noncanonical();
       "fence": test_fence();
       "fence_marks": test_fence_marks();
+      "fence_storm": test_fence_storm();
       "fence_race": test_fence_race();
       "inject": test_inject();
+      "inject_match": test_inject_match();
       "reset": test_reset();
       "random": test_random(6000);
       default: fail($sformatf("unknown test %s", test_name));
