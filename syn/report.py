@@ -4,7 +4,7 @@ import re
 import sys
 from pathlib import Path
 
-CELL = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+(\S+)$")
+CELL = re.compile(r"^\s*(\d+)\s+([\d.]+(?:E[+-]?\d+)?)\s+(\S+)$")
 
 
 def synth_figures(path):
