@@ -271,7 +271,10 @@ Every run below is made by ``model/run.sh`` on rumur v2025.02.02 with eight thre
 The runs that clear a rule stop at their first error, so their state count is the
 count explored when the error was found, and the threads can report a different
 property of the same fault from one run to the next. Times were taken on a shared
-machine under heavy load and vary with it.
+machine under heavy load (a load average between 35 and 50 on eight cores) and vary
+with it. The whole of ``make model`` took 7 min 34 s there. The five clean runs take
+about 260 s of that and the rest goes into compiling the twenty verifiers, which is
+why the script builds and runs the removal runs four at a time.
 
 .. list-table::
    :header-rows: 1
@@ -286,17 +289,17 @@ machine under heavy load and vary with it.
      - 2 ports, 1 way, 2 versions, no errors, slice page
      - no error
      - 3,431,531
-     - 114 s
+     - 99 s
    * - ``fence_ecc``
      - 1 port, 2 ways, 2 versions, 1 error, slice page
      - no error
      - 556,997
-     - 14 s
+     - 16 s
    * - ``fence_giant``
      - 2 ports, 2 versions, no errors, giant page
      - no error
      - 2,589,404
-     - 66 s
+     - 97 s
    * - ``fence_giant_ecc``
      - 1 port, 2 versions, 1 error, giant page
      - no error
@@ -306,81 +309,81 @@ machine under heavy load and vary with it.
      - 1 set, 2 ways, 2 pages, 1 error, outcome queue of 2
      - no error
      - 119,166
-     - 53 s
+     - 45 s
    * - ``fence_no_mark_restart``
      - as fence_base, rule 3 cleared
      - fails as expected: "response older than the last covering fence before the request"
-     - 63,279
+     - 79,454
      - 1 s
    * - ``fence_no_mark_nowc``
      - as fence_base, rule 1 (walk-cache fill) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 4,423
+     - 19,133
      - 0 s
    * - ``fence_no_local_nofill``
      - as fence_base, rule 1 (slice fill) cleared
      - fails as expected: "no walk that may still fill carries an old translation after a fence"
-     - 15,591
+     - 5,614
      - 0 s
    * - ``fence_no_nofill_merge``
      - as fence_base, rule 2 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
-     - 291,461
-     - 2 s
+     - 172,693
+     - 0 s
    * - ``fence_no_fill_idle``
      - as fence_base, rule 6 cleared
      - fails as expected: "no fill in flight is older than the last fence"
-     - 78,680
+     - 55,914
      - 0 s
    * - ``fence_no_port_mark``
      - as fence_base, rule 8 (broadcast drop) cleared
      - fails as expected: "response older than the last covering fence before the request"
-     - 21,787
+     - 149,138
      - 1 s
    * - ``fence_no_port_nol1``
      - as fence_base, rule 8 (local no-L1 mark) cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
-     - 57,347
-     - 1 s
+     - 13,866
+     - 0 s
    * - ``fence_no_remark``
      - as fence_base, rule 4 cleared
      - fails as expected: "deadlock"
-     - 8,509
+     - 29,322
      - 0 s
    * - ``fence_local_redo``
      - as fence_base, local fences restart and reissue
      - fails as expected: "a local fence restarts a walk"
-     - 287
+     - 299
      - 0 s
    * - ``fence_no_err_fence``
      - as fence_ecc, rule 12 cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 6,908
-     - 1 s
+     - 3,711
+     - 0 s
    * - ``fence_no_scrub_cancel``
      - as fence_ecc, rule 11 (fence cancel) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 239,411
-     - 2 s
+     - 386,610
+     - 4 s
    * - ``slice_no_fence_nofill``
      - as slice_pipe, rule 10 (fence entry) cleared
      - fails as expected: "a covered word never survives the fence"
-     - 2,122
-     - 0 s
+     - 2,776
+     - 1 s
    * - ``slice_no_one_fill``
      - as slice_pipe, rule 10 (one fill) cleared
      - fails as expected: "one key never has two usable words"
-     - 18,497
+     - 13,152
      - 1 s
    * - ``slice_no_cancel_write``
      - as slice_pipe, rule 11 (write cancel) cleared
-     - fails as expected: "drop hits a word changed after its read"
-     - 4,325
+     - fails as expected: "scrub rewrites a word changed after its read"
+     - 4,330
      - 0 s
    * - ``slice_no_credit``
      - as slice_pipe, rule 13 cleared
      - fails as expected: "outcome queue full at S3, the pipeline would stall"
-     - 1,080
+     - 1,422
      - 0 s
 
 Counterexamples
