@@ -30,15 +30,16 @@ if [ ! -f "$LIB_DIR/.done" ]; then
 fi
 
 # Native file list with the macro view of the RAM wrapper
+rtl=${RTL_DIR:-$root/rtl}
 sources=""
 while read -r file; do
   [ -z "$file" ] && continue
   if [ "$file" = ist_ram_sp.sv ]; then
     sources+=" $here/ist_ram_sp.sv"
   else
-    sources+=" $root/rtl/$file"
+    sources+=" $rtl/$file"
   fi
-done < "$root/rtl/ist_native.f"
+done < "$rtl/ist_native.f"
 export SOURCES=$sources
 
 run_unit() {
