@@ -42,8 +42,8 @@ set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
-# Yosys's own delay script, because the flow's speed script ran past half an hour on
-# the port at the default sizes
+# Yosys's own delay script, because the flow's speed script had not finished the port
+# after twenty minutes
 abc {*}$cell_args {*}$dont_use_args -constr $out/abc.constr -D $clock_ps
 
 splitnets
