@@ -12,6 +12,9 @@ link_design $top
 set_cmd_units -time ps
 
 create_clock -name clk -period $clock_ps [get_ports i_clk]
+
+# Ports are given the whole cycle, so a path that crosses into the next unit at the
+# top level is only half checked here
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports i_clk]]
 set_input_delay 0 -clock clk $data_inputs
 set_output_delay 0 -clock clk [all_outputs]
