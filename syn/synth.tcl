@@ -43,13 +43,9 @@ puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
 # Yosys's own delay script, because the flow's speed script had not finished the port
-# after twenty minutes. ABC_AREA maps for area alone, because the delay script failed
-# (status B) on the port with its earlier L1 check.
-if {[info exists ::env(ABC_AREA)]} {
-  abc {*}$cell_args {*}$dont_use_args
-} else {
-  abc {*}$cell_args {*}$dont_use_args -constr $out/abc.constr -D $clock_ps
-}
+# after twenty minutes. Note that yosys-abc can segfault on the largest units: it did
+# on the port with its earlier L1 check, and on the present port when mapped for area.
+abc {*}$cell_args {*}$dont_use_args -constr $out/abc.constr -D $clock_ps
 
 splitnets
 opt_clean -purge
