@@ -42,6 +42,7 @@ set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
+
 # Yosys's own delay script, because the flow's speed script had not finished the port
 # after twenty minutes. Note that yosys-abc can segfault on the largest units: it did
 # on the port with its earlier L1 check, and on the present port when mapped for area.
