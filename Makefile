@@ -6,7 +6,7 @@ FULL_F := rtl/ist_full.f
 TOP := ist_top
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign mutants clean
+.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign synth mutants clean
 
 all: ci
 
@@ -50,6 +50,10 @@ model:
 # The injection campaign of the fourth target, outside CI (a shorter run is in test-top)
 campaign:
 	PLUSARGS=+injections=20000 TIMEOUT=36000 dv/run_top.sh campaign:1
+
+# Outside CI: each unit at its default sizes on ASAP7, timed at the slow corner
+synth:
+	syn/run.sh $(BUILD)/syn
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs 4
