@@ -1,5 +1,4 @@
-// Injection campaign: random single- and double-bit injections into every array while
-// the cores run random traffic and fences
+// Injection campaign under random traffic and fences
 
 typedef struct {
   int unsigned injections;
