@@ -20,6 +20,7 @@ ist_router.sv
 ist_slice_lookup.sv
 ist_slice.sv
 ist_walker_pte.sv
+ist_walker_next.sv
 ist_walker_req.sv
 ist_walker_step.sv
 ist_walker.sv

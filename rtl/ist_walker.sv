@@ -1,8 +1,9 @@
 // Walker pool.
 // Slice misses land in a requester table with one slot per port miss-queue entry, where
 // they merge into a walk for the same page or wait for one of the walk contexts. The
-// contexts share one step pipeline toward the walk cache, PMP and memory, fill the
+// contexts share one step pipeline toward the walk caches, PMP and memory, fill the
 // slices with the normalised leaf, and answer every merged requester on its own terms.
+// In the full build a V=1 walk runs the VS stage, the G stage, or both nested.
 module ist_walker
   import ist_pkg::*;
   import ist_walker_pkg::*;
@@ -41,6 +42,18 @@ module ist_walker
     input  ist_wc_result_t i_wc_result,
     output logic           o_wc_fill_valid,
     output ist_wc_fill_t   o_wc_fill,
+
+    // G-stage non-leaf and GPA-to-HPA caches (full build)
+    output logic            o_wcg_lookup_valid,
+    output ist_wcg_lookup_t o_wcg_lookup,
+    input  logic            i_wcg_result_valid,
+    input  ist_wc_result_t  i_wcg_result,
+    input  logic            i_gpa_result_valid,
+    input  ist_gpa_result_t i_gpa_result,
+    output logic            o_wcg_fill_valid,
+    output ist_wcg_fill_t   o_wcg_fill,
+    output logic            o_gpa_fill_valid,
+    output ist_gpa_fill_t   o_gpa_fill,
 
     // PMP
     output logic         o_pmp_req_valid,
@@ -148,6 +161,16 @@ module ist_walker
       .i_wc_result(i_wc_result),
       .o_wc_fill_valid(o_wc_fill_valid),
       .o_wc_fill(o_wc_fill),
+      .o_wcg_lookup_valid(o_wcg_lookup_valid),
+      .o_wcg_lookup(o_wcg_lookup),
+      .i_wcg_result_valid(i_wcg_result_valid),
+      .i_wcg_result(i_wcg_result),
+      .i_gpa_result_valid(i_gpa_result_valid),
+      .i_gpa_result(i_gpa_result),
+      .o_wcg_fill_valid(o_wcg_fill_valid),
+      .o_wcg_fill(o_wcg_fill),
+      .o_gpa_fill_valid(o_gpa_fill_valid),
+      .o_gpa_fill(o_gpa_fill),
       .o_pmp_req_valid(o_pmp_req_valid),
       .o_pmp_req(o_pmp_req),
       .i_pmp_rsp_valid(i_pmp_rsp_valid),

@@ -10,11 +10,12 @@ package ist_walker_pkg;
     SLOT_PARKED = 3'd3,
     SLOT_RETRY  = 3'd4,
     SLOT_ABORT  = 3'd5,
-    SLOT_BADVA  = 3'd6
+    SLOT_BADVA  = 3'd6,
+    SLOT_BADGPA = 3'd7
   } ist_slot_state_e;
 
-  // Walk context states. The GPA and AMO states belong to the two-stage walk and the
-  // hardware A/D update of the full build, and the native build never enters them.
+  // Walk context states. The GPA states belong to the two-stage walk of the full build,
+  // and the AMO states to hardware A/D updating, which is not built yet.
   typedef enum logic [3:0] {
     WS_IDLE     = 4'd0,
     WS_WC_REQ   = 4'd1,
@@ -54,7 +55,10 @@ package ist_walker_pkg;
   typedef struct packed {
     ist_walk_key_t    key;
     logic [PPN_W-1:0] root_ppn;
+    logic [PPN_W-1:0] g_root_ppn;
     logic             pbmte;
+    logic             g_pbmte;
+    logic             mxr;
   } ist_walk_start_t;
 
   // One walk context
@@ -66,16 +70,36 @@ package ist_walker_pkg;
     ist_walk_outcome_e  outcome;
     ist_walk_key_t      key;
     logic [PPN_W-1:0]   root_ppn;
+    logic [PPN_W-1:0]   g_root_ppn;
     logic               pbmte;
+    logic               g_pbmte;
+    logic               mxr;
     logic [LEVEL_W-1:0] level;
     logic [PPN_W-1:0]   table_ppn;
     logic               glob;
-    logic [PPN_W-1:0]   leaf_ppn;
+    logic [PPN_W-1:0]   leaf_ppn;   // first-stage leaf, then the entry's PPN once decided
     ist_size_e          leaf_size;
+    ist_size_e          size;
     logic               napot;
     ist_perm_t          perm;
     logic [1:0]         pbmt;
+    // G-stage translation of gpa, either a VS table address or the final GPA
+    logic               gphase;
+    logic               gfinal;
+    logic [PA_W-1:0]    gpa;
+    logic [PA_W-1:0]    read_addr;
+    logic [LEVEL_W-1:0] g_level;
+    logic [PPN_W-1:0]   g_table_ppn;
+    logic               g_hit;
+    logic [PPN_W-1:0]   g_leaf_ppn;
+    ist_size_e          g_size;
+    logic               g_napot;
+    ist_gperm_t         gperm;
+    logic [1:0]         g_pbmt;
+    logic               implicit;
     logic               wc_pend;
+    logic               gc_pend;
+    logic               gpa_pend;
     logic               pmp_pend;
     logic               mem_pend;
   } ist_walk_t;
@@ -84,6 +108,9 @@ package ist_walker_pkg;
   typedef struct packed {
     ist_walk_outcome_e outcome;
     ist_entry_t        entry;
+    logic [PA_W-1:0]   gpa;       // faulting GPA, or the final GPA page of a leaf
+    logic              implicit;
+    logic              vs_leaf;   // decided after the VS leaf of a nested walk
   } ist_walk_answer_t;
 
   // Does a probe key ask for the page that a walk translates. Slice words keep a VMID
@@ -124,5 +151,27 @@ package ist_walker_pkg;
     endcase
     return {table_ppn, index, 3'b000};
   endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Address of a G-stage PTE. The root table of Sv39x4 and Sv48x4 is four pages with
+  // an 11-bit index, so its PPN is taken as 16 KiB aligned.
+  function automatic logic [PA_W-1:0] ist_g_pte_addr(input logic [PPN_W-1:0] table_ppn, input logic [PA_W-1:0] gpa,
+                                                     input logic [LEVEL_W-1:0] level, input logic root);
+    logic [10:0] index;
+    case (level)
+      2'd0: index = {2'b00, gpa[20:12]};
+      2'd1: index = {2'b00, gpa[29:21]};
+      2'd2: index = root ? gpa[40:30] : {2'b00, gpa[38:30]};
+      default: index = root ? gpa[49:39] : {2'b00, gpa[47:39]};
+    endcase
+    if (root) return {table_ppn[PPN_W-1:2], index, 3'b000};
+    return {table_ppn, index[8:0], 3'b000};
+  endfunction
+
+  // Does a GPA fit the G-stage mode
+  function automatic logic ist_gpa_ok(input logic [PA_W-1:0] gpa, input logic g_mode);
+    return g_mode ? (gpa[PA_W-1:50] == '0) : (gpa[PA_W-1:41] == '0);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

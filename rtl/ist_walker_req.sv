@@ -111,6 +111,9 @@ module ist_walker_req
   logic            [  SLOT_IDX_W-1:0] start_slot_r;
   logic            [       XLEN-1:12] start_va_r;
   logic            [        XLEN-1:0] start_satp_r;
+  logic            [        XLEN-1:0] start_vsatp_r;
+  logic            [        XLEN-1:0] start_hgatp_r;
+  logic            [            11:0] slot_offset_r    [     SLOTS];
   logic                               fetch_take;
   logic                               start_take;
   logic                               start_done;
@@ -120,6 +123,7 @@ module ist_walker_req
   logic                               start_park;
   logic                               start_new;
   logic                               start_bad;
+  logic                               start_bad_gpa;
   logic            [      WALK_W-1:0] start_merge_walk;
   logic            [      WALK_W-1:0] start_park_walk;
   logic            [      WALK_W-1:0] start_free_walk;
@@ -198,33 +202,55 @@ module ist_walker_req
       start_slot_r <= fetch_slot_r;
       start_va_r   <= i_ctx[slot_port(fetch_slot_r)].va[XLEN-1:12];
       start_satp_r <= i_ctx[slot_port(fetch_slot_r)].satp;
+      start_vsatp_r <= i_ctx[slot_port(fetch_slot_r)].vsatp;
+      start_hgatp_r <= i_ctx[slot_port(fetch_slot_r)].hgatp;
+      slot_offset_r[fetch_slot_r] <= i_ctx[slot_port(fetch_slot_r)].va[11:0];
     end
   end
 
   // Merge, park or start a walk for the head slot. A non-canonical address or an
   // unknown mode faults here without a walk, because its page number alone would let it
-  // merge with a good walk of the same VPN.
+  // merge with a good walk of the same VPN. A G-only request whose address does not fit
+  // the guest physical space takes a guest-page fault here for the same reason.
   always_comb begin
     logic [PORT_W-1:0] port;
     logic [3:0] mode;
+    logic [3:0] g_mode;
+    logic [XLEN-1:PPN_W] first;
+    ist_stage_e stage;
     ist_key_t key;
     port = slot_port(start_slot_r);
-    mode = start_satp_r[63:60];
-    start_bad = ((mode != SATP_SV39) && (mode != SATP_SV48)) ||
-        ((mode == SATP_SV48) ? !((&start_va_r[63:47]) || (start_va_r[63:47] == '0)) :
-         !((&start_va_r[63:38]) || (start_va_r[63:38] == '0)));
+    stage = ist_cfg_pkg::FULL_BUILD ? ist_stage_of(slot_attr_r[start_slot_r].virt, start_vsatp_r, start_hgatp_r) :
+        STG_S;
+    first = (stage == STG_S) ? start_satp_r[XLEN-1:PPN_W] : start_vsatp_r[XLEN-1:PPN_W];
+    mode = first[63:60];
+    g_mode = start_hgatp_r[63:60];
+    start_bad = 1'b0;
+    start_bad_gpa = 1'b0;
+    if (stage == STG_G) begin
+      start_bad_gpa = (g_mode == SATP_SV48) ? (start_va_r[63:50] != '0) : (start_va_r[63:41] != '0);
+    end else begin
+      start_bad = ((mode != SATP_SV39) && (mode != SATP_SV48)) ||
+          ((mode == SATP_SV48) ? !((&start_va_r[63:47]) || (start_va_r[63:47] == '0)) :
+           !((&start_va_r[63:38]) || (start_va_r[63:38] == '0)));
+    end
+    if ((stage == STG_G) || (stage == STG_VSG)) begin
+      start_bad = start_bad || ((g_mode != SATP_SV39) && (g_mode != SATP_SV48));
+    end
     start_key.vpn = start_va_r[49:12];
-    start_key.stage = STG_S;
-    start_key.s_mode = mode == SATP_SV48;
-    start_key.g_mode = 1'b0;
-    start_key.asid = start_satp_r[59:44];
-    start_key.vmid = '0;
+    start_key.stage = stage;
+    start_key.s_mode = (stage != STG_G) && (mode == SATP_SV48);
+    start_key.g_mode = ((stage == STG_G) || (stage == STG_VSG)) && (g_mode == SATP_SV48);
+    start_key.asid = (stage == STG_G) ? '0 : first[59:44];
+    start_key.vmid = (stage == STG_S) ? '0 : start_hgatp_r[57:44];
     start_key.core = CORE_W'(port);
     key = '0;
     key.vpn = start_key.vpn;
     key.stage = start_key.stage;
     key.s_mode = start_key.s_mode;
+    key.g_mode = start_key.g_mode;
     key.asid = start_key.asid;
+    key.vmid = start_key.vmid;
     key.core = start_key.core;
     start_merge = 1'b0;
     start_park = 1'b0;
@@ -247,10 +273,11 @@ module ist_walker_req
         start_free_walk = WALK_W'(w);
       end
     end
-    start_new  = !start_bad && !start_merge && !start_park && start_free_any;
-    start_done = start_valid_r && (start_bad || start_merge || start_park || start_free_any);
+    start_new  = !start_bad && !start_bad_gpa && !start_merge && !start_park && start_free_any;
+    start_done = start_valid_r && (start_bad || start_bad_gpa || start_merge || start_park || start_free_any);
     start_walk = start_free_walk;
     if (start_bad) start_state = SLOT_BADVA;
+    else if (start_bad_gpa) start_state = SLOT_BADGPA;
     else if (start_merge) begin
       start_state = SLOT_MERGED;
       start_walk  = start_merge_walk;
@@ -263,8 +290,14 @@ module ist_walker_req
   assign o_start_valid = start_valid_r && start_new;
   assign o_start_walk = start_free_walk;
   assign o_start.key = start_key;
-  assign o_start.root_ppn = start_satp_r[PPN_W-1:0];
-  assign o_start.pbmte = slot_attr_r[start_slot_r].status.m_pbmte;
+  // Start of a walk. The VS stage takes its PBMT enable from henvcfg and the G stage from
+  // menvcfg. The two low bits of the hgatp PPN are ignored, the root being 16 KiB.
+  assign o_start.root_ppn = (start_key.stage == STG_S) ? start_satp_r[PPN_W-1:0] : start_vsatp_r[PPN_W-1:0];
+  assign o_start.g_root_ppn = {start_hgatp_r[PPN_W-1:2], 2'b00};
+  assign o_start.pbmte = (start_key.stage == STG_S) ? slot_attr_r[start_slot_r].status.m_pbmte :
+      slot_attr_r[start_slot_r].status.h_pbmte;
+  assign o_start.g_pbmte = slot_attr_r[start_slot_r].status.m_pbmte;
+  assign o_start.mxr = slot_attr_r[start_slot_r].status.mxr;
 
   // Waiting queue
   always_ff @(posedge i_clk) begin
@@ -292,7 +325,7 @@ module ist_walker_req
     for (int s = 0; s < SLOTS; s++) begin
       answer_cand[s] = ((slot_state_r[s] == SLOT_MERGED) && i_walk_answerable[slot_walk_r[s]] &&
                         !i_fence_start) || (slot_state_r[s] == SLOT_RETRY) ||
-          (slot_state_r[s] == SLOT_ABORT) || (slot_state_r[s] == SLOT_BADVA);
+          (slot_state_r[s] == SLOT_ABORT) || (slot_state_r[s] == SLOT_BADVA) || (slot_state_r[s] == SLOT_BADGPA);
     end
   end
 
@@ -323,14 +356,23 @@ module ist_walker_req
     end
   end
 
-  // Answer of the selected slot
+  // Answer of the selected slot. Hardware A/D updating is not built, so the walker checks
+  // as if ADUE were clear and a store to a clean page faults. A guest-page fault on the
+  // final GPA reports it with this requester's own page offset.
   always_comb begin
     ist_req_attr_t attr;
     ist_walk_answer_t walk;
     ist_pc_t check;
+    ist_pc_t vs_check;
+    ist_entry_t vs_entry;
+    logic [PA_W-1:0] final_gpa;
     attr = slot_attr_r[sel_slot_r];
     walk = i_walk_answer[sel_walk_r];
-    check = ist_check_perm(walk.entry, attr, ist_cfg_pkg::FULL_BUILD);
+    check = ist_check_perm(walk.entry, attr, 1'b0);
+    vs_entry = walk.entry;
+    vs_entry.stage = STG_VS;
+    vs_check = ist_check_perm(vs_entry, attr, 1'b0);
+    final_gpa = {walk.gpa[PA_W-1:12], slot_offset_r[sel_slot_r]};
     sel_res = '0;
     sel_res.port = slot_port(sel_slot_r);
     sel_res.mq = slot_mq(sel_slot_r);
@@ -338,6 +380,7 @@ module ist_walker_req
     case (sel_state_r)
       SLOT_RETRY: sel_res.kind = RES_RETRY;
       SLOT_BADVA: sel_res.cause = ist_page_cause(attr.access);
+      SLOT_BADGPA: sel_res.cause = ist_guest_cause(attr.access);
       SLOT_MERGED: begin
         case (walk.outcome)
           OUT_LEAF: begin
@@ -346,11 +389,23 @@ module ist_walker_req
               sel_res.entry = walk.entry;
             end else begin
               sel_res.cause = check.cause;
+              if (check.verdict == PC_WALK) sel_res.gpa = final_gpa;
             end
           end
-          OUT_PAGE:  sel_res.cause = ist_page_cause(attr.access);
-          OUT_GUEST: sel_res.cause = ist_guest_cause(attr.access);
-          default:   sel_res.cause = ist_access_cause(attr.access);
+          OUT_PAGE: sel_res.cause = ist_page_cause(attr.access);
+          // The VS leaf is checked before the G stage translates the final GPA
+          OUT_GUEST: begin
+            if (walk.vs_leaf && (vs_check.verdict != PC_OK)) begin
+              sel_res.cause = vs_check.cause;
+            end else begin
+              sel_res.cause = ist_guest_cause(attr.access);
+              sel_res.gpa = walk.implicit ? walk.gpa : final_gpa;
+              sel_res.implicit_access = walk.implicit;
+            end
+          end
+          default:
+          sel_res.cause = (walk.vs_leaf && (vs_check.verdict != PC_OK)) ? vs_check.cause :
+              ist_access_cause(attr.access);
         endcase
       end
       default: sel_res.cause = ist_access_cause(attr.access);

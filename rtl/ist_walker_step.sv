@@ -43,6 +43,18 @@ module ist_walker_step
     output logic           o_wc_fill_valid,
     output ist_wc_fill_t   o_wc_fill,
 
+    // G-stage non-leaf and GPA-to-HPA caches, one lookup for both
+    output logic            o_wcg_lookup_valid,
+    output ist_wcg_lookup_t o_wcg_lookup,
+    input  logic            i_wcg_result_valid,
+    input  ist_wc_result_t  i_wcg_result,
+    input  logic            i_gpa_result_valid,
+    input  ist_gpa_result_t i_gpa_result,
+    output logic            o_wcg_fill_valid,
+    output ist_wcg_fill_t   o_wcg_fill,
+    output logic            o_gpa_fill_valid,
+    output ist_gpa_fill_t   o_gpa_fill,
+
     // PMP
     output logic         o_pmp_req_valid,
     output ist_pmp_req_t o_pmp_req,
@@ -81,6 +93,10 @@ module ist_walker_step
   logic            [NUM_WALKERS-1:0] wc_grant;
   logic            [     WALK_W-1:0] wc_idx;
   logic                              wc_any;
+  logic            [NUM_WALKERS-1:0] gc_req;
+  logic            [NUM_WALKERS-1:0] gc_grant;
+  logic            [     WALK_W-1:0] gc_idx;
+  logic                              gc_any;
   logic            [NUM_WALKERS-1:0] pmp_req;
   logic            [NUM_WALKERS-1:0] pmp_grant;
   logic            [     WALK_W-1:0] pmp_idx;
@@ -99,6 +115,8 @@ module ist_walker_step
   // Output registers
   logic                              wc_valid_r;
   ist_wc_lookup_t                    wc_lookup_r;
+  logic                              gc_valid_r;
+  ist_wcg_lookup_t                   gc_lookup_r;
   logic                              pmp_valid_r;
   ist_pmp_req_t                      pmp_req_r;
   logic                              mem_valid_r;
@@ -119,6 +137,8 @@ module ist_walker_step
   logic            [    LEVEL_W-1:0] rsp_level;
   logic                              rsp_pbmte;
   logic                              rsp_glob;
+  logic                              rsp_gphase;
+  logic                              rsp_fill_ok;
   logic                              rsp_use;
   logic                              pte_fault;
   logic                              pte_leaf;
@@ -136,10 +156,6 @@ module ist_walker_step
   logic                              fence_done_r;
   logic                              fill_hold;
 
-  function automatic logic [LEVEL_W-1:0] root_level(input logic s_mode);
-    return s_mode ? LEVEL_W'(3) : LEVEL_W'(2);
-  endfunction
-
   // Leaf entries and fence cover. A walk could be covered when the fence page agrees with
   // its own at the size of the level that it reads, or at the leaf size once decided.
   always_comb begin
@@ -148,7 +164,7 @@ module ist_walker_step
       walk_entry[w] = '0;
       walk_entry[w].vpn = walk_r[w].key.vpn;
       walk_entry[w].ppn = walk_r[w].leaf_ppn;
-      walk_entry[w].size = walk_r[w].leaf_size;
+      walk_entry[w].size = walk_r[w].size;
       walk_entry[w].leaf_size = walk_r[w].leaf_size;
       walk_entry[w].napot = walk_r[w].napot;
       walk_entry[w].stage = walk_r[w].key.stage;
@@ -159,6 +175,7 @@ module ist_walker_step
       walk_entry[w].vmid = walk_r[w].key.vmid;
       walk_entry[w].core = walk_r[w].key.core;
       walk_entry[w].perm = walk_r[w].perm;
+      if ((walk_r[w].key.stage == STG_G) || (walk_r[w].key.stage == STG_VSG)) walk_entry[w].gperm = walk_r[w].gperm;
       walk_entry[w].pbmt = walk_r[w].pbmt;
       probe = '0;
       probe.vpn = walk_r[w].key.vpn;
@@ -185,6 +202,9 @@ module ist_walker_step
       o_walk_free[w] = (walk_r[w].state == WS_IDLE) && !i_mem_busy[w];
       o_walk_answer[w].outcome = walk_r[w].outcome;
       o_walk_answer[w].entry = walk_entry[w];
+      o_walk_answer[w].gpa = walk_r[w].gpa;
+      o_walk_answer[w].implicit = walk_r[w].implicit;
+      o_walk_answer[w].vs_leaf = walk_r[w].gfinal && (walk_r[w].key.stage == STG_VSG);
     end
   end
 
@@ -196,6 +216,8 @@ module ist_walker_step
   always_comb begin
     for (int w = 0; w < NUM_WALKERS; w++) begin
       wc_req[w]   = (walk_r[w].state == WS_WC_REQ) && !walk_r[w].marked;
+      gc_req[w]   = (walk_r[w].state == WS_GPA_REQ) && !walk_r[w].marked &&
+          ist_gpa_ok(walk_r[w].gpa, walk_r[w].key.g_mode);
       pmp_req[w]  = (walk_r[w].state == WS_PMP_REQ) && !walk_r[w].marked;
       mem_req[w]  = (walk_r[w].state == WS_MEM_REQ) && !walk_r[w].marked;
       fill_req[w] = (walk_r[w].state == WS_FILL) && !walk_r[w].marked && !walk_r[w].no_fill &&
@@ -213,6 +235,18 @@ module ist_walker_step
       .o_grant(wc_grant),
       .o_grant_idx(wc_idx),
       .o_valid(wc_any)
+  );
+
+  ist_rr_arb #(
+      .N(NUM_WALKERS)
+  ) u_gc_arb (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(gc_req),
+      .i_advance(1'b1),
+      .o_grant(gc_grant),
+      .o_grant_idx(gc_idx),
+      .o_valid(gc_any)
   );
 
   ist_rr_arb #(
@@ -257,10 +291,12 @@ module ist_walker_step
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wc_valid_r  <= 1'b0;
+      gc_valid_r  <= 1'b0;
       pmp_valid_r <= 1'b0;
       mem_valid_r <= 1'b0;
     end else begin
       wc_valid_r  <= wc_any;
+      gc_valid_r  <= gc_any;
       pmp_valid_r <= pmp_any;
       if (mem_take) mem_valid_r <= 1'b1;
       else if (i_mem_rd_ready) mem_valid_r <= 1'b0;
@@ -275,18 +311,25 @@ module ist_walker_step
     wc_lookup_r.asid <= walk_r[wc_idx].key.asid;
     wc_lookup_r.vmid <= walk_r[wc_idx].key.vmid;
     wc_lookup_r.core <= walk_r[wc_idx].key.core;
+    gc_lookup_r.walk <= gc_idx;
+    gc_lookup_r.gvpn <= walk_r[gc_idx].gpa[49:12];
+    gc_lookup_r.g_mode <= walk_r[gc_idx].key.g_mode;
+    gc_lookup_r.vmid <= walk_r[gc_idx].key.vmid;
+    gc_lookup_r.core <= walk_r[gc_idx].key.core;
     pmp_req_r.walk <= pmp_idx;
     pmp_req_r.core <= walk_r[pmp_idx].key.core;
-    pmp_req_r.addr <= ist_pte_addr(walk_r[pmp_idx].table_ppn, walk_r[pmp_idx].key.vpn[35:0], walk_r[pmp_idx].level);
+    pmp_req_r.addr <= walk_r[pmp_idx].read_addr;
     pmp_req_r.write <= 1'b0;
     if (mem_take) begin
       mem_rd_r.walk <= mem_idx;
-      mem_rd_r.addr <= ist_pte_addr(walk_r[mem_idx].table_ppn, walk_r[mem_idx].key.vpn[35:0], walk_r[mem_idx].level);
+      mem_rd_r.addr <= walk_r[mem_idx].read_addr;
     end
   end
 
   assign o_wc_lookup_valid = wc_valid_r;
   assign o_wc_lookup = wc_lookup_r;
+  assign o_wcg_lookup_valid = gc_valid_r;
+  assign o_wcg_lookup = gc_lookup_r;
   assign o_pmp_req_valid = pmp_valid_r;
   assign o_pmp_req = pmp_req_r;
   assign o_mem_rd_valid = mem_valid_r;
@@ -304,8 +347,9 @@ module ist_walker_step
 
   assign rsp_state = walk_r[rsp_r.walk].state;
   assign rsp_marked = walk_r[rsp_r.walk].marked;
-  assign rsp_level = walk_r[rsp_r.walk].level;
-  assign rsp_pbmte = walk_r[rsp_r.walk].pbmte;
+  assign rsp_gphase = walk_r[rsp_r.walk].gphase;
+  assign rsp_level = rsp_gphase ? walk_r[rsp_r.walk].g_level : walk_r[rsp_r.walk].level;
+  assign rsp_pbmte = rsp_gphase ? walk_r[rsp_r.walk].g_pbmte : walk_r[rsp_r.walk].pbmte;
   assign rsp_glob = walk_r[rsp_r.walk].glob;
   assign rsp_use = rsp_valid_r && !rsp_r.amo && (rsp_state == WS_MEM_WAIT) && !rsp_marked;
 
@@ -324,11 +368,13 @@ module ist_walker_step
       .o_glob(pte_glob)
   );
 
-  // Non-leaf PTEs fill the walk cache. A fill in the cycle of a fence start is dropped,
-  // because the cache may apply it after the invalidation, and a no-fill walk fills nothing.
+  // Non-leaf PTEs fill the walk caches and G-stage leaves the GPA-to-HPA cache. A fill in
+  // the cycle of a fence start is dropped, because the cache may apply it after the
+  // invalidation, and a no-fill walk fills nothing.
+  assign rsp_fill_ok = rsp_use && !rsp_r.err && !pte_fault && !i_fence_start && !walk_r[rsp_r.walk].no_fill;
+
   always_comb begin
-    o_wc_fill_valid = rsp_use && !rsp_r.err && !pte_fault && !pte_leaf && !i_fence_start &&
-        !walk_r[rsp_r.walk].no_fill;
+    o_wc_fill_valid = rsp_fill_ok && !rsp_gphase && !pte_leaf;
     o_wc_fill.vpn = walk_r[rsp_r.walk].key.vpn;
     o_wc_fill.stage = walk_r[rsp_r.walk].key.stage;
     o_wc_fill.s_mode = walk_r[rsp_r.walk].key.s_mode;
@@ -338,6 +384,25 @@ module ist_walker_step
     o_wc_fill.core = walk_r[rsp_r.walk].key.core;
     o_wc_fill.level = rsp_level - 1'b1;
     o_wc_fill.ppn = pte_next_ppn;
+
+    o_wcg_fill_valid = rsp_fill_ok && rsp_gphase && !pte_leaf;
+    o_wcg_fill.gvpn = walk_r[rsp_r.walk].gpa[49:12];
+    o_wcg_fill.g_mode = walk_r[rsp_r.walk].key.g_mode;
+    o_wcg_fill.vmid = walk_r[rsp_r.walk].key.vmid;
+    o_wcg_fill.core = walk_r[rsp_r.walk].key.core;
+    o_wcg_fill.level = rsp_level - 1'b1;
+    o_wcg_fill.ppn = pte_next_ppn;
+
+    o_gpa_fill_valid = rsp_fill_ok && rsp_gphase && pte_leaf && pte_perm.u;
+    o_gpa_fill.gvpn = walk_r[rsp_r.walk].gpa[49:12];
+    o_gpa_fill.g_mode = walk_r[rsp_r.walk].key.g_mode;
+    o_gpa_fill.vmid = walk_r[rsp_r.walk].key.vmid;
+    o_gpa_fill.core = walk_r[rsp_r.walk].key.core;
+    o_gpa_fill.ppn = pte_leaf_ppn;
+    o_gpa_fill.size = pte_size;
+    o_gpa_fill.napot = pte_napot;
+    o_gpa_fill.gperm = '{r: pte_perm.r, w: pte_perm.w, x: pte_perm.x, d: pte_perm.d};
+    o_gpa_fill.pbmt = pte_pbmt;
   end
 
   // Leaf fill
@@ -378,150 +443,44 @@ module ist_walker_step
   end
 
   // Walk contexts
-  always_comb begin
-    for (int w = 0; w < NUM_WALKERS; w++) begin
-      ist_walk_t walk;
-      logic restart;
-      walk = walk_r[w];
-      restart = 1'b0;
-
-      // Issued steps
-      if (wc_grant[w]) begin
-        walk.state   = WS_WC_WAIT;
-        walk.wc_pend = 1'b1;
-      end
-      if (pmp_grant[w]) begin
-        walk.state = WS_PMP_WAIT;
-        walk.pmp_pend = 1'b1;
-      end
-      if (mem_take && mem_grant[w]) begin
-        walk.state = WS_MEM_WAIT;
-        walk.mem_pend = 1'b1;
-      end
-      if (fill_done && (32'(fill_walk_r) == w) && (walk_r[w].state == WS_FILL)) walk.state = WS_ANSWER;
-
-      // A no-fill walk skips its fill unless the router already shows it
-      if (walk_r[w].no_fill && !walk_r[w].marked && (walk_r[w].state == WS_FILL) &&
-          !(fill_shown_r && (32'(fill_walk_r) == w))) begin
-        walk.state = WS_ANSWER;
-      end
-
-      // Walk-cache result
-      if (i_wc_result_valid && (32'(i_wc_result.walk) == w)) begin
-        walk.wc_pend = 1'b0;
-        if (walk_r[w].state == WS_WC_WAIT) begin
-          if (walk_r[w].marked) restart = 1'b1;
-          else begin
-            if (i_wc_result.hit) begin
-              walk.level = i_wc_result.level;
-              walk.table_ppn = i_wc_result.ppn;
-            end
-            walk.state = WS_PMP_REQ;
-          end
-        end
-      end
-
-      // PMP result
-      if (i_pmp_rsp_valid && (32'(i_pmp_rsp.walk) == w)) begin
-        walk.pmp_pend = 1'b0;
-        if (walk_r[w].state == WS_PMP_WAIT) begin
-          if (walk_r[w].marked) restart = 1'b1;
-          else if (i_pmp_rsp.ok) walk.state = WS_MEM_REQ;
-          else begin
-            walk.state   = WS_ANSWER;
-            walk.outcome = OUT_ACCESS;
-            walk.decided = 1'b1;
-          end
-        end
-      end
-
-      // PTE
-      if (rsp_valid_r && !rsp_r.amo && (32'(rsp_r.walk) == w)) begin
-        walk.mem_pend = 1'b0;
-        if (walk_r[w].state == WS_MEM_WAIT) begin
-          if (walk_r[w].marked) restart = 1'b1;
-          else if (rsp_r.err) begin
-            walk.state   = WS_ANSWER;
-            walk.outcome = OUT_ACCESS;
-            walk.decided = 1'b1;
-          end else if (pte_fault) begin
-            walk.state   = WS_ANSWER;
-            walk.outcome = OUT_PAGE;
-            walk.decided = 1'b1;
-          end else if (pte_leaf) begin
-            walk.state = WS_FILL;
-            walk.outcome = OUT_LEAF;
-            walk.decided = 1'b1;
-            walk.leaf_ppn = pte_leaf_ppn;
-            walk.leaf_size = pte_size;
-            walk.napot = pte_napot;
-            walk.perm = pte_perm;
-            walk.pbmt = pte_pbmt;
-            walk.glob = walk_r[w].glob || pte_glob;
-          end else begin
-            walk.state = WS_PMP_REQ;
-            walk.level = walk_r[w].level - 1'b1;
-            walk.table_ppn = pte_next_ppn;
-            walk.glob = walk_r[w].glob || pte_glob;
-          end
-        end
-      end
-
-      // Restart of a marked walk once nothing of it is outstanding
-      if (walk_r[w].marked && ((walk_r[w].state == WS_WC_REQ) || (walk_r[w].state == WS_PMP_REQ) ||
-                               (walk_r[w].state == WS_MEM_REQ) || (walk_r[w].state == WS_ANSWER) ||
-                               ((walk_r[w].state == WS_FILL) &&
-                                !(fill_shown_r && (32'(fill_walk_r) == w))))) begin
-        restart = 1'b1;
-      end
-      if (restart) begin
-        walk.state = WS_WC_REQ;
-        walk.decided = 1'b0;
-        walk.level = root_level(walk_r[w].key.s_mode);
-        walk.table_ppn = walk_r[w].root_ppn;
-        walk.glob = 1'b0;
-        walk.marked = 1'b0;
-        walk.no_fill = 1'b0;
-      end
-
-      // Answered
-      if (o_walk_end[w]) walk.state = WS_IDLE;
-
-      // Fence marks
-      if (i_fence_start && live[w] && covered[w]) begin
-        if (i_fence_op.broadcast) walk.marked = 1'b1;
-        else walk.no_fill = 1'b1;
-      end
-
-      // Watchdog expiry
-      if (o_walk_kill[w]) walk.state = WS_DRAIN;
-      if ((walk_r[w].state == WS_DRAIN) && !walk.wc_pend && !walk.pmp_pend && !walk.mem_pend && !i_mem_busy[w]) begin
-        walk.state = WS_IDLE;
-      end
-      if ((walk.state == WS_IDLE) || (walk.state == WS_DRAIN)) begin
-        walk.marked  = 1'b0;
-        walk.no_fill = 1'b0;
-        walk.decided = 1'b0;
-      end
-
-      // New walk
-      if (i_start_valid && (32'(i_start_walk) == w)) begin
-        walk.key = i_start.key;
-        walk.root_ppn = i_start.root_ppn;
-        walk.pbmte = i_start.pbmte;
-        walk.state = WS_WC_REQ;
-        walk.decided = 1'b0;
-        walk.marked = 1'b0;
-        walk.no_fill = 1'b0;
-        walk.level = root_level(i_start.key.s_mode);
-        walk.table_ppn = i_start.root_ppn;
-        walk.glob = 1'b0;
-        restart = 1'b1;
-      end
-
-      walk_nxt[w] = walk;
-      restart_nxt[w] = restart;
-    end
+  for (genvar w = 0; w < NUM_WALKERS; w++) begin : g_walk
+    ist_walker_next u_next (
+        .i_walk(walk_r[w]),
+        .i_wc_grant(wc_grant[w]),
+        .i_gc_grant(gc_grant[w]),
+        .i_pmp_grant(pmp_grant[w]),
+        .i_mem_grant(mem_take && mem_grant[w]),
+        .i_fill_done(fill_done && (32'(fill_walk_r) == w)),
+        .i_fill_shown(fill_shown_r && (32'(fill_walk_r) == w)),
+        .i_wc_valid(i_wc_result_valid && (32'(i_wc_result.walk) == w)),
+        .i_wc(i_wc_result),
+        .i_gc_valid(i_wcg_result_valid && (32'(i_wcg_result.walk) == w)),
+        .i_gc(i_wcg_result),
+        .i_gpa_valid(i_gpa_result_valid && (32'(i_gpa_result.walk) == w)),
+        .i_gpa(i_gpa_result),
+        .i_pmp_valid(i_pmp_rsp_valid && (32'(i_pmp_rsp.walk) == w)),
+        .i_pmp_ok(i_pmp_rsp.ok),
+        .i_rsp_valid(rsp_valid_r && !rsp_r.amo && (32'(rsp_r.walk) == w)),
+        .i_rsp_err(rsp_r.err),
+        .i_pte_fault(pte_fault),
+        .i_pte_leaf(pte_leaf),
+        .i_pte_next_ppn(pte_next_ppn),
+        .i_pte_leaf_ppn(pte_leaf_ppn),
+        .i_pte_size(pte_size),
+        .i_pte_napot(pte_napot),
+        .i_pte_perm(pte_perm),
+        .i_pte_pbmt(pte_pbmt),
+        .i_pte_glob(pte_glob),
+        .i_end(o_walk_end[w]),
+        .i_kill(o_walk_kill[w]),
+        .i_mem_busy(i_mem_busy[w]),
+        .i_fence_mark(i_fence_start && live[w] && covered[w]),
+        .i_fence_broadcast(i_fence_op.broadcast),
+        .i_start_valid(i_start_valid && (32'(i_start_walk) == w)),
+        .i_start(i_start),
+        .o_walk(walk_nxt[w]),
+        .o_restart(restart_nxt[w])
+    );
   end
 
   always_ff @(posedge i_clk) begin
@@ -587,14 +546,20 @@ module ist_walker_step
     a_drain_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (walk_r[w].state == WS_IDLE) |-> !walk_r[w].mem_pend && !walk_r[w].wc_pend &&
-        !walk_r[w].pmp_pend);
+        !walk_r[w].pmp_pend && !walk_r[w].gc_pend && !walk_r[w].gpa_pend);
     a_one_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(walk_r[w].mem_pend) + 32'(walk_r[w].wc_pend) + 32'(walk_r[w].pmp_pend) <= 1);
-    a_native_states :
+        32'(walk_r[w].mem_pend) + 32'(walk_r[w].wc_pend) + 32'(walk_r[w].pmp_pend) +
+        32'(walk_r[w].gc_pend || walk_r[w].gpa_pend) <= 1);
+    a_known_states :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         walk_r[w].state inside {WS_IDLE, WS_WC_REQ, WS_WC_WAIT, WS_PMP_REQ, WS_PMP_WAIT,
-                                WS_MEM_REQ, WS_MEM_WAIT, WS_FILL, WS_ANSWER, WS_DRAIN});
+                                WS_MEM_REQ, WS_MEM_WAIT, WS_FILL, WS_ANSWER, WS_DRAIN,
+                                WS_GPA_REQ, WS_GPA_WAIT});
+    a_gpa_nested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (walk_r[w].state inside {WS_GPA_REQ, WS_GPA_WAIT}) || walk_r[w].gphase |->
+        (walk_r[w].key.stage == STG_G) || (walk_r[w].key.stage == STG_VSG));
   end
 
 endmodule

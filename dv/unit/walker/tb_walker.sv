@@ -36,6 +36,16 @@ module tb_walker;
   ist_wc_result_t wc_result;
   logic wc_fill_valid;
   ist_wc_fill_t wc_fill;
+  logic wcg_lookup_valid;
+  ist_wcg_lookup_t wcg_lookup;
+  logic wcg_result_valid;
+  ist_wc_result_t wcg_result;
+  logic gpa_result_valid;
+  ist_gpa_result_t gpa_result;
+  logic wcg_fill_valid;
+  ist_wcg_fill_t wcg_fill;
+  logic gpa_fill_valid;
+  ist_gpa_fill_t gpa_fill;
   logic pmp_req_valid;
   ist_pmp_req_t pmp_req;
   logic pmp_rsp_valid;
@@ -82,6 +92,16 @@ module tb_walker;
       .i_wc_result(wc_result),
       .o_wc_fill_valid(wc_fill_valid),
       .o_wc_fill(wc_fill),
+      .o_wcg_lookup_valid(wcg_lookup_valid),
+      .o_wcg_lookup(wcg_lookup),
+      .i_wcg_result_valid(wcg_result_valid),
+      .i_wcg_result(wcg_result),
+      .i_gpa_result_valid(gpa_result_valid),
+      .i_gpa_result(gpa_result),
+      .o_wcg_fill_valid(wcg_fill_valid),
+      .o_wcg_fill(wcg_fill),
+      .o_gpa_fill_valid(gpa_fill_valid),
+      .o_gpa_fill(gpa_fill),
       .o_pmp_req_valid(pmp_req_valid),
       .o_pmp_req(pmp_req),
       .i_pmp_rsp_valid(pmp_rsp_valid),
@@ -117,6 +137,7 @@ module tb_walker;
   bit    wc_on;
   bit    errors_on;
   bit    fences_on;
+  bit    nested;
   int    p_broadcast;  // percent of fences that are broadcasts
   int    fence_gap;
   bit    stall_on;
@@ -160,9 +181,14 @@ module tb_walker;
   endfunction
 
   // Contexts
+  // A V=1 context keeps vsatp in satp
   typedef struct {
     longint unsigned satp;
     bit pbmte;
+    bit virt;
+    longint unsigned hgatp;
+    bit h_pbmte;
+    bit mxr;
   } context_t;
   context_t ctxs[NCTX];
   longint unsigned mapped_va[$];
@@ -198,6 +224,8 @@ module tb_walker;
     ist_entry_t entry;
     longint unsigned final_pte;
     bit touches_stall;
+    longint unsigned gpa;
+    bit implicit;
   } model_t;
 
   function automatic bit [4:0] page_cause(input ist_access_e a);
@@ -298,6 +326,274 @@ module tb_walker;
     m.fault = 0;
     m.cause = 0;
     return m;
+  endfunction
+
+  function automatic bit [4:0] guest_cause(input ist_access_e a);
+    case (a)
+      ACC_FETCH: return 5'd20;
+      ACC_STORE, ACC_AMO: return 5'd23;
+      default: return 5'd21;
+    endcase
+  endfunction
+
+  // Two-stage walk model, written from the hypervisor chapter (two-stage address
+  // translation, guest-page faults) with ADUE taken as clear
+  typedef struct {
+    bit fault;
+    bit access;
+    longint unsigned hpa;
+    bit [43:0] ppn;  // leaf base
+    ist_size_e size;
+    bit napot;
+    ist_gperm_t gperm;
+    bit [1:0] pbmt;
+    bit touches_stall;
+  } gres_t;
+
+  function automatic int g_levels(input longint unsigned hgatp);
+    return hgatp[63:60] == 4'd9 ? 4 : 3;
+  endfunction
+
+  function automatic gres_t g_walk(input longint unsigned gpa, input int c, input longint t, input bit implicit,
+                                   input bit mxr);
+    gres_t g;
+    int levels;
+    int i;
+    longint unsigned a;
+    longint unsigned pte;
+    longint unsigned pa;
+    longint unsigned idx;
+    bit [43:0] ppn;
+    g = '{default: 0, size: SZ_4K, gperm: '0};
+    g.fault = 1;
+    if (ctxs[c].hgatp[63:60] == 4'd0) begin
+      g.fault = 0;
+      g.hpa = gpa;
+      return g;
+    end
+    levels = g_levels(ctxs[c].hgatp);
+    if ((gpa >> (12 + 9 * levels + 2)) != 0) return g;
+    a = ctxs[c].hgatp[43:0] & ~64'h3;
+    i = levels - 1;
+    forever begin
+      idx = (gpa >> (12 + 9 * i)) & (i == levels - 1 ? 64'h7ff : 64'h1ff);
+      pa  = (a << 12) + idx * 8;
+      if (stall_page.exists(pa >> 12)) g.touches_stall = 1;
+      if (denied_page.exists(pa >> 12) || slverr_addr.exists(pa)) begin
+        g.access = 1;
+        return g;
+      end
+      pte = mem_at(pa, t);
+      if (!pte[0] || (!pte[1] && pte[2]) || pte[60:54] != 0 || pte[62:61] == 2'd3) return g;
+      if (pte[62:61] != 0 && !ctxs[c].pbmte) return g;
+      if (pte[1] || pte[3]) break;
+      if (pte[7] || pte[6] || pte[4] || pte[63] || pte[62:61] != 0) return g;
+      i = i - 1;
+      if (i < 0) return g;
+      a = pte[53:10];
+    end
+    ppn = pte[53:10];
+    if (i > 0 && (ppn & ((44'd1 << (9 * i)) - 1)) != 0) return g;
+    if (pte[63] && (i != 0 || ppn[3:0] != 4'b1000)) return g;
+    if (!pte[6] || !pte[4]) return g;
+    if (implicit && !(pte[1] || (pte[3] && mxr))) return g;
+    g.fault = 0;
+    if (pte[63]) begin
+      g.size = SZ_64K;
+      ppn[3:0] = 0;
+    end else begin
+      g.size = i == 0 ? SZ_4K : i == 1 ? SZ_2M : i == 2 ? SZ_1G : SZ_512G;
+      if (i > 0) ppn = ppn & ~((44'd1 << (9 * i)) - 1);
+    end
+    g.ppn = ppn;
+    g.napot = pte[63];
+    g.gperm = '{r: pte[1], w: pte[2], x: pte[3], d: pte[7]};
+    g.pbmt = pte[62:61];
+    g.hpa = (longint'(ppn) << 12) | (gpa & ((64'd1 << (12 + size_bits(g.size))) - 1));
+    return g;
+  endfunction
+
+  function automatic int size_bits(input ist_size_e s);
+    case (s)
+      SZ_64K: return 4;
+      SZ_2M: return 9;
+      SZ_1G: return 18;
+      SZ_512G: return 27;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic ist_stage_e ctx_stage(input int c);
+    if (!ctxs[c].virt) return STG_S;
+    return ist_stage_of(1'b1, ctxs[c].satp, ctxs[c].hgatp);
+  endfunction
+
+  function automatic model_t model_walk2(input longint unsigned va, input int c, input ist_req_attr_t attr,
+                                         input bit check_perm, input longint t);
+    model_t m;
+    gres_t g;
+    ist_stage_e stage;
+    int levels;
+    int i;
+    longint unsigned a;
+    longint unsigned pte;
+    longint unsigned gpa;
+    bit glob;
+    bit [43:0] ppn;
+    bit is_store;
+    stage = ctx_stage(c);
+    m = '{default: 0};
+    m.walk_fault = 1;
+    m.fault = 1;
+    m.cause = page_cause(attr.access);
+    is_store = attr.access == ACC_STORE || attr.access == ACC_AMO;
+    m.entry = '0;
+    m.entry.vpn = va[49:12];
+    m.entry.stage = stage;
+    m.entry.vmid = ctxs[c].hgatp[57:44];
+    m.entry.g_mode = stage != STG_VS && ctxs[c].hgatp[63:60] == 4'd9;
+    if (stage == STG_G) begin
+      // The guest VA is the GPA, and one too wide for the G stage reports no GPA
+      if ((va >> (12 + 9 * g_levels(ctxs[c].hgatp) + 2)) != 0) begin
+        m.cause = guest_cause(attr.access);
+        return m;
+      end
+      gpa = va;
+      m.entry.leaf_size = SZ_4K;
+      m.entry.size = SZ_4K;
+    end else begin
+      if (ctxs[c].satp[63:60] != 4'd8 && ctxs[c].satp[63:60] != 4'd9) return m;
+      levels = levels_of(ctxs[c].satp);
+      if (sext_va(va, levels) != va) return m;
+      m.entry.s_mode = levels == 4;
+      m.entry.asid = ctxs[c].satp[59:44];
+      a = ctxs[c].satp[43:0];
+      i = levels - 1;
+      glob = 0;
+      forever begin
+        longint unsigned pa;
+        pa = (a << 12) + ((va >> (12 + 9 * i)) & 64'h1ff) * 8;
+        g  = g_walk(pa, c, t, 1, attr.status.mxr);
+        if (g.touches_stall) m.touches_stall = 1;
+        if (g.access) begin
+          m.cause = access_cause(attr.access);
+          return m;
+        end
+        if (g.fault) begin
+          m.cause = guest_cause(attr.access);
+          m.gpa = pa;
+          m.implicit = 1;
+          return m;
+        end
+        m.final_pte = g.hpa;
+        if (stall_page.exists(g.hpa >> 12)) m.touches_stall = 1;
+        if (denied_page.exists(g.hpa >> 12) || slverr_addr.exists(g.hpa)) begin
+          m.cause = access_cause(attr.access);
+          return m;
+        end
+        pte = mem_at(g.hpa, t);
+        if (!pte[0] || (!pte[1] && pte[2]) || pte[60:54] != 0 || pte[62:61] == 2'd3) return m;
+        if (pte[62:61] != 0 && !ctxs[c].h_pbmte) return m;
+        if (pte[1] || pte[3]) break;
+        if (pte[7] || pte[6] || pte[4] || pte[63] || pte[62:61] != 0) return m;
+        glob |= pte[5];
+        i = i - 1;
+        if (i < 0) return m;
+        a = pte[53:10];
+      end
+      ppn = pte[53:10];
+      glob |= pte[5];
+      if (i > 0 && (ppn & ((44'd1 << (9 * i)) - 1)) != 0) return m;
+      if (pte[63] && (i != 0 || ppn[3:0] != 4'b1000)) return m;
+      if (!pte[6]) return m;
+      if (pte[63]) begin
+        m.entry.leaf_size = SZ_64K;
+        ppn[3:0] = 0;
+      end else begin
+        m.entry.leaf_size = i == 0 ? SZ_4K : i == 1 ? SZ_2M : i == 2 ? SZ_1G : SZ_512G;
+        if (i > 0) ppn = ppn & ~((44'd1 << (9 * i)) - 1);
+      end
+      m.entry.glob = glob;
+      m.entry.perm = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], d: pte[7]};
+      m.entry.pbmt = pte[62:61];
+      m.entry.size = m.entry.leaf_size;
+      m.entry.napot = pte[63];
+      m.entry.ppn = ppn;
+      // VS-stage permission comes before the G-stage translation of the final GPA
+      if (check_perm) begin
+        bit ok;
+        bit mxr;
+        mxr = attr.status.mxr || attr.status.vmxr;
+        if (attr.priv == PRIV_U) ok = pte[4];
+        else if (pte[4]) ok = attr.access != ACC_FETCH && attr.status.vsum;
+        else ok = 1;
+        case (attr.access)
+          ACC_FETCH, ACC_HLVX: ok &= pte[3];
+          ACC_LOAD: ok &= pte[1] || (pte[3] && mxr);
+          default: ok &= pte[2];
+        endcase
+        if (is_store && !pte[7]) ok = 0;
+        if (!ok) begin
+          m.walk_fault = 0;
+          return m;
+        end
+      end
+      gpa = ((longint'(ppn) << 12) & ~((64'd1 << (12 + size_bits(m.entry.leaf_size))) - 1)) |
+          (va & ((64'd1 << (12 + size_bits(m.entry.leaf_size))) - 1));
+      if (stage == STG_VS) begin
+        m.walk_fault = 0;
+        m.fault = 0;
+        m.cause = 0;
+        return m;
+      end
+    end
+
+    // G stage of the final GPA
+    m.cause = guest_cause(attr.access);
+    m.gpa = gpa;
+    g = g_walk(gpa, c, t, 0, 0);
+    if (g.touches_stall) m.touches_stall = 1;
+    if (g.access) begin
+      m.cause = access_cause(attr.access);
+      m.gpa = 0;
+      return m;
+    end
+    if (g.fault) return m;
+    m.walk_fault = 0;
+    m.entry.gperm = g.gperm;
+    if (stage == STG_G) begin
+      m.entry.leaf_size = g.size;
+      m.entry.size = g.size;
+      m.entry.napot = g.napot;
+      m.entry.ppn = g.ppn;
+      m.entry.pbmt = g.pbmt;
+    end else begin
+      ist_size_e eff;
+      eff = g.size < m.entry.leaf_size ? g.size : m.entry.leaf_size;
+      m.entry.size = eff;
+      m.entry.napot = eff == SZ_64K;
+      m.entry.ppn = (g.hpa >> 12) & ~((64'd1 << size_bits(eff)) - 1);
+      if (m.entry.pbmt == 0) m.entry.pbmt = g.pbmt;
+    end
+    if (check_perm) begin
+      bit ok;
+      case (attr.access)
+        ACC_FETCH, ACC_HLVX: ok = g.gperm.x;
+        ACC_LOAD: ok = g.gperm.r || (g.gperm.x && attr.status.mxr);
+        default: ok = g.gperm.w && g.gperm.d;
+      endcase
+      if (!ok) return m;
+    end
+    m.fault = 0;
+    m.cause = 0;
+    m.gpa = 0;
+    return m;
+  endfunction
+
+  function automatic model_t model_ctx(input longint unsigned va, input int c, input ist_req_attr_t attr,
+                                       input bit check_perm, input longint t);
+    if (ctxs[c].virt) return model_walk2(va, c, attr, check_perm, t);
+    return model_walk(va, ctxs[c].satp, ctxs[c].pbmte, attr, check_perm, t);
   endfunction
 
   // Page tables
@@ -451,6 +747,318 @@ module tb_walker;
     end
   endfunction
 
+  // Two-stage tables. VS tables live in guest pages that the G stage maps to fresh host
+  // pages, and VS leaves point into a 1 GiB guest data region at GPA 1 GiB.
+  longint unsigned next_gpage[NCTX];
+  longint unsigned guest_host[longint unsigned];
+
+  function automatic longint unsigned g_index(input longint unsigned gpa, input int i, input int levels);
+    return (gpa >> (12 + 9 * i)) & (i == levels - 1 ? 64'h7ff : 64'h1ff);
+  endfunction
+
+  function automatic void map_g(input int c, input longint unsigned gpa, input int level, input longint unsigned leaf);
+    longint unsigned a;
+    longint unsigned pa;
+    longint unsigned pte;
+    int levels;
+    levels = g_levels(ctxs[c].hgatp);
+    a = ctxs[c].hgatp[43:0] & ~64'h3;
+    for (int i = levels - 1; i > level; i--) begin
+      pa  = (a << 12) + g_index(gpa, i, levels) * 8;
+      pte = mem_now(pa);
+      if (!pte[0]) begin
+        pte = (alloc_table() << 10) | 64'h1;
+        mem[pa] = pte;
+      end else if (pte[1] || pte[3]) begin
+        return;
+      end
+      a = pte[53:10];
+    end
+    pa = (a << 12) + g_index(gpa, level, levels) * 8;
+    if (mem_now(pa) != 0) return;
+    if (leaf[63]) begin
+      for (int j = 0; j < 16; j++) begin
+        if (mem_now((pa & ~64'h7f) + j * 8) == 0) mem[(pa&~64'h7f)+j*8] = leaf;
+      end
+    end else begin
+      mem[pa] = leaf;
+    end
+  endfunction
+
+  function automatic longint unsigned g_leaf_pte(input int c, input int level, input bit napot,
+                                                 input longint unsigned host_ppn, input bit table_page);
+    longint unsigned pte;
+    longint unsigned ppn;
+    ppn = host_ppn;
+    if (level > 0) ppn = ppn & ~((64'd1 << (9 * level)) - 1);
+    if (napot) ppn = (ppn & ~64'hf) | 64'h8;
+    pte = 64'h51;  // V U A
+    if (table_page) begin
+      pte |= 64'h86;
+      case ($urandom % 60)
+        0: pte = pte & ~64'h6 | 64'h8;  // execute only
+        1: pte &= ~64'h10;  // U clear
+        2: pte &= ~64'h40;  // A clear
+        default: ;
+      endcase
+    end else begin
+      case ($urandom % 5)
+        0: pte |= 64'h2;
+        1: pte |= 64'h6;
+        2: pte |= 64'h8;
+        3: pte |= 64'ha;
+        default: pte |= 64'he;
+      endcase
+      if ($urandom % 10 < 7) pte |= 64'h80;
+      if ($urandom % 25 == 0) pte &= ~64'h10;
+      if ($urandom % 25 == 0) pte &= ~64'h40;
+      if ($urandom % 8 == 0) pte |= (64'd1 + $urandom % 2) << 61;
+      if ($urandom % 100 < p_bad / 2) pte |= 64'd1 << (54 + $urandom % 7);
+    end
+    if (napot) pte |= 64'd1 << 63;
+    return pte | (ppn << 10);
+  endfunction
+
+  // A new VS table: a guest page mapped by the G stage onto a new host page
+  function automatic longint unsigned new_vs_table(input int c);
+    longint unsigned gpage;
+    longint unsigned hpage;
+    hpage = alloc_table();
+    if (ctxs[c].hgatp[63:60] == 4'd0) return hpage;
+    gpage = next_gpage[c]++;
+    guest_host[(longint'(c) << 40)|gpage] = hpage;
+    map_g(c, gpage << 12, 0, g_leaf_pte(c, 0, 0, hpage, 1));
+    return gpage;
+  endfunction
+
+  function automatic longint unsigned vs_host(input int c, input longint unsigned gpa);
+    if (ctxs[c].hgatp[63:60] == 4'd0) return gpa;
+    return (guest_host[(longint'(c)<<40)|(gpa>>12)] << 12) | (gpa & 64'hfff);
+  endfunction
+
+  function automatic void map_page2(input int c, input longint unsigned va, input int level, input bit napot);
+    longint unsigned table_page;
+    longint unsigned ha;
+    longint unsigned pte;
+    longint unsigned gppn;
+    int levels;
+    int glevel;
+    ist_stage_e stage;
+    stage = ctx_stage(c);
+    glevel = $urandom % 10 < 5 ? 0 : ($urandom % 3 == 0 ? 2 : 1);
+    if (stage == STG_G) begin
+      map_g(c, va, glevel, g_leaf_pte(c, glevel, glevel == 0 && $urandom % 5 == 0, {$urandom, $urandom} & 64'hff_ffff_ffff,
+                                      0));
+      mapped_va.push_back(va);
+      mapped_ctx.push_back(c);
+      return;
+    end
+    levels = levels_of(ctxs[c].satp);
+    table_page = ctxs[c].satp[43:0];
+    for (int i = levels - 1; i > level; i--) begin
+      ha  = vs_host(c, (table_page << 12) + ((va >> (12 + 9 * i)) & 64'h1ff) * 8);
+      pte = mem_now(ha);
+      if (!pte[0]) begin
+        pte = (new_vs_table(c) << 10) | 64'h1;
+        if ($urandom % 32 == 0) pte |= 64'h20;
+        mem[ha] = pte;
+      end else if (pte[1] || pte[3]) begin
+        return;
+      end
+      table_page = pte[53:10];
+    end
+    ha = vs_host(c, (table_page << 12) + ((va >> (12 + 9 * level)) & 64'h1ff) * 8);
+    if (mem_now(ha) != 0) return;
+    if (stage == STG_VS) begin
+      pte = rand_leaf(level, napot);
+    end else begin
+      gppn = 64'h40000 + $urandom % 64'h40000;
+      pte  = rand_leaf(level, napot) & ~(64'hfff_ffff_ffff << 10);
+      if (level > 0) gppn = gppn & ~((64'd1 << (9 * level)) - 1);
+      if (napot) gppn = (gppn & ~64'hf) | 64'h8;
+      pte |= gppn << 10;
+      if ($urandom % 12 != 0)
+        map_g(c, gppn << 12, glevel, g_leaf_pte(c, glevel, glevel == 0 && $urandom % 5 == 0,
+                                                {$urandom, $urandom} & 64'hff_ffff_ffff, 0));
+    end
+    if (napot) begin
+      for (int j = 0; j < 16; j++) mem[(ha&~64'h7f)+j*8] = pte;
+    end else begin
+      mem[ha] = pte;
+    end
+    mapped_va.push_back(va);
+    mapped_ctx.push_back(c);
+  endfunction
+
+  function automatic void build_nested();
+    next_table = TABLE_BASE;
+    for (int c = 0; c < NCTX; c++) begin
+      int kind;
+      bit sv48;
+      bit gx48;
+      longint unsigned root;
+      kind = c % 6;
+      sv48 = kind == 1 || (kind == 2 && $urandom % 2) || (kind == 4);
+      gx48 = kind == 1 || (kind == 2 && !sv48) || (kind == 3 && $urandom % 2);
+      ctxs[c].virt = kind != 5;
+      ctxs[c].pbmte = $urandom % 4 != 0;
+      ctxs[c].h_pbmte = $urandom % 4 != 0;
+      ctxs[c].mxr = $urandom % 2;
+      ctxs[c].hgatp = 0;
+      next_gpage[c] = 64'h100;
+      if (kind != 4 && kind != 5) begin
+        next_table = (next_table + 3) & ~64'h3;
+        root = next_table;
+        next_table += 4;
+        ctxs[c].hgatp = ({60'd0, gx48 ? 4'd9 : 4'd8} << 60) | (longint'(3 + c) << 44) | root | ($urandom % 4);
+      end else if (kind == 4) begin
+        ctxs[c].hgatp = longint'(3 + c) << 44;
+      end
+      if (kind == 3) ctxs[c].satp = 0;
+      else begin
+        root = new_vs_table(c);
+        ctxs[c].satp = ({60'd0, sv48 ? 4'd9 : 4'd8} << 60) | (longint'(5 + 2 * c) << 44) | root;
+      end
+    end
+    for (int c = 0; c < NCTX; c++) begin
+      ist_stage_e stage;
+      stage = ctx_stage(c);
+      for (int n = 0; n < 48; n++) begin
+        longint unsigned va;
+        int level;
+        int levels;
+        bit napot;
+        va = 0;
+        if (stage == STG_G) begin
+          levels = g_levels(ctxs[c].hgatp);
+          for (int i = 0; i < levels - 1; i++) va |= pick_index(i) << (12 + 9 * i);
+          va |= longint'($urandom % 2048) << (12 + 9 * (levels - 1));
+          map_page2(c, va, 0, 0);
+        end else begin
+          levels = levels_of(ctxs[c].satp);
+          for (int i = 0; i < levels; i++) va |= pick_index(i) << (12 + 9 * i);
+          va = sext_va(va, levels);
+          level = $urandom % 10 < 6 ? 0 : ($urandom % 10 < 7 ? 1 : 2);
+          napot = level == 0 && $urandom % 5 == 0;
+          if (stage == STG_S) map_page(c, va, level, napot);
+          else map_page2(c, va, level, napot);
+        end
+      end
+    end
+    if (errors_on) begin
+      for (int n = 0; n < 4; n++) denied_page[TABLE_BASE+1+$urandom%(next_table-TABLE_BASE-1)] = 1;
+      foreach (mem[a]) if ($urandom % 40 == 0) slverr_addr[a] = 1;
+    end
+  endfunction
+
+  // Is an entry one that a context could have produced
+  function automatic bit ctx_fits_entry(input int c, input ist_entry_t e);
+    ist_stage_e st;
+    st = ctx_stage(c);
+    if (st != e.stage) return 0;
+    if (st != STG_G && (ctxs[c].satp[59:44] != e.asid || (ctxs[c].satp[63:60] == 4'd9) != e.s_mode)) return 0;
+    if (st != STG_S && ctxs[c].hgatp[57:44] != e.vmid) return 0;
+    if ((st == STG_G || st == STG_VSG) && (ctxs[c].hgatp[63:60] == 4'd9) != e.g_mode) return 0;
+    return 1;
+  endfunction
+
+  function automatic longint unsigned ctx_va(input int c, input logic [VPN_W-1:0] vpn);
+    if (ctx_stage(c) == STG_G) return {26'd0, vpn, 12'd0};
+    return sext_va({26'd0, vpn, 12'd0}, levels_of(ctxs[c].satp));
+  endfunction
+
+  // G-stage caches: the GPA-to-HPA cache answers two cycles after a lookup and the
+  // non-leaf cache three, so results come back in either order
+  ist_wcg_fill_t wcg_store[$];
+  ist_gpa_fill_t gpa_store[$];
+  ist_wc_result_t wcg_pipe[3];
+  logic wcg_pipe_valid[3];
+  ist_gpa_result_t gpa_pipe[3];
+  logic gpa_pipe_valid[3];
+  int gpa_hits = 0;
+  int wcg_hits = 0;
+  int guest_faults = 0;
+  int implicit_faults = 0;
+
+  function automatic ist_gpa_result_t gpa_lookup_model(input ist_wcg_lookup_t l);
+    ist_gpa_result_t r;
+    r = '0;
+    r.walk = l.walk;
+    if (!wc_on) return r;
+    foreach (gpa_store[i]) begin
+      ist_gpa_fill_t f;
+      f = gpa_store[i];
+      if (f.vmid != l.vmid || f.g_mode != l.g_mode || (!global_mode && f.core != l.core)) continue;
+      if (((f.gvpn ^ l.gvpn) & ist_size_mask(f.size)) != 0) continue;
+      r.hit = 1;
+      r.ppn = f.ppn;
+      r.size = f.size;
+      r.napot = f.napot;
+      r.gperm = f.gperm;
+      r.pbmt = f.pbmt;
+      gpa_hits++;
+    end
+    return r;
+  endfunction
+
+  function automatic ist_wc_result_t wcg_lookup_model(input ist_wcg_lookup_t l);
+    ist_wc_result_t r;
+    r = '0;
+    r.walk  = l.walk;
+    r.level = 2'd3;
+    if (!wc_on) return r;
+    foreach (wcg_store[i]) begin
+      ist_wcg_fill_t f;
+      int shift;
+      f = wcg_store[i];
+      shift = 9 * (int'(f.level) + 1);
+      if (f.vmid != l.vmid || f.g_mode != l.g_mode || (!global_mode && f.core != l.core)) continue;
+      if ((l.gvpn >> shift) != (f.gvpn >> shift)) continue;
+      if (!r.hit || f.level < r.level) begin
+        r.hit   = 1;
+        r.level = f.level;
+        r.ppn   = f.ppn;
+      end
+    end
+    if (r.hit) wcg_hits++;
+    return r;
+  endfunction
+
+  function automatic void check_gpa_fill(input ist_gpa_fill_t f);
+    bit ok;
+    ok = 0;
+    for (int c = 0; c < NCTX; c++) begin
+      gres_t g;
+      if (!ctxs[c].virt || ctxs[c].hgatp[63:60] == 0 || ctxs[c].hgatp[57:44] != f.vmid) continue;
+      if ((ctxs[c].hgatp[63:60] == 4'd9) != f.g_mode || !ctx_used_by(c, int'(f.core))) continue;
+      g = g_walk({6'd0, f.gvpn, 12'd0}, c, cycle, 0, 0);
+      if (!g.fault && !g.access && g.ppn == f.ppn && g.size == f.size && g.napot == f.napot && g.gperm == f.gperm &&
+          g.pbmt == f.pbmt)
+        ok = 1;
+    end
+    if (!ok) fail($sformatf("GPA cache fill gvpn %h ppn %h size %0d does not match the G stage", f.gvpn, f.ppn, f.size));
+    checks++;
+  endfunction
+
+  function automatic void check_wcg_fill(input ist_wcg_fill_t f);
+    bit ok;
+    ok = 0;
+    for (int c = 0; c < NCTX; c++) begin
+      longint unsigned a;
+      longint unsigned gpa;
+      int levels;
+      if (!ctxs[c].virt || ctxs[c].hgatp[63:60] == 0 || ctxs[c].hgatp[57:44] != f.vmid) continue;
+      if ((ctxs[c].hgatp[63:60] == 4'd9) != f.g_mode || !ctx_used_by(c, int'(f.core))) continue;
+      levels = g_levels(ctxs[c].hgatp);
+      gpa = {6'd0, f.gvpn, 12'd0};
+      a = ctxs[c].hgatp[43:0] & ~64'h3;
+      for (int i = levels - 1; i > int'(f.level); i--) a = mem_now((a << 12) + g_index(gpa, i, levels) * 8) >> 10 & 64'hfff_ffff_ffff;
+      if (a == f.ppn) ok = 1;
+    end
+    if (!ok) fail($sformatf("G-stage cache fill gvpn %h level %0d ppn %h is not a G-stage table", f.gvpn, f.level, f.ppn));
+    checks++;
+  endfunction
+
   // Requesters, one per slot
   typedef struct {
     bit              busy;       // holds a request that is not yet answered
@@ -496,8 +1104,8 @@ module tb_walker;
       ctx[p] = '0;
       ctx[p].va = slot[p*MQ+int'(ctx_mq)].va;
       ctx[p].satp = ctxs[slot[p*MQ+int'(ctx_mq)].ctx_id].satp;
-      ctx[p].vsatp = 64'h0;
-      ctx[p].hgatp = 64'h0;
+      ctx[p].vsatp = ctxs[slot[p*MQ+int'(ctx_mq)].ctx_id].virt ? ctxs[slot[p*MQ+int'(ctx_mq)].ctx_id].satp : 64'h0;
+      ctx[p].hgatp = ctxs[slot[p*MQ+int'(ctx_mq)].ctx_id].hgatp;
     end
   endfunction
 
@@ -509,9 +1117,11 @@ module tb_walker;
     p.port = PORT_W'(s / MQ);
     p.mq = MQ_W'(s % MQ);
     p.key.vpn = slot[s].va[49:12];
-    p.key.stage = STG_S;
+    p.key.stage = ctx_stage(slot[s].ctx_id);
     p.key.s_mode = satp[63:60] == 4'd9;
+    p.key.g_mode = ctxs[slot[s].ctx_id].hgatp[63:60] == 4'd9;
     p.key.asid = satp[59:44];
+    p.key.vmid = ctxs[slot[s].ctx_id].hgatp[57:44];
     p.key.core = CORE_W'(s / MQ);
     p.attr = slot[s].attr;
     return p;
@@ -570,6 +1180,13 @@ module tb_walker;
     slot[s].attr.status.sum = $urandom % 2;
     slot[s].attr.status.mxr = $urandom % 2;
     slot[s].attr.status.m_pbmte = ctxs[slot[s].ctx_id].pbmte;
+    if (ctxs[slot[s].ctx_id].virt) begin
+      slot[s].attr.virt = 1;
+      slot[s].attr.status.mxr = ctxs[slot[s].ctx_id].mxr;
+      slot[s].attr.status.vsum = $urandom % 2;
+      slot[s].attr.status.vmxr = $urandom % 2;
+      slot[s].attr.status.h_pbmte = ctxs[slot[s].ctx_id].h_pbmte;
+    end
     slot[s].busy = 1;
     slot[s].in_walker = 0;
     slot[s].reissue = 1;
@@ -600,10 +1217,10 @@ module tb_walker;
     model_t mf;
     ist_req_attr_t attr;
     attr = '0;
-    m = model_walk(va, ctxs[c].satp, ctxs[c].pbmte, attr, 0, cycle);
+    m = model_ctx(va, c, attr, 0, cycle);
     if (f.op.has_asid && (f.op.asid != ctxs[c].satp[59:44] || (!m.walk_fault && m.entry.glob))) return 0;
     if (f.op.has_addr) begin
-      mf = model_walk(sext_va(f.va, levels_of(ctxs[c].satp)), ctxs[c].satp, ctxs[c].pbmte, attr, 0, cycle);
+      mf = model_ctx(sext_va(f.va, levels_of(ctxs[c].satp)), c, attr, 0, cycle);
       return mf.final_pte == m.final_pte;
     end
     return 1;
@@ -628,8 +1245,8 @@ module tb_walker;
                                      input bit exact_glob);
     if (got.vpn != exp.vpn || got.ppn != exp.ppn || got.size != exp.size ||
         got.leaf_size != exp.leaf_size || got.napot != exp.napot || got.stage != exp.stage ||
-        got.s_mode != exp.s_mode || got.g_mode != 0 || got.asid != exp.asid || got.vmid != 0 ||
-        got.slot != 0 || got.perm != exp.perm || got.gperm != 0 || got.pbmt != exp.pbmt)
+        got.s_mode != exp.s_mode || got.g_mode != exp.g_mode || got.asid != exp.asid || got.vmid != exp.vmid ||
+        got.slot != 0 || got.perm != exp.perm || got.gperm != exp.gperm || got.pbmt != exp.pbmt)
       return 0;
     if (got.glob && !exp.glob) return 0;
     if (exact_glob && got.glob != exp.glob) return 0;
@@ -670,7 +1287,7 @@ module tb_walker;
       fresh = 0;
       foreach (times[i]) begin
         model_t m;
-        m = model_walk(slot[s].va, ctxs[slot[s].ctx_id].satp, ctxs[slot[s].ctx_id].pbmte, slot[s].attr, 1, times[i]);
+        m = model_ctx(slot[s].va, slot[s].ctx_id, slot[s].attr, 1, times[i]);
         if (m.touches_stall && r.kind == RES_FAULT && r.cause == access_cause(slot[s].attr.access)) fresh = 1;
         if (m.fault && r.kind == RES_FAULT && r.cause == m.cause) fresh = 1;
         if (!m.fault && r.kind == RES_ENTRY && entry_equal(r.entry, m.entry, s / MQ, !wc_on)) fresh = 1;
@@ -692,10 +1309,13 @@ module tb_walker;
     ok = 0;
     foreach (times[i]) begin
       model_t m;
-      m = model_walk(slot[s].va, ctxs[slot[s].ctx_id].satp, ctxs[slot[s].ctx_id].pbmte, slot[s].attr, 1, times[i]);
+      m = model_ctx(slot[s].va, slot[s].ctx_id, slot[s].attr, 1, times[i]);
       if (m.touches_stall && r.kind == RES_FAULT && r.cause == access_cause(slot[s].attr.access)) ok = 1;
-      if (m.fault && r.kind == RES_FAULT && r.cause == m.cause) ok = 1;
+      if (m.fault && r.kind == RES_FAULT && r.cause == m.cause && r.gpa == m.gpa[PA_W-1:0] &&
+          r.implicit_access == m.implicit)
+        ok = 1;
       if (!m.fault && r.kind == RES_ENTRY && entry_equal(r.entry, m.entry, s / MQ, !wc_on)) ok = 1;
+      if (r.implicit_write) ok = 0;
       if (!ok && i == times.size() - 1) begin
         fail($sformatf(
              "slot %0d va %h satp %h acc %0d priv %0d: got kind %0d cause %0d ppn %h size %0d perm %b glob %0d, model fault %0d cause %0d ppn %h size %0d perm %b glob %0d",
@@ -718,6 +1338,10 @@ module tb_walker;
              m.entry.glob
              ));
       end
+    end
+    if (r.kind == RES_FAULT && r.cause == guest_cause(slot[s].attr.access)) begin
+      guest_faults++;
+      if (r.implicit_access) implicit_faults++;
     end
     if (r.kind == RES_ENTRY) entries++;
     else if (r.cause == access_cause(slot[s].attr.access)) access_faults++;
@@ -742,18 +1366,23 @@ module tb_walker;
       longint times[$];
       ist_req_attr_t attr;
       satp = ctxs[c].satp;
-      if (satp[59:44] != e.asid || (satp[63:60] == 4'd9) != e.s_mode) continue;
+      if (!ctx_fits_entry(c, e)) continue;
       if (!ctx_used_by(c, int'(e.core))) continue;
       any_ctx = 1;
-      va = sext_va({26'd0, e.vpn, 12'd0}, levels_of(satp));
+      va = ctx_va(c, e.vpn);
       attr = '0;
+      if (ctxs[c].virt) attr.status.mxr = ctxs[c].mxr;
       // A fill held across a fence start was produced when it was first shown
       candidate_times(va, c, fill_shown_t >= 0 ? longint'(fill_shown_t) : cycle,
                       fill_shown_t >= 0 ? longint'(fill_shown_t) : cycle, times);
       foreach (times[i]) begin
         model_t m;
-        m = model_walk(va, satp, ctxs[c].pbmte, attr, 0, times[i]);
+        m = model_ctx(va, c, attr, 0, times[i]);
         if (!m.walk_fault && entry_equal(e, m.entry, -1, !wc_on)) ok = 1;
+        if (debug && !ok)
+          $display("fill model ctx %0d va %h fault %0d ppn %h size %0d leaf %0d napot %0d perm %b gperm %b pbmt %0d glob %0d; got leaf %0d napot %0d perm %b gperm %b pbmt %0d glob %0d",
+                   c, va, m.walk_fault, m.entry.ppn, m.entry.size, m.entry.leaf_size, m.entry.napot, m.entry.perm,
+                   m.entry.gperm, m.entry.pbmt, m.entry.glob, e.leaf_size, e.napot, e.perm, e.gperm, e.pbmt, e.glob);
       end
     end
     if (!any_ctx || !ok)
@@ -786,7 +1415,7 @@ module tb_walker;
       if (f.s_mode != l.s_mode || f.stage != l.stage) continue;
       // Random tables do not keep global mappings alike in every address space, so the
       // model never shares a table across ASIDs
-      if (f.asid != l.asid) continue;
+      if (f.asid != l.asid || f.vmid != l.vmid) continue;
       if (!global_mode && f.core != l.core) continue;
       if (!r.hit || f.level < r.level) begin
         r.hit   = 1;
@@ -807,13 +1436,18 @@ module tb_walker;
       longint unsigned pte;
       int levels;
       satp = ctxs[c].satp;
+      if (ctx_stage(c) != f.stage || ctx_stage(c) == STG_G) continue;
       if (satp[59:44] != f.asid || (satp[63:60] == 4'd9) != f.s_mode) continue;
+      if (ctx_stage(c) != STG_S && ctxs[c].hgatp[57:44] != f.vmid) continue;
       if (!ctx_used_by(c, int'(f.core))) continue;
       levels = levels_of(satp);
       va = sext_va({26'd0, f.vpn, 12'd0}, levels);
       a = satp[43:0];
       for (int i = levels - 1; i > int'(f.level); i--) begin
-        pte = mem_now((a << 12) + ((va >> (12 + 9 * i)) & 64'h1ff) * 8);
+        longint unsigned addr;
+        addr = (a << 12) + ((va >> (12 + 9 * i)) & 64'h1ff) * 8;
+        if (ctx_stage(c) == STG_VSG) addr = g_walk(addr, c, cycle, 1, ctxs[c].mxr).hpa;
+        pte = mem_now(addr);
         a   = pte[53:10];
       end
       if (a == f.ppn) ok = 1;
@@ -874,6 +1508,10 @@ module tb_walker;
 
     // Walk cache and PMP answer two cycles after the request
     wc_result_valid <= wc_pipe_valid[1];
+    gpa_result_valid <= gpa_pipe_valid[1];
+    gpa_result <= gpa_pipe[1];
+    wcg_result_valid <= wcg_pipe_valid[2];
+    wcg_result <= wcg_pipe[2];
     wc_result <= wc_pipe[1];
     pmp_rsp_valid <= pmp_pipe_valid[1];
     pmp_rsp <= pmp_pipe[1];
@@ -1008,7 +1646,36 @@ module tb_walker;
     while (fill_written.size() > 0 && fill_written[0] < cycle - 10) void'(fill_written.pop_front());
 
     // Walk cache
-    if (fence_start) wc_store.delete();
+    if (fence_start) begin
+      wc_store.delete();
+      wcg_store.delete();
+      gpa_store.delete();
+    end
+    if (wcg_fill_valid) begin
+      check_wcg_fill(wcg_fill);
+      if (wc_on) begin
+        wcg_store.push_back(wcg_fill);
+        if (wcg_store.size() > 32) wcg_store.delete($urandom % wcg_store.size());
+      end
+    end
+    if (gpa_fill_valid) begin
+      check_gpa_fill(gpa_fill);
+      if (wc_on) begin
+        gpa_store.push_back(gpa_fill);
+        if (gpa_store.size() > 64) gpa_store.delete($urandom % gpa_store.size());
+      end
+    end
+    wcg_pipe[2] = wcg_pipe[1];
+    wcg_pipe_valid[2] = wcg_pipe_valid[1];
+    wcg_pipe[1] = wcg_pipe[0];
+    wcg_pipe_valid[1] = wcg_pipe_valid[0];
+    wcg_pipe_valid[0] = wcg_lookup_valid;
+    if (wcg_lookup_valid) wcg_pipe[0] = wcg_lookup_model(wcg_lookup);
+    gpa_pipe[1] = gpa_pipe[0];
+    gpa_pipe_valid[1] = gpa_pipe_valid[0];
+    gpa_pipe_valid[0] = wcg_lookup_valid;
+    if (wcg_lookup_valid) gpa_pipe[0] = gpa_lookup_model(wcg_lookup);
+    if (wcg_lookup_valid && !nested) fail("G-stage lookup without a V=1 request");
     if (wc_fill_valid) begin
       check_wc_fill(wc_fill);
       if (wc_on) begin
@@ -1090,6 +1757,7 @@ module tb_walker;
     wc_on = 1;
     errors_on = 0;
     fences_on = 0;
+    nested = 0;
     p_broadcast = 0;
     fence_gap = 40;
     stall_on = 0;
@@ -1136,6 +1804,14 @@ module tb_walker;
         n_requests = 4000;
         fence_gap = 2;
       end
+      "nested", "nested_nocache", "nested_errors", "nested_global": begin
+        nested = 1;
+        wc_on = test_name != "nested_nocache";
+        global_mode = test_name == "nested_global";
+        errors_on = test_name == "nested_errors";
+        p_hot = 30;
+        n_requests = 4000;
+      end
       "watchdog": begin
         stall_on = 1;
         wc_on = 0;
@@ -1164,6 +1840,10 @@ module tb_walker;
     for (int w = 0; w < NW; w++) wd_count[w] = 0;
     for (int i = 0; i < 3; i++) begin
       wc_pipe_valid[i] = 0;
+      wcg_pipe_valid[i] = 0;
+      gpa_pipe_valid[i] = 0;
+      wcg_pipe[i] = '0;
+      gpa_pipe[i] = '0;
       pmp_pipe_valid[i] = 0;
       wc_pipe[i] = '0;
       pmp_pipe[i] = '0;
@@ -1176,6 +1856,10 @@ module tb_walker;
     mem_rsp = '0;
     mem_busy = '0;
     wc_result_valid = 0;
+    wcg_result_valid = 0;
+    gpa_result_valid = 0;
+    wcg_result = '0;
+    gpa_result = '0;
     wc_result = '0;
     pmp_rsp_valid = 0;
     pmp_rsp = '0;
@@ -1183,7 +1867,13 @@ module tb_walker;
     fence_op = '0;
     watchdog_expire = '0;
 
-    build_tables();
+    if (nested && !ist_cfg_pkg::FULL_BUILD) begin
+      $display("test %s needs the full build", test_name);
+      $finish;
+    end
+    for (int c = 0; c < NCTX; c++) ctxs[c] = '{default: 0};
+    if (nested) build_nested();
+    else build_tables();
     for (int h = 0; h < 4; h++) begin
       int k;
       if (fences_on) begin
@@ -1247,9 +1937,11 @@ module tb_walker;
     if (fences_on && fences == 0) fail("no fence ran");
     if (p_broadcast > 0 && (broadcasts == 0 || drops == 0)) fail("no broadcast covered a miss in flight");
     if (entries == 0 || page_faults == 0) fail("no entries or no page faults");
+    if (nested && (guest_faults == 0 || implicit_faults == 0)) fail("no guest-page fault or none from an implicit access");
+    if (nested && wc_on && (gpa_hits == 0 || wcg_hits == 0)) fail("no G-stage cache hit");
     $display(
-        "requests %0d answers %0d entries %0d page faults %0d access faults %0d retries %0d fills %0d walks %0d expiries %0d fences %0d broadcasts %0d drops %0d stale %0d max outstanding %0d checks %0d",
-        issued, answered, entries, page_faults, access_faults, retries, fills, starts, expiries, fences,
+        "requests %0d answers %0d entries %0d page faults %0d access faults %0d retries %0d fills %0d walks %0d expiries %0d guest faults %0d implicit %0d G hits %0d %0d fences %0d broadcasts %0d drops %0d stale %0d max outstanding %0d checks %0d",
+        issued, answered, entries, page_faults, access_faults, retries, fills, starts, expiries, guest_faults, implicit_faults, gpa_hits, wcg_hits, fences,
         broadcasts, drops, stale_total, max_outstanding, checks);
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);

@@ -1,0 +1,345 @@
+// Next state of one walk context.
+// A first-stage walk reads one PTE per level. In a nested walk every VS table address and
+// the final GPA are guest physical, so each goes through a G-stage step first: a lookup
+// of the GPA-to-HPA and G-stage non-leaf caches, then G-stage reads from the deepest
+// cached table. A G-only walk is that G-stage step alone, for the guest VA itself.
+module ist_walker_next
+  import ist_pkg::*;
+  import ist_walker_pkg::*;
+(
+    input ist_walk_t i_walk,
+
+    // Step grants
+    input logic i_wc_grant,
+    input logic i_gc_grant,
+    input logic i_pmp_grant,
+    input logic i_mem_grant,
+    input logic i_fill_done,
+    input logic i_fill_shown,
+
+    // Step results for this walk, already matched on their walk number
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic            i_wc_valid,
+    input ist_wc_result_t  i_wc,
+    input logic            i_gc_valid,
+    input ist_wc_result_t  i_gc,
+    input logic            i_gpa_valid,
+    input ist_gpa_result_t i_gpa,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            i_pmp_valid,
+    input logic            i_pmp_ok,
+    input logic            i_rsp_valid,
+    input logic            i_rsp_err,
+
+    // Decoded PTE of the response
+    input logic                  i_pte_fault,
+    input logic                  i_pte_leaf,
+    input logic      [PPN_W-1:0] i_pte_next_ppn,
+    input logic      [PPN_W-1:0] i_pte_leaf_ppn,
+    input ist_size_e             i_pte_size,
+    input logic                  i_pte_napot,
+    input ist_perm_t             i_pte_perm,
+    input logic      [      1:0] i_pte_pbmt,
+    input logic                  i_pte_glob,
+
+    // Walk events
+    input logic i_end,
+    input logic i_kill,
+    input logic i_mem_busy,
+    input logic i_fence_mark,
+    input logic i_fence_broadcast,
+
+    // New walk
+    input logic            i_start_valid,
+    input ist_walk_start_t i_start,
+
+    output ist_walk_t o_walk,
+    output logic      o_restart
+);
+
+  function automatic logic [LEVEL_W-1:0] root_level(input logic mode);
+    return mode ? LEVEL_W'(3) : LEVEL_W'(2);
+  endfunction
+
+  // Back to the root, keeping the key and roots
+  function automatic ist_walk_t from_root(input ist_walk_t w);
+    ist_walk_t n;
+    n = w;
+    n.decided = 1'b0;
+    n.marked = 1'b0;
+    n.no_fill = 1'b0;
+    n.glob = 1'b0;
+    n.implicit = 1'b0;
+    n.level = root_level(w.key.s_mode);
+    n.table_ppn = w.root_ppn;
+    n.gphase = 1'b0;
+    n.g_hit = 1'b0;
+    if (w.key.stage == STG_G) begin
+      n.state  = WS_GPA_REQ;
+      n.gfinal = 1'b1;
+      n.gpa    = {{(PA_W - VPN_W - 12) {1'b0}}, w.key.vpn, 12'h000};
+    end else begin
+      n.state  = WS_WC_REQ;
+      n.gfinal = 1'b0;
+    end
+    return n;
+  endfunction
+
+  // Next first-stage table read: through the G-stage when the walk is nested
+  function automatic ist_walk_t table_step(input ist_walk_t w);
+    ist_walk_t n;
+    n = w;
+    n.gphase = 1'b0;
+    n.read_addr = ist_pte_addr(w.table_ppn, w.key.vpn[35:0], w.level);
+    if (w.key.stage == STG_VSG) begin
+      n.state  = WS_GPA_REQ;
+      n.gfinal = 1'b0;
+      n.gpa    = n.read_addr;
+    end else begin
+      n.state = WS_PMP_REQ;
+    end
+    return n;
+  endfunction
+
+  function automatic ist_walk_t decide(input ist_walk_t w, input ist_walk_outcome_e outcome);
+    ist_walk_t n;
+    n = w;
+    n.decided = 1'b1;
+    n.outcome = outcome;
+    n.state = (outcome == OUT_LEAF) ? WS_FILL : WS_ANSWER;
+    return n;
+  endfunction
+
+  // A G-stage leaf was found for gpa, in the GPA-to-HPA cache or in memory. A table read
+  // continues at the host address, and the final GPA completes the entry. The entry size
+  // is the smaller of the two leaves and the VS-stage PBMT overrides the G-stage one.
+  function automatic ist_walk_t g_leaf(input ist_walk_t w);
+    ist_walk_t n;
+    logic [VPN_W-1:0] g_mask;
+    logic [VPN_W-1:0] e_mask;
+    logic [PPN_W-1:0] host_ppn;
+    ist_size_e eff;
+    n = w;
+    g_mask = ist_size_mask(w.g_size);
+    host_ppn = (w.g_leaf_ppn & {{(PPN_W - VPN_W) {1'b1}}, g_mask}) |
+        {{(PPN_W - VPN_W) {1'b0}}, w.gpa[49:12] & ~g_mask};
+    n.gphase = 1'b0;
+    if (!w.gfinal) begin
+      // Implicit VS table read, checked as a load
+      if (!(w.gperm.r || (w.gperm.x && w.mxr))) begin
+        n.implicit = 1'b1;
+        n = decide(n, OUT_GUEST);
+      end else begin
+        n.read_addr = {host_ppn, w.gpa[11:0]};
+        n.state = WS_PMP_REQ;
+      end
+    end else if (w.key.stage == STG_G) begin
+      n.leaf_ppn = w.g_leaf_ppn;
+      n.leaf_size = w.g_size;
+      n.size = w.g_size;
+      n.napot = w.g_napot;
+      n.pbmt = w.g_pbmt;
+      n.perm = '0;
+      n = decide(n, OUT_LEAF);
+    end else begin
+      eff = (w.g_size < w.leaf_size) ? w.g_size : w.leaf_size;
+      e_mask = ist_size_mask(eff);
+      n.leaf_ppn = host_ppn & {{(PPN_W - VPN_W) {1'b1}}, e_mask};
+      n.size = eff;
+      n.napot = eff == SZ_64K;
+      n.pbmt = (w.pbmt != 2'd0) ? w.pbmt : w.g_pbmt;
+      n = decide(n, OUT_LEAF);
+    end
+    return n;
+  endfunction
+
+  always_comb begin
+    ist_walk_t walk;
+    logic restart;
+    walk = i_walk;
+    restart = 1'b0;
+
+    // Issued steps
+    if (i_wc_grant) begin
+      walk.state   = WS_WC_WAIT;
+      walk.wc_pend = 1'b1;
+    end
+    if (i_gc_grant) begin
+      walk.state = WS_GPA_WAIT;
+      walk.gc_pend = 1'b1;
+      walk.gpa_pend = 1'b1;
+      walk.g_hit = 1'b0;
+      walk.g_level = root_level(i_walk.key.g_mode);
+      walk.g_table_ppn = i_walk.g_root_ppn;
+    end
+    if (i_pmp_grant) begin
+      walk.state = WS_PMP_WAIT;
+      walk.pmp_pend = 1'b1;
+    end
+    if (i_mem_grant) begin
+      walk.state = WS_MEM_WAIT;
+      walk.mem_pend = 1'b1;
+    end
+    if (i_fill_done && (i_walk.state == WS_FILL)) walk.state = WS_ANSWER;
+
+    // A no-fill walk skips its fill unless the router already shows it
+    if (i_walk.no_fill && !i_walk.marked && (i_walk.state == WS_FILL) && !i_fill_shown) walk.state = WS_ANSWER;
+
+    // A GPA outside the G-stage mode faults before any lookup
+    if ((i_walk.state == WS_GPA_REQ) && !i_walk.marked && !ist_gpa_ok(i_walk.gpa, i_walk.key.g_mode)) begin
+      walk.implicit = !i_walk.gfinal;
+      walk = decide(walk, OUT_GUEST);
+    end
+
+    // First-stage walk-cache result
+    if (i_wc_valid) begin
+      walk.wc_pend = 1'b0;
+      if (i_walk.state == WS_WC_WAIT) begin
+        if (i_walk.marked) restart = 1'b1;
+        else begin
+          if (i_wc.hit) begin
+            walk.level = i_wc.level;
+            walk.table_ppn = i_wc.ppn;
+          end
+          walk = table_step(walk);
+        end
+      end
+    end
+
+    // G-stage cache results, which may come back in different cycles
+    if (i_gc_valid) begin
+      walk.gc_pend = 1'b0;
+      if (i_gc.hit) begin
+        walk.g_level = i_gc.level;
+        walk.g_table_ppn = i_gc.ppn;
+      end
+    end
+    if (i_gpa_valid) begin
+      walk.gpa_pend = 1'b0;
+      if (i_gpa.hit) begin
+        walk.g_hit = 1'b1;
+        walk.g_leaf_ppn = i_gpa.ppn;
+        walk.g_size = i_gpa.size;
+        walk.g_napot = i_gpa.napot;
+        walk.gperm = i_gpa.gperm;
+        walk.g_pbmt = i_gpa.pbmt;
+      end
+    end
+    if ((i_walk.state == WS_GPA_WAIT) && !i_walk.gc_pend && !i_walk.gpa_pend) begin
+      if (i_walk.marked) restart = 1'b1;
+      else if (i_walk.g_hit) walk = g_leaf(walk);
+      else begin
+        walk.gphase = 1'b1;
+        walk.read_addr = ist_g_pte_addr(i_walk.g_table_ppn, i_walk.gpa, i_walk.g_level,
+                                        i_walk.g_level == root_level(i_walk.key.g_mode));
+        walk.state = WS_PMP_REQ;
+      end
+    end
+
+    // PMP result
+    if (i_pmp_valid) begin
+      walk.pmp_pend = 1'b0;
+      if (i_walk.state == WS_PMP_WAIT) begin
+        if (i_walk.marked) restart = 1'b1;
+        else if (i_pmp_ok) walk.state = WS_MEM_REQ;
+        else walk = decide(walk, OUT_ACCESS);
+      end
+    end
+
+    // PTE
+    if (i_rsp_valid) begin
+      walk.mem_pend = 1'b0;
+      if (i_walk.state == WS_MEM_WAIT) begin
+        if (i_walk.marked) restart = 1'b1;
+        else if (i_rsp_err) walk = decide(walk, OUT_ACCESS);
+        else if (i_walk.gphase) begin
+          // G-stage PTE, every access counted as a user access
+          if (i_pte_fault || (i_pte_leaf && !i_pte_perm.u)) begin
+            walk.implicit = !i_walk.gfinal;
+            walk = decide(walk, OUT_GUEST);
+          end else if (i_pte_leaf) begin
+            walk.g_leaf_ppn = i_pte_leaf_ppn;
+            walk.g_size = i_pte_size;
+            walk.g_napot = i_pte_napot;
+            walk.gperm = '{r: i_pte_perm.r, w: i_pte_perm.w, x: i_pte_perm.x, d: i_pte_perm.d};
+            walk.g_pbmt = i_pte_pbmt;
+            walk = g_leaf(walk);
+          end else begin
+            walk.g_level = i_walk.g_level - 1'b1;
+            walk.g_table_ppn = i_pte_next_ppn;
+            walk.read_addr = ist_g_pte_addr(i_pte_next_ppn, i_walk.gpa, i_walk.g_level - 1'b1, 1'b0);
+            walk.state = WS_PMP_REQ;
+          end
+        end else if (i_pte_fault) begin
+          walk = decide(walk, OUT_PAGE);
+        end else if (i_pte_leaf) begin
+          walk.leaf_ppn = i_pte_leaf_ppn;
+          walk.leaf_size = i_pte_size;
+          walk.size = i_pte_size;
+          walk.napot = i_pte_napot;
+          walk.perm = i_pte_perm;
+          walk.pbmt = i_pte_pbmt;
+          walk.glob = i_walk.glob || i_pte_glob;
+          if (i_walk.key.stage == STG_VSG) begin
+            walk.state = WS_GPA_REQ;
+            walk.gfinal = 1'b1;
+            walk.gpa = {i_pte_leaf_ppn | {{(PPN_W - VPN_W) {1'b0}}, i_walk.key.vpn & ~ist_size_mask(i_pte_size)},
+                        12'h000};
+          end else begin
+            walk = decide(walk, OUT_LEAF);
+          end
+        end else begin
+          walk.level = i_walk.level - 1'b1;
+          walk.table_ppn = i_pte_next_ppn;
+          walk.glob = i_walk.glob || i_pte_glob;
+          walk = table_step(walk);
+        end
+      end
+    end
+
+    // Restart of a marked walk once nothing of it is outstanding
+    if (i_walk.marked && ((i_walk.state == WS_WC_REQ) || (i_walk.state == WS_GPA_REQ) ||
+                          (i_walk.state == WS_PMP_REQ) || (i_walk.state == WS_MEM_REQ) ||
+                          (i_walk.state == WS_ANSWER) || ((i_walk.state == WS_FILL) && !i_fill_shown))) begin
+      restart = 1'b1;
+    end
+    if (restart) walk = from_root(walk);
+
+    // Answered
+    if (i_end) walk.state = WS_IDLE;
+
+    // Fence marks
+    if (i_fence_mark) begin
+      if (i_fence_broadcast) walk.marked = 1'b1;
+      else walk.no_fill = 1'b1;
+    end
+
+    // Watchdog expiry
+    if (i_kill) walk.state = WS_DRAIN;
+    if ((i_walk.state == WS_DRAIN) && !walk.wc_pend && !walk.gc_pend && !walk.gpa_pend && !walk.pmp_pend &&
+        !walk.mem_pend && !i_mem_busy) begin
+      walk.state = WS_IDLE;
+    end
+    if ((walk.state == WS_IDLE) || (walk.state == WS_DRAIN)) begin
+      walk.marked  = 1'b0;
+      walk.no_fill = 1'b0;
+      walk.decided = 1'b0;
+    end
+
+    // New walk
+    if (i_start_valid) begin
+      walk.key = i_start.key;
+      walk.root_ppn = i_start.root_ppn;
+      walk.g_root_ppn = i_start.g_root_ppn;
+      walk.pbmte = i_start.pbmte;
+      walk.g_pbmte = i_start.g_pbmte;
+      walk.mxr = i_start.mxr;
+      walk = from_root(walk);
+      restart = 1'b1;
+    end
+
+    o_walk = walk;
+    o_restart = restart;
+  end
+
+endmodule
