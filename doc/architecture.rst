@@ -269,24 +269,53 @@ one per cycle and tells each parked one to probe again (``RES_RETRY``), which th
 finds the new slice entry.
 
 A walk follows the privileged specification's translation process for Sv39, Sv48,
-Sv39x4 and Sv48x4, up to 24 reads for Sv48 over Sv48x4. At each level it consults the
-walk caches. The first-stage non-leaf cache keeps the next table address as the PTE
-gives it (a GPA in a nested walk), so G-stage fences never need to touch it. Table
-GPAs are translated through the GPA-to-HPA cache or a G-stage walk, which checks
-those accesses as implicit loads. The caches are flop arrays with SEC-DED per entry.
+Sv39x4 and Sv48x4, up to 24 reads for Sv48 over Sv48x4. The requester table picks the
+stage kind from V, vsatp and hgatp when the walk starts (S, VS only, G only, or VS and
+G), and the kind and both modes are part of the merge key. A first-stage walk starts
+with one lookup of the first-stage non-leaf cache, which keeps the next table address
+as the PTE gives it (a GPA in a nested walk), so G-stage fences never need to touch it.
+
+In a nested walk every VS table address is a GPA. Before each VS read the walk looks
+the GPA up in the GPA-to-HPA cache and the G-stage non-leaf cache at once. A hit in the
+first gives the host page directly. Otherwise the walk reads the G-stage tables from
+the deepest table the second cache holds, or from the hgatp root, filling both caches
+on the way. The G-stage leaf of a table page must allow a user-mode load (R, or X with
+mstatus.MXR). The final GPA of the VS leaf goes through the same step, and a G-only
+walk is that step alone, applied to the guest VA. All G-stage reads use the same PMP,
+memory and PTE-check stages as first-stage reads, so native and nested walks share
+the pipeline. The caches are flop arrays with SEC-DED per entry.
 Lookups and fences compare the stored bits, and a stored match is confirmed against
 the corrected word in the next stage, where a mismatch or an uncorrectable error
 drops the entry. The giant array follows the same rule.
 
 At the leaf the walk checks the PTE (reserved bits, misaligned superpage, NAPOT
 encoding, PBMT) and then the leaf again for every merged requester, because merged
-loads, stores and fetches can have different outcomes. Where hardware A/D updating
-applies, every PTE that needs A or D gets its own AtomicCompare at the point where the
-need is known, in walk order. In a nested walk the G-stage leaf of each VS table page
-gets A when it is first used, the G-stage leaf of the VS leaf's table page is checked
-for W and gets D before the VS leaf is written (that write is an implicit store), then
-the VS leaf gets A and, for a store, D, and last the G-stage leaf of the final GPA. A
-nested walk can need six of them, and a compare that fails restarts the walk.
+loads, stores and fetches can have different outcomes. A two-stage entry has the
+smaller of the two leaf sizes, keeps the VS leaf size for address fences, and takes
+the VS-stage PBMT when it is not zero and the G-stage PBMT otherwise. Each requester
+is checked against the VS leaf before the G leaf, so a VS permission failure is a
+page fault even when the final GPA has no G-stage mapping.
+
+A fault in the G stage is a guest-page fault of the original access type. The answer
+carries the GPA (the exact PTE address for an implicit VS table access, which also
+sets ``implicit_access``, or the final GPA with the requester's own page offset). A
+G-only request whose VA does not fit the G-stage mode faults without a walk and
+reports a GPA of zero, which the privileged specification allows. The walker uses the
+mstatus.MXR of the requester that started the walk for the implicit loads of that
+walk.
+
+Hardware A/D updating is not built yet. The walker behaves as if menvcfg.ADUE and
+henvcfg.ADUE were clear in both builds. A leaf with A clear, in either stage, faults,
+and a store to a leaf with D clear takes a page fault or a store guest-page fault, and
+nothing is written.
+
+When hardware A/D updating is built, every PTE that needs A or D will get its own
+AtomicCompare at the point where the need is known, in walk order. In a nested walk
+the G-stage leaf of each VS table page gets A when it is first used, the G-stage leaf
+of the VS leaf's table page is checked for W and gets D before the VS leaf is written
+(that write is an implicit store), then the VS leaf gets A and, for a store, D, and
+last the G-stage leaf of the final GPA. A nested walk can need six of them, and a
+compare that fails restarts the walk.
 
 Memory and PMP
 --------------
@@ -309,13 +338,16 @@ and runs them one at a time through three phases. Each phase starts every target
 once and waits for all of their done pulses.
 
 1. **Walks.** The pool marks every walk that the fence could cover, and the walk
-   caches invalidate what the fence covers in the same cycle. A marked walk writes
-   nothing (no fill, no walk-cache fill) and answers nobody, and it restarts from the
-   root once its outstanding reads have returned. Every covering fence marks again,
-   even a walk that an earlier fence has restarted, so a walk restarts once for each
-   covering fence. From the start until its done the pool presents no new fill, and
-   its done waits until every fill it presented earlier has been written into its
-   slice or the giant array.
+   caches invalidate what the fence covers in the same cycle. A local fence marks a
+   walk no-fill. The walk goes on and answers the requesters it already holds, which
+   were all accepted before the fence, but it fills nothing (no slice, giant-array or
+   walk-cache fill) and takes no new merges, so a later miss for the same page starts
+   its own walk. A broadcast marks a walk for restart. The walk neither fills nor
+   answers, and it restarts from the root once its outstanding reads have returned.
+   Every covering broadcast marks again, even a walk that an earlier one has
+   restarted, and no fence ever waits for a walk. From the start until its done the
+   pool presents no new fill, and its done waits until every fill it presented
+   earlier has been written into its slice or the giant array.
 2. **Shared arrays.** The giant array invalidates by compare. A slice first lets any
    fill in its pipeline finish, then reads the 4 KiB and 2 MiB sets of an address
    fence once and writes the matches. A fence with neither address nor ASID writes
@@ -438,8 +470,9 @@ Budgets
      - about 1,400 cycles
      - 24 reads and up to 6 AtomicCompares with no walk-cache hits
    * - Answer bound without memory stalls
-     - two walks plus the wait for a walker, plus one walk per covering fence
-     - a fence restarts a walk at most once, and only covered misses are reissued
+     - two walks plus the wait for a walker, plus one walk per covering broadcast
+     - local fences never restart a walk or reissue a miss, and a broadcast restarts
+       a walk at most once
    * - Recovery from an injected error
      - at most one walk
      - every error is a drop and a re-walk, and stuck words are retired

@@ -118,6 +118,33 @@ the ASID is ``satp.ASID`` (16 bits).
   Svnapot. The response's ``size`` is the leaf's size (``SZ_64K`` for a NAPOT leaf), and
   ``pa`` combines the leaf PPN above the page size with the VA below it.
 
+In the full build a request with V = 1 is translated in two stages, following the
+hypervisor chapter of the privileged specification (two-stage address translation).
+vsatp selects the VS stage (Bare, Sv39 or Sv48, ASID ``vsatp.ASID``) and hgatp the G
+stage (Bare, Sv39x4 or Sv48x4, VMID ``hgatp.VMID``). The root of the G stage is
+``hgatp.PPN`` with its two low bits taken as zero, because the root table is 16 KiB.
+
+* Every VS table address is a GPA and is translated by the G stage before it is read.
+  The G stage checks that access as a U-mode load. The G-stage rules are those of the
+  first stage above, except that the G bit is ignored, every leaf needs U = 1, PBMT is
+  enabled by menvcfg.PBMTE, and a load may use X only through sstatus.MXR (vsstatus.MXR
+  does not apply). VS-stage PBMT is enabled by henvcfg.PBMTE, and VS-stage SUM and MXR
+  are those of vsstatus.
+* A GPA with bits set above bit 40 (Sv39x4) or bit 49 (Sv48x4) takes a guest-page fault.
+* The VS leaf is checked for the requester's access before its GPA goes to the G stage,
+  so a VS permission failure is a page fault whatever the G stage holds.
+* A failure in the G stage is a guest-page fault of the request's access type. The
+  response's ``gpa`` is the faulting guest physical address: the PTE address for an
+  implicit VS table access (``implicit_access`` = 1), or the final GPA, whose low 12
+  bits are those of the VA. A G-only request (vsatp Bare) whose VA does not fit the G
+  stage answers ``gpa`` = 0. ``implicit_write`` is zero, because the block does not
+  update A or D yet.
+* The response's ``size`` is the smaller of the two leaves, and ``pbmt`` is the VS-stage
+  PBMT when it is not zero, or the G-stage PBMT otherwise.
+* Hardware A/D updating is not built yet, so the full build also faults on a clear A
+  and on a store to a clear D, in either stage, whatever menvcfg.ADUE and henvcfg.ADUE
+  hold.
+
 The exception codes are those of the privileged specification:
 
 .. list-table::

@@ -24,6 +24,8 @@ ist_walker_next.sv
 ist_walker_req.sv
 ist_walker_step.sv
 ist_walker.sv
+ist_walk_cache_g.sv
+ist_walk_cache_gpa.sv
 ist_walk_cache.sv
 ist_mem.sv
 ist_pmp.sv

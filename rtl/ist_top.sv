@@ -15,6 +15,8 @@ module ist_top
     parameter int SLICE_SETS = ist_cfg_pkg::SLICE_SETS,
     parameter int NUM_WALKERS = ist_cfg_pkg::NUM_WALKERS,
     parameter int WC_S1_ENTRIES = ist_cfg_pkg::WC_S1_ENTRIES,
+    parameter int WC_G_ENTRIES = ist_cfg_pkg::WC_G_ENTRIES,
+    parameter int WC_GPA_ENTRIES = ist_cfg_pkg::WC_GPA_ENTRIES,
     parameter int PMP_ENTRIES = ist_cfg_pkg::PMP_ENTRIES
 ) (
     input logic i_clk,
@@ -95,10 +97,12 @@ module ist_top
     output logic o_irq_shoot
 );
 
-  localparam int NUM_ERR_SRC = 2 * NUM_CORES + NUM_SLICES + 2;
+  localparam int NUM_ERR_SRC = 2 * NUM_CORES + NUM_SLICES + (ist_cfg_pkg::FULL_BUILD ? 4 : 2);
   localparam int ERR_GIANT = 2 * NUM_CORES;
   localparam int ERR_SLICE0 = 2 * NUM_CORES + 1;
   localparam int ERR_WC = 2 * NUM_CORES + NUM_SLICES + 1;
+  localparam int ERR_WC_G = ERR_WC + 1;
+  localparam int ERR_WC_GPA = ERR_WC + 2;
 
   // Configuration from the register file
   logic global_mode;
@@ -152,6 +156,16 @@ module ist_top
   ist_wc_result_t wc_result;
   logic wc_fill_valid;
   ist_wc_fill_t wc_fill;
+  logic wcg_lookup_valid;
+  ist_wcg_lookup_t wcg_lookup;
+  logic wcg_result_valid;
+  ist_wc_result_t wcg_result;
+  logic gpa_result_valid;
+  ist_gpa_result_t gpa_result;
+  logic wcg_fill_valid;
+  ist_wcg_fill_t wcg_fill;
+  logic gpa_fill_valid;
+  ist_gpa_fill_t gpa_fill;
   logic pmp_req_valid;
   ist_pmp_req_t pmp_req;
   logic pmp_rsp_valid;
@@ -175,6 +189,7 @@ module ist_top
   logic walk_fence_start;
   logic walk_fence_done;
   logic wc_fence_done;
+  logic s1_fence_done;
   logic array_fence_start;
   logic giant_fence_done;
   logic [NUM_SLICES-1:0] slice_fence_done;
@@ -335,6 +350,16 @@ module ist_top
       .i_wc_result(wc_result),
       .o_wc_fill_valid(wc_fill_valid),
       .o_wc_fill(wc_fill),
+      .o_wcg_lookup_valid(wcg_lookup_valid),
+      .o_wcg_lookup(wcg_lookup),
+      .i_wcg_result_valid(wcg_result_valid),
+      .i_wcg_result(wcg_result),
+      .i_gpa_result_valid(gpa_result_valid),
+      .i_gpa_result(gpa_result),
+      .o_wcg_fill_valid(wcg_fill_valid),
+      .o_wcg_fill(wcg_fill),
+      .o_gpa_fill_valid(gpa_fill_valid),
+      .o_gpa_fill(gpa_fill),
       .o_pmp_req_valid(pmp_req_valid),
       .o_pmp_req(pmp_req),
       .i_pmp_rsp_valid(pmp_rsp_valid),
@@ -371,11 +396,78 @@ module ist_top
       .i_fill(wc_fill),
       .i_fence_start(walk_fence_start),
       .i_fence_op(fence_op),
-      .o_fence_done(wc_fence_done),
+      .o_fence_done(s1_fence_done),
       .o_err(err[ERR_WC]),
       .i_inj(inj[ARR_WC_S1]),
       .o_inj_taken(inj_taken_src[ERR_WC])
   );
+
+  // G-stage and GPA-to-HPA caches
+  if (ist_cfg_pkg::FULL_BUILD) begin : g_wc_guest
+    logic g_fence_done;
+    logic gpa_fence_done;
+    logic [2:0] done_seen_r;
+    logic [2:0] done_now;
+
+    ist_walk_cache_g #(
+        .ENTRIES(WC_G_ENTRIES)
+    ) u_walk_cache_g (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_global_mode(global_mode),
+        .i_lookup_valid(wcg_lookup_valid),
+        .i_lookup(wcg_lookup),
+        .o_result_valid(wcg_result_valid),
+        .o_result(wcg_result),
+        .i_fill_valid(wcg_fill_valid),
+        .i_fill(wcg_fill),
+        .i_fence_start(walk_fence_start),
+        .i_fence_op(fence_op),
+        .o_fence_done(g_fence_done),
+        .o_err(err[ERR_WC_G]),
+        .i_inj(inj[ARR_WC_G]),
+        .o_inj_taken(inj_taken_src[ERR_WC_G])
+    );
+
+    ist_walk_cache_gpa #(
+        .ENTRIES(WC_GPA_ENTRIES)
+    ) u_walk_cache_gpa (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_global_mode(global_mode),
+        .i_lookup_valid(wcg_lookup_valid),
+        .i_lookup(wcg_lookup),
+        .o_result_valid(gpa_result_valid),
+        .o_result(gpa_result),
+        .i_fill_valid(gpa_fill_valid),
+        .i_fill(gpa_fill),
+        .i_fence_start(walk_fence_start),
+        .i_fence_op(fence_op),
+        .o_fence_done(gpa_fence_done),
+        .o_err(err[ERR_WC_GPA]),
+        .i_inj(inj[ARR_WC_GPA]),
+        .o_inj_taken(inj_taken_src[ERR_WC_GPA])
+    );
+
+    // The shoot engine takes one done pulse for all three caches, so we hold each
+    // cache's pulse until the last one arrives
+    assign done_now = done_seen_r | {gpa_fence_done, g_fence_done, s1_fence_done};
+    assign wc_fence_done = &done_now;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || walk_fence_start || wc_fence_done) done_seen_r <= '0;
+      else done_seen_r <= done_now;
+    end
+  end else begin : g_wc_native
+    // The native build walks one stage and never looks up a guest physical address
+    logic unused_guest;
+    assign unused_guest = ^{wcg_lookup_valid, wcg_lookup, wcg_fill_valid, wcg_fill, gpa_fill_valid, gpa_fill};
+    assign wcg_result_valid = 1'b0;
+    assign wcg_result = '0;
+    assign gpa_result_valid = 1'b0;
+    assign gpa_result = '0;
+    assign wc_fence_done = s1_fence_done;
+  end
 
   // PMP and PMA
   ist_pmp #(
@@ -485,6 +577,8 @@ module ist_top
     if (s < 2 * NUM_CORES) return int'(ARR_DTLB);
     if (s == ERR_GIANT) return int'(ARR_GIANT);
     if (s < ERR_WC) return int'(ARR_SLICE);
+    if (s == ERR_WC_G) return int'(ARR_WC_G);
+    if (s == ERR_WC_GPA) return int'(ARR_WC_GPA);
     return int'(ARR_WC_S1);
   endfunction
 
