@@ -7,7 +7,7 @@ build=${BUILD_DIR:-$root/build/walker}
 mkdir -p "$build"
 
 native_tests="random_sv39 random_sv48 nocache global merge errors fence fence_bcast fence_mix fence_storm watchdog full"
-full_tests="nested nested_nocache nested_global nested_errors random_sv48 fence_mix"
+full_tests="nested nested_nocache nested_global nested_errors nested_fence random_sv48 fence_mix"
 
 passed=0
 failed=0
@@ -28,7 +28,7 @@ for cfg in native full; do
   if [ $cfg = native ]; then tests=$native_tests; else tests=$full_tests; fi
   for t in $tests; do
     seeds="1 2"
-    case $t in fence* | nested) seeds="1 2 3 4" ;; esac
+    case $t in fence* | nested | nested_fence) seeds="1 2 3 4" ;; esac
     for s in $seeds; do
       log=$build/${cfg}_${t}_${s}.log
       timeout 600 "$obj/tb_walker" +test=$t +seed=$s >"$log" 2>&1

@@ -885,6 +885,11 @@ module tb_walker;
       for (int j = 0; j < 16; j++) mem[(ha&~64'h7f)+j*8] = pte;
     end else begin
       mem[ha] = pte;
+      if (pte[0]) begin
+        leaf_addr.push_back(ha);
+        leaf_ctx.push_back(c);
+        leaf_va.push_back(va);
+      end
     end
     mapped_va.push_back(va);
     mapped_ctx.push_back(c);
@@ -1216,7 +1221,15 @@ module tb_walker;
     model_t m;
     model_t mf;
     ist_req_attr_t attr;
+    ist_stage_e st;
     attr = '0;
+    if (ctxs[c].virt) attr.status.mxr = ctxs[c].mxr;
+    st = ctx_stage(c);
+    case (f.op.kind)
+      FK_VVMA: if (!(st == STG_VS || st == STG_VSG) || (f.op.has_vmid && f.op.vmid != ctxs[c].hgatp[57:44])) return 0;
+      FK_GVMA: return (st == STG_G || st == STG_VSG) && !(f.op.has_vmid && f.op.vmid != ctxs[c].hgatp[57:44]);
+      default: if (st != STG_S) return 0;
+    endcase
     m = model_ctx(va, c, attr, 0, cycle);
     if (f.op.has_asid && (f.op.asid != ctxs[c].satp[59:44] || (!m.walk_fault && m.entry.glob))) return 0;
     if (f.op.has_addr) begin
@@ -1283,7 +1296,11 @@ module tb_walker;
     // memory, and the walker holds at most ANSWER_LIMIT of them.
     if (slot[s].dropped) begin
       bit fresh;
-      candidate_times(slot[s].va, slot[s].ctx_id, cycle, cycle, times);
+      // A later local fence may still let the restarted walk answer from memory as it
+      // stood after the broadcast, so the broadcast itself is the lower bound
+      times.delete();
+      times.push_back(fence_log[slot[s].drop_fence].t);
+      foreach (changes[i]) if (changes[i].t > fence_log[slot[s].drop_fence].t) times.push_back(changes[i].t);
       fresh = 0;
       foreach (times[i]) begin
         model_t m;
@@ -1547,6 +1564,11 @@ module tb_walker;
         f.va = leaf_va[k];
         f.op = '0;
         f.op.kind = FK_VMA;
+        if (ctx_stage(leaf_ctx[k]) != STG_S) begin
+          f.op.kind = FK_VVMA;
+          f.op.has_vmid = 1;
+          f.op.vmid = ctxs[leaf_ctx[k]].hgatp[57:44];
+        end
         case ($urandom % 4)
           0: begin
             f.op.has_addr = 1;
@@ -1558,6 +1580,12 @@ module tb_walker;
         endcase
         f.op.vpn  = leaf_va[k][49:12];
         f.op.asid = ctxs[leaf_ctx[k]].satp[59:44];
+        // Some guest fences are HFENCE.GVMA of the whole VMID
+        if (ctx_stage(leaf_ctx[k]) == STG_VSG && $urandom % 4 == 0) begin
+          f.op.kind = FK_GVMA;
+          f.op.has_addr = 0;
+          f.op.has_asid = 0;
+        end
         f.op.core = CORE_W'($urandom % NP);
         f.op.broadcast = ($urandom % 100) < p_broadcast;
         if (f.op.broadcast) broadcasts++;
@@ -1803,6 +1831,17 @@ module tb_walker;
         p_issue = 60;
         n_requests = 4000;
         fence_gap = 2;
+      end
+      "nested_fence": begin
+        nested = 1;
+        fences_on = 1;
+        global_mode = 1'b1;
+        p_hot = 60;
+        p_fill_ready = 25;
+        p_res_ready = 50;
+        n_requests = 3000;
+        fence_gap = 100;
+        p_broadcast = 50;
       end
       "nested", "nested_nocache", "nested_errors", "nested_global": begin
         nested = 1;
