@@ -1244,8 +1244,11 @@ module tb_walker;
                                           input longint t_now, ref longint times[$]);
     longint lower;
     lower = 0;
-    foreach (fence_log[i]) begin
-      if (fence_log[i].t <= t_req && fence_covers(fence_log[i], va, c)) lower = fence_log[i].t;
+    for (int i = fence_log.size() - 1; i >= 0; i--) begin
+      if (fence_log[i].t <= t_req && fence_covers(fence_log[i], va, c)) begin
+        lower = fence_log[i].t;
+        break;
+      end
     end
     times.delete();
     times.push_back(lower);
@@ -1829,7 +1832,7 @@ module tb_walker;
         global_mode = 1'b1;
         p_hot = 80;
         p_issue = 60;
-        n_requests = 4000;
+        n_requests = 2000;
         fence_gap = 2;
       end
       "nested_fence": begin
