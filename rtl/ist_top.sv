@@ -97,7 +97,7 @@ module ist_top
     output logic o_irq_shoot
 );
 
-  localparam int NUM_ERR_SRC = 2 * NUM_CORES + NUM_SLICES + (ist_cfg_pkg::FULL_BUILD ? 4 : 2);
+  localparam int NUM_ERR_SRC = 2 * NUM_CORES + NUM_SLICES + 4;
   localparam int ERR_GIANT = 2 * NUM_CORES;
   localparam int ERR_SLICE0 = 2 * NUM_CORES + 1;
   localparam int ERR_WC = 2 * NUM_CORES + NUM_SLICES + 1;
@@ -156,16 +156,6 @@ module ist_top
   ist_wc_result_t wc_result;
   logic wc_fill_valid;
   ist_wc_fill_t wc_fill;
-  logic wcg_lookup_valid;
-  ist_wcg_lookup_t wcg_lookup;
-  logic wcg_result_valid;
-  ist_wc_result_t wcg_result;
-  logic gpa_result_valid;
-  ist_gpa_result_t gpa_result;
-  logic wcg_fill_valid;
-  ist_wcg_fill_t wcg_fill;
-  logic gpa_fill_valid;
-  ist_gpa_fill_t gpa_fill;
   logic pmp_req_valid;
   ist_pmp_req_t pmp_req;
   logic pmp_rsp_valid;
@@ -189,7 +179,6 @@ module ist_top
   logic walk_fence_start;
   logic walk_fence_done;
   logic wc_fence_done;
-  logic s1_fence_done;
   logic array_fence_start;
   logic giant_fence_done;
   logic [NUM_SLICES-1:0] slice_fence_done;
@@ -199,6 +188,7 @@ module ist_top
   // Errors and injection
   ist_err_t err[NUM_ERR_SRC];
   ist_inj_t inj[NUM_ARRAYS];
+  ist_retire_list_t retire[NUM_ARRAYS];
   logic [NUM_ERR_SRC-1:0] inj_taken_src;
   logic [NUM_ARRAYS-1:0] inj_taken;
 
@@ -281,6 +271,7 @@ module ist_top
       .i_fence_start(array_fence_start),
       .i_fence_op(fence_op),
       .o_fence_done(giant_fence_done),
+      .i_giant_retire(retire[ARR_GIANT]),
       .o_giant_err(err[ERR_GIANT]),
       .i_giant_inj(inj[ARR_GIANT]),
       .o_giant_inj_taken(inj_taken_src[ERR_GIANT])
@@ -314,6 +305,7 @@ module ist_top
         .i_fence_start(array_fence_start),
         .i_fence_op(fence_op),
         .o_fence_done(slice_fence_done[s]),
+        .i_retire(retire[ARR_SLICE]),
         .o_err(err[ERR_SLICE0+s]),
         .i_inj(inj[ARR_SLICE]),
         .o_inj_taken(inj_taken_src[ERR_SLICE0+s])
@@ -382,8 +374,22 @@ module ist_top
   );
 
   // Walk caches
+  // G-stage and GPA-to-HPA caches, looked up together (full build)
+  logic wcg_lookup_valid;
+  ist_wcg_lookup_t wcg_lookup;
+  logic wcg_result_valid;
+  ist_wc_result_t wcg_result;
+  logic gpa_result_valid;
+  ist_gpa_result_t gpa_result;
+  logic wcg_fill_valid;
+  ist_wcg_fill_t wcg_fill;
+  logic gpa_fill_valid;
+  ist_gpa_fill_t gpa_fill;
+
   ist_walk_cache #(
-      .S1_ENTRIES(WC_S1_ENTRIES)
+      .S1_ENTRIES(WC_S1_ENTRIES),
+      .G_ENTRIES(WC_G_ENTRIES),
+      .GPA_ENTRIES(WC_GPA_ENTRIES)
   ) u_walk_cache (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -394,80 +400,31 @@ module ist_top
       .o_result(wc_result),
       .i_fill_valid(wc_fill_valid),
       .i_fill(wc_fill),
+      .i_g_lookup_valid(wcg_lookup_valid),
+      .i_g_lookup(wcg_lookup),
+      .o_g_result_valid(wcg_result_valid),
+      .o_g_result(wcg_result),
+      .i_g_fill_valid(wcg_fill_valid),
+      .i_g_fill(wcg_fill),
+      .i_gpa_lookup_valid(wcg_lookup_valid),
+      .i_gpa_lookup(wcg_lookup),
+      .o_gpa_result_valid(gpa_result_valid),
+      .o_gpa_result(gpa_result),
+      .i_gpa_fill_valid(gpa_fill_valid),
+      .i_gpa_fill(gpa_fill),
       .i_fence_start(walk_fence_start),
       .i_fence_op(fence_op),
-      .o_fence_done(s1_fence_done),
+      .o_fence_done(wc_fence_done),
       .o_err(err[ERR_WC]),
       .i_inj(inj[ARR_WC_S1]),
-      .o_inj_taken(inj_taken_src[ERR_WC])
+      .o_inj_taken(inj_taken_src[ERR_WC]),
+      .o_g_err(err[ERR_WC_G]),
+      .i_g_inj(inj[ARR_WC_G]),
+      .o_g_inj_taken(inj_taken_src[ERR_WC_G]),
+      .o_gpa_err(err[ERR_WC_GPA]),
+      .i_gpa_inj(inj[ARR_WC_GPA]),
+      .o_gpa_inj_taken(inj_taken_src[ERR_WC_GPA])
   );
-
-  // G-stage and GPA-to-HPA caches
-  if (ist_cfg_pkg::FULL_BUILD) begin : g_wc_guest
-    logic g_fence_done;
-    logic gpa_fence_done;
-    logic [2:0] done_seen_r;
-    logic [2:0] done_now;
-
-    ist_walk_cache_g #(
-        .ENTRIES(WC_G_ENTRIES)
-    ) u_walk_cache_g (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_global_mode(global_mode),
-        .i_lookup_valid(wcg_lookup_valid),
-        .i_lookup(wcg_lookup),
-        .o_result_valid(wcg_result_valid),
-        .o_result(wcg_result),
-        .i_fill_valid(wcg_fill_valid),
-        .i_fill(wcg_fill),
-        .i_fence_start(walk_fence_start),
-        .i_fence_op(fence_op),
-        .o_fence_done(g_fence_done),
-        .o_err(err[ERR_WC_G]),
-        .i_inj(inj[ARR_WC_G]),
-        .o_inj_taken(inj_taken_src[ERR_WC_G])
-    );
-
-    ist_walk_cache_gpa #(
-        .ENTRIES(WC_GPA_ENTRIES)
-    ) u_walk_cache_gpa (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_global_mode(global_mode),
-        .i_lookup_valid(wcg_lookup_valid),
-        .i_lookup(wcg_lookup),
-        .o_result_valid(gpa_result_valid),
-        .o_result(gpa_result),
-        .i_fill_valid(gpa_fill_valid),
-        .i_fill(gpa_fill),
-        .i_fence_start(walk_fence_start),
-        .i_fence_op(fence_op),
-        .o_fence_done(gpa_fence_done),
-        .o_err(err[ERR_WC_GPA]),
-        .i_inj(inj[ARR_WC_GPA]),
-        .o_inj_taken(inj_taken_src[ERR_WC_GPA])
-    );
-
-    // The shoot engine takes one done pulse for all three caches, so we hold each
-    // cache's pulse until the last one arrives
-    assign done_now = done_seen_r | {gpa_fence_done, g_fence_done, s1_fence_done};
-    assign wc_fence_done = &done_now;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || walk_fence_start || wc_fence_done) done_seen_r <= '0;
-      else done_seen_r <= done_now;
-    end
-  end else begin : g_wc_native
-    // The native build walks one stage and never looks up a guest physical address
-    logic unused_guest;
-    assign unused_guest = ^{wcg_lookup_valid, wcg_lookup, wcg_fill_valid, wcg_fill, gpa_fill_valid, gpa_fill};
-    assign wcg_result_valid = 1'b0;
-    assign wcg_result = '0;
-    assign gpa_result_valid = 1'b0;
-    assign gpa_result = '0;
-    assign wc_fence_done = s1_fence_done;
-  end
 
   // PMP and PMA
   ist_pmp #(
@@ -589,6 +546,7 @@ module ist_top
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_err(err),
+      .o_retire(retire),
       .o_inj(inj),
       .i_inj_taken(inj_taken),
       .i_walk_active(walk_active),
