@@ -156,6 +156,16 @@ module ist_top
   ist_wc_result_t wc_result;
   logic wc_fill_valid;
   ist_wc_fill_t wc_fill;
+  logic wcg_lookup_valid;
+  ist_wcg_lookup_t wcg_lookup;
+  logic wcg_result_valid;
+  ist_wc_result_t wcg_result;
+  logic gpa_result_valid;
+  ist_gpa_result_t gpa_result;
+  logic wcg_fill_valid;
+  ist_wcg_fill_t wcg_fill;
+  logic gpa_fill_valid;
+  ist_gpa_fill_t gpa_fill;
   logic pmp_req_valid;
   ist_pmp_req_t pmp_req;
   logic pmp_rsp_valid;
@@ -374,18 +384,6 @@ module ist_top
   );
 
   // Walk caches
-  // G-stage and GPA-to-HPA caches, looked up together (full build)
-  logic wcg_lookup_valid;
-  ist_wcg_lookup_t wcg_lookup;
-  logic wcg_result_valid;
-  ist_wc_result_t wcg_result;
-  logic gpa_result_valid;
-  ist_gpa_result_t gpa_result;
-  logic wcg_fill_valid;
-  ist_wcg_fill_t wcg_fill;
-  logic gpa_fill_valid;
-  ist_gpa_fill_t gpa_fill;
-
   ist_walk_cache #(
       .S1_ENTRIES(WC_S1_ENTRIES),
       .G_ENTRIES(WC_G_ENTRIES),
