@@ -156,6 +156,16 @@ module ist_top
   ist_wc_result_t wc_result;
   logic wc_fill_valid;
   ist_wc_fill_t wc_fill;
+  logic wcg_lookup_valid;
+  ist_wcg_lookup_t wcg_lookup;
+  logic wcg_result_valid;
+  ist_wc_result_t wcg_result;
+  logic gpa_result_valid;
+  ist_gpa_result_t gpa_result;
+  logic wcg_fill_valid;
+  ist_wcg_fill_t wcg_fill;
+  logic gpa_fill_valid;
+  ist_gpa_fill_t gpa_fill;
   logic pmp_req_valid;
   ist_pmp_req_t pmp_req;
   logic pmp_rsp_valid;
@@ -342,6 +352,16 @@ module ist_top
       .i_wc_result(wc_result),
       .o_wc_fill_valid(wc_fill_valid),
       .o_wc_fill(wc_fill),
+      .o_wcg_lookup_valid(wcg_lookup_valid),
+      .o_wcg_lookup(wcg_lookup),
+      .i_wcg_result_valid(wcg_result_valid),
+      .i_wcg_result(wcg_result),
+      .i_gpa_result_valid(gpa_result_valid),
+      .i_gpa_result(gpa_result),
+      .o_wcg_fill_valid(wcg_fill_valid),
+      .o_wcg_fill(wcg_fill),
+      .o_gpa_fill_valid(gpa_fill_valid),
+      .o_gpa_fill(gpa_fill),
       .o_pmp_req_valid(pmp_req_valid),
       .o_pmp_req(pmp_req),
       .i_pmp_rsp_valid(pmp_rsp_valid),
@@ -364,14 +384,6 @@ module ist_top
   );
 
   // Walk caches
-  // Guest lookups stay idle until the walker walks two stages
-  logic wcg_result_valid;
-  ist_wc_result_t wcg_result;
-  logic gpa_result_valid;
-  ist_gpa_result_t gpa_result;
-  logic unused_guest_results;
-  assign unused_guest_results = ^{wcg_result_valid, wcg_result, gpa_result_valid, gpa_result};
-
   ist_walk_cache #(
       .S1_ENTRIES(WC_S1_ENTRIES),
       .G_ENTRIES(WC_G_ENTRIES),
@@ -386,18 +398,18 @@ module ist_top
       .o_result(wc_result),
       .i_fill_valid(wc_fill_valid),
       .i_fill(wc_fill),
-      .i_g_lookup_valid(1'b0),
-      .i_g_lookup('0),
+      .i_g_lookup_valid(wcg_lookup_valid),
+      .i_g_lookup(wcg_lookup),
       .o_g_result_valid(wcg_result_valid),
       .o_g_result(wcg_result),
-      .i_g_fill_valid(1'b0),
-      .i_g_fill('0),
-      .i_gpa_lookup_valid(1'b0),
-      .i_gpa_lookup('0),
+      .i_g_fill_valid(wcg_fill_valid),
+      .i_g_fill(wcg_fill),
+      .i_gpa_lookup_valid(wcg_lookup_valid),
+      .i_gpa_lookup(wcg_lookup),
       .o_gpa_result_valid(gpa_result_valid),
       .o_gpa_result(gpa_result),
-      .i_gpa_fill_valid(1'b0),
-      .i_gpa_fill('0),
+      .i_gpa_fill_valid(gpa_fill_valid),
+      .i_gpa_fill(gpa_fill),
       .i_fence_start(walk_fence_start),
       .i_fence_op(fence_op),
       .o_fence_done(wc_fence_done),
