@@ -375,6 +375,9 @@ module ist_top
       .i_fence_start(walk_fence_start),
       .i_fence_op(fence_op),
       .o_fence_done(wc_fence_done),
+      .i_retire(retire[ARR_WC_S1]),
+      .i_g_retire(retire[ARR_WC_G]),
+      .i_gpa_retire(retire[ARR_WC_GPA]),
       .o_err(err[ERR_WC]),
       .i_inj(inj[ARR_WC_S1]),
       .o_inj_taken(inj_taken_src[ERR_WC])

@@ -2,8 +2,9 @@
 // array with SEC-DED per entry, and in the full build the G-stage non-leaf and GPA-to-HPA
 // caches as submodules. A lookup compares the stored bits of every entry and picks the deepest
 // table, and in its second cycle confirms that entry against the corrected word, scrubbing a
-// corrected word and dropping one that is uncorrectable or no longer matches. Fences invalidate
-// by stored bits at once and then sweep every word for check-bit errors.
+// corrected word and dropping one that is uncorrectable, no longer matches or fails again after
+// its scrub, which is a stuck bit. Fences invalidate by stored bits at once and then sweep every
+// word for check-bit errors, and entries on the retire list are never matched or filled.
 module ist_walk_cache
   import ist_pkg::*;
 #(
@@ -41,15 +42,18 @@ module ist_walk_cache
     input  ist_fence_op_t i_fence_op,
     output logic          o_fence_done,
 
-    output ist_err_t o_err,
-    input  ist_inj_t i_inj,
-    output logic     o_inj_taken,
-    output ist_err_t o_g_err,
-    input  ist_inj_t i_g_inj,
-    output logic     o_g_inj_taken,
-    output ist_err_t o_gpa_err,
-    input  ist_inj_t i_gpa_inj,
-    output logic     o_gpa_inj_taken
+    input  ist_retire_list_t i_retire,
+    output ist_err_t         o_err,
+    input  ist_inj_t         i_inj,
+    output logic             o_inj_taken,
+    input  ist_retire_list_t i_g_retire,
+    output ist_err_t         o_g_err,
+    input  ist_inj_t         i_g_inj,
+    output logic             o_g_inj_taken,
+    input  ist_retire_list_t i_gpa_retire,
+    output ist_err_t         o_gpa_err,
+    input  ist_inj_t         i_gpa_inj,
+    output logic             o_gpa_inj_taken
 );
 
   localparam int INDEX_W = 9;
@@ -109,6 +113,13 @@ module ist_walk_cache
   logic [CODE_W-1:0] code_nxt[S1_ENTRIES];
   logic [S1_ENTRIES-1:0] written_r;
   logic [S1_ENTRIES-1:0] written_nxt;
+  logic [S1_ENTRIES-1:0] scrubbed_r;
+  logic [S1_ENTRIES-1:0] scrubbed_nxt;
+  logic [S1_ENTRIES-1:0] retired;
+
+  for (genvar i = 0; i < S1_ENTRIES; i++) begin : g_retired
+    assign retired[i] = ist_retired(i_retire, 4'd0, SET_W'(i), 3'd0);
+  end
 
   // Lookup stage 1: stored-bit compare, deepest level
   s1_tag_t lookup_tag;
@@ -130,7 +141,8 @@ module ist_walk_cache
 
   always_comb begin
     for (int i = 0; i < S1_ENTRIES; i++) begin
-      lookup_match[i] = tag_match(data_r[i].valid, data_r[i].level, data_r[i].tag, lookup_tag, i_global_mode);
+      lookup_match[i] = !retired[i] &&
+          tag_match(data_r[i].valid, data_r[i].level, data_r[i].tag, lookup_tag, i_global_mode);
       for (int l = 0; l < LEVELS; l++) at_level[l][i] = data_r[i].level == LEVEL_W'(l);
     end
 
@@ -184,6 +196,7 @@ module ist_walk_cache
   logic confirm;
   logic result_hit;
   logic repair;
+  logic stuck;
   logic scrub;
   logic [CHECK_W-1:0] scrub_check;
 
@@ -212,8 +225,13 @@ module ist_walk_cache
 
   // A word rewritten since stage 1 read it is left alone, because the repair would undo the
   // newer write. The lookup still answers from the word it read.
-  assign repair = s1_valid_r && s1_hit_r && !written_r[s1_idx_r] && (lookup_corrected || lookup_uncorrectable);
-  assign scrub = repair && lookup_corrected && confirm;
+  assign repair = s1_valid_r && s1_hit_r && !written_r[s1_idx_r] && !retired[s1_idx_r] &&
+      (lookup_corrected || lookup_uncorrectable);
+
+  // A corrected error that comes back after the word's scrub is a stuck bit. We drop the word
+  // and report it stuck rather than scrub it again, and this lookup still uses the corrected copy.
+  assign stuck = repair && lookup_corrected && scrubbed_r[s1_idx_r];
+  assign scrub = repair && lookup_corrected && confirm && !stuck;
 
   logic result_valid_r;
   ist_wc_result_t result_r;
@@ -235,7 +253,8 @@ module ist_walk_cache
   assign o_result_valid = result_valid_r;
   assign o_result = result_r;
 
-  // Fill target: matching entry, else a free one, else the pseudo-LRU victim
+  // Fill target: matching entry, else a free one, else the pseudo-LRU victim, never a retired
+  // entry. With every entry retired the fill is taken and not written.
   s1_word_t fill_data;
   logic [CHECK_W-1:0] fill_check;
   logic [S1_ENTRIES-1:0] fill_match;
@@ -245,6 +264,7 @@ module ist_walk_cache
   logic fence_busy_r;
   logic fence_active;
   logic fill_take;
+  logic fill_write;
 
   always_comb begin
     fill_data.valid = 1'b1;
@@ -268,25 +288,28 @@ module ist_walk_cache
 
   always_comb begin
     for (int i = 0; i < S1_ENTRIES; i++) begin
-      fill_free[i]  = !data_r[i].valid;
-      fill_match[i] = data_r[i].valid && (data_r[i].tag == fill_data.tag) && (data_r[i].level == fill_data.level);
+      fill_free[i] = !data_r[i].valid && !retired[i];
+      fill_match[i] = data_r[i].valid && !retired[i] && (data_r[i].tag == fill_data.tag) &&
+          (data_r[i].level == fill_data.level);
     end
     if (fill_match != '0) fill_idx = first_index(fill_match);
     else if (fill_free != '0) fill_idx = first_index(fill_free);
+    else if (retired[victim]) fill_idx = first_index(~retired);
     else fill_idx = victim;
   end
 
   // Fills that meet a fence are dropped
   assign fence_active = i_fence_start || fence_busy_r;
   assign fill_take = i_fill_valid && !fence_active;
+  assign fill_write = fill_take && (retired != '1);
 
   ist_plru #(
       .N(S1_ENTRIES)
   ) u_plru (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_touch(fill_take || result_hit),
-      .i_touch_idx(fill_take ? fill_idx : s1_idx_r),
+      .i_touch(fill_write || result_hit),
+      .i_touch_idx(fill_write ? fill_idx : s1_idx_r),
       .o_victim(victim)
   );
 
@@ -317,29 +340,38 @@ module ist_walk_cache
   s1_word_t lane_data[LANES];
   logic [CHECK_W-1:0] lane_check[LANES];
   logic [LANES-1:0] lane_exists;
+  logic [LANES-1:0] lane_scrubbed;
   s1_word_t [LANES-1:0] lane_fixed_unused;
   logic [CHECK_W-1:0] lane_syndrome[LANES];
   logic [LANES-1:0] lane_corrected;
   logic [LANES-1:0] lane_uncorrectable_unused;
   logic [LANES-1:0] lane_error;
   logic [LANES-1:0] lane_first;
+  logic [LANES-1:0] lane_pending;
+  logic [LANES-1:0] lane_done_r;
   logic sweep_error;
+  logic sweep_scrub;
   logic sweep_report;
   logic sweep_last;
   logic [IDX_W-1:0] sweep_idx;
   logic [CHECK_W-1:0] sweep_syndrome;
   logic sweep_corrected;
+  logic sweep_stuck;
 
+  // Retired entries are left out of the sweep
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       int entry;
       entry = int'(sweep_group_r) * LANES + k;
-      lane_exists[k] = entry < S1_ENTRIES;
+      lane_exists[k] = 1'b0;
+      lane_scrubbed[k] = 1'b0;
       lane_data[k] = '0;
       lane_check[k] = '0;
       for (int i = 0; i < S1_ENTRIES; i++) begin
         if (i == entry) begin
-          lane_data[k]  = data_r[i];
+          lane_exists[k] = !retired[i];
+          lane_scrubbed[k] = scrubbed_r[i];
+          lane_data[k] = data_r[i];
           lane_check[k] = check_r[i];
         end
       end
@@ -362,22 +394,27 @@ module ist_walk_cache
   end
 
   // One report per cycle. A lookup repair takes the slot first, and the sweep stays on its
-  // group until every error in it has been reported and invalidated.
+  // group until every error in it has been reported and invalidated. Each lane is handled
+  // once per group, because a stuck bit shows its error again right after the clear.
   always_comb begin
-    lane_first = lane_error & (~lane_error + 1'b1);
-    sweep_error = fence_busy_r && (lane_error != '0);
+    lane_pending = lane_error & ~lane_done_r;
+    lane_first = lane_pending & (~lane_pending + 1'b1);
+    sweep_error = fence_busy_r && (lane_pending != '0);
     sweep_report = sweep_error && !repair;
     sweep_last = int'(sweep_group_r) == GROUPS - 1;
     sweep_idx = '0;
     sweep_syndrome = '0;
     sweep_corrected = 1'b0;
+    sweep_stuck = 1'b0;
     for (int k = 0; k < LANES; k++) begin
       if (lane_first[k]) begin
         sweep_idx = IDX_W'(int'(sweep_group_r) * LANES + k);
         sweep_syndrome = lane_syndrome[k];
         sweep_corrected = lane_corrected[k];
+        sweep_stuck = lane_corrected[k] && lane_scrubbed[k];
       end
     end
+    sweep_scrub = sweep_report && sweep_corrected && !sweep_stuck;
   end
 
   always_ff @(posedge i_clk) begin
@@ -385,12 +422,16 @@ module ist_walk_cache
       fence_busy_r  <= 1'b0;
       fence_done_r  <= 1'b0;
       sweep_group_r <= '0;
+      lane_done_r   <= '0;
     end else begin
       fence_done_r <= 1'b0;
+      if (sweep_report) lane_done_r <= lane_done_r | lane_first;
       if (i_fence_start) begin
         fence_busy_r  <= 1'b1;
         sweep_group_r <= '0;
+        lane_done_r   <= '0;
       end else if (fence_busy_r && !sweep_error) begin
+        lane_done_r <= '0;
         if (sweep_last) begin
           fence_busy_r <= 1'b0;
           fence_done_r <= 1'b1;
@@ -421,6 +462,7 @@ module ist_walk_cache
         .i_fence_start(i_fence_start),
         .i_fence_op(i_fence_op),
         .o_fence_done(g_fence_done),
+        .i_retire(i_g_retire),
         .o_err(o_g_err),
         .i_inj(i_g_inj),
         .o_inj_taken(o_g_inj_taken)
@@ -441,6 +483,7 @@ module ist_walk_cache
         .i_fence_start(i_fence_start),
         .i_fence_op(i_fence_op),
         .o_fence_done(gpa_fence_done),
+        .i_retire(i_gpa_retire),
         .o_err(o_gpa_err),
         .i_inj(i_gpa_inj),
         .o_inj_taken(o_gpa_inj_taken)
@@ -459,7 +502,8 @@ module ist_walk_cache
 
     logic unused_g_inputs;
     assign unused_g_inputs = ^{i_g_lookup_valid, i_g_lookup, i_g_fill_valid, i_g_fill, i_gpa_lookup_valid,
-                               i_gpa_lookup, i_gpa_fill_valid, i_gpa_fill, i_g_inj, i_gpa_inj};
+                               i_gpa_lookup, i_gpa_fill_valid, i_gpa_fill, i_g_inj, i_gpa_inj, i_g_retire,
+                               i_gpa_retire};
   end
 
   // One fence done for all caches, once the slowest sweep has finished
@@ -498,28 +542,41 @@ module ist_walk_cache
     end
   end
 
-  // Write port per entry: fence invalidation, then fill, then lookup repair
+  // Write port per entry: fence invalidation, then fill, then lookup repair. A retired entry
+  // is cleared in every cycle, because a fill may have landed there in the few cycles before
+  // its list entry, and a freed entry must miss until it is filled again.
   logic [S1_ENTRIES-1:0] clear;
   logic [CODE_W-1:0] fill_code;
   logic [CODE_W-1:0] repair_code;
 
   always_comb begin
     for (int i = 0; i < S1_ENTRIES; i++) begin
-      clear[i] = fence_cover[i] || (sweep_report && (sweep_idx == IDX_W'(i)));
+      clear[i] = fence_cover[i] || retired[i] || (sweep_report && (sweep_idx == IDX_W'(i)));
     end
-    scrub_lands = scrub && !clear[s1_idx_r] && !(fill_take && (fill_idx == s1_idx_r));
-    inj_on_fill = inj_ready && fill_take;
-    inj_on_scrub = inj_ready && !fill_take && scrub_lands;
+    scrub_lands = scrub && !clear[s1_idx_r] && !(fill_write && (fill_idx == s1_idx_r));
+    inj_on_fill = inj_ready && fill_write;
+    inj_on_scrub = inj_ready && !fill_write && scrub_lands;
     fill_code = {fill_check, fill_data} ^ (inj_on_fill ? inj_mask : '0);
     repair_code = scrub ? ({scrub_check, fixed} ^ (inj_on_scrub ? inj_mask : '0)) : '0;
 
+    // A scrub that carries an injection does not count as a scrub, or the injected error
+    // would be taken for a stuck bit. A sweep that clears a corrected word does count, so a
+    // stuck bit in an empty word is retired at the next fence instead of counted at every one.
     for (int i = 0; i < S1_ENTRIES; i++) begin
       code_nxt[i] = {check_r[i], data_r[i]};
       written_nxt[i] = 1'b1;
-      if (clear[i]) code_nxt[i] = '0;
-      else if (fill_take && (fill_idx == IDX_W'(i))) code_nxt[i] = fill_code;
-      else if (repair && (s1_idx_r == IDX_W'(i))) code_nxt[i] = repair_code;
-      else written_nxt[i] = 1'b0;
+      scrubbed_nxt[i] = 1'b0;
+      if (clear[i]) begin
+        code_nxt[i] = '0;
+        scrubbed_nxt[i] = sweep_scrub && (sweep_idx == IDX_W'(i)) && !retired[i];
+      end else if (fill_write && (fill_idx == IDX_W'(i))) code_nxt[i] = fill_code;
+      else if (repair && (s1_idx_r == IDX_W'(i))) begin
+        code_nxt[i] = repair_code;
+        scrubbed_nxt[i] = scrub && !inj_on_scrub;
+      end else begin
+        written_nxt[i]  = 1'b0;
+        scrubbed_nxt[i] = scrubbed_r[i];
+      end
     end
   end
 
@@ -530,13 +587,15 @@ module ist_walk_cache
         data_r[i]  <= '0;
         check_r[i] <= '0;
       end
-      written_r <= '0;
+      written_r  <= '0;
+      scrubbed_r <= '0;
     end else begin
       for (int i = 0; i < S1_ENTRIES; i++) begin
         data_r[i]  <= code_nxt[i][DATA_W-1:0];
         check_r[i] <= code_nxt[i][CODE_W-1:DATA_W];
       end
-      written_r <= written_nxt;
+      written_r  <= written_nxt;
+      scrubbed_r <= scrubbed_nxt;
     end
   end
 
@@ -565,11 +624,13 @@ module ist_walk_cache
       err_nxt.index = SET_W'(s1_idx_r);
       err_nxt.corrected = lookup_corrected;
       err_nxt.syndrome = SYN_W'(lookup_syndrome);
+      err_nxt.stuck = stuck;
     end else if (sweep_report) begin
       err_nxt.valid = 1'b1;
       err_nxt.index = SET_W'(sweep_idx);
       err_nxt.corrected = sweep_corrected;
       err_nxt.syndrome = SYN_W'(sweep_syndrome);
+      err_nxt.stuck = sweep_stuck;
     end
   end
 
@@ -618,5 +679,13 @@ module ist_walk_cache
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj_taken |-> !(inj_on_fill || inj_on_scrub));
   a_err_syndrome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid |-> o_err.syndrome != '0);
+  a_stuck_corrected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid && o_err.stuck |-> o_err.corrected);
+  a_no_retired_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lookup_match & retired) == '0);
+  a_fill_not_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_write |-> !retired[fill_idx]);
+  a_retired_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(retired) & ~written_r) == '0);
 
 endmodule

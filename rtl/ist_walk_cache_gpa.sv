@@ -1,8 +1,9 @@
 // GPA-to-HPA cache of the full build, a fully associative flop array with SEC-DED per entry.
 // Each entry is one G-stage leaf with U and A set, tagged by its guest page, VMID, G-stage mode
 // and core, and a lookup returns the first entry whose page holds the GPA. The stored bits pick
-// the entry and the next cycle confirms it against the corrected word. HFENCE.GVMA drops by
-// VMID and GPA, and every fence sweeps the array for check-bit errors.
+// the entry and the next cycle confirms it against the corrected word, with stuck bits and
+// retired entries handled as in the first-stage cache. HFENCE.GVMA drops by VMID and GPA, and
+// every fence sweeps the array for check-bit errors.
 module ist_walk_cache_gpa
   import ist_pkg::*;
 #(
@@ -24,9 +25,10 @@ module ist_walk_cache_gpa
     input  ist_fence_op_t i_fence_op,
     output logic          o_fence_done,
 
-    output ist_err_t o_err,
-    input  ist_inj_t i_inj,
-    output logic     o_inj_taken
+    input  ist_retire_list_t i_retire,
+    output ist_err_t         o_err,
+    input  ist_inj_t         i_inj,
+    output logic             o_inj_taken
 );
 
   localparam int IDX_W = $clog2(ENTRIES);
@@ -79,6 +81,13 @@ module ist_walk_cache_gpa
   logic [CODE_W-1:0] code_nxt[ENTRIES];
   logic [ENTRIES-1:0] written_r;
   logic [ENTRIES-1:0] written_nxt;
+  logic [ENTRIES-1:0] scrubbed_r;
+  logic [ENTRIES-1:0] scrubbed_nxt;
+  logic [ENTRIES-1:0] retired;
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_retired
+    assign retired[i] = ist_retired(i_retire, 4'd0, SET_W'(i), 3'd0);
+  end
 
   // Lookup stage 1: stored-bit compare, first match
   gpa_tag_t lookup_tag;
@@ -96,7 +105,8 @@ module ist_walk_cache_gpa
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      lookup_match[i] = tag_match(data_r[i].valid, data_r[i].size, data_r[i].tag, lookup_tag, i_global_mode);
+      lookup_match[i] = !retired[i] &&
+          tag_match(data_r[i].valid, data_r[i].size, data_r[i].tag, lookup_tag, i_global_mode);
     end
     lookup_onehot = lookup_match & (~lookup_match + 1'b1);
 
@@ -145,6 +155,7 @@ module ist_walk_cache_gpa
   logic fence_active;
   logic result_hit;
   logic repair;
+  logic stuck;
   logic scrub;
   logic [CHECK_W-1:0] scrub_check;
 
@@ -176,8 +187,13 @@ module ist_walk_cache_gpa
 
   // A word rewritten since stage 1 read it is left alone, because the repair would undo the
   // newer write
-  assign repair = s1_valid_r && s1_hit_r && !written_r[s1_idx_r] && (lookup_corrected || lookup_uncorrectable);
-  assign scrub = repair && lookup_corrected && confirm && !fence_active;
+  assign repair = s1_valid_r && s1_hit_r && !written_r[s1_idx_r] && !retired[s1_idx_r] &&
+      (lookup_corrected || lookup_uncorrectable);
+
+  // A corrected error that comes back after the word's scrub is a stuck bit. The word is
+  // dropped and reported stuck, as in the first-stage cache.
+  assign stuck = repair && lookup_corrected && scrubbed_r[s1_idx_r];
+  assign scrub = repair && lookup_corrected && confirm && !fence_active && !stuck;
 
   logic result_valid_r;
   ist_gpa_result_t result_r;
@@ -202,7 +218,8 @@ module ist_walk_cache_gpa
   assign o_result_valid = result_valid_r;
   assign o_result = result_r;
 
-  // Fill target: matching entry, else a free one, else the pseudo-LRU victim
+  // Fill target: matching entry, else a free one, else the pseudo-LRU victim, never a retired
+  // entry. With every entry retired the fill is taken and not written.
   gpa_word_t fill_data;
   logic [CHECK_W-1:0] fill_check;
   logic [ENTRIES-1:0] fill_match;
@@ -211,6 +228,7 @@ module ist_walk_cache_gpa
   logic [IDX_W-1:0] fill_idx;
   logic fence_busy_r;
   logic fill_take;
+  logic fill_write;
 
   always_comb begin
     fill_data.valid = 1'b1;
@@ -235,25 +253,27 @@ module ist_walk_cache_gpa
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      fill_free[i]  = !data_r[i].valid;
-      fill_match[i] = data_r[i].valid && (data_r[i].tag == fill_data.tag) && (data_r[i].size == fill_data.size);
+      fill_free[i] = !data_r[i].valid && !retired[i];
+      fill_match[i] = data_r[i].valid && !retired[i] && (data_r[i].tag == fill_data.tag) && (data_r[i].size == fill_data.size);
     end
     if (fill_match != '0) fill_idx = first_index(fill_match);
     else if (fill_free != '0) fill_idx = first_index(fill_free);
+    else if (retired[victim]) fill_idx = first_index(~retired);
     else fill_idx = victim;
   end
 
   // Fills that meet a fence are dropped
   assign fence_active = i_fence_start || fence_busy_r;
   assign fill_take = i_fill_valid && !fence_active;
+  assign fill_write = fill_take && (retired != '1);
 
   ist_plru #(
       .N(ENTRIES)
   ) u_plru (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_touch(fill_take || result_hit),
-      .i_touch_idx(fill_take ? fill_idx : s1_idx_r),
+      .i_touch(fill_write || result_hit),
+      .i_touch_idx(fill_write ? fill_idx : s1_idx_r),
       .o_victim(victim)
   );
 
@@ -276,29 +296,38 @@ module ist_walk_cache_gpa
   gpa_word_t lane_data[LANES];
   logic [CHECK_W-1:0] lane_check[LANES];
   logic [LANES-1:0] lane_exists;
+  logic [LANES-1:0] lane_scrubbed;
   gpa_word_t [LANES-1:0] lane_fixed_unused;
   logic [CHECK_W-1:0] lane_syndrome[LANES];
   logic [LANES-1:0] lane_corrected;
   logic [LANES-1:0] lane_uncorrectable_unused;
   logic [LANES-1:0] lane_error;
   logic [LANES-1:0] lane_first;
+  logic [LANES-1:0] lane_pending;
+  logic [LANES-1:0] lane_done_r;
   logic sweep_error;
+  logic sweep_scrub;
   logic sweep_report;
   logic sweep_last;
   logic [IDX_W-1:0] sweep_idx;
   logic [CHECK_W-1:0] sweep_syndrome;
   logic sweep_corrected;
+  logic sweep_stuck;
 
+  // Retired entries are left out of the sweep
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       int entry;
       entry = int'(sweep_group_r) * LANES + k;
-      lane_exists[k] = entry < ENTRIES;
+      lane_exists[k] = 1'b0;
+      lane_scrubbed[k] = 1'b0;
       lane_data[k] = '0;
       lane_check[k] = '0;
       for (int i = 0; i < ENTRIES; i++) begin
         if (i == entry) begin
-          lane_data[k]  = data_r[i];
+          lane_exists[k] = !retired[i];
+          lane_scrubbed[k] = scrubbed_r[i];
+          lane_data[k] = data_r[i];
           lane_check[k] = check_r[i];
         end
       end
@@ -321,22 +350,27 @@ module ist_walk_cache_gpa
   end
 
   // One report per cycle. A lookup repair takes the slot first, and the sweep stays on its
-  // group until every error in it has been reported and invalidated.
+  // group until every error in it has been reported and invalidated. Each lane is handled
+  // once per group, because a stuck bit shows its error again right after the clear.
   always_comb begin
-    lane_first = lane_error & (~lane_error + 1'b1);
-    sweep_error = fence_busy_r && (lane_error != '0);
+    lane_pending = lane_error & ~lane_done_r;
+    lane_first = lane_pending & (~lane_pending + 1'b1);
+    sweep_error = fence_busy_r && (lane_pending != '0);
     sweep_report = sweep_error && !repair;
     sweep_last = int'(sweep_group_r) == GROUPS - 1;
     sweep_idx = '0;
     sweep_syndrome = '0;
     sweep_corrected = 1'b0;
+    sweep_stuck = 1'b0;
     for (int k = 0; k < LANES; k++) begin
       if (lane_first[k]) begin
         sweep_idx = IDX_W'(int'(sweep_group_r) * LANES + k);
         sweep_syndrome = lane_syndrome[k];
         sweep_corrected = lane_corrected[k];
+        sweep_stuck = lane_corrected[k] && lane_scrubbed[k];
       end
     end
+    sweep_scrub = sweep_report && sweep_corrected && !sweep_stuck;
   end
 
   always_ff @(posedge i_clk) begin
@@ -344,12 +378,16 @@ module ist_walk_cache_gpa
       fence_busy_r  <= 1'b0;
       fence_done_r  <= 1'b0;
       sweep_group_r <= '0;
+      lane_done_r   <= '0;
     end else begin
       fence_done_r <= 1'b0;
+      if (sweep_report) lane_done_r <= lane_done_r | lane_first;
       if (i_fence_start) begin
         fence_busy_r  <= 1'b1;
         sweep_group_r <= '0;
+        lane_done_r   <= '0;
       end else if (fence_busy_r && !sweep_error) begin
+        lane_done_r <= '0;
         if (sweep_last) begin
           fence_busy_r <= 1'b0;
           fence_done_r <= 1'b1;
@@ -379,28 +417,38 @@ module ist_walk_cache_gpa
     end
   end
 
-  // Write port per entry: fence invalidation, then fill, then lookup repair
+  // Write port per entry: fence invalidation, then fill, then lookup repair. Retired entries
+  // are cleared in every cycle and a scrub that carries an injection leaves the word unmarked,
+  // for the reasons given in the first-stage cache.
   logic [ENTRIES-1:0] clear;
   logic [ CODE_W-1:0] fill_code;
   logic [ CODE_W-1:0] repair_code;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      clear[i] = fence_cover[i] || (sweep_report && (sweep_idx == IDX_W'(i)));
+      clear[i] = fence_cover[i] || retired[i] || (sweep_report && (sweep_idx == IDX_W'(i)));
     end
-    scrub_lands = scrub && !clear[s1_idx_r] && !(fill_take && (fill_idx == s1_idx_r));
-    inj_on_fill = inj_ready && fill_take;
-    inj_on_scrub = inj_ready && !fill_take && scrub_lands;
+    scrub_lands = scrub && !clear[s1_idx_r] && !(fill_write && (fill_idx == s1_idx_r));
+    inj_on_fill = inj_ready && fill_write;
+    inj_on_scrub = inj_ready && !fill_write && scrub_lands;
     fill_code = {fill_check, fill_data} ^ (inj_on_fill ? inj_mask : '0);
     repair_code = scrub ? ({scrub_check, fixed} ^ (inj_on_scrub ? inj_mask : '0)) : '0;
 
     for (int i = 0; i < ENTRIES; i++) begin
       code_nxt[i] = {check_r[i], data_r[i]};
       written_nxt[i] = 1'b1;
-      if (clear[i]) code_nxt[i] = '0;
-      else if (fill_take && (fill_idx == IDX_W'(i))) code_nxt[i] = fill_code;
-      else if (repair && (s1_idx_r == IDX_W'(i))) code_nxt[i] = repair_code;
-      else written_nxt[i] = 1'b0;
+      scrubbed_nxt[i] = 1'b0;
+      if (clear[i]) begin
+        code_nxt[i] = '0;
+        scrubbed_nxt[i] = sweep_scrub && (sweep_idx == IDX_W'(i)) && !retired[i];
+      end else if (fill_write && (fill_idx == IDX_W'(i))) code_nxt[i] = fill_code;
+      else if (repair && (s1_idx_r == IDX_W'(i))) begin
+        code_nxt[i] = repair_code;
+        scrubbed_nxt[i] = scrub && !inj_on_scrub;
+      end else begin
+        written_nxt[i]  = 1'b0;
+        scrubbed_nxt[i] = scrubbed_r[i];
+      end
     end
   end
 
@@ -411,13 +459,15 @@ module ist_walk_cache_gpa
         data_r[i]  <= '0;
         check_r[i] <= '0;
       end
-      written_r <= '0;
+      written_r  <= '0;
+      scrubbed_r <= '0;
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
         data_r[i]  <= code_nxt[i][DATA_W-1:0];
         check_r[i] <= code_nxt[i][CODE_W-1:DATA_W];
       end
-      written_r <= written_nxt;
+      written_r  <= written_nxt;
+      scrubbed_r <= scrubbed_nxt;
     end
   end
 
@@ -446,11 +496,13 @@ module ist_walk_cache_gpa
       err_nxt.index = SET_W'(s1_idx_r);
       err_nxt.corrected = lookup_corrected;
       err_nxt.syndrome = SYN_W'(lookup_syndrome);
+      err_nxt.stuck = stuck;
     end else if (sweep_report) begin
       err_nxt.valid = 1'b1;
       err_nxt.index = SET_W'(sweep_idx);
       err_nxt.corrected = sweep_corrected;
       err_nxt.syndrome = SYN_W'(sweep_syndrome);
+      err_nxt.stuck = sweep_stuck;
     end
   end
 
@@ -494,6 +546,14 @@ module ist_walk_cache_gpa
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj_taken |-> !(inj_on_fill || inj_on_scrub));
   a_err_syndrome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid |-> o_err.syndrome != '0);
+  a_stuck_corrected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid && o_err.stuck |-> o_err.corrected);
+  a_no_retired_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lookup_match & retired) == '0);
+  a_fill_not_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_write |-> !retired[fill_idx]);
+  a_retired_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(retired) & ~written_r) == '0);
   a_no_error_used_in_fence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_hit && fence_active |-> !lookup_corrected);
 

@@ -9,7 +9,7 @@ mkdir -p "$build"
 
 total_pass=0
 total_fail=0
-for bench in tb_walk_cache:native tb_walk_cache_g:full; do
+for bench in tb_walk_cache:native tb_walk_cache_g:full tb_walk_cache_stuck:full; do
   top=${bench%%:*}
   cfg=${bench##*:}
   sources=(

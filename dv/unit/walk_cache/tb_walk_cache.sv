@@ -52,6 +52,7 @@ module tb_walk_cache;
       .i_fence_start(fence_start),
       .i_fence_op(fence_op),
       .o_fence_done(fence_done),
+      .i_retire('0),
       .o_err(err),
       .i_inj(inj),
       .o_inj_taken(inj_taken)
@@ -309,6 +310,7 @@ module tb_walk_cache;
       err_log.push_back(err);
       check(err.array == ARR_WC_S1 && err.inst == 0 && err.way == 0, "error report names the wrong array");
       check(int'(err.index) < ENTRIES && err.syndrome != 0, "error report index or syndrome");
+      check(!err.stuck, "injected error reported as a stuck bit");
     end
     if (inj_taken) begin
       inj_pulses++;

@@ -94,12 +94,15 @@ module tb_walk_cache_g;
       .i_fence_start(fence_start),
       .i_fence_op(fence_op),
       .o_fence_done(fence_done),
+      .i_retire('0),
       .o_err(s1_err),
       .i_inj('0),
       .o_inj_taken(s1_inj_taken),
+      .i_g_retire('0),
       .o_g_err(g_err),
       .i_g_inj(g_inj),
       .o_g_inj_taken(g_inj_taken),
+      .i_gpa_retire('0),
       .o_gpa_err(p_err),
       .i_gpa_inj(p_inj),
       .o_gpa_inj_taken(p_inj_taken)
@@ -449,11 +452,13 @@ module tb_walk_cache_g;
       g_err_log.push_back(g_err);
       check(g_err.array == ARR_WC_G && g_err.inst == 0 && g_err.way == 0, "G error report names the wrong array");
       check(int'(g_err.index) < G_ENTRIES && g_err.syndrome != 0, "G error report index or syndrome");
+      check(!g_err.stuck, "injected G error reported as a stuck bit");
     end
     if (p_err.valid) begin
       p_err_log.push_back(p_err);
       check(p_err.array == ARR_WC_GPA && p_err.inst == 0 && p_err.way == 0, "GPA error report names the wrong array");
       check(int'(p_err.index) < GPA_ENTRIES && p_err.syndrome != 0, "GPA error report index or syndrome");
+      check(!p_err.stuck, "injected GPA error reported as a stuck bit");
     end
     if (g_inj_taken) begin
       g_inj_pulses++;
