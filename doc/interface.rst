@@ -409,11 +409,57 @@ Page-table reads are single-beat 8-byte reads: ``arlen = 0``, ``arsize = 3``,
 ``arburst = INCR``, ``arlock = 0``, ``arprot = 3'b011`` (privileged, non-secure, data), ``arcache = 4'b1111`` (write-back, allocating, so a PTE that a core has just stored is seen),
 and an 8-byte aligned ``araddr``. The ID is one of 16, and no ID is reused while a read
 with that ID is outstanding, so at most 16 reads are in flight. Responses may arrive in
-any order across IDs. ``rready`` is always high. ``rresp`` SLVERR or DECERR is an access
-fault of the request that caused the read. ``rlast`` must be high on every beat.
+any order across IDs. ``rresp`` SLVERR or DECERR is an access fault of the request that
+caused the read. ``rlast`` must be high on every beat.
 
-In the native build ``awvalid`` and ``wvalid`` are always low and ``bready`` is high.
-The full build will issue A/D updates as AXI5 AtomicCompare writes (``awatop``).
+The native build issues no writes. Its ``awvalid`` and ``wvalid`` are always low, and
+``rready`` and ``bready`` are always high.
+
+AtomicCompare
+~~~~~~~~~~~~~
+
+In the full build the block sets A and D bits in memory with AXI5 AtomicCompare
+transactions, one for each PTE that needs an update. Each one is a single AW transfer
+with two W beats, and it is answered by one R beat and one B response. The AW, W and R
+fields that an AtomicCompare uses are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``awatop``
+     - ``6'b110001`` (AtomicCompare)
+   * - ``awaddr``
+     - the 8-byte aligned address of the PTE
+   * - ``awlen``, ``awsize``
+     - 1 and 3, so two 8-byte beats
+   * - ``awburst``
+     - INCR when ``awaddr[3]`` is 0 and WRAP when it is 1, so the first beat always goes to
+       the PTE itself
+   * - ``awid``
+     - one of the 16 IDs, shared with reads
+   * - ``awlock``, ``awcache``, ``awprot``
+     - the values of a read: 0, ``4'b1111`` and ``3'b011``
+   * - first W beat
+     - the compare value, which is the PTE as the walk read it, with ``wstrb = 8'hFF``
+       and ``wlast`` low
+   * - second W beat
+     - the swap value, which is the same PTE with A, or A and D, set, with
+       ``wstrb = 8'hFF`` and ``wlast`` high
+   * - R beat
+     - the original value of the PTE, with ``rlast`` high
+
+The transaction is complete once both its R beat and its B response have arrived, in
+either order, and its ID is not reused before then. The PTE was updated when the
+original value on R equals the compare value. Otherwise another agent changed the PTE
+first, and the walk starts again from the root. SLVERR or DECERR on either response is
+an access fault of the request's access type, and the walk then fills nothing.
+
+``rready`` and ``bready`` are high except for one cycle. When a B response completes an
+AtomicCompare whose R beat arrived in an earlier cycle, both are low in the cycle after
+that B. A B that arrives in the same cycle as its R beat, or before it, does not lower
+them.
 
 The memory is coherent with the cores: a PTE that a core writes before it issues a
 fence is seen by every read that the block issues after the fence is accepted.
@@ -455,9 +501,9 @@ bits.
      - SEC-DED
      - 0 to 128 the word fields of ``ist_slice_word_t`` below ``scrubbed``, 129
        ``scrubbed``, 130 valid, 131 to 139 check bits
-   * - first-stage walk cache
+   * - first-stage walk cache, G-stage walk cache, GPA-to-HPA cache
      - SEC-DED
-     - given by the walk cache's entry format
+     - given by each cache's entry format, ``valid`` as the top data bit
 
 Recovery rules
 ~~~~~~~~~~~~~~
@@ -491,7 +537,8 @@ Recovery rules
    * - Walk watchdog expiry
      - The walk ends (below).
      - WD_STATUS.COUNT
-   * - AXI SLVERR or DECERR on a page-table read, PMP or PMA denial
+   * - AXI SLVERR or DECERR on a page-table read or on either response of an
+       AtomicCompare, PMP or PMA denial
      - Access fault of the request's access type.
      -
 
@@ -538,14 +585,23 @@ way 0).
   VALID bit. The word is then used again from its next fill. A stuck word is listed
   within four cycles of the read that found it.
 
-In this release the slices and the giant array find stuck words and honour their
-lists. The slices mark each scrubbed word with the ``scrubbed`` bit of the word, which
-every fill clears, and a corrected error in a word with ``scrubbed`` set is a stuck bit.
-The giant array keeps the mark in a flop per entry, and finds a stuck bit in the cycle
-after the scrub, because every entry has its own decoder. The L1s and the walk cache
-report no stuck words, so their lists stay empty. An L1 entry with a stuck bit is
-dropped on each use and its request is served by the slice, and a walk-cache entry with
-a stuck bit is scrubbed on each use.
+In this release the slices, the giant array and the three walk caches find stuck words
+and honour their lists. The slices mark each scrubbed word with the ``scrubbed`` bit of
+the word, which every fill clears, and a corrected error in a word with ``scrubbed`` set
+is a stuck bit. The giant array keeps the mark in a flop per entry, and finds a stuck bit
+in the cycle after the scrub, because every entry has its own decoder. The L1s report no
+stuck words, so their lists stay empty, and an L1 entry with a stuck bit is dropped on
+each use and its request is served by the slice.
+
+A walk cache also keeps the mark in a flop per entry. A lookup that scrubs a word sets
+it, and so does a fence sweep that clears a word with a corrected error, so that a stuck
+bit in an empty entry is retired at the next fence instead of being counted at every
+fence. Every fill clears the mark. A corrected error found by a lookup or a sweep in a
+marked entry is a stuck bit, and the lookup that finds it still answers from the
+corrected word. For example, a table address cached with a stuck PPN bit is used and
+scrubbed by the first walk that reads it, used and reported stuck by the second, and
+walked again by the third. A listed walk-cache entry holds no translation, so after it
+is freed it misses until it is filled again.
 
 An injected error is never taken for a stuck bit, because injection only changes a word
 as it is filled and the scrub or drop then removes the error. A run of injections alone
@@ -589,6 +645,9 @@ Where requests meet
      - The fill may still choose the word's way before the list entry lands. That entry
        is then ignored like any listed word, and the fill's request is answered from its
        walk.
+   * - A walk-cache fill between a stuck report and its list entry
+     - The fill may take the dropped entry. The entry is cleared when its list entry
+       lands, and the next lookup for that table misses and walks.
    * - Software frees a retire entry while its word is in use
      - The order is free. The word is a miss until it is filled again.
 

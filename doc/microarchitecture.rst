@@ -129,6 +129,9 @@ build their results stay invalid and their inputs must stay idle.
    * - ``o_g_err``, ``o_gpa_err``
      - ``ist_err_t``
      - detections, array ``ARR_WC_G`` and ``ARR_WC_GPA``, index is the entry
+   * - ``i_g_retire``, ``i_gpa_retire``
+     - ``ist_retire_list_t``
+     - retire lists of ``ARR_WC_G`` and ``ARR_WC_GPA``, instance 0, way 0
    * - ``i_g_inj``, ``i_gpa_inj``, ``o_g_inj_taken``, ``o_gpa_inj_taken``
      - ``ist_inj_t``
      - injection into the next fill or scrub, instance 0
@@ -215,13 +218,10 @@ the walker sees that the swap happened when ``data`` equals the compare value, a
 ``err`` is set when either response is SLVERR or DECERR. Its ID stays in use until
 that answer.
 
-On AXI an AtomicCompare is one AW with ``awatop = 6'b110001``, ``awlen = 1`` and
-``awsize = 3`` at the PTE address, and two W beats with all strobes: the compare value
-first and the swap value second, with ``wlast`` on the second. A PTE in the lower half
-of its 16-byte container uses ``awburst = INCR``, and one in the upper half uses
-``WRAP``, so the first beat always goes to the PTE itself. When a B completes an atomic
-whose R came in an earlier cycle, ``rready`` and ``bready`` are low in the next cycle,
-while that answer goes out. At every other time both are high.
+The AXI fields of an AtomicCompare are given in the interface specification. The one
+cycle in which ``rready`` and ``bready`` are low is the cycle in which an atomic whose
+B came last is answered from its data slot, so the walker never sees two responses at
+once.
 
 ``o_walk_active[w]`` is high while walk context ``w`` holds a walk, and
 ``o_walk_restart[w]`` pulses when the walk starts or restarts. ist_ras raises
@@ -278,6 +278,6 @@ retire list of its array kind and drives the list on ``o_retire[a]``
 (``ist_retire_list_t``, four entries of instance, index and way) from two cycles after
 the report. Every instance of the array reads the whole list and picks out its own
 entries with ``ist_retired``. A listed word must never be picked by a fill or answer a
-lookup, and errors found in it are not reported. The slices and the giant array do this
-today. The L1s and the walk cache receive their lists through ``ist_top`` once they
-report stuck words.
+lookup, and errors found in it are not reported. The slices, the giant array and the
+three walk caches do this today, and the walk caches read theirs on ``i_retire``,
+``i_g_retire`` and ``i_gpa_retire``. The L1s report no stuck words yet.
