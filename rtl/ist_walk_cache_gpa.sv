@@ -254,7 +254,8 @@ module ist_walk_cache_gpa
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       fill_free[i] = !data_r[i].valid && !retired[i];
-      fill_match[i] = data_r[i].valid && !retired[i] && (data_r[i].tag == fill_data.tag) && (data_r[i].size == fill_data.size);
+      fill_match[i] = data_r[i].valid && !retired[i] && (data_r[i].tag == fill_data.tag) &&
+          (data_r[i].size == fill_data.size);
     end
     if (fill_match != '0) fill_idx = first_index(fill_match);
     else if (fill_free != '0) fill_idx = first_index(fill_free);
