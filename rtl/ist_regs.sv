@@ -149,7 +149,7 @@ module ist_regs
   logic bcast_full;
 
   assign bcast_queued = i_shoot_stat.bcast_count + BCAST_COUNT_W'(bcast_push_r);
-  assign bcast_full = bcast_queued >= BCAST_COUNT_W'(BCAST_DEPTH);
+  assign bcast_full   = bcast_queued >= BCAST_COUNT_W'(BCAST_DEPTH);
 
   // Fixed values
   logic [31:0] build_value;
@@ -238,7 +238,7 @@ module ist_regs
       REG_BCAST_COMPLETED: read_value = i_shoot_stat.bcast_completed;
       REG_BCAST_STATUS: begin
         read_value[BCAST_COUNT_W-1:0] = bcast_queued;
-        read_value[STATUS_FULL_BIT] = bcast_full;
+        read_value[STATUS_FULL_BIT]   = bcast_full;
       end
       REG_BCAST_REFUSED: read_value[COUNT_W-1:0] = bcast_refused_r;
       REG_BCAST_CTRL: begin

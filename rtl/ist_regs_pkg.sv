@@ -61,7 +61,7 @@ package ist_regs_pkg;
   // State that ist_shoot shows to software
   typedef struct packed {
     logic [COUNT_W-1:0]       fences_done;      // local fences completed, wraps
-    logic                     bcast_done;       // pulse when a broadcast command completes with its interrupt flag
+    logic                     bcast_done;       // pulse when a command with IRQ completes
     logic [BCAST_COUNT_W-1:0] bcast_count;      // commands accepted and not completed
     logic [SEQ_W-1:0]         bcast_issued;     // sequence number of the last accepted command
     logic [SEQ_W-1:0]         bcast_completed;  // sequence number of the last completed command

@@ -180,16 +180,16 @@ module ist_shoot
   end
 
   // Broadcast command queue
-  logic                     bcast_valid;
-  logic                     bcast_ready;
-  logic                     bcast_push_ready;
-  logic                     bcast_finish;
-  logic                     bcast_done_r;
-  logic                     last_bcast_r;
-  ist_bcast_cmd_t           bcast_head;
-  logic [BCAST_COUNT_W-1:0] bcast_count;
-  logic [SEQ_W-1:0]         issued_r;
-  logic [SEQ_W-1:0]         completed_r;
+  logic                               bcast_valid;
+  logic                               bcast_ready;
+  logic                               bcast_push_ready;
+  logic                               bcast_finish;
+  logic                               bcast_done_r;
+  logic                               last_bcast_r;
+  ist_bcast_cmd_t                     bcast_head;
+  logic           [BCAST_COUNT_W-1:0] bcast_count;
+  logic           [        SEQ_W-1:0] issued_r;
+  logic           [        SEQ_W-1:0] completed_r;
 
   ist_fifo #(
       .WIDTH($bits(ist_bcast_cmd_t)),
@@ -250,11 +250,11 @@ module ist_shoot
 
   // Local fences and broadcasts take turns when both wait
   assign bcast_ready = bcast_valid && !i_cfg.bcast_hold;
-  assign pick_bcast = seq_idle && bcast_ready && (!pick_valid || !last_bcast_r);
-  assign pick_local = seq_idle && pick_valid && !pick_bcast;
-  assign seq_start = pick_bcast || pick_local;
+  assign pick_bcast  = seq_idle && bcast_ready && (!pick_valid || !last_bcast_r);
+  assign pick_local  = seq_idle && pick_valid && !pick_bcast;
+  assign seq_start   = pick_bcast || pick_local;
 
-  assign queue_pop = pick_local ? pick : '0;
+  assign queue_pop   = pick_local ? pick : '0;
 
   // Phase sequencer
   typedef enum logic [1:0] {
@@ -405,8 +405,7 @@ module ist_shoot
   a_bcast_no_refused_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.bcast_push |-> bcast_push_ready);
   a_bcast_count_is_sequence_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      SEQ_W'(bcast_count) == issued_r - completed_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) SEQ_W'(bcast_count) == issued_r - completed_r);
   a_bcast_runs_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_bcast_r && !seq_idle |-> bcast_valid);
   a_bcast_op_flag :
