@@ -142,8 +142,15 @@ A port accepts one request per cycle and answers each one, in any order, with th
 core's tag. The L1s are fully associative with tree pseudo-LRU, and an L1 hit is
 answered two cycles after the request is accepted. Every L1 entry carries SEC-DED
 check bits that are used for detection only, because the injection campaign puts
-double-bit errors into every array and parity would pass them. A lookup that finds an
-error drops the entry and treats the request as a miss.
+double-bit errors into every array and parity would pass them. We check one codeword
+per lookup. The first cycle compares the stored tags of every entry, and the second
+takes the one matching word and runs its codeword through a single syndrome check. A
+codeword error drops the entry, is reported and makes the request a miss. Two matching
+entries can only come from a corrupted tag, because fills keep clean entries apart, so
+a multiple match is treated the same way and every matching entry is dropped. An entry
+is therefore checked whenever it is used, and a corrupted entry that a fence's tag
+compare passes over can never answer. Checking every entry every cycle would need
+about eighty encoders per port, more logic than the L1 flops themselves.
 
 A fill searches the L1 through a second search port and invalidates every entry that
 overlaps the new one. Without that, an L1 could hold a 4 KiB entry and a new 2 MiB
@@ -163,8 +170,13 @@ requester's access type and privilege, with the same permission function the wal
 uses, and then fills the L1. A guest-page fault found on a cached two-stage entry is
 not answered from the entry, because the entry holds no GPA. The request goes to the
 walker as a forced walk, which reports the GPA. The core has one answer slot per
-cycle, so a result from the router waits in a two-entry buffer and the port refuses
-one new request while it waits. L1 hits therefore never starve a miss response.
+cycle. A result from the router waits in a two-entry buffer and takes the slot in any
+cycle that the lookup path leaves free, and a request that misses or a cycle without a
+request leaves it free, so misses stream at one per cycle. When a buffered result has
+waited two cycles, or the buffer is full, the port refuses one request, and the slot
+that this frees two cycles later goes to the oldest waiting result. Each result
+refuses at most one request and is answered within four cycles of reaching the
+buffer, so L1 hits never starve a miss response.
 
 Router
 ------
@@ -261,10 +273,25 @@ Sv39x4 and Sv48x4, up to 24 reads for Sv48 over Sv48x4. At each level it consult
 walk caches. The first-stage non-leaf cache keeps the next table address as the PTE
 gives it (a GPA in a nested walk), so G-stage fences never need to touch it. Table
 GPAs are translated through the GPA-to-HPA cache or a G-stage walk, which checks
-those accesses as implicit loads. The caches are flop arrays with SEC-DED per entry.
-Lookups and fences compare the stored bits, and a stored match is confirmed against
-the corrected word in the next stage, where a mismatch or an uncorrectable error
-drops the entry. The giant array follows the same rule.
+those accesses as implicit loads. The G-stage non-leaf cache (32 entries) keeps G-stage
+table addresses by GPA, and the GPA-to-HPA cache (64 entries) keeps G-stage leaves with
+U and A set, with their size, NAPOT bit, G-stage permissions and PBMT. Both are tagged
+by VMID, G-stage mode and core (compared in hart-local mode only), and neither exists in
+the native build. All three caches are fully associative flop arrays with SEC-DED per
+entry, one lookup per cycle each and tree pseudo-LRU replacement. Lookups and fences
+compare the stored bits, and a stored match is confirmed against the corrected word in
+the next stage, where a mismatch or an uncorrectable error drops the entry and the
+lookup misses. A corrected word is used and scrubbed. The giant array follows the same
+rule.
+
+A stored-bit compare can miss an entry whose key bits have flipped, so every fence also
+sweeps each cache, eight entries per cycle, and drops every word whose check bits show
+an error. The sweep takes four cycles for 32 entries and eight for 64, plus one cycle
+per word that it drops. HFENCE.GVMA drops every G-stage table of its VMID and, in the
+GPA-to-HPA cache, the leaves of its VMID that hold its GPA. First-stage fences leave
+the G-stage caches alone apart from the sweep. While a fence runs, a G-stage lookup
+that finds a correctable error drops the word and misses, because the flipped bit could
+be the one that hid the entry from the fence.
 
 At the leaf the walk checks the PTE (reserved bits, misaligned superpage, NAPOT
 encoding, PBMT) and then the leaf again for every merged requester, because merged
@@ -280,11 +307,18 @@ Memory and PMP
 --------------
 
 ist_mem gives each AXI transaction a free ID from sixteen and maps the response back
-to its walk, so responses can return in any order. An ID is never reused while a
-response is outstanding. PTE reads are single 8-byte beats, and an A/D update is an
-AXI5 AtomicCompare that is complete when both its R and B responses have arrived.
-SLVERR or DECERR becomes an access fault of the original access, and an AtomicCompare
-that fails this way updates and fills nothing. ist_pmp checks every implicit access
+to its walk, so responses can return in any order. Reads and AtomicCompares share the
+IDs, and an ID is never reused while either response of its transaction is
+outstanding. PTE reads are single 8-byte beats, and an A/D update is an AXI5
+AtomicCompare of the 8-byte PTE, sent as the compare value and the swap value in two
+beats. It is complete when both its R and B responses have arrived, in either order,
+and the walker gets one answer with the old PTE value. An R beat that comes before its
+B waits in one of four data slots, which also bounds the atomics in flight. SLVERR or
+DECERR on either channel becomes an access fault of the original access, and an
+AtomicCompare that fails this way updates and fills nothing. The native build never
+issues an AW or W beat. Because a walk's busy flag covers every ID that it holds, the
+watchdog's recovery keeps the walk context out of use until the last response of each
+of its transactions, atomics included, has returned. ist_pmp checks every implicit access
 against the PMP entries of the core whose request started the walk, and against the
 PMA table, in two pipeline stages.
 
@@ -312,8 +346,12 @@ once and waits for all of their done pulses.
    VMID retires that VMID's slot instead (see below).
 3. **Ports.** The covered L1s invalidate, which is the issuing core's L1 for a local
    fence and every L1 for a broadcast. Each target port marks its covered miss-queue
-   entries that have a probe out, and a marked entry drops its next result and
-   probes again.
+   entries that have a probe out. After a local fence a marked entry still answers
+   its core, because the request was accepted before the fence and may use the old
+   translation, but its result does not fill the L1. After a broadcast a marked entry
+   drops its next result, whenever it comes, and probes again, because software takes
+   the completion as a promise that no core uses the old translation. A stream of
+   local fences therefore never reissues anything.
 
 Then the fence completes. A local fence is acknowledged to its core, and a broadcast
 command advances the completed sequence number and raises its interrupt if asked.
