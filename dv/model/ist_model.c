@@ -4,7 +4,9 @@
 // read may return any version of its word that was current at some time between the
 // last fence covering that PTE and the response, and each PMP check may use any PMP
 // state between the last full fence and the response. The walk is enumerated over
-// those choices and the response must equal one of the outcomes.
+// those choices and the response must equal one of the outcomes. In a two-stage walk
+// every VS-stage PTE is covered by HFENCE.VVMA of its guest VA and every G-stage PTE
+// by HFENCE.GVMA of the GPA that it translates, each on its own.
 #include "ist_model.h"
 
 #include <stdio.h>
@@ -12,7 +14,7 @@
 #include <string.h>
 
 #define PA_MASK ((1ull << 56) - 1)
-#define MAX_RESULTS 64
+#define MAX_RESULTS 256
 
 // Memory image
 
@@ -147,8 +149,9 @@ void ist_model_pmp_write(int core, int index, int cfg, uint64_t addr, uint64_t t
   h->count++;
 }
 
-// An S-mode 8-byte read: the lowest matching entry decides and must hold all 8 bytes
-static int pmp_allows(const pmp_state_t *s, uint64_t addr) {
+// An S-mode 8-byte access: the lowest matching entry decides and must hold all 8 bytes.
+// perm is 1 for a read and 2 for a write.
+static int pmp_allows(const pmp_state_t *s, uint64_t addr, int perm) {
   int i;
   for (i = 0; i < IST_PMP_ENTRIES; i++) {
     int mode = (s->cfg[i] >> 3) & 3;
@@ -173,7 +176,7 @@ static int pmp_allows(const pmp_state_t *s, uint64_t addr) {
         hi = lo + (1ull << (ones + 3));
       }
     }
-    if (addr < hi && addr + 8 > lo) return addr >= lo && addr + 8 <= hi && (s->cfg[i] & 1);
+    if (addr < hi && addr + 8 > lo) return addr >= lo && addr + 8 <= hi && (s->cfg[i] & perm);
   }
   return 0;
 }
@@ -182,12 +185,17 @@ static int pma_memory(uint64_t addr) { return addr < 0xC000000000ull; }
 
 // Fence log
 
+enum { FK_VMA, FK_VVMA, FK_GVMA, FK_ALL };
+
 typedef struct {
   uint64_t time;
+  int kind;
   int has_addr;
-  uint64_t vpn;
+  uint64_t vpn;  // VA page, or GPA page for FK_GVMA
   int has_asid;
   uint32_t asid;
+  int has_vmid;
+  uint32_t vmid;
 } fence_t;
 
 typedef struct {
@@ -200,69 +208,127 @@ static fence_list_t core_fences[IST_MAX_CORES];
 static fence_list_t all_fences;
 static fence_list_t pending_inval[IST_MAX_CORES];
 
-static void fence_push(fence_list_t *l, int has_addr, uint64_t addr, int has_asid, int asid, uint64_t time) {
+static void fence_push(fence_list_t *l, const fence_t *f, uint64_t time) {
   if (l->count == l->capacity) {
     l->capacity = l->capacity ? 2 * l->capacity : 16;
     l->fences = (fence_t *)realloc(l->fences, (size_t)l->capacity * sizeof(fence_t));
   }
+  l->fences[l->count] = *f;
   l->fences[l->count].time = time;
-  l->fences[l->count].has_addr = has_addr;
-  l->fences[l->count].vpn = addr >> 12;
-  l->fences[l->count].has_asid = has_asid;
-  l->fences[l->count].asid = (uint32_t)asid & 0xffff;
   l->count++;
 }
 
 static void flush_pending(int core, uint64_t time) {
   fence_list_t *p = &pending_inval[core];
   int i;
-  for (i = 0; i < p->count; i++)
-    fence_push(&core_fences[core], p->fences[i].has_addr, p->fences[i].vpn << 12, p->fences[i].has_asid,
-               (int)p->fences[i].asid, time);
+  for (i = 0; i < p->count; i++) fence_push(&core_fences[core], &p->fences[i], time);
   p->count = 0;
 }
 
-void ist_model_fence_done(int core, int insn, int has_addr, uint64_t addr, int has_asid, int asid, uint64_t time) {
+static int fence_kind(int insn) {
+  switch (insn) {
+    case FI_HFENCE_VVMA:
+    case FI_HINVAL_VVMA:
+      return FK_VVMA;
+    case FI_HFENCE_GVMA:
+    case FI_HINVAL_GVMA:
+      return FK_GVMA;
+    default:
+      return FK_VMA;
+  }
+}
+
+void ist_model_fence_done_vmid(int core, int insn, int has_addr, uint64_t addr, int has_asid, int asid, int has_vmid,
+                               int vmid, uint64_t time) {
+  fence_t f;
+  memset(&f, 0, sizeof(f));
+  f.kind = fence_kind(insn);
+  f.has_addr = has_addr;
+  f.vpn = addr >> 12;
+  f.has_asid = has_asid && f.kind != FK_GVMA;
+  f.asid = (uint32_t)asid & 0xffff;
+  f.has_vmid = has_vmid && f.kind != FK_VMA;
+  f.vmid = (uint32_t)vmid & 0x3fff;
   switch (insn) {
     case FI_SFENCE_VMA:
+    case FI_HFENCE_VVMA:
+    case FI_HFENCE_GVMA:
+      // A blocking fence completes after every earlier queued invalidation
       flush_pending(core, time);
-      fence_push(&core_fences[core], has_addr, addr, has_asid, asid, time);
+      fence_push(&core_fences[core], &f, time);
       break;
     case FI_SINVAL_VMA:
-      // Carried out at some point before the next SFENCE.INVAL.IR completes
-      fence_push(&pending_inval[core], has_addr, addr, has_asid, asid, time);
+    case FI_HINVAL_VVMA:
+    case FI_HINVAL_GVMA:
+      // Carried out at some point before the next blocking fence or SFENCE.INVAL.IR completes
+      fence_push(&pending_inval[core], &f, time);
       break;
     case FI_SFENCE_INVAL_IR:
       flush_pending(core, time);
       break;
     default:
-      // The H forms cover no V=0 translation, and SFENCE.W.INVAL only orders stores
+      // SFENCE.W.INVAL only orders stores
       break;
   }
 }
 
+void ist_model_fence_done(int core, int insn, int has_addr, uint64_t addr, int has_asid, int asid, uint64_t time) {
+  ist_model_fence_done_vmid(core, insn, has_addr, addr, has_asid, asid, 0, 0, time);
+}
+
 void ist_model_broadcast_done(int has_addr, uint64_t addr, int has_asid, int asid, uint64_t time) {
-  fence_push(&all_fences, has_addr, addr, has_asid, asid, time);
+  fence_t f;
+  memset(&f, 0, sizeof(f));
+  f.kind = FK_VMA;
+  f.has_addr = has_addr;
+  f.vpn = addr >> 12;
+  f.has_asid = has_asid;
+  f.asid = (uint32_t)asid & 0xffff;
+  fence_push(&all_fences, &f, time);
 }
 
 void ist_model_block_reset(uint64_t time) {
+  fence_t f;
   int c;
-  fence_push(&all_fences, 0, 0, 0, 0, time);
+  memset(&f, 0, sizeof(f));
+  f.kind = FK_ALL;
+  fence_push(&all_fences, &f, time);
   for (c = 0; c < IST_MAX_CORES; c++) pending_inval[c].count = 0;
 }
 
 // What a cached item needs for a fence to cover it
+
+enum { IT_S, IT_VS, IT_G, IT_PMP };
+
 typedef struct {
-  int leaf;        // a leaf (or a fault), else a non-leaf pointer
-  uint64_t vpn;    // request page number
-  uint64_t mask;   // page-number bits that the leaf's page keeps
-  int global;      // G along the path
+  int stage;      // IT_S first stage of V=0, IT_VS, IT_G, or IT_PMP for PMP state
+  int leaf;       // a leaf (or a fault), else a non-leaf pointer
+  uint64_t vpn;   // VA page, or GPA page for IT_G
+  uint64_t mask;  // page-number bits that the leaf's page keeps
+  int global;     // G along the path
   uint32_t asid;
-  int full_only;   // only fences with neither address nor ASID (PMP state)
+  uint32_t vmid;
+  int virt;       // IT_PMP: state cached for a V=1 translation
 } cover_t;
 
 static int fence_covers(const fence_t *f, const cover_t *c) {
-  if (c->full_only) return !f->has_addr && !f->has_asid;
+  if (f->kind == FK_ALL) return 1;
+  switch (c->stage) {
+    case IT_PMP:
+      // HFENCE.GVMA x0, x0 resynchronizes PMP for both guest stages, SFENCE.VMA x0, x0 for V=0
+      if (c->virt) return f->kind == FK_GVMA && !f->has_addr && !f->has_vmid;
+      return f->kind == FK_VMA && !f->has_addr && !f->has_asid;
+    case IT_S:
+      if (f->kind != FK_VMA) return 0;
+      break;
+    case IT_VS:
+      if (f->kind != FK_VVMA || (f->has_vmid && f->vmid != c->vmid)) return 0;
+      break;
+    default:
+      if (f->kind != FK_GVMA || (f->has_vmid && f->vmid != c->vmid)) return 0;
+      if (f->has_addr) return c->leaf && ((f->vpn ^ c->vpn) & c->mask) == 0;
+      return 1;
+  }
   if (f->has_addr) {
     if (!c->leaf) return 0;
     if (((f->vpn ^ c->vpn) & c->mask) != 0) return 0;
@@ -288,36 +354,101 @@ static uint64_t last_cover(int core, uint64_t accept, const cover_t *c) {
 
 // Walk enumeration
 
+// G-stage access kinds besides the ACC_ codes: the read of a VS-stage PTE
+#define ACC_IMPLICIT 8
+
+// Effective size of a G-stage Bare translation, larger than any page
+#define SZ_NONE 7
+
+#define MAX_G_OUT 32
+#define MAX_CAND 64
+
 typedef struct {
   int core;
   uint64_t va;
   int access;
   int priv;
+  int virt;
   uint64_t satp;
+  uint64_t vsatp;
+  uint64_t hgatp;
   int status;
   uint64_t accept;
   uint64_t resp;
-  int exact;         // one walk at time resp, latest versions only
+  int exact;  // one walk at time resp, latest versions only
+
+  int s_levels;  // first stage (satp, or vsatp when V=1), 0 for Bare
+  int g_levels;  // G-stage, 0 for Bare
   uint32_t asid;
-  uint64_t lo_full;  // last full fence before acceptance
+  uint32_t vmid;
+  uint64_t s_root;
+  uint64_t g_root;
+  int pbmte_s;
+  int pbmte_g;
+  int sum;
+  int mxr_s;
+  int mxr_g;
+  int adue_s;
+  int adue_g;
+  uint64_t lo_prune;  // no item's window starts earlier
+  uint64_t lo_pmp;
+
+  ist_ad_update_t plan[IST_MAX_AD_UPDATES];  // A/D updates of the path being walked
+  int plan_count;
+  ist_ad_update_t result_plan[IST_MAX_AD_UPDATES];
+  int result_plan_count;
+
   ist_result_t results[MAX_RESULTS];
   int count;
 } walk_t;
 
-static void add_result(walk_t *w, int fault, int cause, uint64_t pa, int size, int pbmt) {
+static int svadu_enabled;
+
+void ist_model_set_svadu(int enable) { svadu_enabled = enable; }
+
+static void add_result(walk_t *w, const ist_result_t *r) {
   int i;
+  for (i = 0; i < w->count; i++)
+    if (!memcmp(&w->results[i], r, sizeof(*r))) return;
+  if (w->count == 0 && w->exact) {
+    memcpy(w->result_plan, w->plan, sizeof(w->plan));
+    w->result_plan_count = w->plan_count;
+  }
+  if (w->count < MAX_RESULTS) w->results[w->count++] = *r;
+}
+
+static void add_fault(walk_t *w, int cause) {
   ist_result_t r;
   memset(&r, 0, sizeof(r));
-  r.fault = fault;
+  r.fault = 1;
   r.cause = cause;
-  if (!fault) {
-    r.pa = pa & PA_MASK;
-    r.size = size;
-    r.pbmt = pbmt;
-  }
-  for (i = 0; i < w->count; i++)
-    if (!memcmp(&w->results[i], &r, sizeof(r))) return;
-  if (w->count < MAX_RESULTS) w->results[w->count++] = r;
+  add_result(w, &r);
+}
+
+static int guest_cause(int access) {
+  if (access == ACC_FETCH) return 20;
+  if (access == ACC_STORE || access == ACC_AMO) return 23;
+  return 21;
+}
+
+static void add_guest(walk_t *w, uint64_t gpa, int implicit_access, int implicit_write) {
+  ist_result_t r;
+  memset(&r, 0, sizeof(r));
+  r.fault = 1;
+  r.cause = guest_cause(w->access);
+  r.gpa = gpa & PA_MASK;
+  r.implicit_access = implicit_access;
+  r.implicit_write = implicit_write;
+  add_result(w, &r);
+}
+
+static void add_ok(walk_t *w, uint64_t pa, int size, int pbmt) {
+  ist_result_t r;
+  memset(&r, 0, sizeof(r));
+  r.pa = pa & PA_MASK;
+  r.size = size;
+  r.pbmt = pbmt;
+  add_result(w, &r);
 }
 
 static int page_cause(int access) {
@@ -332,6 +463,8 @@ static int access_cause(int access) {
   return 5;
 }
 
+static int is_store(int access) { return access == ACC_STORE || access == ACC_AMO; }
+
 static uint64_t size_mask(int size) {
   switch (size) {
     case SZ_2M:
@@ -345,33 +478,40 @@ static uint64_t size_mask(int size) {
   }
 }
 
+static int level_size(int level, uint64_t pte) {
+  if (level == 0) return (pte & PTE_N) ? SZ_64K : SZ_4K;
+  return level == 1 ? SZ_2M : level == 2 ? SZ_1G : SZ_512G;
+}
+
+// Address inside a leaf's page
+static uint64_t leaf_addr(uint64_t ppn, int level, int size, uint64_t in) {
+  uint64_t low;
+  if (size == SZ_64K) return ((ppn & ~0xfull) << 12) | (in & 0xffff);
+  low = (1ull << (12 + 9 * level)) - 1;
+  return ((ppn << 12) & ~low) | (in & low);
+}
+
 // Does an item valid over [start, end) overlap the window [lo, resp]
 static int overlaps(uint64_t start, uint64_t end, uint64_t lo, uint64_t resp) { return end > lo && start <= resp; }
 
-static uint64_t leaf_lo(walk_t *w, int size, int global) {
+static uint64_t item_lo(walk_t *w, int stage, int leaf, uint64_t vpn, int size, int global) {
   cover_t c;
-  c.leaf = 1;
-  c.vpn = w->va >> 12;
-  c.mask = size_mask(size);
+  memset(&c, 0, sizeof(c));
+  c.stage = stage;
+  c.leaf = leaf;
+  c.vpn = vpn;
+  c.mask = leaf ? size_mask(size) : ~0ull;
   c.global = global;
   c.asid = w->asid;
-  c.full_only = 0;
+  c.vmid = w->vmid;
+  c.virt = w->virt;
   return last_cover(w->core, w->accept, &c);
 }
 
-static uint64_t nonleaf_lo(walk_t *w, int global) {
-  cover_t c;
-  c.leaf = 0;
-  c.vpn = w->va >> 12;
-  c.mask = ~0ull;
-  c.global = global;
-  c.asid = w->asid;
-  c.full_only = 0;
-  return last_cover(w->core, w->accept, &c);
-}
+static int first_item(walk_t *w) { return w->virt ? IT_VS : IT_S; }
 
-// Possible PMP verdicts of one read: bit 0 allowed, bit 1 denied
-static int pmp_verdicts(walk_t *w, uint64_t addr) {
+// Possible PMP verdicts of one access: bit 0 allowed, bit 1 denied
+static int pmp_verdicts(walk_t *w, uint64_t addr, int perm) {
   pmp_history_t *h = &pmp_hist[w->core];
   pmp_state_t none;
   int verdicts = 0;
@@ -381,68 +521,341 @@ static int pmp_verdicts(walk_t *w, uint64_t addr) {
     uint64_t start = i < 0 ? 0 : h->versions[i].time;
     uint64_t end = i + 1 < h->count ? h->versions[i + 1].time : ~0ull;
     const pmp_state_t *s = i < 0 ? &none : &h->versions[i].state;
-    int hit = w->exact ? (start <= w->resp && end > w->resp) : overlaps(start, end, w->lo_full, w->resp);
+    int hit = w->exact ? (start <= w->resp && end > w->resp) : overlaps(start, end, w->lo_pmp, w->resp);
     if (start == end || !hit) continue;
-    verdicts |= pmp_allows(s, addr) ? 1 : 2;
+    verdicts |= pmp_allows(s, addr, perm) ? 1 : 2;
   }
   return verdicts;
 }
 
-static void walk_level(walk_t *w, int level, uint64_t table, int global);
+// Versions of one PTE that a walk may read, newest first
+typedef struct {
+  uint64_t pte;
+  int resp;
+  uint64_t start;
+  uint64_t end;
+} cand_t;
 
-// One version of the PTE at this level, valid over [start, end)
-static void walk_pte(walk_t *w, int level, uint64_t pte, int resp, uint64_t start, uint64_t end, int global) {
-  int access = w->access;
-  int store = access == ACC_STORE || access == ACC_AMO;
+static int pte_candidates(walk_t *w, uint64_t addr, cand_t *out) {
+  word_t *word = mem_find(addr, 0);
+  int n = 0;
+  int i;
+
+  // A PTE that this walk has already updated is read as updated
+  for (i = w->plan_count - 1; i >= 0; i--) {
+    if (w->plan[i].addr == addr) {
+      out[0].pte = w->plan[i].new_pte;
+      out[0].resp = RESP_OKAY;
+      out[0].start = 0;
+      out[0].end = ~0ull;
+      return 1;
+    }
+  }
+
+  if (!word || !word->count) {
+    out[0].pte = 0;
+    out[0].resp = RESP_OKAY;
+    out[0].start = 0;
+    out[0].end = ~0ull;
+    return 1;
+  }
+  if (w->exact) {
+    for (i = word->count - 1; i >= 0; i--)
+      if (word->versions[i].time <= w->resp) break;
+    out[0].pte = i < 0 ? 0 : word->versions[i].data;
+    out[0].resp = i < 0 ? RESP_OKAY : word->versions[i].resp;
+    out[0].start = 0;
+    out[0].end = ~0ull;
+    return 1;
+  }
+  for (i = word->count - 1; i >= 0 && n < MAX_CAND; i--) {
+    uint64_t start = word->versions[i].time;
+    uint64_t end = i + 1 < word->count ? word->versions[i + 1].time : ~0ull;
+    if (!overlaps(start, end, w->lo_prune, w->resp)) continue;
+    out[n].pte = word->versions[i].data;
+    out[n].resp = word->versions[i].resp;
+    out[n].start = start;
+    out[n].end = end;
+    n++;
+  }
+  if (n < MAX_CAND && word->versions[0].time > 0 && overlaps(0, word->versions[0].time, w->lo_prune, w->resp)) {
+    out[n].pte = 0;
+    out[n].resp = RESP_OKAY;
+    out[n].start = 0;
+    out[n].end = word->versions[0].time;
+    n++;
+  }
+  return n;
+}
+
+static int plan_push(walk_t *w, uint64_t addr, uint64_t old_pte, uint64_t new_pte) {
+  if (w->plan_count == IST_MAX_AD_UPDATES) return 0;
+  w->plan[w->plan_count].addr = addr;
+  w->plan[w->plan_count].old_pte = old_pte;
+  w->plan[w->plan_count].new_pte = new_pte;
+  w->plan_count++;
+  return 1;
+}
+
+static int pte_reserved(uint64_t pte, int pbmte) {
   int pbmt = (int)((pte >> PTE_PBMT_SHIFT) & 3);
-  uint64_t ppn = (pte >> PTE_PPN_SHIFT) & ((1ull << 44) - 1);
-  int pbmte = (w->status & ST_M_PBMTE) != 0;
-  int leaf_global = global || (pte & PTE_G);
-  int ok;
-  int size;
+  return (!(pte & PTE_R) && (pte & PTE_W)) || ((pte >> 54) & 0x7f) || pbmt == 3 || (pbmt && !pbmte);
+}
 
-  // Faults that no cached entry can hold are checked against the 4 KiB window
-  if (resp != RESP_OKAY) {
-    if (overlaps(start, end, leaf_lo(w, SZ_4K, global), w->resp)) add_result(w, 1, access_cause(access), 0, 0, 0);
+static int nonleaf_bad(uint64_t pte, int level) {
+  return level == 0 || (pte & (PTE_D | PTE_A | PTE_U | PTE_N)) || ((pte >> PTE_PBMT_SHIFT) & 3);
+}
+
+static int leaf_bad(uint64_t pte, int level) {
+  uint64_t ppn = (pte >> PTE_PPN_SHIFT) & ((1ull << 44) - 1);
+  if ((pte & PTE_N) && (level != 0 || (ppn & 0xf) != 0x8)) return 1;
+  return level > 0 && (ppn & ((1ull << (9 * level)) - 1));
+}
+
+// G-stage translation of one GPA, as a list of outcomes
+
+enum { GO_OK, GO_GUEST, GO_ACCESS };
+
+typedef struct {
+  int kind;
+  uint64_t hpa;
+  int size;
+  int pbmt;
+  uint64_t leaf_addr;  // the G leaf, for the implicit store of a VS-stage A/D update
+  uint64_t leaf_pte;
+  int has_update;
+  ist_ad_update_t update;
+} g_out_t;
+
+typedef struct {
+  g_out_t out[MAX_G_OUT];
+  int count;
+} g_list_t;
+
+static void g_push(g_list_t *l, const g_out_t *o) {
+  int i;
+  for (i = 0; i < l->count; i++)
+    if (!memcmp(&l->out[i], o, sizeof(*o))) return;
+  if (l->count < MAX_G_OUT) l->out[l->count++] = *o;
+}
+
+static void g_push_kind(g_list_t *l, int kind) {
+  g_out_t o;
+  memset(&o, 0, sizeof(o));
+  o.kind = kind;
+  g_push(l, &o);
+}
+
+static void g_level(walk_t *w, uint64_t gpa, int acc, int level, uint64_t table, g_list_t *l);
+
+static void g_pte(walk_t *w, uint64_t gpa, int acc, int level, uint64_t addr, const cand_t *c, g_list_t *l) {
+  uint64_t pte = c->pte;
+  uint64_t gvpn = gpa >> 12;
+  uint64_t ppn = (pte >> PTE_PPN_SHIFT) & ((1ull << 44) - 1);
+  int fault_ok = overlaps(c->start, c->end, item_lo(w, IT_G, 1, gvpn, SZ_4K, 0), w->resp);
+  int size;
+  int ok;
+  int store = is_store(acc);
+  g_out_t o;
+
+  if (c->resp != RESP_OKAY) {
+    if (fault_ok) g_push_kind(l, GO_ACCESS);
     return;
   }
-  if (!(pte & PTE_V) || (!(pte & PTE_R) && (pte & PTE_W)) || ((pte >> 54) & 0x7f) || pbmt == 3 ||
-      (pbmt && !pbmte)) {
-    if (overlaps(start, end, leaf_lo(w, SZ_4K, global), w->resp)) add_result(w, 1, page_cause(access), 0, 0, 0);
+  if (!(pte & PTE_V) || pte_reserved(pte, w->pbmte_g)) {
+    if (fault_ok) g_push_kind(l, GO_GUEST);
     return;
   }
 
   // Pointer to the next level
   if (!(pte & (PTE_R | PTE_X))) {
-    if (level == 0 || (pte & (PTE_D | PTE_A | PTE_U | PTE_N)) || pbmt) {
-      if (overlaps(start, end, leaf_lo(w, SZ_4K, global), w->resp)) add_result(w, 1, page_cause(access), 0, 0, 0);
+    if (nonleaf_bad(pte, level)) {
+      if (fault_ok) g_push_kind(l, GO_GUEST);
       return;
     }
-    if (overlaps(start, end, nonleaf_lo(w, leaf_global), w->resp)) walk_level(w, level - 1, ppn << 12, leaf_global);
+    if (overlaps(c->start, c->end, item_lo(w, IT_G, 0, gvpn, SZ_4K, 0), w->resp))
+      g_level(w, gpa, acc, level - 1, ppn << 12, l);
+    return;
+  }
+
+  // Leaf, checked as a U-mode access
+  if (leaf_bad(pte, level)) {
+    if (fault_ok) g_push_kind(l, GO_GUEST);
+    return;
+  }
+  size = level_size(level, pte);
+  if (!overlaps(c->start, c->end, item_lo(w, IT_G, 1, gvpn, size, 0), w->resp)) return;
+  switch (acc) {
+    case ACC_FETCH:
+    case ACC_HLVX:
+      ok = (pte & PTE_X) != 0;
+      break;
+    case ACC_LOAD:
+      ok = (pte & PTE_R) || ((pte & PTE_X) && w->mxr_g);
+      break;
+    case ACC_IMPLICIT:
+      // MXR is for explicit loads, so a VS-stage table page needs R
+      ok = (pte & PTE_R) != 0;
+      break;
+    default:
+      ok = (pte & PTE_W) != 0;
+      break;
+  }
+  if (!ok || !(pte & PTE_U)) {
+    g_push_kind(l, GO_GUEST);
+    return;
+  }
+
+  memset(&o, 0, sizeof(o));
+  o.kind = GO_OK;
+  o.leaf_addr = addr;
+  o.leaf_pte = pte;
+  if (!(pte & PTE_A) || (store && !(pte & PTE_D))) {
+    int verdicts;
+    if (!w->adue_g) {
+      g_push_kind(l, GO_GUEST);
+      return;
+    }
+    verdicts = pmp_verdicts(w, addr, 2);
+    if (verdicts & 2) g_push_kind(l, GO_ACCESS);
+    if (!(verdicts & 1)) return;
+    o.has_update = 1;
+    o.update.addr = addr;
+    o.update.old_pte = pte;
+    o.update.new_pte = pte | PTE_A | (store ? PTE_D : 0);
+    o.leaf_pte = o.update.new_pte;
+  }
+  o.hpa = leaf_addr(ppn, level, size, gpa) & PA_MASK;
+  o.size = size;
+  o.pbmt = (int)((pte >> PTE_PBMT_SHIFT) & 3);
+  g_push(l, &o);
+}
+
+static void g_level(walk_t *w, uint64_t gpa, int acc, int level, uint64_t table, g_list_t *l) {
+  uint64_t index_mask = level == w->g_levels - 1 ? 0x7ff : 0x1ff;
+  uint64_t addr = (table + ((gpa >> (12 + 9 * level)) & index_mask) * 8) & PA_MASK;
+  cand_t cands[MAX_CAND];
+  int verdicts;
+  int n;
+  int i;
+
+  if (!pma_memory(addr)) {
+    g_push_kind(l, GO_ACCESS);
+    return;
+  }
+  verdicts = pmp_verdicts(w, addr, 1);
+  if (verdicts & 2) g_push_kind(l, GO_ACCESS);
+  if (!(verdicts & 1)) return;
+  n = pte_candidates(w, addr, cands);
+  for (i = 0; i < n; i++) g_pte(w, gpa, acc, level, addr, &cands[i], l);
+}
+
+// GPA bits above 41 (Sv39x4) or 50 (Sv48x4) must be zero
+static void g_translate(walk_t *w, uint64_t gpa, int acc, g_list_t *l) {
+  l->count = 0;
+  if (!w->g_levels) {
+    g_out_t o;
+    if (gpa >> 56) {
+      g_push_kind(l, GO_ACCESS);
+      return;
+    }
+    memset(&o, 0, sizeof(o));
+    o.kind = GO_OK;
+    o.hpa = gpa;
+    o.size = SZ_NONE;
+    g_push(l, &o);
+    return;
+  }
+  if (gpa >> (12 + 9 * w->g_levels + 2)) {
+    g_push_kind(l, GO_GUEST);
+    return;
+  }
+  g_level(w, gpa, acc, w->g_levels - 1, w->g_root, l);
+}
+
+// First stage: satp for V=0, vsatp for V=1, with every table access translated by
+// the G-stage when V=1
+
+static void s_level(walk_t *w, int level, uint64_t table, int global);
+
+static void s_final(walk_t *w, uint64_t gpa, int size, int pbmt) {
+  g_list_t l;
+  int saved = w->plan_count;
+  int i;
+  if (!w->virt) {
+    add_ok(w, gpa, size, pbmt);
+    return;
+  }
+  g_translate(w, gpa, w->access, &l);
+  for (i = 0; i < l.count; i++) {
+    const g_out_t *o = &l.out[i];
+    w->plan_count = saved;
+    if (o->kind == GO_GUEST) {
+      add_guest(w, gpa, 0, 0);
+    } else if (o->kind == GO_ACCESS) {
+      add_fault(w, access_cause(w->access));
+    } else {
+      if (o->has_update) plan_push(w, o->update.addr, o->update.old_pte, o->update.new_pte);
+      add_ok(w, o->hpa, o->size < size ? o->size : size, pbmt ? pbmt : o->pbmt);
+    }
+  }
+  w->plan_count = saved;
+}
+
+// One version of the first-stage PTE at this level. pte_gpa is its guest physical
+// address, hpa where it was read, and table the G-stage outcome that mapped it.
+static void s_pte(walk_t *w, int level, uint64_t pte_gpa, uint64_t hpa, const g_out_t *table, const cand_t *c,
+                  int global) {
+  int access = w->access;
+  int store = is_store(access);
+  uint64_t pte = c->pte;
+  int pbmt = (int)((pte >> PTE_PBMT_SHIFT) & 3);
+  uint64_t ppn = (pte >> PTE_PPN_SHIFT) & ((1ull << 44) - 1);
+  uint64_t vpn = w->va >> 12;
+  int item = first_item(w);
+  int leaf_global = global || (pte & PTE_G);
+  int fault_ok = overlaps(c->start, c->end, item_lo(w, item, 1, vpn, SZ_4K, global), w->resp);
+  int saved = w->plan_count;
+  uint64_t gpa;
+  int size;
+  int ok;
+
+  // Faults that no cached entry can hold are checked against the 4 KiB window
+  if (c->resp != RESP_OKAY) {
+    if (fault_ok) add_fault(w, access_cause(access));
+    return;
+  }
+  if (!(pte & PTE_V) || pte_reserved(pte, w->pbmte_s)) {
+    if (fault_ok) add_fault(w, page_cause(access));
+    return;
+  }
+
+  // Pointer to the next level
+  if (!(pte & (PTE_R | PTE_X))) {
+    if (nonleaf_bad(pte, level)) {
+      if (fault_ok) add_fault(w, page_cause(access));
+      return;
+    }
+    if (overlaps(c->start, c->end, item_lo(w, item, 0, vpn, SZ_4K, leaf_global), w->resp))
+      s_level(w, level - 1, ppn << 12, leaf_global);
     return;
   }
 
   // Leaf encoding
-  if (pte & PTE_N) {
-    if (level != 0 || (ppn & 0xf) != 0x8) {
-      if (overlaps(start, end, leaf_lo(w, SZ_4K, global), w->resp)) add_result(w, 1, page_cause(access), 0, 0, 0);
-      return;
-    }
-  }
-  if (level > 0 && (ppn & ((1ull << (9 * level)) - 1))) {
-    if (overlaps(start, end, leaf_lo(w, SZ_4K, global), w->resp)) add_result(w, 1, page_cause(access), 0, 0, 0);
+  if (leaf_bad(pte, level)) {
+    if (fault_ok) add_fault(w, page_cause(access));
     return;
   }
-  size = level == 0 ? ((pte & PTE_N) ? SZ_64K : SZ_4K) : level == 1 ? SZ_2M : level == 2 ? SZ_1G : SZ_512G;
-  if (!overlaps(start, end, leaf_lo(w, size, leaf_global), w->resp)) return;
+  size = level_size(level, pte);
+  if (!overlaps(c->start, c->end, item_lo(w, item, 1, vpn, size, leaf_global), w->resp)) return;
 
-  // Privilege, then R, W and X, then Svade
+  // Privilege, then R, W and X
   if (w->priv == PRIV_U)
     ok = (pte & PTE_U) != 0;
   else if (access == ACC_FETCH)
     ok = !(pte & PTE_U);
   else
-    ok = !(pte & PTE_U) || (w->status & ST_SUM);
+    ok = !(pte & PTE_U) || w->sum;
   if (ok) {
     switch (access) {
       case ACC_FETCH:
@@ -450,113 +863,217 @@ static void walk_pte(walk_t *w, int level, uint64_t pte, int resp, uint64_t star
         ok = (pte & PTE_X) != 0;
         break;
       case ACC_LOAD:
-        ok = (pte & PTE_R) || ((pte & PTE_X) && (w->status & ST_MXR));
+        ok = (pte & PTE_R) || ((pte & PTE_X) && w->mxr_s);
         break;
       default:
         ok = (pte & PTE_W) != 0;
         break;
     }
   }
-  if (!ok || !(pte & PTE_A) || (store && !(pte & PTE_D))) {
-    add_result(w, 1, page_cause(access), 0, 0, 0);
+  if (!ok) {
+    add_fault(w, page_cause(access));
     return;
   }
 
-  if (size == SZ_64K) {
-    add_result(w, 0, 0, ((ppn & ~0xfull) << 12) | (w->va & 0xffff), size, pbmt);
-  } else {
-    uint64_t low = (1ull << (12 + 9 * level)) - 1;
-    add_result(w, 0, 0, ((ppn << 12) & ~low) | (w->va & low), size, pbmt);
+  // A and D: Svade faults, or Svadu updates. A VS-stage update is an implicit store,
+  // so the G leaf of its table page needs W and gets D first.
+  if (!(pte & PTE_A) || (store && !(pte & PTE_D))) {
+    int verdicts;
+    if (!w->adue_s) {
+      add_fault(w, page_cause(access));
+      return;
+    }
+    if (w->virt && w->g_levels) {
+      if (!(table->leaf_pte & PTE_W)) {
+        add_guest(w, pte_gpa, 1, 1);
+        return;
+      }
+      if (!(table->leaf_pte & PTE_D)) {
+        if (!w->adue_g) {
+          add_guest(w, pte_gpa, 1, 1);
+          return;
+        }
+        verdicts = pmp_verdicts(w, table->leaf_addr, 2);
+        if (verdicts & 2) add_fault(w, access_cause(access));
+        if (!(verdicts & 1)) return;
+        plan_push(w, table->leaf_addr, table->leaf_pte, table->leaf_pte | PTE_D);
+      }
+    }
+    verdicts = pmp_verdicts(w, hpa, 2);
+    if (verdicts & 2) add_fault(w, access_cause(access));
+    if (!(verdicts & 1)) {
+      w->plan_count = saved;
+      return;
+    }
+    plan_push(w, hpa, pte, pte | PTE_A | (store ? PTE_D : 0));
   }
+
+  gpa = leaf_addr(ppn, level, size, w->va);
+  s_final(w, gpa, size, pbmt);
+  w->plan_count = saved;
 }
 
-static void walk_level(walk_t *w, int level, uint64_t table, int global) {
-  uint64_t vpn_i = (w->va >> (12 + 9 * level)) & 0x1ff;
-  uint64_t addr = (table + vpn_i * 8) & PA_MASK;
-  int verdicts;
-  word_t *word;
+static void s_level(walk_t *w, int level, uint64_t table, int global) {
+  uint64_t pte_gpa = table + ((w->va >> (12 + 9 * level)) & 0x1ff) * 8;
+  g_list_t l;
+  int saved = w->plan_count;
   int i;
 
-  if (!pma_memory(addr)) {
-    add_result(w, 1, access_cause(w->access), 0, 0, 0);
-    return;
+  if (w->virt) {
+    g_translate(w, pte_gpa, ACC_IMPLICIT, &l);
+  } else {
+    memset(&l.out[0], 0, sizeof(l.out[0]));
+    l.out[0].kind = GO_OK;
+    l.out[0].hpa = pte_gpa & PA_MASK;
+    l.count = 1;
   }
-  verdicts = pmp_verdicts(w, addr);
-  if (verdicts & 2) add_result(w, 1, access_cause(w->access), 0, 0, 0);
-  if (!(verdicts & 1)) return;
 
-  word = mem_find(addr, 0);
-  if (!word || !word->count) {
-    walk_pte(w, level, 0, RESP_OKAY, 0, ~0ull, global);
-    return;
+  for (i = 0; i < l.count; i++) {
+    const g_out_t *o = &l.out[i];
+    cand_t cands[MAX_CAND];
+    uint64_t hpa = o->hpa;
+    int verdicts;
+    int n;
+    int j;
+    w->plan_count = saved;
+    if (o->kind == GO_GUEST) {
+      add_guest(w, pte_gpa, 1, 0);
+      continue;
+    }
+    if (o->kind == GO_ACCESS || !pma_memory(hpa)) {
+      add_fault(w, access_cause(w->access));
+      continue;
+    }
+    if (o->has_update) plan_push(w, o->update.addr, o->update.old_pte, o->update.new_pte);
+    verdicts = pmp_verdicts(w, hpa, 1);
+    if (verdicts & 2) add_fault(w, access_cause(w->access));
+    if (!(verdicts & 1)) continue;
+    n = pte_candidates(w, hpa, cands);
+    for (j = 0; j < n; j++) s_pte(w, level, pte_gpa, hpa, o, &cands[j], global);
   }
-  if (w->exact) {
-    for (i = word->count - 1; i >= 0; i--)
-      if (word->versions[i].time <= w->resp) break;
-    if (i < 0)
-      walk_pte(w, level, 0, RESP_OKAY, 0, ~0ull, global);
-    else
-      walk_pte(w, level, word->versions[i].data, word->versions[i].resp, 0, ~0ull, global);
-    return;
-  }
-  if (word->versions[0].time > 0 && overlaps(0, word->versions[0].time, w->lo_full, w->resp))
-    walk_pte(w, level, 0, RESP_OKAY, 0, word->versions[0].time, global);
-  for (i = 0; i < word->count; i++) {
-    uint64_t start = word->versions[i].time;
-    uint64_t end = i + 1 < word->count ? word->versions[i + 1].time : ~0ull;
-    if (!overlaps(start, end, w->lo_full, w->resp)) continue;
-    walk_pte(w, level, word->versions[i].data, word->versions[i].resp, start, end, global);
-  }
+  w->plan_count = saved;
 }
 
+static int mode_levels(uint64_t atp) {
+  int mode = (int)(atp >> 60);
+  return mode == 8 ? 3 : mode == 9 ? 4 : 0;
+}
+
+static uint64_t min_u64(uint64_t a, uint64_t b) { return a < b ? a : b; }
+
 static void walk_all(walk_t *w) {
-  int mode = (int)(w->satp >> 60);
-  int levels;
-  int vbits;
+  cover_t c;
   uint64_t top;
-  cover_t full;
+  int vbits;
 
   w->count = 0;
-  if (w->priv == PRIV_M || (mode != 8 && mode != 9)) {
+  w->plan_count = 0;
+  w->result_plan_count = 0;
+  if (w->priv == PRIV_M) w->virt = 0;
+  w->s_levels = mode_levels(w->virt ? w->vsatp : w->satp);
+  w->g_levels = w->virt ? mode_levels(w->hgatp) : 0;
+
+  // Untranslated
+  if (w->priv == PRIV_M || (w->s_levels == 0 && w->g_levels == 0)) {
     if (w->va >> 56)
-      add_result(w, 1, access_cause(w->access), 0, 0, 0);
+      add_fault(w, access_cause(w->access));
     else
-      add_result(w, 0, 0, w->va, SZ_4K, 0);
+      add_ok(w, w->va, SZ_4K, 0);
     return;
   }
-  levels = mode == 8 ? 3 : 4;
-  vbits = 12 + 9 * levels;
+
+  // Context and status
+  if (w->virt) {
+    w->asid = (uint32_t)(w->vsatp >> 44) & 0xffff;
+    w->vmid = (uint32_t)(w->hgatp >> 44) & 0x3fff;
+    w->s_root = (w->vsatp & ((1ull << 44) - 1)) << 12;
+    w->g_root = (w->hgatp & ((1ull << 44) - 1) & ~3ull) << 12;
+    w->pbmte_s = (w->status & ST_H_PBMTE) && (w->status & ST_M_PBMTE);
+    w->sum = (w->status & ST_VSUM) != 0;
+    w->mxr_s = (w->status & (ST_MXR | ST_VMXR)) != 0;
+    w->adue_s = svadu_enabled && (w->status & ST_H_ADUE) && (w->status & ST_M_ADUE);
+  } else {
+    w->asid = (uint32_t)(w->satp >> 44) & 0xffff;
+    w->vmid = 0;
+    w->s_root = (w->satp & ((1ull << 44) - 1)) << 12;
+    w->pbmte_s = (w->status & ST_M_PBMTE) != 0;
+    w->sum = (w->status & ST_SUM) != 0;
+    w->mxr_s = (w->status & ST_MXR) != 0;
+    w->adue_s = svadu_enabled && (w->status & ST_M_ADUE);
+  }
+  w->pbmte_g = (w->status & ST_M_PBMTE) != 0;
+  w->mxr_g = (w->status & ST_MXR) != 0;
+  w->adue_g = svadu_enabled && (w->status & ST_M_ADUE);
+
+  // Window bounds: a fence that covers a global non-leaf item covers every item of its stage
+  memset(&c, 0, sizeof(c));
+  w->lo_prune = ~0ull;
+  if (w->s_levels) w->lo_prune = min_u64(w->lo_prune, item_lo(w, first_item(w), 0, 0, SZ_4K, 1));
+  if (w->g_levels) w->lo_prune = min_u64(w->lo_prune, item_lo(w, IT_G, 0, 0, SZ_4K, 1));
+  w->lo_pmp = item_lo(w, IT_PMP, 0, 0, SZ_4K, 1);
+
+  // Guest physical address equals the VA when vsatp is Bare
+  if (w->s_levels == 0) {
+    s_final(w, w->va, SZ_NONE, 0);
+    return;
+  }
+
+  vbits = 12 + 9 * w->s_levels;
   top = w->va >> (vbits - 1);
   if (top != 0 && top != (~0ull >> (vbits - 1))) {
-    add_result(w, 1, page_cause(w->access), 0, 0, 0);
+    add_fault(w, page_cause(w->access));
     return;
   }
-  w->asid = (uint32_t)(w->satp >> 44) & 0xffff;
-  memset(&full, 0, sizeof(full));
-  full.full_only = 1;
-  w->lo_full = last_cover(w->core, w->accept, &full);
-  walk_level(w, levels - 1, (w->satp & ((1ull << 44) - 1)) << 12, 0);
+  s_level(w, w->s_levels - 1, w->s_root, 0);
 }
 
 static walk_t walk_state;
-static char message[4096];
+static char message[8192];
 
-void ist_model_translate(int core, uint64_t va, int access, int priv, uint64_t satp, int status, uint64_t now,
-                         ist_result_t *res) {
-  walk_t *w = &walk_state;
+static void walk_setup(walk_t *w, int core, uint64_t va, int access, int priv, int virt, uint64_t satp,
+                       uint64_t vsatp, uint64_t hgatp, int status) {
   memset(w, 0, sizeof(*w));
   w->core = core;
   w->va = va;
   w->access = access;
   w->priv = priv;
+  w->virt = virt;
   w->satp = satp;
+  w->vsatp = vsatp;
+  w->hgatp = hgatp;
   w->status = status;
+}
+
+void ist_model_translate_full(int core, uint64_t va, int access, int priv, int virt, uint64_t satp, uint64_t vsatp,
+                              uint64_t hgatp, int status, uint64_t now, ist_result_t *res) {
+  walk_t *w = &walk_state;
+  walk_setup(w, core, va, access, priv, virt, satp, vsatp, hgatp, status);
   w->accept = now + 1;
   w->resp = now;
   w->exact = 1;
   walk_all(w);
   if (w->count != 1) fprintf(stderr, "ist_model: exact walk gave %d results\n", w->count);
   *res = w->results[0];
+}
+
+void ist_model_translate(int core, uint64_t va, int access, int priv, uint64_t satp, int status, uint64_t now,
+                         ist_result_t *res) {
+  ist_model_translate_full(core, va, access, priv, 0, satp, 0, 0, status, now, res);
+}
+
+void ist_model_expect_full(int core, uint64_t va, int access, int priv, int virt, uint64_t satp, uint64_t vsatp,
+                           uint64_t hgatp, int status, uint64_t now, int *fault, int *cause, uint64_t *pa, int *size,
+                           int *pbmt, uint64_t *gpa, int *implicit_access, int *implicit_write) {
+  ist_result_t r;
+  ist_model_translate_full(core, va, access, priv, virt, satp, vsatp, hgatp, status, now, &r);
+  *fault = r.fault;
+  *cause = r.cause;
+  *pa = r.pa;
+  *size = r.size;
+  *pbmt = r.pbmt;
+  *gpa = r.gpa;
+  *implicit_access = r.implicit_access;
+  *implicit_write = r.implicit_write;
 }
 
 void ist_model_expect(int core, uint64_t va, int access, int priv, uint64_t satp, int status, uint64_t now,
@@ -570,50 +1087,83 @@ void ist_model_expect(int core, uint64_t va, int access, int priv, uint64_t satp
   *pbmt = r.pbmt;
 }
 
+int ist_model_ad_count(void) { return walk_state.result_plan_count; }
+
+void ist_model_ad_get(int index, ist_ad_update_t *update) {
+  if (index >= 0 && index < walk_state.result_plan_count)
+    *update = walk_state.result_plan[index];
+  else
+    memset(update, 0, sizeof(*update));
+}
+
+void ist_model_apply_ad(uint64_t time) {
+  int i;
+  for (i = 0; i < walk_state.result_plan_count; i++)
+    ist_mem_write(walk_state.result_plan[i].addr, walk_state.result_plan[i].new_pte, time);
+}
+
 static int append_result(char *p, size_t room, const ist_result_t *r) {
+  if (r->fault && (r->cause == 20 || r->cause == 21 || r->cause == 23))
+    return snprintf(p, room, " {fault cause %d gpa %014llx implicit %d write %d}", r->cause,
+                    (unsigned long long)r->gpa, r->implicit_access, r->implicit_write);
   if (r->fault) return snprintf(p, room, " {fault cause %d}", r->cause);
   return snprintf(p, room, " {pa %014llx size %d pbmt %d}", (unsigned long long)r->pa, r->size, r->pbmt);
 }
 
-int ist_model_check(int core, uint64_t va, int access, int priv, uint64_t satp, int status, uint64_t accept,
-                    uint64_t resp, int fault, int cause, uint64_t pa, int size, int pbmt) {
+static int result_matches(const ist_result_t *r, const ist_result_t *seen) {
+  if (seen->fault != r->fault || seen->gpa != r->gpa || seen->implicit_access != r->implicit_access ||
+      seen->implicit_write != r->implicit_write)
+    return 0;
+  if (seen->fault) return seen->cause == r->cause && seen->pa == 0;
+  return seen->pa == r->pa && seen->size == r->size && seen->pbmt == r->pbmt;
+}
+
+int ist_model_check_full(int core, uint64_t va, int access, int priv, int virt, uint64_t satp, uint64_t vsatp,
+                         uint64_t hgatp, int status, uint64_t accept, uint64_t resp, int fault, int cause, uint64_t pa,
+                         int size, int pbmt, uint64_t gpa, int implicit_access, int implicit_write) {
   walk_t *w = &walk_state;
   ist_result_t seen;
   int i;
   size_t used;
-  memset(w, 0, sizeof(*w));
-  w->core = core;
-  w->va = va;
-  w->access = access;
-  w->priv = priv;
-  w->satp = satp;
-  w->status = status;
+  walk_setup(w, core, va, access, priv, virt, satp, vsatp, hgatp, status);
   w->accept = accept;
   w->resp = resp;
   walk_all(w);
-  for (i = 0; i < w->count; i++) {
-    const ist_result_t *r = &w->results[i];
-    if (fault != r->fault) continue;
-    if (fault && cause == r->cause && pa == 0) return 0;
-    if (!fault && pa == r->pa && size == r->size && pbmt == r->pbmt) return 0;
-  }
   memset(&seen, 0, sizeof(seen));
   seen.fault = fault;
   seen.cause = cause;
   seen.pa = pa;
   seen.size = size;
   seen.pbmt = pbmt;
-  used = (size_t)snprintf(message, sizeof(message), "core %d va %016llx access %d priv %d satp %016llx expected",
-                          core, (unsigned long long)va, access, priv, (unsigned long long)satp);
-  for (i = 0; i < w->count && used < sizeof(message) - 64; i++)
+  seen.gpa = gpa;
+  seen.implicit_access = implicit_access;
+  seen.implicit_write = implicit_write;
+  for (i = 0; i < w->count; i++)
+    if (result_matches(&w->results[i], &seen)) return 0;
+  used = (size_t)snprintf(message, sizeof(message), "core %d va %016llx access %d priv %d", core,
+                          (unsigned long long)va, access, priv);
+  if (virt)
+    used += (size_t)snprintf(message + used, sizeof(message) - used, " V=1 vsatp %016llx hgatp %016llx",
+                             (unsigned long long)vsatp, (unsigned long long)hgatp);
+  else
+    used += (size_t)snprintf(message + used, sizeof(message) - used, " satp %016llx", (unsigned long long)satp);
+  used += (size_t)snprintf(message + used, sizeof(message) - used, " expected");
+  for (i = 0; i < w->count && used < sizeof(message) - 128; i++)
     used += (size_t)append_result(message + used, sizeof(message) - used, &w->results[i]);
   used += (size_t)snprintf(message + used, sizeof(message) - used, " seen");
-  if (fault) {
-    snprintf(message + used, sizeof(message) - used, " {fault cause %d pa %014llx}", cause, (unsigned long long)pa);
-  } else {
-    append_result(message + used, sizeof(message) - used, &seen);
-  }
+  if (fault)
+    snprintf(message + used, sizeof(message) - used, " {fault cause %d pa %014llx gpa %014llx implicit %d write %d}",
+             cause, (unsigned long long)pa, (unsigned long long)gpa, implicit_access, implicit_write);
+  else
+    snprintf(message + used, sizeof(message) - used, " {pa %014llx size %d pbmt %d gpa %014llx implicit %d write %d}",
+             (unsigned long long)pa, size, pbmt, (unsigned long long)gpa, implicit_access, implicit_write);
   return 1;
+}
+
+int ist_model_check(int core, uint64_t va, int access, int priv, uint64_t satp, int status, uint64_t accept,
+                    uint64_t resp, int fault, int cause, uint64_t pa, int size, int pbmt) {
+  return ist_model_check_full(core, va, access, priv, 0, satp, 0, 0, status, accept, resp, fault, cause, pa, size,
+                              pbmt, 0, 0, 0);
 }
 
 const char *ist_model_message(void) { return message; }
@@ -622,6 +1172,8 @@ const char *ist_model_message(void) { return message; }
 
 static uint64_t pool_next = 0x10000000ull;
 static uint64_t pool_limit = 0x20000000ull;
+static uint64_t guest_next = 0x1c000000000ull;
+static uint64_t guest_limit = 0x1c040000000ull;
 
 void ist_pt_set_pool(uint64_t base, uint64_t limit) {
   pool_next = base;
@@ -639,19 +1191,31 @@ uint64_t ist_pt_alloc(uint64_t time) {
   return page;
 }
 
+uint64_t ist_pt_alloc_root(int x4, uint64_t time) {
+  uint64_t root;
+  if (!x4) return ist_pt_alloc(time);
+  pool_next = (pool_next + 0x3fff) & ~0x3fffull;
+  root = ist_pt_alloc(time);
+  ist_pt_alloc(time);
+  ist_pt_alloc(time);
+  ist_pt_alloc(time);
+  return root;
+}
+
+static uint64_t pte_next(uint64_t slot, uint64_t time) {
+  uint64_t pte = ist_mem_peek(slot);
+  if (!(pte & PTE_V) || (pte & (PTE_R | PTE_X))) {
+    uint64_t next = ist_pt_alloc(time);
+    pte = ((next >> 12) << PTE_PPN_SHIFT) | PTE_V;
+    ist_mem_write(slot, pte, time);
+  }
+  return ((pte >> PTE_PPN_SHIFT) & ((1ull << 44) - 1)) << 12;
+}
+
 uint64_t ist_pt_slot(uint64_t root, int levels, uint64_t va, int level, uint64_t time) {
   uint64_t table = root;
   int l;
-  for (l = levels - 1; l > level; l--) {
-    uint64_t slot = table + ((va >> (12 + 9 * l)) & 0x1ff) * 8;
-    uint64_t pte = ist_mem_peek(slot);
-    if (!(pte & PTE_V) || (pte & (PTE_R | PTE_X))) {
-      uint64_t next = ist_pt_alloc(time);
-      pte = ((next >> 12) << PTE_PPN_SHIFT) | PTE_V;
-      ist_mem_write(slot, pte, time);
-    }
-    table = ((pte >> PTE_PPN_SHIFT) & ((1ull << 44) - 1)) << 12;
-  }
+  for (l = levels - 1; l > level; l--) table = pte_next(table + ((va >> (12 + 9 * l)) & 0x1ff) * 8, time);
   return table + ((va >> (12 + 9 * level)) & 0x1ff) * 8;
 }
 
@@ -659,6 +1223,99 @@ uint64_t ist_pt_map(uint64_t root, int levels, uint64_t va, int leaf_level, uint
   uint64_t slot = ist_pt_slot(root, levels, va, leaf_level, time);
   ist_mem_write(slot, pte, time);
   return slot;
+}
+
+static uint64_t g_index(uint64_t gpa, int glevels, int level) {
+  return (gpa >> (12 + 9 * level)) & (level == glevels - 1 ? 0x7ff : 0x1ff);
+}
+
+uint64_t ist_gpt_slot(uint64_t groot, int glevels, uint64_t gpa, int level, uint64_t time) {
+  uint64_t table = groot;
+  int l;
+  for (l = glevels - 1; l > level; l--) table = pte_next(table + g_index(gpa, glevels, l) * 8, time);
+  return table + g_index(gpa, glevels, level) * 8;
+}
+
+uint64_t ist_gpt_map(uint64_t groot, int glevels, uint64_t gpa, int leaf_level, uint64_t pte, uint64_t time) {
+  uint64_t slot = ist_gpt_slot(groot, glevels, gpa, leaf_level, time);
+  ist_mem_write(slot, pte, time);
+  return slot;
+}
+
+// Latest G-stage mapping of a GPA, ignoring permissions; ~0 when unmapped
+uint64_t ist_gpa_to_hpa(uint64_t groot, int glevels, uint64_t gpa) {
+  uint64_t table = groot;
+  int l;
+  if (glevels == 0) return gpa;
+  for (l = glevels - 1; l >= 0; l--) {
+    uint64_t pte = ist_mem_peek(table + g_index(gpa, glevels, l) * 8);
+    uint64_t ppn = (pte >> PTE_PPN_SHIFT) & ((1ull << 44) - 1);
+    if (!(pte & PTE_V)) return ~0ull;
+    if (pte & (PTE_R | PTE_X)) return leaf_addr(ppn, l, level_size(l, pte), gpa) & PA_MASK;
+    table = ppn << 12;
+  }
+  return ~0ull;
+}
+
+void ist_guest_set_pool(uint64_t base, uint64_t limit) {
+  guest_next = base;
+  guest_limit = limit;
+}
+
+uint64_t ist_guest_alloc(uint64_t groot, int glevels, uint64_t time) {
+  uint64_t gpa = guest_next;
+  uint64_t hpa = ist_pt_alloc(time);
+  if (glevels == 0) return hpa;
+  if (guest_next + 4096 > guest_limit) {
+    fprintf(stderr, "ist_model: guest page-table pool exhausted\n");
+    return gpa;
+  }
+  guest_next += 4096;
+  ist_gpt_map(groot, glevels, gpa, 0,
+              ((hpa >> 12) << PTE_PPN_SHIFT) | PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D, time);
+  return gpa;
+}
+
+uint64_t ist_vpt_slot(uint64_t vroot, int vlevels, uint64_t groot, int glevels, uint64_t va, int level, uint64_t time) {
+  uint64_t table = vroot;
+  int l;
+  for (l = vlevels - 1; l >= level; l--) {
+    uint64_t slot_gpa = table + ((va >> (12 + 9 * l)) & 0x1ff) * 8;
+    uint64_t slot = ist_gpa_to_hpa(groot, glevels, slot_gpa);
+    uint64_t pte;
+    if (slot == ~0ull) {
+      fprintf(stderr, "ist_model: VS table at GPA %llx has no G-stage mapping\n", (unsigned long long)slot_gpa);
+      return 0;
+    }
+    if (l == level) return slot;
+    pte = ist_mem_peek(slot);
+    if (!(pte & PTE_V) || (pte & (PTE_R | PTE_X))) {
+      uint64_t next = ist_guest_alloc(groot, glevels, time);
+      pte = ((next >> 12) << PTE_PPN_SHIFT) | PTE_V;
+      ist_mem_write(slot, pte, time);
+    }
+    table = ((pte >> PTE_PPN_SHIFT) & ((1ull << 44) - 1)) << 12;
+  }
+  return 0;
+}
+
+uint64_t ist_vpt_map(uint64_t vroot, int vlevels, uint64_t groot, int glevels, uint64_t va, int leaf_level,
+                     uint64_t pte, uint64_t time) {
+  uint64_t slot = ist_vpt_slot(vroot, vlevels, groot, glevels, va, leaf_level, time);
+  ist_mem_write(slot, pte, time);
+  return slot;
+}
+
+// Guest physical address of the VS-stage table page that holds the PTE of va at level
+uint64_t ist_vpt_table_gpa(uint64_t vroot, int vlevels, uint64_t groot, int glevels, uint64_t va, int level) {
+  uint64_t table = vroot;
+  int l;
+  for (l = vlevels - 1; l > level; l--) {
+    uint64_t slot = ist_gpa_to_hpa(groot, glevels, table + ((va >> (12 + 9 * l)) & 0x1ff) * 8);
+    uint64_t pte = slot == ~0ull ? 0 : ist_mem_peek(slot);
+    table = ((pte >> PTE_PPN_SHIFT) & ((1ull << 44) - 1)) << 12;
+  }
+  return table;
 }
 
 // Clear everything between tests
@@ -692,4 +1349,7 @@ void ist_model_clear(void) {
   fence_list_free(&all_fences);
   pool_next = 0x10000000ull;
   pool_limit = 0x20000000ull;
+  guest_next = 0x1c000000000ull;
+  guest_limit = 0x1c040000000ull;
+  svadu_enabled = 0;
 }

@@ -60,7 +60,19 @@ typedef struct {
   uint64_t pa;
   int size;
   int pbmt;
+  uint64_t gpa;         // guest-page faults only
+  int implicit_access;  // the fault came from a VS-stage table access
+  int implicit_write;   // and that access was an A/D update
 } ist_result_t;
+
+// One hardware A/D update, in the order the walk makes it
+typedef struct {
+  uint64_t addr;  // physical address of the PTE
+  uint64_t old_pte;
+  uint64_t new_pte;
+} ist_ad_update_t;
+
+#define IST_MAX_AD_UPDATES 8
 
 // Model state
 void ist_model_clear(void);
@@ -74,8 +86,11 @@ uint64_t ist_mem_peek(uint64_t addr);
 // Per-core PMP CSR writes, effective two cycles after the write
 void ist_model_pmp_write(int core, int index, int cfg, uint64_t addr, uint64_t time);
 
-// Fences as they complete, and block resets
+// Fences as they complete, and block resets. The H forms take the VMID; without it
+// they cover every VMID. The address of the G forms is the GPA itself.
 void ist_model_fence_done(int core, int insn, int has_addr, uint64_t addr, int has_asid, int asid, uint64_t time);
+void ist_model_fence_done_vmid(int core, int insn, int has_addr, uint64_t addr, int has_asid, int asid, int has_vmid,
+                               int vmid, uint64_t time);
 void ist_model_broadcast_done(int has_addr, uint64_t addr, int has_asid, int asid, uint64_t time);
 void ist_model_block_reset(uint64_t time);
 
@@ -91,11 +106,43 @@ int ist_model_check(int core, uint64_t va, int access, int priv, uint64_t satp, 
                     uint64_t resp, int fault, int cause, uint64_t pa, int size, int pbmt);
 const char *ist_model_message(void);
 
+// The same for requests of either build, with V, vsatp and hgatp and the guest-fault fields
+void ist_model_translate_full(int core, uint64_t va, int access, int priv, int virt, uint64_t satp, uint64_t vsatp,
+                              uint64_t hgatp, int status, uint64_t now, ist_result_t *res);
+void ist_model_expect_full(int core, uint64_t va, int access, int priv, int virt, uint64_t satp, uint64_t vsatp,
+                           uint64_t hgatp, int status, uint64_t now, int *fault, int *cause, uint64_t *pa, int *size,
+                           int *pbmt, uint64_t *gpa, int *implicit_access, int *implicit_write);
+int ist_model_check_full(int core, uint64_t va, int access, int priv, int virt, uint64_t satp, uint64_t vsatp,
+                         uint64_t hgatp, int status, uint64_t accept, uint64_t resp, int fault, int cause, uint64_t pa,
+                         int size, int pbmt, uint64_t gpa, int implicit_access, int implicit_write);
+
+// Hardware A/D updating (Svadu). Off by default, so ADUE reads as clear and Svade
+// applies to every stage. When on, the last exact translation lists its updates in
+// walk order, and ist_model_apply_ad writes them into the memory image.
+void ist_model_set_svadu(int enable);
+int ist_model_ad_count(void);
+void ist_model_ad_get(int index, ist_ad_update_t *update);
+void ist_model_apply_ad(uint64_t time);
+
 // Page-table construction for the tests
 void ist_pt_set_pool(uint64_t base, uint64_t limit);
 uint64_t ist_pt_alloc(uint64_t time);
 uint64_t ist_pt_map(uint64_t root, int levels, uint64_t va, int leaf_level, uint64_t pte, uint64_t time);
 uint64_t ist_pt_slot(uint64_t root, int levels, uint64_t va, int level, uint64_t time);
+
+// G-stage tables (x4 root of 16 KiB) and VS-stage tables that live in guest physical
+// memory. glevels 0 stands for hgatp Bare. VS table pages come from a guest pool and
+// are mapped by 4 KiB G leaves with R, W, U, A and D.
+uint64_t ist_pt_alloc_root(int x4, uint64_t time);
+uint64_t ist_gpt_slot(uint64_t groot, int glevels, uint64_t gpa, int level, uint64_t time);
+uint64_t ist_gpt_map(uint64_t groot, int glevels, uint64_t gpa, int leaf_level, uint64_t pte, uint64_t time);
+uint64_t ist_gpa_to_hpa(uint64_t groot, int glevels, uint64_t gpa);
+void ist_guest_set_pool(uint64_t base, uint64_t limit);
+uint64_t ist_guest_alloc(uint64_t groot, int glevels, uint64_t time);
+uint64_t ist_vpt_slot(uint64_t vroot, int vlevels, uint64_t groot, int glevels, uint64_t va, int level, uint64_t time);
+uint64_t ist_vpt_map(uint64_t vroot, int vlevels, uint64_t groot, int glevels, uint64_t va, int leaf_level,
+                     uint64_t pte, uint64_t time);
+uint64_t ist_vpt_table_gpa(uint64_t vroot, int vlevels, uint64_t groot, int glevels, uint64_t va, int level);
 
 #ifdef __cplusplus
 }
