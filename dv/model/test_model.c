@@ -296,10 +296,483 @@ static void test_ordering(void) {
   expect_check("reset new", 1, 0, va, satp, 1550, 1560, 0, 0, 0x500000ull, SZ_4K);
 }
 
+// Two-stage checks. Expected addresses are composed from the page bases by hand.
+
+#define GSTATUS (ST_M_PBMTE | ST_H_PBMTE)
+#define G_LEAF (PTE_V | PTE_R | PTE_W | PTE_X | PTE_U | PTE_A | PTE_D)
+
+static const uint64_t span_of_size[] = {0x1000ull, 0x10000ull, 0x200000ull, 0x40000000ull, 0x8000000000ull};
+static const int level_of_size[] = {0, 0, 1, 2, 3};
+
+static int v_status = GSTATUS;
+
+static void expect_v(const char *name, uint64_t va, int access, int priv, uint64_t vsatp, uint64_t hgatp, int status,
+                     uint64_t pa, int size, int pbmt) {
+  ist_result_t r;
+  ist_model_translate_full(0, va, access, priv, 1, 0, vsatp, hgatp, status, 1000000, &r);
+  checks++;
+  if (r.fault || r.pa != pa || r.size != size || r.pbmt != pbmt || r.gpa || r.implicit_access || r.implicit_write) {
+    failures++;
+    printf("FAIL %s: fault %d cause %d pa %llx size %d pbmt %d gpa %llx, expected pa %llx size %d pbmt %d\n", name,
+           r.fault, r.cause, (unsigned long long)r.pa, r.size, r.pbmt, (unsigned long long)r.gpa,
+           (unsigned long long)pa, size, pbmt);
+  }
+}
+
+static void expect_vfault(const char *name, uint64_t va, int access, int priv, uint64_t vsatp, uint64_t hgatp,
+                          int status, int cause, uint64_t gpa, int implicit_access, int implicit_write) {
+  ist_result_t r;
+  ist_model_translate_full(0, va, access, priv, 1, 0, vsatp, hgatp, status, 1000000, &r);
+  checks++;
+  if (!r.fault || r.cause != cause || r.pa || r.gpa != gpa || r.implicit_access != implicit_access ||
+      r.implicit_write != implicit_write) {
+    failures++;
+    printf("FAIL %s: fault %d cause %d pa %llx gpa %llx implicit %d write %d, expected cause %d gpa %llx implicit %d "
+           "write %d\n",
+           name, r.fault, r.cause, (unsigned long long)r.pa, (unsigned long long)r.gpa, r.implicit_access,
+           r.implicit_write, cause, (unsigned long long)gpa, implicit_access, implicit_write);
+  }
+}
+
+static void expect_vcheck(const char *name, int want_ok, uint64_t va, uint64_t vsatp, uint64_t hgatp, uint64_t accept,
+                          uint64_t resp, int fault, int cause, uint64_t pa, int size, uint64_t gpa) {
+  int bad = ist_model_check_full(0, va, ACC_LOAD, PRIV_S, 1, 0, vsatp, hgatp, GSTATUS, accept, resp, fault, cause, pa,
+                                 size, 0, gpa, 0, 0);
+  checks++;
+  if (bad == want_ok) {
+    failures++;
+    printf("FAIL %s: check %s, %s\n", name, bad ? "rejected" : "accepted", ist_model_message());
+  }
+}
+
+// A leaf PTE of the given size at a page base
+static uint64_t leaf_of(uint64_t base, int size, uint64_t flags) {
+  uint64_t ppn = base >> 12;
+  if (size == SZ_64K) return pte_of(ppn | 0x8, flags | PTE_N);
+  return pte_of(ppn, flags);
+}
+
+// A G leaf at its page; a NAPOT leaf fills all sixteen slots
+static void g_map(uint64_t groot, int levels, uint64_t gpage, int size, uint64_t base) {
+  int j;
+  if (size != SZ_64K) {
+    ist_gpt_map(groot, levels, gpage, level_of_size[size], leaf_of(base, size, G_LEAF), 0);
+    return;
+  }
+  for (j = 0; j < 16; j++) ist_gpt_map(groot, levels, gpage + (uint64_t)j * 4096, 0, leaf_of(base, size, G_LEAF), 0);
+}
+
+// Every VS leaf size over every G leaf size, for one pair of modes
+static void sizes_for_modes(int levels) {
+  uint64_t groot;
+  uint64_t vroot;
+  uint64_t hgatp;
+  uint64_t vsatp;
+  int top = levels == 4 ? SZ_512G : SZ_1G;
+  uint64_t region = levels == 4 ? 0x8000000000ull : 0x40000000ull;
+  int k = 0;
+  int s;
+  int g;
+
+  ist_model_clear();
+  pmp_open(0, 0);
+  if (levels == 4) ist_guest_set_pool(0x3f00000000000ull, 0x3f00100000000ull);
+  groot = ist_pt_alloc_root(1, 0);
+  hgatp = ((uint64_t)(levels == 4 ? 9 : 8) << 60) | (0x2a5ull << 44) | (groot >> 12);
+  vroot = ist_guest_alloc(groot, levels, 0);
+  vsatp = ((uint64_t)(levels == 4 ? 9 : 8) << 60) | (0x31ull << 44) | (vroot >> 12);
+
+  for (s = SZ_4K; s <= top; s++) {
+    for (g = SZ_4K; g <= top; g++) {
+      char name[64];
+      uint64_t va = (uint64_t)(k + 1) * region;
+      uint64_t gpa_base = (uint64_t)(k + 1) * region;
+      uint64_t hpa_base = (uint64_t)(k + 1) * 0x8000000000ull;
+      uint64_t offset = 0x5a5a5a5a5a5ull & (span_of_size[s] - 1);
+      uint64_t gpa = gpa_base + offset;
+      uint64_t gpage = gpa & ~(span_of_size[g] - 1);
+      uint64_t pa = hpa_base + (gpa & (span_of_size[g] - 1));
+      int eff = s < g ? s : g;
+      ist_vpt_map(vroot, levels, groot, levels, va + offset, level_of_size[s], leaf_of(gpa_base, s, LEAF_RWX), 0);
+      g_map(groot, levels, gpage, g, hpa_base);
+      snprintf(name, sizeof(name), "two-stage sv%d vs %d g %d", levels == 4 ? 48 : 39, s, g);
+      expect_v(name, va + offset, ACC_LOAD, PRIV_S, vsatp, hgatp, v_status, pa, eff, 0);
+      snprintf(name, sizeof(name), "two-stage sv%d vs %d g %d fetch", levels == 4 ? 48 : 39, s, g);
+      expect_v(name, va + offset, ACC_FETCH, PRIV_S, vsatp, hgatp, v_status, pa, eff, 0);
+      k++;
+    }
+  }
+
+  // vsatp Bare: the VA is the GPA
+  for (g = SZ_4K; g <= top; g++) {
+    char name[64];
+    uint64_t gpa = (uint64_t)(k + 1) * region + (0x123456789abull & (span_of_size[g] - 1));
+    uint64_t hpa_base = (uint64_t)(k + 1) * 0x8000000000ull;
+    g_map(groot, levels, gpa & ~(span_of_size[g] - 1), g, hpa_base);
+    snprintf(name, sizeof(name), "vsatp bare sv%dx4 g %d", levels == 4 ? 48 : 39, g);
+    expect_v(name, gpa, ACC_STORE, PRIV_U, 0, hgatp, v_status, hpa_base + (gpa & (span_of_size[g] - 1)), g, 0);
+    k++;
+  }
+
+  // hgatp Bare: the GPA is the physical address
+  for (s = SZ_4K; s <= top; s++) {
+    char name[64];
+    uint64_t root = ist_pt_alloc(0);
+    uint64_t va = (uint64_t)(k + 1) * region + (0x2468ace0246ull & (span_of_size[s] - 1));
+    uint64_t base = (uint64_t)(k + 1) * 0x8000000000ull;
+    uint64_t satp_bare_g = ((uint64_t)(levels == 4 ? 9 : 8) << 60) | (0x31ull << 44) | (root >> 12);
+    ist_pt_map(root, levels, va, level_of_size[s], leaf_of(base, s, LEAF_RWX), 0);
+    snprintf(name, sizeof(name), "hgatp bare sv%d vs %d", levels == 4 ? 48 : 39, s);
+    expect_v(name, va, ACC_LOAD, PRIV_S, satp_bare_g, 0x2a5ull << 44, v_status,
+             base + (va & (span_of_size[s] - 1)), s, 0);
+    k++;
+  }
+
+  // Both Bare
+  expect_v("both bare", 0x12345678ull, ACC_LOAD, PRIV_S, 0, 0, v_status, 0x12345678ull, SZ_4K, 0);
+  expect_vfault("both bare high bits", 0x0100000000000000ull, ACC_STORE, PRIV_S, 0, 0, v_status, 7, 0, 0, 0);
+}
+
+static void test_two_stage_sizes(void) {
+  sizes_for_modes(3);
+  sizes_for_modes(4);
+}
+
+static void test_guest_faults(void) {
+  uint64_t groot;
+  uint64_t vroot;
+  uint64_t hgatp;
+  uint64_t vsatp;
+  uint64_t va;
+  uint64_t gpa;
+  uint64_t table;
+  uint64_t gslot;
+
+  ist_model_clear();
+  pmp_open(0, 0);
+  groot = ist_pt_alloc_root(1, 0);
+  hgatp = (8ull << 60) | (7ull << 44) | (groot >> 12);
+  vroot = ist_guest_alloc(groot, 3, 0);
+  vsatp = (8ull << 60) | (3ull << 44) | (vroot >> 12);
+  checks++;
+  if (vroot != 0x1c000000000ull) {
+    failures++;
+    printf("FAIL guest pool: root at GPA %llx\n", (unsigned long long)vroot);
+  }
+
+  // Final GPA not mapped in the G-stage, reported exactly
+  va = 0x40001234ull;
+  ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x5000, LEAF_RWX), 0);
+  expect_vfault("final gpa unmapped load", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, 0x5000234ull, 0, 0);
+  expect_vfault("final gpa unmapped fetch", va, ACC_FETCH, PRIV_S, vsatp, hgatp, GSTATUS, 20, 0x5000234ull, 0, 0);
+  expect_vfault("final gpa unmapped store", va, ACC_STORE, PRIV_S, vsatp, hgatp, GSTATUS, 23, 0x5000234ull, 0, 0);
+  expect_vfault("final gpa unmapped amo from VU", va, ACC_AMO, PRIV_U, vsatp, hgatp, GSTATUS, 15, 0, 0, 0);
+  expect_vfault("final gpa unmapped hlvx", va, ACC_HLVX, PRIV_S, vsatp, hgatp, GSTATUS, 21, 0x5000234ull, 0, 0);
+
+  // G leaf permissions on the final GPA, all checked as U-mode
+  gslot = ist_gpt_map(groot, 3, 0x5000000ull, 0, pte_of(0x777, G_LEAF & ~PTE_U), 0);
+  expect_vfault("g leaf without U", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, 0x5000234ull, 0, 0);
+  ist_mem_write(gslot, pte_of(0x777, PTE_V | PTE_R | PTE_U | PTE_A | PTE_D), 0);
+  expect_v("g read-only load", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 0x777234ull, SZ_4K, 0);
+  expect_vfault("g read-only store", va, ACC_STORE, PRIV_S, vsatp, hgatp, GSTATUS, 23, 0x5000234ull, 0, 0);
+  expect_vfault("g read-only fetch", va, ACC_FETCH, PRIV_S, vsatp, hgatp, GSTATUS, 20, 0x5000234ull, 0, 0);
+  expect_vfault("g read-only hlvx", va, ACC_HLVX, PRIV_S, vsatp, hgatp, GSTATUS, 21, 0x5000234ull, 0, 0);
+  ist_mem_write(gslot, pte_of(0x777, PTE_V | PTE_X | PTE_U | PTE_A), 0);
+  expect_vfault("g execute-only load", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, 0x5000234ull, 0, 0);
+  expect_v("g execute-only load with mstatus.MXR", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS | ST_MXR, 0x777234ull,
+           SZ_4K, 0);
+  expect_vfault("g execute-only load with vsstatus.MXR", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS | ST_VMXR, 21,
+                0x5000234ull, 0, 0);
+  expect_v("g execute-only hlvx", va, ACC_HLVX, PRIV_S, vsatp, hgatp, GSTATUS, 0x777234ull, SZ_4K, 0);
+  ist_mem_write(gslot, pte_of(0x777, G_LEAF & ~PTE_A), 0);
+  expect_vfault("g leaf A clear", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, 0x5000234ull, 0, 0);
+  ist_mem_write(gslot, pte_of(0x777, G_LEAF & ~PTE_D), 0);
+  expect_v("g leaf D clear load", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 0x777234ull, SZ_4K, 0);
+  expect_vfault("g leaf D clear store", va, ACC_STORE, PRIV_S, vsatp, hgatp, GSTATUS, 23, 0x5000234ull, 0, 0);
+
+  // G-stage encodings
+  ist_mem_write(gslot, pte_of(0x777, G_LEAF) | (1ull << 60), 0);
+  expect_vfault("g reserved bit", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, 0x5000234ull, 0, 0);
+  ist_mem_write(gslot, pte_of(0x777, G_LEAF) | (1ull << PTE_PBMT_SHIFT), 0);
+  expect_vfault("g pbmt without menvcfg.PBMTE", va, ACC_LOAD, PRIV_S, vsatp, hgatp, ST_H_PBMTE, 21, 0x5000234ull, 0,
+                0);
+  expect_v("g pbmt passes", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 0x777234ull, SZ_4K, 1);
+  ist_mem_write(gslot, pte_of(0x777, G_LEAF) | (3ull << PTE_PBMT_SHIFT), 0);
+  expect_vfault("g pbmt 3", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, 0x5000234ull, 0, 0);
+  ist_mem_write(gslot, pte_of(0x774, G_LEAF | PTE_N), 0);
+  expect_vfault("g napot bad ppn", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, 0x5000234ull, 0, 0);
+  ist_mem_write(gslot, pte_of(0x778, G_LEAF | PTE_N), 0);
+  expect_v("g napot", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 0x770234ull, SZ_4K, 0);
+  ist_mem_write(gslot, 0, 0);
+  ist_mem_write(ist_gpt_slot(groot, 3, 0x5000000ull, 1, 0), pte_of(0x1001, G_LEAF), 0);
+  expect_vfault("g misaligned 2m", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, 0x5000234ull, 0, 0);
+  ist_mem_write(ist_gpt_slot(groot, 3, 0x5000000ull, 1, 0), pte_of(0x1000, G_LEAF), 0);
+  expect_v("g 2m", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 0x1000234ull, SZ_4K, 0);
+  ist_mem_write(ist_gpt_slot(groot, 3, 0x5000000ull, 2, 0), pte_of(ist_pt_alloc(0) >> 12, PTE_V | PTE_A), 0);
+  expect_vfault("g nonleaf A", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, 0x5000234ull, 0, 0);
+
+  // VS-stage faults come before the G-stage of the final GPA
+  ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x5000, LEAF_RWX & ~PTE_V), 0);
+  expect_vfault("vs invalid before g", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 13, 0, 0, 0);
+  ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x5000, LEAF_RWX & ~PTE_A), 0);
+  expect_vfault("vs A clear before g", va, ACC_STORE, PRIV_S, vsatp, hgatp, GSTATUS, 15, 0, 0, 0);
+
+  // GPA wider than Sv39x4 allows
+  ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x20000005ull, LEAF_RWX), 0);
+  expect_vfault("gpa bit 41", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, 0x20000005234ull, 0, 0);
+  ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x10000005ull, LEAF_RWX), 0);
+  ist_gpt_map(groot, 3, 0x10000005000ull, 0, pte_of(0x999, G_LEAF), 0);
+  expect_v("gpa bit 40 uses the wide root", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 0x999234ull, SZ_4K, 0);
+  expect_vfault("vsatp bare gpa bit 41", 0x20000000010ull, ACC_LOAD, PRIV_S, 0, hgatp, GSTATUS, 21, 0x20000000010ull,
+                0, 0);
+  expect_v("vsatp bare gpa bit 40", 0x10000005678ull, ACC_FETCH, PRIV_S, 0, hgatp, GSTATUS, 0x999678ull, SZ_4K, 0);
+
+  // Implicit accesses: the root table page itself
+  ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x10000005ull, LEAF_RWX), 0);
+  gslot = ist_gpt_slot(groot, 3, vroot, 0, 0);
+  gpa = vroot + ((va >> 30) & 0x1ff) * 8;
+  ist_mem_write(gslot, 0, 0);
+  expect_vfault("root table unmapped", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, gpa, 1, 0);
+  expect_vfault("root table unmapped fetch", va, ACC_FETCH, PRIV_S, vsatp, hgatp, GSTATUS, 20, gpa, 1, 0);
+  expect_vfault("root table unmapped store", va, ACC_STORE, PRIV_S, vsatp, hgatp, GSTATUS, 23, gpa, 1, 0);
+  ist_mem_write(gslot, pte_of(0x10000, PTE_V | PTE_X | PTE_U | PTE_A), 0);
+  expect_vfault("root table execute-only", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, gpa, 1, 0);
+  expect_vfault("root table execute-only with MXR", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS | ST_MXR, 21, gpa, 1,
+                0);
+  table = ist_pt_alloc(0);
+  ist_mem_write(gslot, pte_of(table >> 12, G_LEAF & ~PTE_U), 0);
+  expect_vfault("root table without U", va, ACC_HLVX, PRIV_S, vsatp, hgatp, GSTATUS, 21, gpa, 1, 0);
+
+  // A read-only table page is enough for reads, and its A bit matters
+  ist_model_clear();
+  pmp_open(0, 0);
+  groot = ist_pt_alloc_root(1, 0);
+  hgatp = (8ull << 60) | (7ull << 44) | (groot >> 12);
+  vroot = ist_guest_alloc(groot, 3, 0);
+  vsatp = (8ull << 60) | (3ull << 44) | (vroot >> 12);
+  va = 0x7fff0000ull;
+  ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x6000, LEAF_RWX), 0);
+  ist_gpt_map(groot, 3, 0x6000000ull, 0, pte_of(0x888, G_LEAF), 0);
+  expect_v("walk through guest tables", va, ACC_STORE, PRIV_S, vsatp, hgatp, GSTATUS, 0x888000ull, SZ_4K, 0);
+  table = ist_vpt_table_gpa(vroot, 3, groot, 3, va, 0);
+  gslot = ist_gpt_slot(groot, 3, table, 0, 0);
+  ist_mem_write(gslot, ist_mem_peek(gslot) & ~(PTE_W | PTE_D), 0);
+  expect_v("read-only leaf table page", va, ACC_STORE, PRIV_S, vsatp, hgatp, GSTATUS, 0x888000ull, SZ_4K, 0);
+  ist_mem_write(gslot, ist_mem_peek(gslot) & ~PTE_A, 0);
+  gpa = table + ((va >> 12) & 0x1ff) * 8;
+  expect_vfault("leaf table page A clear", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, gpa, 1, 0);
+  ist_mem_write(gslot, 0, 0);
+  expect_vfault("leaf table page unmapped", va, ACC_STORE, PRIV_U, vsatp, hgatp, GSTATUS, 23, gpa, 1, 0);
+
+  // PMP denies a G-stage table read: an access fault, without a GPA
+  ist_model_pmp_write(0, 0, 0x08 | 1, groot >> 2, 0);
+  ist_model_pmp_write(0, 1, 0x08 | 0, (groot + 0x4000) >> 2, 0);
+  ist_model_pmp_write(0, 2, 0x18 | 1, (1ull << 54) - 1, 0);
+  expect_vfault("pmp on g root", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 5, 0, 0, 0);
+
+  // SUM and MXR of the guest
+  ist_model_clear();
+  pmp_open(0, 0);
+  groot = ist_pt_alloc_root(1, 0);
+  hgatp = (8ull << 60) | (7ull << 44) | (groot >> 12);
+  vroot = ist_guest_alloc(groot, 3, 0);
+  vsatp = (8ull << 60) | (3ull << 44) | (vroot >> 12);
+  ist_gpt_map(groot, 3, 0x7000000ull, 1, pte_of(0x200, G_LEAF), 0);
+  ist_vpt_map(vroot, 3, groot, 3, 0x1000ull, 0, pte_of(0x7000, LEAF_RWX | PTE_U), 0);
+  expect_vfault("vs U page, HS SUM only", 0x1000ull, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS | ST_SUM, 13, 0, 0, 0);
+  expect_v("vs U page, vsstatus.SUM", 0x1000ull, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS | ST_VSUM, 0x200000ull, SZ_4K,
+           0);
+  expect_v("vs U page from VU", 0x1000ull, ACC_LOAD, PRIV_U, vsatp, hgatp, GSTATUS, 0x200000ull, SZ_4K, 0);
+  ist_vpt_map(vroot, 3, groot, 3, 0x2000ull, 0, pte_of(0x7001, PTE_V | PTE_X | PTE_A), 0);
+  expect_vfault("vs execute-only", 0x2000ull, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 13, 0, 0, 0);
+  expect_v("vs execute-only with vsstatus.MXR", 0x2000ull, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS | ST_VMXR,
+           0x201000ull, SZ_4K, 0);
+  expect_v("vs execute-only with mstatus.MXR", 0x2000ull, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS | ST_MXR,
+           0x201000ull, SZ_4K, 0);
+
+  // PBMT of both stages, VS first, with henvcfg.PBMTE for the VS-stage
+  ist_vpt_map(vroot, 3, groot, 3, 0x3000ull, 0, pte_of(0x7002, LEAF_RWX) | (2ull << PTE_PBMT_SHIFT), 0);
+  expect_v("vs pbmt", 0x3000ull, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 0x202000ull, SZ_4K, 2);
+  expect_vfault("vs pbmt without henvcfg.PBMTE", 0x3000ull, ACC_LOAD, PRIV_S, vsatp, hgatp, ST_M_PBMTE, 13, 0, 0, 0);
+  ist_gpt_map(groot, 3, 0x7200000ull, 1, pte_of(0x400, G_LEAF) | (1ull << PTE_PBMT_SHIFT), 0);
+  ist_vpt_map(vroot, 3, groot, 3, 0x4000ull, 0, pte_of(0x7203, LEAF_RWX), 0);
+  expect_v("g pbmt under vs zero", 0x4000ull, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 0x403000ull, SZ_4K, 1);
+  ist_vpt_map(vroot, 3, groot, 3, 0x5000ull, 0, pte_of(0x7204, LEAF_RWX) | (2ull << PTE_PBMT_SHIFT), 0);
+  expect_v("vs pbmt overrides g", 0x5000ull, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 0x404000ull, SZ_4K, 2);
+  expect_v("g pbmt with vs pbmt off", 0x4000ull, ACC_LOAD, PRIV_S, vsatp, hgatp, ST_M_PBMTE, 0x403000ull, SZ_4K, 1);
+
+  // Sv48x4 width
+  ist_model_clear();
+  pmp_open(0, 0);
+  groot = ist_pt_alloc_root(1, 0);
+  hgatp = (9ull << 60) | (7ull << 44) | (groot >> 12);
+  ist_gpt_map(groot, 4, 0x3000000000000ull, 3, pte_of(0x8000000, G_LEAF), 0);
+  expect_v("sv48x4 gpa bit 49", 0x3000000001234ull, ACC_LOAD, PRIV_S, 0, hgatp, GSTATUS, 0x8000001234ull, SZ_512G,
+           0);
+  expect_vfault("sv48x4 gpa bit 50", 0x4000000001234ull, ACC_LOAD, PRIV_S, 0, hgatp, GSTATUS, 21, 0x4000000001234ull,
+                0, 0);
+}
+
+// Svadu order: each G leaf of a VS table page gets A as it is used, the G leaf of the
+// leaf's table page gets D, then the VS leaf, then the G leaf of the final GPA
+static void test_svadu_order(void) {
+  uint64_t groot;
+  uint64_t vroot;
+  uint64_t hgatp;
+  uint64_t vsatp;
+  uint64_t va = 0x80123000ull;
+  uint64_t gleaf[3];
+  uint64_t vleaf;
+  uint64_t fleaf;
+  uint64_t expect_addr[6];
+  int status = GSTATUS | ST_M_ADUE | ST_H_ADUE;
+  ist_ad_update_t u;
+  int i;
+
+  ist_model_clear();
+  ist_model_pmp_write(0, 0, 0x18 | 3, (1ull << 54) - 1, 0);
+  groot = ist_pt_alloc_root(1, 0);
+  hgatp = (8ull << 60) | (9ull << 44) | (groot >> 12);
+  vroot = ist_guest_alloc(groot, 3, 0);
+  vsatp = (8ull << 60) | (4ull << 44) | (vroot >> 12);
+  vleaf = ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x9000, PTE_V | PTE_R | PTE_W), 0);
+  fleaf = ist_gpt_map(groot, 3, 0x9000000ull, 0, pte_of(0xabc, PTE_V | PTE_R | PTE_W | PTE_U), 0);
+  for (i = 0; i < 3; i++) {
+    uint64_t table = ist_vpt_table_gpa(vroot, 3, groot, 3, va, 2 - i);
+    gleaf[i] = ist_gpt_slot(groot, 3, table, 0, 0);
+    ist_mem_write(gleaf[i], ist_mem_peek(gleaf[i]) & ~(PTE_A | PTE_D), 0);
+  }
+
+  // Svade first: the G leaf of the root table page has A clear
+  expect_vfault("svade table page A", va, ACC_STORE, PRIV_S, vsatp, hgatp, status, 23, vroot + 2 * 8, 1, 0);
+
+  ist_model_set_svadu(1);
+  expect_v("svadu store", va, ACC_STORE, PRIV_S, vsatp, hgatp, status, 0xabc000ull, SZ_4K, 0);
+  expect_addr[0] = gleaf[0];
+  expect_addr[1] = gleaf[1];
+  expect_addr[2] = gleaf[2];
+  expect_addr[3] = gleaf[2];
+  expect_addr[4] = vleaf;
+  expect_addr[5] = fleaf;
+  checks++;
+  if (ist_model_ad_count() != 6) {
+    failures++;
+    printf("FAIL svadu order: %d updates, expected 6\n", ist_model_ad_count());
+  }
+  for (i = 0; i < 6 && i < ist_model_ad_count(); i++) {
+    ist_model_ad_get(i, &u);
+    checks++;
+    if (u.addr != expect_addr[i]) {
+      failures++;
+      printf("FAIL svadu order: update %d at %llx, expected %llx\n", i, (unsigned long long)u.addr,
+             (unsigned long long)expect_addr[i]);
+    }
+  }
+  ist_model_ad_get(3, &u);
+  checks++;
+  if ((u.new_pte & (PTE_A | PTE_D)) != (PTE_A | PTE_D) || (u.old_pte & PTE_D)) {
+    failures++;
+    printf("FAIL svadu order: table page D update %llx to %llx\n", (unsigned long long)u.old_pte,
+           (unsigned long long)u.new_pte);
+  }
+  ist_model_ad_get(4, &u);
+  checks++;
+  if (u.new_pte != (pte_of(0x9000, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D))) {
+    failures++;
+    printf("FAIL svadu order: VS leaf update to %llx\n", (unsigned long long)u.new_pte);
+  }
+  ist_model_apply_ad(10);
+  expect_v("svadu after updates", va, ACC_STORE, PRIV_S, vsatp, hgatp, status, 0xabc000ull, SZ_4K, 0);
+  checks++;
+  if (ist_model_ad_count() != 0) {
+    failures++;
+    printf("FAIL svadu: %d updates after they were written\n", ist_model_ad_count());
+  }
+
+  // A read-only table page stops the VS leaf update as an implicit write
+  ist_mem_write(vleaf, pte_of(0x9000, PTE_V | PTE_R | PTE_W | PTE_A), 20);
+  ist_mem_write(gleaf[2], ist_mem_peek(gleaf[2]) & ~PTE_W, 20);
+  expect_vfault("svadu read-only table page", va, ACC_STORE, PRIV_S, vsatp, hgatp, status, 23,
+                ist_vpt_table_gpa(vroot, 3, groot, 3, va, 0) + ((va >> 12) & 0x1ff) * 8, 1, 1);
+  expect_v("svadu read-only table page load", va, ACC_LOAD, PRIV_S, vsatp, hgatp, status, 0xabc000ull, SZ_4K, 0);
+
+  // Only menvcfg.ADUE: G-stage updated, VS-stage Svade
+  ist_mem_write(vleaf, pte_of(0x9000, PTE_V | PTE_R | PTE_W), 30);
+  expect_vfault("g-only svadu", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS | ST_M_ADUE, 13, 0, 0, 0);
+  ist_model_set_svadu(0);
+}
+
+// Fences of the two stages, each covering its own items
+static void test_two_stage_fences(void) {
+  uint64_t groot;
+  uint64_t vroot;
+  uint64_t hgatp;
+  uint64_t vsatp;
+  uint64_t va = 0x123000ull;
+  uint64_t vleaf;
+  uint64_t gleaf;
+
+  ist_model_clear();
+  pmp_open(0, 0);
+  groot = ist_pt_alloc_root(1, 0);
+  hgatp = (8ull << 60) | (5ull << 44) | (groot >> 12);
+  vroot = ist_guest_alloc(groot, 3, 0);
+  vsatp = (8ull << 60) | (6ull << 44) | (vroot >> 12);
+  vleaf = ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x3000, LEAF_RWX), 0);
+  gleaf = ist_gpt_map(groot, 3, 0x3000000ull, 0, pte_of(0x100, G_LEAF), 0);
+  ist_gpt_map(groot, 3, 0x4000000ull, 0, pte_of(0x200, G_LEAF), 0);
+
+  // VS leaf change: HFENCE.VVMA of the VMID, never HFENCE.GVMA or SFENCE.VMA
+  ist_mem_write(vleaf, pte_of(0x4000, LEAF_RWX), 100);
+  ist_model_fence_done_vmid(0, FI_HFENCE_GVMA, 0, 0, 0, 0, 0, 0, 110);
+  ist_model_fence_done_vmid(0, FI_SFENCE_VMA, 0, 0, 0, 0, 0, 0, 120);
+  ist_model_fence_done_vmid(0, FI_HFENCE_VVMA, 1, va, 1, 6, 1, 4, 130);
+  expect_vcheck("vs old after other fences", 1, va, vsatp, hgatp, 150, 160, 0, 0, 0x100000ull, SZ_4K, 0);
+  ist_model_fence_done_vmid(0, FI_HFENCE_VVMA, 1, va, 1, 6, 1, 5, 200);
+  expect_vcheck("vs old after vvma", 0, va, vsatp, hgatp, 250, 260, 0, 0, 0x100000ull, SZ_4K, 0);
+  expect_vcheck("vs new after vvma", 1, va, vsatp, hgatp, 250, 260, 0, 0, 0x200000ull, SZ_4K, 0);
+
+  // G leaf change: HFENCE.GVMA of the GPA itself
+  ist_mem_write(ist_gpt_slot(groot, 3, 0x4000000ull, 0, 0), pte_of(0x300, G_LEAF), 300);
+  ist_model_fence_done_vmid(0, FI_HFENCE_VVMA, 0, 0, 0, 0, 0, 0, 310);
+  ist_model_fence_done_vmid(0, FI_HFENCE_GVMA, 1, 0x3000000ull, 0, 0, 1, 5, 320);
+  ist_model_fence_done_vmid(0, FI_HFENCE_GVMA, 1, 0x4000000ull, 0, 0, 1, 6, 330);
+  expect_vcheck("g old after other fences", 1, va, vsatp, hgatp, 350, 360, 0, 0, 0x200000ull, SZ_4K, 0);
+  ist_model_fence_done_vmid(0, FI_HFENCE_GVMA, 1, 0x4000000ull, 0, 0, 1, 5, 400);
+  expect_vcheck("g old after gvma", 0, va, vsatp, hgatp, 450, 460, 0, 0, 0x200000ull, SZ_4K, 0);
+  expect_vcheck("g new after gvma", 1, va, vsatp, hgatp, 450, 460, 0, 0, 0x300000ull, SZ_4K, 0);
+
+  // A G leaf removed, with HINVAL.GVMA queued until SFENCE.INVAL.IR
+  ist_mem_write(ist_gpt_slot(groot, 3, 0x4000000ull, 0, 0), 0, 500);
+  ist_model_fence_done_vmid(0, FI_HINVAL_GVMA, 1, 0x4000000ull, 0, 0, 1, 5, 510);
+  expect_vcheck("hinval queued", 1, va, vsatp, hgatp, 550, 560, 0, 0, 0x300000ull, SZ_4K, 0);
+  expect_vcheck("hinval queued fault", 1, va, vsatp, hgatp, 550, 560, 1, 21, 0, 0, 0x4000000ull);
+  ist_model_fence_done_vmid(0, FI_SFENCE_INVAL_IR, 0, 0, 0, 0, 0, 0, 600);
+  expect_vcheck("hinval done", 0, va, vsatp, hgatp, 650, 660, 0, 0, 0x300000ull, SZ_4K, 0);
+  expect_vcheck("hinval done fault", 1, va, vsatp, hgatp, 650, 660, 1, 21, 0, 0, 0x4000000ull);
+  expect_vcheck("guest fault needs its gpa", 0, va, vsatp, hgatp, 650, 660, 1, 21, 0, 0, 0);
+
+  // PMP for guests resynchronizes with HFENCE.GVMA x0, x0 only
+  ist_mem_write(ist_gpt_slot(groot, 3, 0x4000000ull, 0, 0), pte_of(0x300, G_LEAF), 700);
+  ist_model_fence_done_vmid(0, FI_HFENCE_GVMA, 0, 0, 0, 0, 0, 0, 710);
+  ist_model_pmp_write(0, 0, 0, 0, 800);
+  ist_model_fence_done_vmid(0, FI_SFENCE_VMA, 0, 0, 0, 0, 0, 0, 810);
+  ist_model_fence_done_vmid(0, FI_HFENCE_GVMA, 0, 0, 0, 0, 1, 5, 820);
+  expect_vcheck("pmp old after sfence and vmid gvma", 1, va, vsatp, hgatp, 850, 860, 0, 0, 0x300000ull, SZ_4K, 0);
+  ist_model_fence_done_vmid(0, FI_HFENCE_GVMA, 0, 0, 0, 0, 0, 0, 900);
+  expect_vcheck("pmp old after full gvma", 0, va, vsatp, hgatp, 950, 960, 0, 0, 0x300000ull, SZ_4K, 0);
+  expect_vcheck("pmp denial after full gvma", 1, va, vsatp, hgatp, 950, 960, 1, 5, 0, 0, 0);
+  (void)gleaf;
+}
+
 int main(void) {
   test_sizes();
   test_faults();
   test_ordering();
+  test_two_stage_sizes();
+  test_guest_faults();
+  test_svadu_order();
+  test_two_stage_fences();
   printf("%d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
 }
