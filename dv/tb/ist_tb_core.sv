@@ -88,6 +88,27 @@ module ist_tb_core
     return options[$urandom_range(options.size()-1)];
   endfunction
 
+  // V=1 request to one of the core's guest pieces, from VS-mode or VU-mode
+  function automatic ist_core_req_t random_guest_request();
+    ist_core_req_t   req;
+    guest_piece_t    piece;
+    longint unsigned offset;
+    core_cfg_t       cfg;
+    cfg = core_cfg[CORE];
+    piece = guest_pieces[CORE][$urandom_range(guest_pieces[CORE].size() - 1)];
+    offset = {$urandom, $urandom};
+    req = '0;
+    req.va = piece.va + (offset & (piece.span - 1) & ~64'h7);
+    req.access = random_access(cfg.access_mix);
+    req.priv = $urandom_range(99) < cfg.user_pct ? PRIV_U : PRIV_S;
+    req.virt = 1'b1;
+    req.satp = cfg.satp;
+    req.vsatp = piece.vsatp;
+    req.hgatp = piece.hgatp;
+    req.status = (cfg.status & ~cfg.status_random) | (8'($urandom) & cfg.status_random);
+    return req;
+  endfunction
+
   function automatic ist_core_req_t random_request();
     ist_core_req_t   req;
     int              index;
@@ -97,6 +118,8 @@ module ist_tb_core
     int              roll;
     core_cfg_t       cfg;
     cfg   = core_cfg[CORE];
+    if (guest_pieces[CORE].size() > 0 && (pages[CORE].size() == 0 || $urandom_range(99) < cfg.virt_pct))
+      return random_guest_request();
     count = pages[CORE].size();
     if (cfg.cyclic) begin
       index  = cursor % count;
@@ -119,6 +142,10 @@ module ist_tb_core
     return req;
   endfunction
 
+  function automatic longint unsigned rand_offset();
+    return {$urandom, $urandom};
+  endfunction
+
   function automatic ist_core_fence_t random_fence();
     ist_core_fence_t f;
     int              kinds [$];
@@ -134,6 +161,23 @@ module ist_tb_core
     f.asid = $urandom_range(3) == 0 ? 16'($urandom) : core_cfg[CORE].satp[59:44];
     f.has_vmid = $urandom_range(1) == 1;
     f.vmid = 14'($urandom);
+
+    // The H forms name the core's guests: a guest VA for the VVMA forms, a GPA for the GVMA forms
+    if ((f.insn == FI_HFENCE_VVMA || f.insn == FI_HINVAL_VVMA) && guest_pieces[CORE].size() > 0) begin
+      guest_piece_t piece;
+      piece = guest_pieces[CORE][$urandom_range(guest_pieces[CORE].size() - 1)];
+      f.has_addr = $urandom_range(3) != 0;
+      f.addr = piece.va + (rand_offset() & (piece.span - 1) & ~64'hfff);
+      if ($urandom_range(3) != 0) f.asid = piece.vsatp[59:44];
+      if ($urandom_range(3) != 0) f.vmid = piece.hgatp[57:44];
+    end
+    if ((f.insn == FI_HFENCE_GVMA || f.insn == FI_HINVAL_GVMA) && guest_gpas[CORE].size() > 0) begin
+      guest_gpa_t target;
+      target = guest_gpas[CORE][$urandom_range(guest_gpas[CORE].size() - 1)];
+      f.has_addr = $urandom_range(3) != 0;
+      f.addr = target.gpa + (rand_offset() & (target.span - 1) & ~64'hfff);
+      if ($urandom_range(3) != 0) f.vmid = 14'(target.vmid);
+    end
     return f;
   endfunction
 
@@ -173,12 +217,15 @@ module ist_tb_core
           int            bad;
           req = held[t];
           latency = int'(now - accepted_at[t]);
-          bad = ist_model_check(
+          bad = ist_model_check_full(
             CORE,
             req.va,
             int'(req.access),
             int'(req.priv),
+            int'(req.virt),
             req.satp,
+            req.vsatp,
+            req.hgatp,
             int'(req.status),
             accepted_at[t],
             now,
@@ -186,7 +233,10 @@ module ist_tb_core
             int'(i_rsp.cause),
             64'(i_rsp.pa),
             int'(i_rsp.size),
-            int'(i_rsp.pbmt)
+            int'(i_rsp.pbmt),
+            64'(i_rsp.gpa),
+            int'(i_rsp.implicit_access),
+            int'(i_rsp.implicit_write)
           );
           checked++;
           if (bad != 0 && allow_watchdog && i_rsp.fault && i_rsp.pa == '0 && i_rsp.cause == ist_access_cause(
@@ -200,8 +250,8 @@ module ist_tb_core
                 $sformatf(
                 "core %0d tag %0d accepted %0d latency %0d: %s", CORE, t, accepted_at[t], latency, ist_model_message()
                 ));
-          if (i_rsp.gpa != '0 || i_rsp.implicit_access || i_rsp.implicit_write)
-            tb_error($sformatf("core %0d tag %0d: guest fields not zero in the native build", CORE, t));
+          if (!req.virt && (i_rsp.gpa != '0 || i_rsp.implicit_access || i_rsp.implicit_write))
+            tb_error($sformatf("core %0d tag %0d: guest fields not zero for a V=0 request", CORE, t));
           if (latency < 2) tb_error($sformatf("core %0d tag %0d: answered after %0d cycles", CORE, t, latency));
           core_stats[CORE].responses++;
           core_stats[CORE].latency_sum += latency;
@@ -263,7 +313,8 @@ module ist_tb_core
           latency = int'(now - fence_accepted_at.pop_front());
           core_stats[CORE].fence_latency_sum += latency;
           if (latency > core_stats[CORE].fence_latency_max) core_stats[CORE].fence_latency_max = latency;
-          ist_model_fence_done(CORE, int'(f.insn), int'(f.has_addr), f.addr, int'(f.has_asid), int'(f.asid), now);
+          ist_model_fence_done_vmid(CORE, int'(f.insn), int'(f.has_addr), f.addr, int'(f.has_asid), int'(f.asid),
+                                    int'(f.has_vmid), int'(f.vmid), now);
           core_stats[CORE].fences_done++;
           core_stats[CORE].fence_kinds[f.insn]++;
           if (is_blocking(f.insn)) blocking_open = 1'b0;
@@ -366,7 +417,8 @@ module ist_tb_core
         end else if (directed_req[CORE].size() > 0) begin
           next = directed_req[CORE].pop_front();
           have = 1'b1;
-        end else if (core_cfg[CORE].traffic && pages[CORE].size() > 0 && $urandom_range(99) < core_cfg[CORE].rate) begin
+        end else if (core_cfg[CORE].traffic && (pages[CORE].size() > 0 || guest_pieces[CORE].size() > 0) &&
+                     $urandom_range(99) < core_cfg[CORE].rate) begin
           next = random_request();
           have = 1'b1;
         end

@@ -102,6 +102,117 @@ package ist_tb_pkg;
     longint unsigned time_now
   );
 
+  // Two-stage translation in the model, and guest page tables
+  import "DPI-C" function int ist_model_check_full(
+    int core,
+    longint unsigned va,
+    int access,
+    int priv,
+    int virt,
+    longint unsigned satp,
+    longint unsigned vsatp,
+    longint unsigned hgatp,
+    int status,
+    longint unsigned accept,
+    longint unsigned resp,
+    int fault,
+    int cause,
+    longint unsigned pa,
+    int size,
+    int pbmt,
+    longint unsigned gpa,
+    int implicit_access,
+    int implicit_write
+  );
+  import "DPI-C" function void ist_model_expect_full(
+    int core,
+    longint unsigned va,
+    int access,
+    int priv,
+    int virt,
+    longint unsigned satp,
+    longint unsigned vsatp,
+    longint unsigned hgatp,
+    int status,
+    longint unsigned time_now,
+    output int fault,
+    output int cause,
+    output longint unsigned pa,
+    output int size,
+    output int pbmt,
+    output longint unsigned gpa,
+    output int implicit_access,
+    output int implicit_write
+  );
+  import "DPI-C" function void ist_model_fence_done_vmid(
+    int core,
+    int insn,
+    int has_addr,
+    longint unsigned addr,
+    int has_asid,
+    int asid,
+    int has_vmid,
+    int vmid,
+    longint unsigned time_now
+  );
+  import "DPI-C" function void ist_model_set_svadu(int enable);
+  import "DPI-C" function longint unsigned ist_pt_alloc_root(
+    int x4,
+    longint unsigned time_now
+  );
+  import "DPI-C" function longint unsigned ist_gpt_slot(
+    longint unsigned groot,
+    int glevels,
+    longint unsigned gpa,
+    int level,
+    longint unsigned time_now
+  );
+  import "DPI-C" function longint unsigned ist_gpt_map(
+    longint unsigned groot,
+    int glevels,
+    longint unsigned gpa,
+    int leaf_level,
+    longint unsigned pte,
+    longint unsigned time_now
+  );
+  import "DPI-C" function longint unsigned ist_gpa_to_hpa(
+    longint unsigned groot,
+    int glevels,
+    longint unsigned gpa
+  );
+  import "DPI-C" function longint unsigned ist_guest_alloc(
+    longint unsigned groot,
+    int glevels,
+    longint unsigned time_now
+  );
+  import "DPI-C" function longint unsigned ist_vpt_slot(
+    longint unsigned vroot,
+    int vlevels,
+    longint unsigned groot,
+    int glevels,
+    longint unsigned va,
+    int level,
+    longint unsigned time_now
+  );
+  import "DPI-C" function longint unsigned ist_vpt_map(
+    longint unsigned vroot,
+    int vlevels,
+    longint unsigned groot,
+    int glevels,
+    longint unsigned va,
+    int leaf_level,
+    longint unsigned pte,
+    longint unsigned time_now
+  );
+  import "DPI-C" function longint unsigned ist_vpt_table_gpa(
+    longint unsigned vroot,
+    int vlevels,
+    longint unsigned groot,
+    int glevels,
+    longint unsigned va,
+    int level
+  );
+
   // Bounds from the interface specification
   localparam int unsigned ANSWER_BOUND = 20000;
   localparam int unsigned MEM_LATENCY = 40;
@@ -135,6 +246,7 @@ package ist_tb_pkg;
     int              fence_mix;      // one bit per ist_fence_insn_e
     bit              reissue;        // reissue abandoned requests after a reset
     bit              log_responses;
+    int              virt_pct;       // percent of random requests with V=1, from guest_pieces
   } core_cfg_t;
 
   typedef struct {
@@ -165,6 +277,24 @@ package ist_tb_pkg;
   core_cfg_t core_cfg[8];
   core_stats_t core_stats[8];
   longint unsigned pages[8][$];
+
+  // Guest pages that a core's V=1 traffic touches, each with its own context, and the
+  // GPAs that its random HFENCE.GVMA names
+  typedef struct {
+    longint unsigned va;
+    longint unsigned span;
+    longint unsigned vsatp;
+    longint unsigned hgatp;
+  } guest_piece_t;
+
+  typedef struct {
+    longint unsigned gpa;
+    longint unsigned span;
+    int              vmid;
+  } guest_gpa_t;
+
+  guest_piece_t guest_pieces[8][$];
+  guest_gpa_t guest_gpas[8][$];
   longint unsigned page_span[8][$];
   ist_pkg::ist_core_req_t directed_req[8][$];
   ist_pkg::ist_core_fence_t directed_fence[8][$];

@@ -424,6 +424,7 @@ endtask
 `include "ist_tb_tests_basic.svh"
 `include "ist_tb_tests_stress.svh"
 `include "ist_tb_tests_ras.svh"
+`include "ist_tb_tests_full.svh"
 
 // Test selection
 
@@ -463,7 +464,11 @@ initial begin
     "perf_latency": test_perf_latency();
     "perf_tput_4k": test_perf_tput(0);
     "perf_tput_mix": test_perf_tput(1);
-    default: tb_error($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_full_test(name, found);
+      if (!found) tb_error($sformatf("unknown test %s", name));
+    end
   endcase
   total = total_responses();
   $display("responses %0d, checks %0d, AXI reads %0d, APB transfers %0d", total, checked, u_axi.reads, u_apb.transfers);

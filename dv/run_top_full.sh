@@ -1,0 +1,86 @@
+#!/usr/bin/env bash
+# Build the full-build testbench once and run the two-stage tests on fixed seeds.
+# Usage: dv/run_top_full.sh [TEST:SEED ...]   (default: the full list below)
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$root/build/top_full
+logs=$build/logs
+jobs=${JOBS:-4}
+mkdir -p "$logs" "$root/build/model_c"
+
+default_tests=(
+  two_stage_smoke:1 two_stage_sizes:1 two_stage_sizes:2 guest_faults:1
+  two_stage_random:1 two_stage_random:2 two_stage_random:3 r1_merge:1 r1_merge:2
+  split_superpage:1 split_superpage:2 smoke:1 random:1
+)
+if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
+
+passed=0
+failed=0
+record() {
+  if [ "$2" = pass ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+  if [ "$2" = pass ]; then echo "PASS $1"; else echo "FAIL $1"; fi
+}
+
+# Reference model unit tests, two-stage checks included
+if gcc -O2 -Wall -Wextra -o "$root/build/model_c/test_model" "$root/dv/model/test_model.c" \
+  "$root/dv/model/ist_model.c" >"$logs/model_unit.log" 2>&1 &&
+  "$root/build/model_c/test_model" >>"$logs/model_unit.log" 2>&1; then
+  record model_unit pass
+else
+  record model_unit fail
+fi
+
+tb_files=(
+  "$root/dv/tb/ist_tb_pkg.sv" "$root/dv/tb/ist_tb_core.sv" "$root/dv/tb/ist_tb_axi.sv"
+  "$root/dv/tb/ist_tb_apb.sv"
+)
+vflags=(--binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style
+  --x-assign unique --x-initial unique -j 4 -I"$root/dv/tb"
+  -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+
+# One shared build of the full configuration (SKIP_BUILD=1 reuses the last one)
+if [ "${SKIP_BUILD:-0}" = 1 ] && [ -x "$build/Vist_tb_top" ]; then
+  :
+elif ! verilator "${vflags[@]}" --top-module ist_tb_top -Mdir "$build" -o Vist_tb_top \
+  -F "$root/rtl/ist_full.f" "${tb_files[@]}" "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" \
+  >"$logs/build.log" 2>&1; then
+  echo "full-build testbench failed to build, see $logs/build.log"
+  for t in "${tests[@]}"; do record "$t" fail; done
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+
+run_one() {
+  local name=${1%%:*}
+  local seed=${1##*:}
+  local log=$logs/${name}_$seed.log
+  timeout 1800 "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 >"$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "^RESULT $name seed $seed PASS" "$log"; then
+    echo pass >"$log.status"
+  else
+    echo fail >"$log.status"
+  fi
+  return 0
+}
+
+running=0
+for t in "${tests[@]}"; do
+  run_one "$t" &
+  running=$((running + 1))
+  if [ $running -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+for t in "${tests[@]}"; do
+  log=$logs/${t%%:*}_${t##*:}.log
+  record "$t" "$(cat "$log.status" 2>/dev/null || echo fail)"
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
