@@ -446,14 +446,16 @@ task automatic test_two_stage_sizes();
   for (int s = 0; s <= 4; s++) require(total_size(ist_size_e'(s)) > 0, $sformatf("effective size %0d seen", s));
 endtask
 
+// One request with the outcome that its setup intends (cause 0 for a translation)
+typedef struct {
+  ist_core_req_t req;
+  int            cause;
+  int            implicit_access;
+  string         what;
+} fault_case_t;
+
 // One crafted case per guest-page fault, then the same faults found on an L1 hit and on a slice hit
 task automatic test_guest_faults();
-  typedef struct {
-    ist_core_req_t req;
-    int            cause;
-    int            implicit_access;
-    string         what;
-  } fault_case_t;
   fault_case_t     cases[$];
   int              gi;
   int              root_less;
