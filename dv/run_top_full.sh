@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Build the full-build testbench once and run the two-stage tests on fixed seeds.
 # Usage: dv/run_top_full.sh [TEST:SEED ...]   (default: the full list below)
+# BUILD_ONLY=1 stops after the build, so that a build slot is not held while tests run.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -50,6 +51,11 @@ elif ! verilator "${vflags[@]}" --top-module ist_tb_top -Mdir "$build" -o Vist_t
   for t in "${tests[@]}"; do record "$t" fail; done
   echo "$passed passed, $failed failed"
   exit 1
+fi
+
+if [ "${BUILD_ONLY:-0}" = 1 ]; then
+  echo "$passed passed, $failed failed"
+  exit 0
 fi
 
 run_one() {
