@@ -250,11 +250,11 @@ typedef struct {
   int              implicit_write;
 } full_result_t;
 
-// Model's walk of memory as it stands now
+// Model's walk of memory a few cycles ahead, once PMP writes of this cycle are in effect
 function automatic full_result_t model_now(int c, ist_core_req_t r);
   full_result_t m;
   ist_model_expect_full(c, r.va, int'(r.access), int'(r.priv), int'(r.virt), r.satp, r.vsatp, r.hgatp, int'(r.status),
-                        cycle, m.fault, m.cause, m.pa, m.size, m.pbmt, m.gpa, m.implicit_access, m.implicit_write);
+                        cycle + 4, m.fault, m.cause, m.pa, m.size, m.pbmt, m.gpa, m.implicit_access, m.implicit_write);
   return m;
 endfunction
 
