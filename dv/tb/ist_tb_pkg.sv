@@ -337,10 +337,13 @@ package ist_tb_pkg;
     ist_model_expect(core, va, access, priv, satp, status, time_now, r.fault, r.cause, r.pa, r.size, r.pbmt);
   endfunction
 
+  // Errors printed in full, +error_limit=N to raise it
+  int unsigned error_limit = 40;
+
   function automatic void tb_error(string msg);
     errors++;
-    if (errors <= 40) $display("ERROR cycle %0d: %s", cycle_now, msg);
-    if (errors == 41) $display("ERROR further errors not printed");
+    if (errors <= error_limit) $display("ERROR cycle %0d: %s", cycle_now, msg);
+    if (errors == error_limit + 1) $display("ERROR further errors not printed");
   endfunction
 
   function automatic longint unsigned pte_of(longint unsigned ppn, longint unsigned flags);

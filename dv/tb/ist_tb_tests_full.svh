@@ -996,6 +996,8 @@ task automatic test_split_superpage();
 endtask
 
 task automatic run_full_test(string name, output bit found);
+  int unsigned limit;
+  if ($value$plusargs("error_limit=%d", limit)) error_limit = limit;
   found = 1'b1;
   case (name)
     "two_stage_smoke": test_two_stage_smoke();
