@@ -6,7 +6,7 @@ FULL_F := rtl/ist_full.f
 TOP := ist_top
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model mutants clean
+.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign mutants clean
 
 all: ci
 
@@ -26,7 +26,7 @@ lint-slang:
 # CI elaborates every unit at reduced sizes, because Yosys needs far over ten minutes
 # for the default sizes; elab-full runs them outside CI
 SMALL := -G NUM_CORES=2 -G NUM_SLICES=2 -G ITLB_ENTRIES=4 -G DTLB_ENTRIES=4 -G MISSQ_ENTRIES=4 \
-  -G GIANT_ENTRIES=4 -G SLICE_SETS=16 -G NUM_WALKERS=4 -G WC_S1_ENTRIES=4
+  -G GIANT_ENTRIES=4 -G SLICE_SETS=16 -G NUM_WALKERS=4 -G WC_S1_ENTRIES=4 -G WC_G_ENTRIES=4 -G WC_GPA_ENTRIES=4
 
 elab:
 	scripts/elab.sh $(NATIVE_F) $(TOP) $(BUILD)/elab $(SMALL)
@@ -46,6 +46,10 @@ test-top:
 
 model:
 	model/run.sh $(BUILD)/model
+
+# The injection campaign of the fourth target, outside CI (a shorter run is in test-top)
+campaign:
+	PLUSARGS=+injections=20000 TIMEOUT=36000 dv/run_top.sh campaign:1
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs 4

@@ -208,6 +208,11 @@ static fence_list_t core_fences[IST_MAX_CORES];
 static fence_list_t all_fences;
 static fence_list_t pending_inval[IST_MAX_CORES];
 
+// Broadcast commands: time is the completion, issued the BCAST_CMD write
+static fence_list_t bcast_fences;
+static uint64_t *bcast_issued;
+static int bcast_issued_capacity;
+
 static void fence_push(fence_list_t *l, const fence_t *f, uint64_t time) {
   if (l->count == l->capacity) {
     l->capacity = l->capacity ? 2 * l->capacity : 16;
@@ -287,6 +292,25 @@ void ist_model_broadcast_done(int has_addr, uint64_t addr, int has_asid, int asi
   fence_push(&all_fences, &f, time);
 }
 
+void ist_model_broadcast(int form, int has_addr, uint64_t addr, int has_asid, int asid, uint64_t issued,
+                         uint64_t completed) {
+  fence_t f;
+  // The H forms are not modelled, so they are never required to cover anything
+  if (form != 0) return;
+  if (bcast_fences.count == bcast_issued_capacity) {
+    bcast_issued_capacity = bcast_issued_capacity ? 2 * bcast_issued_capacity : 16;
+    bcast_issued = (uint64_t *)realloc(bcast_issued, (size_t)bcast_issued_capacity * sizeof(uint64_t));
+  }
+  bcast_issued[bcast_fences.count] = issued;
+  memset(&f, 0, sizeof(f));
+  f.kind = FK_VMA;
+  f.has_addr = has_addr;
+  f.vpn = addr >> 12;
+  f.has_asid = has_asid;
+  f.asid = (uint32_t)asid & 0xffff;
+  fence_push(&bcast_fences, &f, completed);
+}
+
 void ist_model_block_reset(uint64_t time) {
   fence_t f;
   int c;
@@ -346,10 +370,23 @@ static uint64_t list_last_cover(const fence_list_t *l, uint64_t accept, const co
   return 0;
 }
 
-static uint64_t last_cover(int core, uint64_t accept, const cover_t *c) {
+// A response given once a covering broadcast has completed must come from PTE reads
+// made after its BCAST_CMD write, whenever its request was accepted
+static uint64_t bcast_last_cover(uint64_t resp, const cover_t *c) {
+  int i;
+  for (i = bcast_fences.count - 1; i >= 0; i--) {
+    if (bcast_fences.fences[i].time > resp) continue;
+    if (fence_covers(&bcast_fences.fences[i], c)) return bcast_issued[i];
+  }
+  return 0;
+}
+
+static uint64_t last_cover(int core, uint64_t accept, uint64_t resp, const cover_t *c) {
   uint64_t a = list_last_cover(&core_fences[core], accept, c);
   uint64_t b = list_last_cover(&all_fences, accept, c);
-  return a > b ? a : b;
+  uint64_t d = bcast_last_cover(resp, c);
+  if (b > a) a = b;
+  return d > a ? d : a;
 }
 
 // Walk enumeration
@@ -505,7 +542,7 @@ static uint64_t item_lo(walk_t *w, int stage, int leaf, uint64_t vpn, int size, 
   c.asid = w->asid;
   c.vmid = w->vmid;
   c.virt = w->virt;
-  return last_cover(w->core, w->accept, &c);
+  return last_cover(w->core, w->accept, w->resp, &c);
 }
 
 static int first_item(walk_t *w) { return w->virt ? IT_VS : IT_S; }
@@ -913,6 +950,34 @@ static void s_pte(walk_t *w, int level, uint64_t pte_gpa, uint64_t hpa, const g_
   w->plan_count = saved;
 }
 
+// An L1 keeps the whole 64 KiB of a NAPOT leaf that a walk of another 4 KiB region
+// of the range found, so any NAPOT leaf among the sixteen PTEs of the range may
+// answer a request without its own PTE being read. hpa is where the own PTE sits.
+static void s_napot_siblings(walk_t *w, uint64_t pte_gpa, uint64_t hpa, const g_out_t *table, int global) {
+  uint64_t own = (w->va >> 12) & 0x1ff;
+  uint64_t j;
+  int i;
+  for (j = own & ~0xfull; j < (own & ~0xfull) + 16; j++) {
+    uint64_t addr = (hpa - own * 8 + j * 8) & PA_MASK;
+    word_t *word;
+    if (j == own || !pma_memory(addr) || !(pmp_verdicts(w, addr, 1) & 1)) continue;
+    word = mem_find(addr, 0);
+    if (!word) continue;
+    for (i = 0; i < word->count; i++) {
+      cand_t c;
+      uint64_t pte = word->versions[i].data;
+      c.pte = pte;
+      c.resp = RESP_OKAY;
+      c.start = word->versions[i].time;
+      c.end = i + 1 < word->count ? word->versions[i + 1].time : ~0ull;
+      if (word->versions[i].resp != RESP_OKAY || !overlaps(c.start, c.end, w->lo_prune, w->resp)) continue;
+      if (!(pte & PTE_V) || !(pte & PTE_N) || !(pte & (PTE_R | PTE_X)) || ((pte >> PTE_PPN_SHIFT) & 0xf) != 0x8)
+        continue;
+      s_pte(w, 0, pte_gpa, hpa, table, &c, global);
+    }
+  }
+}
+
 static void s_level(walk_t *w, int level, uint64_t table, int global) {
   uint64_t pte_gpa = table + ((w->va >> (12 + 9 * level)) & 0x1ff) * 8;
   g_list_t l;
@@ -945,6 +1010,7 @@ static void s_level(walk_t *w, int level, uint64_t table, int global) {
       continue;
     }
     if (o->has_update) plan_push(w, o->update.addr, o->update.old_pte, o->update.new_pte);
+    if (level == 0 && !w->exact) s_napot_siblings(w, pte_gpa, hpa, o, global);
     verdicts = pmp_verdicts(w, hpa, 1);
     if (verdicts & 2) add_fault(w, access_cause(w->access));
     if (!(verdicts & 1)) continue;
@@ -1347,6 +1413,10 @@ void ist_model_clear(void) {
     fence_list_free(&pending_inval[c]);
   }
   fence_list_free(&all_fences);
+  fence_list_free(&bcast_fences);
+  free(bcast_issued);
+  bcast_issued = NULL;
+  bcast_issued_capacity = 0;
   pool_next = 0x10000000ull;
   pool_limit = 0x20000000ull;
   guest_next = 0x1c000000000ull;

@@ -47,6 +47,8 @@ module ist_tb_core
   bit              busy             [NUM_TAGS];
   ist_core_req_t   held             [NUM_TAGS];
   longint unsigned accepted_at      [NUM_TAGS];
+  bit              from_directed    [NUM_TAGS];
+  bit              next_directed;
   ist_core_req_t   reissue_queue    [       $];
 
   // Fences between acceptance and done
@@ -181,6 +183,22 @@ module ist_tb_core
     return f;
   endfunction
 
+  // Every SFENCE.VMA form, each covering the core's own pages
+  function automatic ist_core_fence_t storm_fence();
+    ist_core_fence_t f;
+    int              count;
+    int              form;
+    f = '0;
+    f.insn = FI_SFENCE_VMA;
+    count = pages[CORE].size();
+    form = $urandom_range(9);
+    f.has_addr = form >= 5 && count > 0;
+    if (f.has_addr) f.addr = pages[CORE][$urandom_range(count-1)];
+    f.has_asid = form >= 3 && form != 5 && form != 6;
+    f.asid = core_cfg[CORE].satp[59:44];
+    return f;
+  endfunction
+
   // Per-cycle model
   always @(posedge i_clk) begin
     longint unsigned now;
@@ -271,6 +289,7 @@ module ist_tb_core
             entry.answer = now;
             rsp_log[CORE].push_back(entry);
           end
+          if (from_directed[t]) directed_answered[CORE]++;
           busy[t] = 1'b0;
         end
       end
@@ -290,6 +309,7 @@ module ist_tb_core
         busy[t] = 1'b1;
         held[t] = o_req;
         accepted_at[t] = now;
+        from_directed[t] = next_directed;
         core_stats[CORE].accepted++;
       end
 
@@ -324,6 +344,9 @@ module ist_tb_core
       // Ready stays low from the cycle after a blocking fence is accepted until its done
       if (blocking_open && now > blocking_since && i_req_ready)
         tb_error($sformatf("core %0d: ready while a blocking fence is outstanding", CORE));
+
+      // Storm fences, back to back
+      if (core_cfg[CORE].fence_storm && directed_fence[CORE].size() == 0) directed_fence[CORE].push_back(storm_fence());
 
       // Random fences
       if (core_cfg[CORE].fence_rate > 0 && directed_fence[CORE].size() < 2 && $urandom_range(
@@ -384,14 +407,14 @@ module ist_tb_core
       // Answer bound
       if (now % 64 == 0) begin
         for (int t = 0; t < NUM_TAGS; t++) begin
-          if (busy[t] && now - accepted_at[t] > ANSWER_BOUND) begin
+          if (busy[t] && now - accepted_at[t] > answer_bound) begin
             tb_error($sformatf(
                      "core %0d tag %0d va %h accepted %0d: no response within %0d cycles",
                      CORE,
                      t,
                      held[t].va,
                      accepted_at[t],
-                     ANSWER_BOUND
+                     answer_bound
                      ));
             busy[t] = 1'b0;
           end
@@ -405,6 +428,7 @@ module ist_tb_core
       bit            have;
       int            tag;
       have = 1'b0;
+      next_directed = 1'b0;
       tag  = free_tag();
       if (o_req_valid && i_req_ready && i_rst_n) begin
         // The accepted tag is busy now, so free_tag skipped it
@@ -417,6 +441,7 @@ module ist_tb_core
         end else if (directed_req[CORE].size() > 0) begin
           next = directed_req[CORE].pop_front();
           have = 1'b1;
+          next_directed = 1'b1;
         end else if (core_cfg[CORE].traffic && (pages[CORE].size() > 0 || guest_pieces[CORE].size() > 0) &&
                      $urandom_range(99) < core_cfg[CORE].rate) begin
           next = random_request();
@@ -446,6 +471,7 @@ module ist_tb_core
     in_reset = 1'b0;
     init_q = 1'b1;
     cursor = 0;
+    next_directed = 1'b0;
     pmp_state = PMP_IDLE;
   end
 
