@@ -283,7 +283,12 @@ task automatic settle(int unsigned limit = 40000);
     @(posedge clk);
     n++;
   end
-  if (!all_idle()) tb_error($sformatf("requests or fences still outstanding after %0d cycles", limit));
+  if (!all_idle()) begin
+    tb_error($sformatf("requests or fences still outstanding after %0d cycles", limit));
+    for (int c = 0; c < NUM_CORES; c++)
+    $display("core %0d: %0d requests outstanding, %0d fences pending, %0d directed requests waiting", c,
+             outstanding[c], fences_pending[c], directed_req[c].size());
+  end
   tick(4);
 endtask
 
