@@ -1,4 +1,4 @@
-// Full-build tests: two-stage translation, guest-page faults, merge keys, split superpages
+// Tests of the full build
 
 localparam logic [7:0] ST_VSUM = 8'h20;
 localparam logic [7:0] ST_VMXR = 8'h10;
