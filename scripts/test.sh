@@ -14,7 +14,7 @@ if [[ $which == all || $which == unit ]]; then
   suites+=("$root/dv/xcheck/run.sh")
 fi
 if [[ $which == all || $which == top ]]; then
-  suites+=("$root/dv/run_top.sh")
+  suites+=("$root/dv/run_top.sh" "$root/dv/run_top_full.sh")
 fi
 if [[ ${#suites[@]} -eq 0 ]]; then
   echo "test: no suites found"
@@ -28,6 +28,7 @@ printf '%s\n' "${suites[@]}" | xargs -P "$jobs" -I{} bash -c '
   s={}
   name=$(basename "$(dirname "$s")")
   [[ $s == */run_top.sh ]] && name=top
+  [[ $s == */run_top_full.sh ]] && name=top_full
   "$s" > "'"$logs"'/$name.log" 2>&1
   echo $? > "'"$logs"'/$name.rc"
 '
@@ -44,6 +45,7 @@ status=0
 for s in "${suites[@]}"; do
   name=$(basename "$(dirname "$s")")
   [[ $s == */run_top.sh ]] && name=top
+  [[ $s == */run_top_full.sh ]] && name=top_full
   log="$logs/$name.log"
   rc=$(cat "$logs/$name.rc" 2>/dev/null || echo 99)
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
