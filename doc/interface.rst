@@ -482,6 +482,10 @@ Recovery rules
      - The word is dropped and its location goes on the retire list of its array. When a
        lookup found it, that request still uses the corrected entry.
      - CE
+   * - Error in an L1 entry that was dropped for an error and has not been found clean
+       by a lookup since
+     - The entry is dropped and goes on the retire list of its L1 kind.
+     - UE
    * - Corrected error in a slice word whose valid bit is clear
      - Nothing. The word holds no translation and its next fill rewrites it.
      - not counted
@@ -538,18 +542,29 @@ way 0).
   VALID bit. The word is then used again from its next fill. A stuck word is listed
   within four cycles of the read that found it.
 
-In this release the slices and the giant array find stuck words and honour their
-lists. The slices mark each scrubbed word with the ``scrubbed`` bit of the word, which
-every fill clears, and a corrected error in a word with ``scrubbed`` set is a stuck bit.
-The giant array keeps the mark in a flop per entry, and finds a stuck bit in the cycle
-after the scrub, because every entry has its own decoder. The L1s and the walk cache
-report no stuck words, so their lists stay empty. An L1 entry with a stuck bit is
-dropped on each use and its request is served by the slice, and a walk-cache entry with
-a stuck bit is scrubbed on each use.
+In this release the slices, the giant array and the L1s find stuck words and honour
+their lists. The slices mark each scrubbed word with the ``scrubbed`` bit of the word,
+which every fill clears, and a corrected error in a word with ``scrubbed`` set is a stuck
+bit. The giant array keeps the mark in a flop per entry, and finds a stuck bit in the
+cycle after the scrub, because every entry has its own decoder. The walk cache reports
+no stuck words, so its list stays empty, and a walk-cache entry with a stuck bit is
+scrubbed on each use.
 
-An injected error is never taken for a stuck bit, because injection only changes a word
-as it is filled and the scrub or drop then removes the error. A run of injections alone
-therefore leaves every retire list empty.
+An L1 only detects errors, so it has no scrub to wait for. Each entry has a suspect flop
+that is set when the entry is dropped for an error and cleared when a lookup finds the
+entry clean. A fill leaves the flop alone, so an entry that fails again after its refill,
+before any clean lookup, is reported stuck (with ``corrected`` clear, counted as UE) and
+goes on the list of its L1 kind with the port number as the instance, the entry number
+as the index and way 0. A fill takes the lowest free entry, so the refill after a drop
+usually goes back into the dropped entry. A retired entry is never matched and never
+filled, and a retired replacement victim gives way to its tree sibling.
+
+In a slice, the giant array or the walk cache an injected error is never taken for a
+stuck bit, because injection only changes a word as it is filled and the scrub or drop
+then removes the error. In an L1, injection is how a stuck flop is modelled: two injected
+words written one after the other into the same entry, with no clean lookup of that
+entry between them, make a stuck report. A run of injections that each read back clean
+before the next one leaves every retire list empty.
 
 Where requests meet
 -------------------

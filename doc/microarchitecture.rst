@@ -273,11 +273,12 @@ instance, the next word that the instance writes has codeword bit ``bit0`` (and
 Codeword bits count the data bits first and then the check bits.
 
 A report with ``stuck`` set names a word whose corrected error came back after its
-scrub, and the array has already dropped that word. ist_ras then puts the word into the
+scrub, or an L1 entry that failed again after the refill that followed its last drop,
+and the array has already dropped that word. ist_ras then puts the word into the
 retire list of its array kind and drives the list on ``o_retire[a]``
 (``ist_retire_list_t``, four entries of instance, index and way) from two cycles after
 the report. Every instance of the array reads the whole list and picks out its own
 entries with ``ist_retired``. A listed word must never be picked by a fill or answer a
-lookup, and errors found in it are not reported. The slices and the giant array do this
-today. The L1s and the walk cache receive their lists through ``ist_top`` once they
-report stuck words.
+lookup, and errors found in it are not reported. The slices, the giant array and the
+L1s do this today. The walk cache receives its list through ``ist_top`` once it reports
+stuck words.

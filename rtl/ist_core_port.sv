@@ -49,9 +49,11 @@ module ist_core_port
     input  ist_fence_op_t i_fence_op,
     output logic          o_fence_done,
 
-    // Errors and injection
+    // Errors, retire lists and injection
     output ist_err_t o_itlb_err,
     output ist_err_t o_dtlb_err,
+    input  ist_retire_list_t i_itlb_retire,
+    input  ist_retire_list_t i_dtlb_retire,
     input  ist_inj_t i_itlb_inj,
     input  ist_inj_t i_dtlb_inj,
     output logic     o_itlb_inj_taken,
@@ -293,6 +295,7 @@ module ist_core_port
       .i_fill(buf_head.entry),
       .i_fence_start(fence_target),
       .i_fence_op(i_fence_op),
+      .i_retire(i_itlb_retire),
       .o_err(o_itlb_err),
       .i_inj(i_itlb_inj),
       .o_inj_taken(o_itlb_inj_taken)
@@ -314,6 +317,7 @@ module ist_core_port
       .i_fill(buf_head.entry),
       .i_fence_start(fence_target),
       .i_fence_op(i_fence_op),
+      .i_retire(i_dtlb_retire),
       .o_err(o_dtlb_err),
       .i_inj(i_dtlb_inj),
       .o_inj_taken(o_dtlb_inj_taken)

@@ -3,7 +3,9 @@
 // takes the one matching word and checks its SEC-DED codeword with a single syndrome check,
 // and a codeword error or more than one match drops every matching entry, is reported and
 // makes the lookup miss. Fills use a second search port that clears every entry overlapping
-// the new page, so clean entries never match one address twice.
+// the new page, so clean entries never match one address twice. An entry dropped for an
+// error stays suspect until a lookup checks it clean, and a second error in a suspect entry
+// is reported stuck so that ist_ras retires it. Retired entries never match and are never filled.
 module ist_core_port_l1
   import ist_pkg::*;
 #(
@@ -30,7 +32,8 @@ module ist_core_port_l1
     input logic          i_fence_start,
     input ist_fence_op_t i_fence_op,
 
-    // Errors and injection
+    // Errors, retire list and injection
+    input  ist_retire_list_t i_retire,
     output ist_err_t o_err,
     input  ist_inj_t i_inj,
     output logic     o_inj_taken
@@ -63,6 +66,9 @@ module ist_core_port_l1
   logic       [ENTRIES-1:0] valid_nxt;
   ist_entry_t               data_r       [ENTRIES];
   logic       [CHECK_W-1:0] check_r      [ENTRIES];
+  logic       [ENTRIES-1:0] suspect_r;
+  logic       [ENTRIES-1:0] suspect_nxt;
+  logic       [ENTRIES-1:0] retired;
 
   // Lookup pipeline
   logic       [ENTRIES-1:0] match;
@@ -86,6 +92,8 @@ module ist_core_port_l1
   logic       [ENTRIES-1:0] avail;
   logic       [  IDX_W-1:0] fill_slot;
   logic       [  IDX_W-1:0] victim;
+  logic       [  IDX_W-1:0] spare;
+  logic                     fill_room;
   logic       [CHECK_W-1:0] fill_check;
   logic       [ CODE_W-1:0] inj_mask;
   logic                     inj_hit;
@@ -95,15 +103,23 @@ module ist_core_port_l1
   // Error report stage
   logic                     err_valid_r;
   logic       [ENTRIES-1:0] err_match_r;
+  logic       [ENTRIES-1:0] err_suspect_r;
   logic       [CHECK_W-1:0] err_syndrome_r;
   logic       [  IDX_W-1:0] err_idx;
   ist_err_t                 err_nxt;
   ist_err_t                 err_r;
 
+  // Retired entries
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      retired[i] = ist_retired(i_retire, 4'(PORT_ID), SET_W'(i), 3'd0);
+    end
+  end
+
   // Cycle 1: compare stored bits
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      match[i] = valid_r[i] && ist_key_match(data_r[i], i_lookup_key, i_global_mode, 1'b0);
+      match[i] = valid_r[i] && !retired[i] && ist_key_match(data_r[i], i_lookup_key, i_global_mode, 1'b0);
     end
   end
 
@@ -148,17 +164,30 @@ module ist_core_port_l1
     end
   end
 
-  assign avail = overlap | ~valid_r;
+  assign avail = (overlap | ~valid_r) & ~retired;
+  assign fill_room = retired != '1;
+
+  // A retired victim gives way to its sibling in the tree, because touching the sibling
+  // turns the tree away from both, while touching some far entry could leave the victim
+  // stuck on the retired one. With the sibling retired too, the lowest live entry goes.
+  always_comb begin
+    spare = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (!retired[i]) spare = IDX_W'(i);
+    end
+    if (32'(victim ^ IDX_W'(1)) < ENTRIES && !retired[victim^IDX_W'(1)]) spare = victim ^ IDX_W'(1);
+  end
 
   always_comb begin
-    fill_slot = victim;
+    fill_slot = retired[victim] ? spare : victim;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (avail[i]) fill_slot = IDX_W'(i);
     end
   end
 
-  // A fill that meets a fence may hold a translation that the fence covers, so drop it
-  assign fill_go = fill_valid_r && !i_fence_start;
+  // A fill that meets a fence may hold a translation that the fence covers, so drop it.
+  // With every entry retired the fill is taken and not written.
+  assign fill_go = fill_valid_r && !i_fence_start && fill_room;
 
   ist_ecc_enc #(
       .DATA_W (ENTRY_W),
@@ -180,7 +209,7 @@ module ist_core_port_l1
 
   // Valid bits
   always_comb begin
-    valid_nxt = valid_r & ~drop & ~fence_hit;
+    valid_nxt = valid_r & ~drop & ~fence_hit & ~retired;
     if (fill_go) begin
       valid_nxt = valid_nxt & ~overlap;
       valid_nxt[fill_slot] = 1'b1;
@@ -196,6 +225,7 @@ module ist_core_port_l1
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+      suspect_r <= '0;
       lookup_r <= 1'b0;
       match_r <= '0;
       fill_valid_r <= 1'b0;
@@ -205,6 +235,7 @@ module ist_core_port_l1
       lookup_r <= i_lookup_valid;
       match_r <= i_lookup_valid ? (match & ~changed) : '0;
       fill_valid_r <= i_fill_valid;
+      suspect_r <= suspect_nxt;
       if (!i_inj.armed) inj_done_r <= 1'b0;
       else if (o_inj_taken) inj_done_r <= 1'b1;
     end
@@ -216,6 +247,14 @@ module ist_core_port_l1
       data_r[fill_slot]  <= fill_r ^ inj_mask[ENTRY_W-1:0];
       check_r[fill_slot] <= fill_check ^ inj_mask[CODE_W-1:ENTRY_W];
     end
+  end
+
+  // Suspect marks
+  // A fill keeps the mark, because injection corrupts the next word written and a flop
+  // entry that fails again after its refill is the only trace a stuck bit leaves.
+  always_comb begin
+    suspect_nxt = suspect_r | drop;
+    if (o_hit) suspect_nxt[chosen_idx] = 1'b0;
   end
 
   // Replacement, a new entry is touched ahead of a hit
@@ -245,6 +284,7 @@ module ist_core_port_l1
   always_ff @(posedge i_clk) begin
     if (failed) begin
       err_match_r <= match_r;
+      err_suspect_r <= match_r & suspect_r;
       err_syndrome_r <= several ? '0 : syndrome;
     end
   end
@@ -265,6 +305,7 @@ module ist_core_port_l1
     err_nxt.way = '0;
     err_nxt.corrected = 1'b0;
     err_nxt.syndrome = SYN_W'(err_syndrome_r);
+    err_nxt.stuck = err_valid_r && err_suspect_r[err_idx];
   end
 
   assign o_err = err_r;
@@ -280,6 +321,8 @@ module ist_core_port_l1
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go |-> 32'(fill_slot) < ENTRIES);
   a_inj_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj_taken |=> !o_inj_taken);
+  a_retired_unused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go |-> !retired[fill_slot]);
   a_err_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_err.valid |-> (o_err.array == ARRAY) && (32'(o_err.index) < ENTRIES));

@@ -227,6 +227,8 @@ module ist_top
         .o_fence_done(port_fence_done[c]),
         .o_itlb_err(err[c]),
         .o_dtlb_err(err[NUM_CORES+c]),
+        .i_itlb_retire(retire[ARR_ITLB]),
+        .i_dtlb_retire(retire[ARR_DTLB]),
         .i_itlb_inj(inj[ARR_ITLB]),
         .i_dtlb_inj(inj[ARR_DTLB]),
         .o_itlb_inj_taken(inj_taken_src[c]),

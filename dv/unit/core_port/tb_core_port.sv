@@ -7,6 +7,7 @@ module tb_core_port;
   localparam int NUM_SLICES = 8;
   localparam int ITLB_ENTRIES = 32;
   localparam int DTLB_ENTRIES = 48;
+  localparam int L1_TEST_BIT = 70;
   localparam int MISSQ_ENTRIES = 16;
   localparam int SLICE_W = $clog2(NUM_SLICES);
   localparam int NUM_TAGS = 1 << TAG_W;
@@ -42,6 +43,8 @@ module tb_core_port;
   logic fence_done;
   ist_err_t itlb_err;
   ist_err_t dtlb_err;
+  ist_retire_list_t itlb_retire = '0;
+  ist_retire_list_t dtlb_retire = '0;
   ist_inj_t itlb_inj = '0;
   ist_inj_t dtlb_inj = '0;
   logic itlb_inj_taken;
@@ -80,6 +83,8 @@ module tb_core_port;
       .o_fence_done(fence_done),
       .o_itlb_err(itlb_err),
       .o_dtlb_err(dtlb_err),
+      .i_itlb_retire(itlb_retire),
+      .i_dtlb_retire(dtlb_retire),
       .i_itlb_inj(itlb_inj),
       .i_dtlb_inj(dtlb_inj),
       .o_itlb_inj_taken(itlb_inj_taken),
@@ -465,6 +470,27 @@ module tb_core_port;
     if (inj_drop_d) begin
       dtlb_inj.armed <= 1'b0;
       inj_drop_d = 0;
+    end
+  end
+
+  // Use of one watched L1 entry, seen inside the arrays
+  bit watch_itlb = 0;
+  int watch_index = -1;
+  int watch_fills = 0;
+  int watch_hits = 0;
+  int watch_victim = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_index >= 0) begin
+      if (watch_itlb) begin
+        if (dut.u_itlb.fill_go && int'(dut.u_itlb.fill_slot) == watch_index) watch_fills++;
+        if (dut.u_itlb.o_hit && int'(dut.u_itlb.chosen_idx) == watch_index) watch_hits++;
+        if (dut.u_itlb.fill_go && dut.u_itlb.avail == '0 && int'(dut.u_itlb.victim) == watch_index) watch_victim++;
+      end else begin
+        if (dut.u_dtlb.fill_go && int'(dut.u_dtlb.fill_slot) == watch_index) watch_fills++;
+        if (dut.u_dtlb.o_hit && int'(dut.u_dtlb.chosen_idx) == watch_index) watch_hits++;
+        if (dut.u_dtlb.fill_go && dut.u_dtlb.avail == '0 && int'(dut.u_dtlb.victim) == watch_index) watch_victim++;
+      end
     end
   end
 
@@ -1201,7 +1227,7 @@ module tb_core_port;
     end else begin
       ist_err_t e = err_log[errs];
       if (e.array != (itlb ? ARR_ITLB : ARR_DTLB) || e.inst != 4'(PORT_ID) || e.corrected ||
-          int'(e.index) >= (itlb ? ITLB_ENTRIES : DTLB_ENTRIES) || e.syndrome == '0)
+          int'(e.index) >= (itlb ? ITLB_ENTRIES : DTLB_ENTRIES) || e.syndrome == '0 || e.stuck)
         fail("error report fields");
     end
     push(make_req(va + 16, acc, PRIV_S, satp_a), 1);
@@ -1264,6 +1290,108 @@ module tb_core_port;
     inject_match(1, 3);
     fence_all();
     inject_match(0, 9);
+  endtask
+
+  // Two injected words in a row in one entry make a stuck bit. Once the entry is on the
+  // retire list it never answers and is never filled, and it comes back when freed.
+  task automatic retire_case(input bit itlb);
+    ist_access_e acc = itlb ? ACC_FETCH : ACC_LOAD;
+    int entries = itlb ? ITLB_ENTRIES : DTLB_ENTRIES;
+    logic [63:0] va = va39(1, 24, itlb ? 8 : 0);
+    int errs = err_log.size();
+    int taken_before = itlb ? itlb_taken : dtlb_taken;
+    int index;
+    ist_inj_t inj = '0;
+    ist_retire_list_t list = '0;
+    fence_all();
+    map(satp_a, va, 0, rw_leaf(rand_ppn(0)));
+    for (int i = 0; i < entries + 16; i++) map(satp_a, va39(1, 25, i), 0, rw_leaf(rand_ppn(0)));
+    inj.armed = 1;
+    inj.inst  = 4'(PORT_ID);
+    inj.bit0  = INJ_BIT_W'(L1_TEST_BIT);
+
+    // First error, then the refill of the same entry is corrupted as well
+    @(negedge clk);
+    if (itlb) itlb_inj <= inj;
+    else dtlb_inj <= inj;
+    push(make_req(va, acc, PRIV_S, satp_a), 0, 1);
+    drain();
+    @(negedge clk);
+    if (itlb) itlb_inj <= inj;
+    else dtlb_inj <= inj;
+    push(make_req(va + 8, acc, PRIV_S, satp_a), 0, 1);
+    drain();
+    push(make_req(va + 16, acc, PRIV_S, satp_a), 0, 1);
+    drain();
+    if ((itlb ? itlb_taken : dtlb_taken) != taken_before + 2) fail("two injections not taken");
+    if (err_log.size() != errs + 2) begin
+      fail($sformatf("%0d error reports for two corrupted words in one entry", err_log.size() - errs));
+      return;
+    end
+    index = int'(err_log[errs].index);
+    if (err_log[errs].stuck) fail("first error reported stuck");
+    if (int'(err_log[errs+1].index) != index) fail("refill after the error went to another entry");
+    if (!err_log[errs+1].stuck || err_log[errs+1].corrected) fail("second error in one entry not reported stuck");
+    if (err_log[errs+1].array != (itlb ? ARR_ITLB : ARR_DTLB) || err_log[errs+1].inst != 4'(PORT_ID) ||
+        err_log[errs+1].way != '0)
+      fail("stuck report fields");
+
+    // A clean refill lands in the same entry and hits
+    watch_itlb = itlb;
+    watch_index = index;
+    watch_hits = 0;
+    push(make_req(va + 24, acc, PRIV_S, satp_a), 1);
+    drain();
+    if (watch_hits != 1) fail($sformatf("clean refill answered %0d times from its entry", watch_hits));
+
+    // Retired while it holds a valid entry
+    list[2].valid = 1;
+    list[2].inst = 4'(PORT_ID);
+    list[2].index = SET_W'(index);
+    @(negedge clk);
+    if (itlb) itlb_retire <= list;
+    else dtlb_retire <= list;
+    step(2);
+    errs = err_log.size();
+    watch_fills = 0;
+    watch_hits = 0;
+    watch_victim = 0;
+    push(make_req(va + 32, acc, PRIV_S, satp_a), 0, 1);
+    drain();
+    push(make_req(va + 40, acc, PRIV_S, satp_a), 1);
+    drain();
+    for (int pass = 0; pass < 3; pass++) begin
+      for (int i = 0; i < entries + 16; i++) push(make_req(va39(1, 25, i) + 64'(pass), acc, PRIV_S, satp_a));
+      drain();
+    end
+    if (watch_fills != 0 || watch_hits != 0) fail($sformatf("retired entry used: %0d fills, %0d hits", watch_fills,
+                                                            watch_hits));
+    if (watch_victim == 0) fail("replacement never pointed at the retired entry");
+    if (err_log.size() != errs) fail("error reported while the entry was retired");
+
+    // Freed, the entry is filled and answers again
+    @(negedge clk);
+    itlb_retire <= '0;
+    dtlb_retire <= '0;
+    step(2);
+    fence_all();
+    watch_fills = 0;
+    watch_hits = 0;
+    for (int i = 0; i < entries; i++) push(make_req(va39(1, 25, i), acc, PRIV_S, satp_a));
+    drain();
+    for (int i = 0; i < entries; i++) push(make_req(va39(1, 25, i) + 8, acc, PRIV_S, satp_a), 1);
+    drain();
+    if (watch_fills == 0 || watch_hits == 0) fail($sformatf("freed entry unused: %0d fills, %0d hits", watch_fills,
+                                                            watch_hits));
+    $display("retire %s: entry %0d, victim pointed at it %0d times while retired", itlb ? "ITLB" : "DTLB", index,
+             watch_victim);
+    watch_index = -1;
+  endtask
+
+  task automatic test_retire();
+    retry_pct = 0;
+    retire_case(0);
+    retire_case(1);
   endtask
 
   task automatic test_inject();
@@ -1457,6 +1585,7 @@ module tb_core_port;
       "fence_race": test_fence_race();
       "inject": test_inject();
       "inject_match": test_inject_match();
+      "retire": test_retire();
       "reset": test_reset();
       "random": test_random(6000);
       default: fail($sformatf("unknown test %s", test_name));
