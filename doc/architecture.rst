@@ -398,9 +398,11 @@ just read the old leaf when a broadcast arrives. Phase 1 marks it and it restart
 if it had already presented its fill, phase 1 waits until that fill is written.
 Phase 2 then removes the fill from the slice, and phase 3 drops the old answer if it
 had already gone out. Over-invalidation is always allowed. Every fence also
-invalidates flop-array entries whose check bits show an error, because a single-bit
-error in a compared field could otherwise hide an entry from the fence and the next
-lookup would correct and use it.
+invalidates walk-cache and giant-array entries whose check bits show an error, because
+a single-bit error in a compared field could otherwise hide an entry from the fence and
+the next lookup would correct and use it. The L1s need no such sweep, because they check
+the selected word on every lookup and drop it on any error, so a corrupted entry that a
+fence passes over can never answer.
 
 An Svinval operation is acknowledged when it is queued, and SFENCE.INVAL.IR completes
 when all of that core's earlier operations have. For a NAPOT page the Svnapot

@@ -666,10 +666,14 @@ Where requests meet
    * - A fill of a walk that started before a fence, against that fence
      - The fence's done is given only after no structure can return the old
        translation to a covered request accepted after the done.
-   * - A fence against a walk in flight that it covers
-     - The walk restarts from the root after the fence and answers from the new walk.
-       Each covering fence can restart it once, so a request may wait one walk longer
-       per covering fence.
+   * - A local fence against a walk in flight that it covers
+     - The walk still answers the requests it holds, which were all accepted before
+       the fence, but fills nothing and takes no new merges. A later miss to the page
+       starts its own walk. A covered miss in flight at the issuing port is answered
+       and does not fill the L1.
+   * - A broadcast against a walk in flight that it covers
+     - See broadcast invalidation: the walk restarts from the root once per covering
+       command, and covered misses in flight at every port are reissued.
    * - A miss response and an L1 hit due in the same cycle
      - The hit is answered on time. The miss response waits in a buffer and takes the
        next free slot. After two cycles of waiting the port refuses one request, so the
@@ -697,8 +701,8 @@ Bounds
 ------
 
 Absent memory stalls, every accepted request is answered within the time of two walks
-plus the wait for a free walker, plus one walk for each covering fence that arrives
-while it is outstanding. A walk makes at most 4 reads in Sv48. The testbench treats a
+plus the wait for a free walker, plus one walk for each covering broadcast that arrives
+while it is outstanding. Local fences never restart a walk or reissue a request. A walk makes at most 4 reads in Sv48. The testbench treats a
 request that is still unanswered 20,000 cycles after acceptance, with memory answering
 every read within 200 cycles, as a hang.
 
