@@ -28,8 +28,7 @@ Faults found in the plan
      - Entries and merge keys carry the core number, compared in hart-local mode (the
        reset state). Global mode shares entries. Stage kind and modes are part of every
        tag and merge key.
-     - ``top:hart_local``, ``top:global_mode``,
-       ``unit:walker:merge_bare_vs_sv39`` (not written yet)
+     - ``top:hart_local``, ``top:global_mode``, ``top_full:r1_merge``
    * - R2
      - A guest store finds D clear in both the VS leaf and the G-stage leaf, and the VS
        table page is write-protected in the G-stage. A single AtomicCompare per walk
@@ -39,8 +38,9 @@ Faults found in the plan
      - One AtomicCompare for each PTE that needs A or D, in walk order, with the W check
        and D of the table page's G-stage leaf before the VS leaf is written. A nested
        walk can issue six.
-     - ``top:svadu_two_stage_random`` (not written yet), ``top:svadu_table_page_write_protected`` (not written yet),
-       ``top:svadu_merged_one_store`` (not written yet)
+     - Svadu is not built in the walker, so ``top:svadu_two_stage_random``,
+       ``top:svadu_table_page_write_protected`` and ``top:svadu_merged_one_store`` are
+       not written; the C model checks the update order (``model_unit``)
    * - R3
      - A fill from before a fence is in S2 when an address fence enters S1 behind it.
        The fence reads the set before the fill writes, finds nothing, and the old fill
@@ -57,16 +57,16 @@ Faults found in the plan
      - missed target
      - VMID slots. Slice words carry a 5-bit slot, a VMID-wide fence retires the slot
        at once, and the slices sweep it in the background.
-     - ``top:bcast_latency_addr`` (not written yet), ``top:bcast_latency_gpa`` (not written yet),
-       ``top:bcast_latency_vmid`` (not written yet), ``top:vmid_slot_reuse`` (not written yet),
-       ``top:vmid_slot_exhaustion`` (not written yet)
+     - ``top:bcast_latency_addr``, ``top:bcast_latency_all``; VMID slots are not built,
+       so ``top:bcast_latency_gpa``, ``top:bcast_latency_vmid``, ``top:vmid_slot_reuse``
+       and ``top:vmid_slot_exhaustion`` are not written
    * - R5
      - An L1 hit and a miss response fall due in the same cycle on the core's one
        answer slot. One is lost, or the miss waits for ever behind a stream of hits.
      - lost response or hang
      - Router results wait in a two-entry buffer, and the port refuses one new request
        while a result waits.
-     - ``unit:core_port:answer_slot``, ``top:random``
+     - ``unit:core_port:answer_wait``, ``top:fence_storm``
    * - R6
      - A single-bit flip makes a giant-array tag match another GiB and the corrected
        word is then used. A flipped VMID bit in a GPA-to-HPA entry lets it escape a
@@ -74,14 +74,15 @@ Faults found in the plan
      - data corruption
      - Flop arrays compare stored bits and confirm a match against the corrected word,
        dropping a mismatch. Slices compare corrected words.
-     - ``unit:router:giant``, ``unit:walk_cache:vmid_flip_fence`` (not written yet)
+     - ``unit:router:giant``, ``unit:walk_cache:vmid_flip_fence``
    * - R7
      - A guest store to a page that the G-stage write-protects, after a load filled the
        two-stage entry. The cached entry has no GPA, so htval would be zero.
      - missed requirement
      - A guest-page fault found on a cached entry becomes a forced walk, which reports
        the GPA.
-     - ``top:guest_fault_l1_hit_gpa`` (not written yet), ``top:guest_fault_slice_hit_gpa`` (not written yet)
+     - ``top_full:guest_faults`` (a guest-page fault found on an L1 hit and on a slice
+       hit, with the GPA checked)
    * - R8
      - The block is reset in mid-traffic. Accepted requests are never answered, the
        PMP copies are lost so every walk then fails, and AXI responses from before the
@@ -90,14 +91,17 @@ Faults found in the plan
      - Reset abandons accepted work and the port tells the core, which reissues. The
        ports ask their cores to resend PMP entries. The AXI partner is reset with the
        block.
-     - ``top:reset_traffic``, ``top:reset_traffic``
+     - ``top:reset_traffic``
    * - R9
      - A stuck bit trips the correctable-error threshold, and flushing the array costs
        up to 2,048 walks and repeats, because the bit stays stuck.
      - missed target
      - The threshold only raises an interrupt. A word whose error returns after its
        scrub goes on a per-array retire list, and a word counts once until scrubbed.
-     - ``top:stuck_bit_retire`` (not written yet), ``top:injection_campaign`` (not written yet)
+     - ``unit:slice:stuck_retire``, ``unit:router:giant`` (stuck entries),
+       ``unit:walk_cache:stuck_first_stage``, ``stuck_g_stage`` and ``stuck_gpa``,
+       ``unit:core_port:retire``, ``unit:ras``, ``top:campaign``;
+       ``top:stuck_bit_retire`` is not written
    * - R10
      - Eight ports with one probe each for a random slice reach only about five per
        cycle because of head-of-line blocking, an eight-entry miss queue leaves too
@@ -115,8 +119,8 @@ Faults found in the plan
      - Phase 3 marks only covered misses, and unrelated fences leave a walk alone. A
        covering fence restarts a walk once, and the answer bound counts one walk for
        each covering fence, so the walk finishes once covering fences stop.
-     - ``top:fence_stream_unrelated`` (not written yet), ``top:fence_stream_covering`` (not written yet),
-       ``model:fence_base``
+     - ``top:fence_storm``, ``unit:walker:fence_storm``, ``model:fence_local_redo``;
+       ``top:fence_stream_unrelated`` and ``top:fence_stream_covering`` are not written
 
 Changes to the requirements' microarchitecture
 ----------------------------------------------
@@ -141,13 +145,14 @@ Changes to the requirements' microarchitecture
        core gets a wrong translation.
      - data corruption
      - L1 entries carry SEC-DED check bits, used for detection only.
-     - ``unit:core_port:inject``, ``top:injection_campaign`` (not written yet)
+     - ``unit:core_port:inject``, ``top:inject_l1``, ``top:campaign``
    * - D3
      - A broadcast marks a nested walk as no-fill and completes, and the walk then
        answers its requester with the old translation.
      - data corruption
      - A marked walk neither fills nor answers, and restarts from the root.
-     - ``model:fence_no_mark_nofill``, ``top:bcast_during_gstage_read`` (not written yet)
+     - ``model:fence_no_mark_restart``, ``unit:walker:nested_fence``;
+       ``top:bcast_during_gstage_read`` is not written
    * - D4
      - Probing the 4 KiB set and then the 2 MiB set costs two slice cycles per
        translation, which caps eight slices at four per cycle.
@@ -174,16 +179,17 @@ Faults found in the second review
      - data corruption
      - Entries keep the VS leaf size (``leaf_size``) and address fences compare at it.
        In slices, an address fence of a VMID slot that holds split superpages becomes
-       a slot retirement. Full build, not built yet.
-     - ``top:split_superpage_vvma`` (not written yet), ``unit:slice:split_superpage_fence`` (not written yet)
+       a slot retirement. Entries keep ``leaf_size`` in the full build; VMID slots are
+       not built, so slices compare the leaf size instead of retiring a slot.
+     - ``top_full:split_superpage``; ``unit:slice:split_superpage_fence`` is not written
    * - S2
      - A walk for a VMID whose slot is retired and then reused fills late, and its
        entry lands under the slot's new VMID.
      - data corruption
      - Fills that carry a retired slot are discarded, and a slot is freed only when no
-       walk, parked request, probe or miss-queue entry carries it. Full build, not
-       built yet.
-     - ``top:vmid_slot_late_fill`` (not written yet)
+       walk, parked request, probe or miss-queue entry carries it. VMID slots are not
+       built, so there is no slot to reuse yet.
+     - ``top:vmid_slot_late_fill`` is not written
    * - S3
      - Software makes a 4 KiB page part of a 2 MiB superpage. The L1 keeps the 4 KiB
        entry, a miss on the same region fills the 2 MiB entry, and two entries then
@@ -199,7 +205,8 @@ Faults found in the second review
        region of the range (or fence with rs1 = x0) when it changes the mapping, and
        until then either translation may be used. The test generator follows that
        rule.
-     - ``top:napot_fence_every_region`` (not written yet)
+     - ``top:random`` (its generator fences every region); ``top:napot_fence_every_region``
+       is not written
    * - S5
      - A single-bit error in a compared field hides a walk-cache or giant entry from
        a fence's stored-bit compare, and the next lookup corrects the word and uses
@@ -214,4 +221,48 @@ Faults found in the second review
      - missed target
      - Every covering fence marks and restarts the walk without waiting, and the
        answer bound counts one restart per covering fence. Fixed.
-     - ``model:fence_no_remark``, ``top:bcast_latency_addr`` (not written yet)
+     - ``model:fence_no_remark``, ``top:bcast_latency_addr``
+
+Review of the native build as built
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 11 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix and status
+     - Covered by
+   * - N1
+     - Eight ports missing every cycle on slice-resident pages. The port refused one
+       request for every buffered router response, even when a missing request left
+       its answer slot free, so each port took at most one miss every two cycles.
+     - missed target
+     - A buffered response takes any answer slot that the lookup path leaves free, and
+       a request is refused only when the head response has waited two cycles or the
+       buffer is full. Fixed.
+     - ``top:perf_tput_4k``, ``top:perf_tput_mix``, ``unit:core_port:miss_stream``,
+       ``unit:core_port:answer_wait``
+   * - N2
+     - A core with misses outstanding fences again each time its last fence completes.
+       Every fence restarted the covered walks and reissued the covered misses, and the
+       new walks took longer than the gap between fences, so requests were never
+       answered.
+     - hang
+     - Local fences never restart or reissue. A covered walk is marked no-fill and still
+       answers the requests it holds, and a covered miss-queue entry answers its core
+       without filling the L1. Only broadcasts restart walks and reissue probes. Fixed.
+     - ``top:fence_storm``, ``top:fence_stale``, ``unit:core_port:fence_storm``,
+       ``unit:walker:fence_storm``, ``model:fence_local_redo``,
+       ``model:fence_no_local_nofill``, ``model:fence_no_nofill_merge``,
+       ``model:fence_no_port_nol1``
+   * - N3
+     - Every L1 entry was re-encoded every cycle to find errors, about eighty SEC-DED
+       encoders per port.
+     - area
+     - One codeword check per lookup, on the selected word, and more than one match is
+       treated as an error. Fixed.
+     - ``unit:core_port:inject``, ``unit:core_port:inject_match``, ``top:inject_l1``,
+       ``make synth``
