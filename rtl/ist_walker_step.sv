@@ -126,6 +126,7 @@ module ist_walker_step
   logic            [     WALK_W-1:0] fill_walk_r;
   ist_entry_t                        fill_r;
   logic                              fill_done;
+  logic            [NUM_WALKERS-1:0] fill_wait_r;
   logic                              fill_cancel;
   ist_entry_t                        fill_pick;
 
@@ -198,7 +199,7 @@ module ist_walker_step
       o_walk_decided[w] = walk_r[w].decided;
       o_walk_answerable[w] = (walk_r[w].state == WS_ANSWER) && !walk_r[w].marked;
       o_walk_kill[w] = i_watchdog_expire[w] && live[w];
-      o_walk_end[w] = o_walk_answerable[w] && !i_merged_any[w];
+      o_walk_end[w] = o_walk_answerable[w] && !i_merged_any[w] && !fill_wait_r[w];
       o_walk_free[w] = (walk_r[w].state == WS_IDLE) && !i_mem_busy[w];
       o_walk_answer[w].outcome = walk_r[w].outcome;
       o_walk_answer[w].entry = walk_entry[w];
@@ -439,6 +440,17 @@ module ist_walker_step
     if (fill_take) begin
       fill_walk_r <= fill_idx;
       fill_r <= fill_pick;
+    end
+  end
+
+  // A walk ends only once the router has written its fill. Parked requesters are
+  // replayed at the end, and a replay that overtakes the fill misses and walks again.
+  // The router reports only that every fill is written, so we wait for that.
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      if (!i_rst_n) fill_wait_r[w] <= 1'b0;
+      else if (fill_done && (32'(fill_walk_r) == w)) fill_wait_r[w] <= 1'b1;
+      else if (i_fill_idle) fill_wait_r[w] <= 1'b0;
     end
   end
 

@@ -1074,6 +1074,7 @@ module tb_walker;
     ist_req_attr_t   attr;
     longint          t_first;
     longint          t_req;      // acceptance that bounds the answer from below
+    longint          t_accept;   // latest acceptance
     bit              dropped;    // a broadcast covered it in flight: drop and reissue
     int              drop_fence;
     longint          t_ready;    // earliest reissue
@@ -1216,6 +1217,7 @@ module tb_walker;
   longint fence_t_next = 200;
   int fence_pending_change = -1;
   longint fill_written[$];  // cycle at which each transferred fill is written
+  ist_entry_t fill_written_entry[$];
 
   function automatic bit fence_covers(input fence_rec_t f, input longint unsigned va, input int c);
     model_t m;
@@ -1286,6 +1288,19 @@ module tb_walker;
       retries++;
       slot[s].retries++;
       if (slot[s].retries > 16) fail($sformatf("slot %0d retried %0d times", s, slot[s].retries));
+      // A replay ahead of the fill for its page would miss in the slice and walk again. A
+      // watchdog expiry or a fence since the acceptance may replay at once, because the walk
+      // then fills nothing or another walk of the page fills, so we leave those cases out.
+      if (!stall_on && (fences == 0 || fence_t_start < slot[s].t_accept)) begin
+        foreach (fill_written[i]) begin
+          ist_entry_t e;
+          e = fill_written_entry[i];
+          if (fill_written[i] > cycle && ctx_fits_entry(slot[s].ctx_id, e) &&
+              (global_mode || (int'(e.core) == int'(r.port))) &&
+              (((e.vpn ^ slot[s].va[49:12]) & ist_size_mask(e.size)) == '0))
+            fail($sformatf("slot %0d replayed before the fill of its page was written", s));
+        end
+      end
       slot[s].reissue = 1;
       slot[s].t_ready = cycle + 1 + $urandom % 8;
       if (slot[s].dropped) begin
@@ -1648,6 +1663,7 @@ module tb_walker;
         if (slot[s].in_walker) fail("slot sent twice");
         slot[s].in_walker = 1;
         if (slot[s].t_req < 0) slot[s].t_req = cycle;
+        slot[s].t_accept = cycle;
         if (slot[s].t_first < 0) begin
           slot[s].t_first = cycle;
           outstanding++;
@@ -1673,8 +1689,12 @@ module tb_walker;
       check_fill(fill);
       fill_shown_t = -1;
       fill_written.push_back(cycle + 1 + $urandom % 6);
+      fill_written_entry.push_back(fill);
     end
-    while (fill_written.size() > 0 && fill_written[0] < cycle - 10) void'(fill_written.pop_front());
+    while (fill_written.size() > 0 && fill_written[0] < cycle - 10) begin
+      void'(fill_written.pop_front());
+      void'(fill_written_entry.pop_front());
+    end
 
     // Walk cache
     if (fence_start) begin
@@ -1969,8 +1989,11 @@ module tb_walker;
       end
     end
 
-    // Let every context drain, then check the pool is quiet
-    repeat (200) @(posedge clk);
+    // Let every context drain, then check the pool is quiet. Inputs are no longer driven,
+    // so we show the slices idle once the last fill has been written.
+    repeat (8) @(posedge clk);
+    #1 fill_idle = 1'b1;
+    repeat (192) @(posedge clk);
     if (walk_active != '0) fail("walks still active at the end");
     if (full_check && max_outstanding != SLOTS) fail($sformatf("only %0d misses outstanding at most", max_outstanding));
     if (test_name == "merge" && (retries == 0 || 2 * starts >= issued)) fail("no merge or park seen");
