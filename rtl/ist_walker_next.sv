@@ -16,6 +16,7 @@ module ist_walker_next
     input logic i_mem_grant,
     input logic i_fill_done,
     input logic i_fill_shown,
+    input logic i_fill_held,
 
     // Step results for this walk, already matched on their walk number
     /* verilator lint_off UNUSEDSIGNAL */
@@ -316,8 +317,10 @@ module ist_walker_next
 
     // Watchdog expiry
     if (i_kill) walk.state = WS_DRAIN;
+    // Stay in DRAIN while a fill shown before the expiry still waits for the router. A new
+    // walk started here meanwhile would find the fill slot taken and skip its own fill.
     if ((i_walk.state == WS_DRAIN) && !walk.wc_pend && !walk.gc_pend && !walk.gpa_pend && !walk.pmp_pend &&
-        !walk.mem_pend && !i_mem_busy) begin
+        !walk.mem_pend && !i_mem_busy && !i_fill_held) begin
       walk.state = WS_IDLE;
     end
     if ((walk.state == WS_IDLE) || (walk.state == WS_DRAIN)) begin

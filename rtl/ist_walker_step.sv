@@ -464,6 +464,7 @@ module ist_walker_step
         .i_mem_grant(mem_take && mem_grant[w]),
         .i_fill_done(fill_done && (32'(fill_walk_r) == w)),
         .i_fill_shown(fill_shown_r && (32'(fill_walk_r) == w)),
+        .i_fill_held(fill_valid_r && (32'(fill_walk_r) == w)),
         .i_wc_valid(i_wc_result_valid && (32'(i_wc_result.walk) == w)),
         .i_wc(i_wc_result),
         .i_gc_valid(i_wcg_result_valid && (32'(i_wcg_result.walk) == w)),
@@ -559,6 +560,9 @@ module ist_walker_step
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (walk_r[w].state == WS_IDLE) |-> !walk_r[w].mem_pend && !walk_r[w].wc_pend &&
         !walk_r[w].pmp_pend && !walk_r[w].gc_pend && !walk_r[w].gpa_pend);
+    a_idle_no_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (walk_r[w].state == WS_IDLE) |-> !(fill_valid_r && (32'(fill_walk_r) == w)));
     a_one_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         32'(walk_r[w].mem_pend) + 32'(walk_r[w].wc_pend) + 32'(walk_r[w].pmp_pend) +
