@@ -126,6 +126,7 @@ module ist_walker_step
   logic            [     WALK_W-1:0] fill_walk_r;
   ist_entry_t                        fill_r;
   logic                              fill_done;
+  logic            [NUM_WALKERS-1:0] fill_wait_r;
   logic                              fill_cancel;
   ist_entry_t                        fill_pick;
 
@@ -198,7 +199,7 @@ module ist_walker_step
       o_walk_decided[w] = walk_r[w].decided;
       o_walk_answerable[w] = (walk_r[w].state == WS_ANSWER) && !walk_r[w].marked;
       o_walk_kill[w] = i_watchdog_expire[w] && live[w];
-      o_walk_end[w] = o_walk_answerable[w] && !i_merged_any[w];
+      o_walk_end[w] = o_walk_answerable[w] && !i_merged_any[w] && !fill_wait_r[w];
       o_walk_free[w] = (walk_r[w].state == WS_IDLE) && !i_mem_busy[w];
       o_walk_answer[w].outcome = walk_r[w].outcome;
       o_walk_answer[w].entry = walk_entry[w];
@@ -442,6 +443,17 @@ module ist_walker_step
     end
   end
 
+  // A walk ends only once the router has written its fill. Parked requesters are
+  // replayed at the end, and a replay that overtakes the fill misses and walks again.
+  // The router reports only that every fill is written, so we wait for that.
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      if (!i_rst_n) fill_wait_r[w] <= 1'b0;
+      else if (fill_done && (32'(fill_walk_r) == w)) fill_wait_r[w] <= 1'b1;
+      else if (i_fill_idle) fill_wait_r[w] <= 1'b0;
+    end
+  end
+
   // Walk contexts
   for (genvar w = 0; w < NUM_WALKERS; w++) begin : g_walk
     ist_walker_next u_next (
@@ -452,6 +464,7 @@ module ist_walker_step
         .i_mem_grant(mem_take && mem_grant[w]),
         .i_fill_done(fill_done && (32'(fill_walk_r) == w)),
         .i_fill_shown(fill_shown_r && (32'(fill_walk_r) == w)),
+        .i_fill_held(fill_valid_r && (32'(fill_walk_r) == w)),
         .i_wc_valid(i_wc_result_valid && (32'(i_wc_result.walk) == w)),
         .i_wc(i_wc_result),
         .i_gc_valid(i_wcg_result_valid && (32'(i_wcg_result.walk) == w)),
@@ -547,6 +560,9 @@ module ist_walker_step
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (walk_r[w].state == WS_IDLE) |-> !walk_r[w].mem_pend && !walk_r[w].wc_pend &&
         !walk_r[w].pmp_pend && !walk_r[w].gc_pend && !walk_r[w].gpa_pend);
+    a_idle_no_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (walk_r[w].state == WS_IDLE) |-> !(fill_valid_r && (32'(fill_walk_r) == w)));
     a_one_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         32'(walk_r[w].mem_pend) + 32'(walk_r[w].wc_pend) + 32'(walk_r[w].pmp_pend) +
