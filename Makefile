@@ -10,7 +10,7 @@ export TMPDIR ?= /tmp
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test mutants model
 
 lint: lint-verilator lint-slang
 

@@ -423,7 +423,9 @@ module ist_slice
   end
 
   // Fence
-  assign fence_mode = (fence_op_r.has_addr && (fence_op_r.kind != FK_GVMA)) ? FM_ADDR :
+  // A guest address fence sweeps, because a VS superpage over smaller G-stage pages is
+  // kept as pieces in the 4 KiB sets of other addresses of its range
+  assign fence_mode = (fence_op_r.has_addr && (fence_op_r.kind == FK_VMA)) ? FM_ADDR :
       (!fence_op_r.has_addr && !fence_op_r.has_asid) ? FM_BLIND : FM_SWEEP;
   // A fence enters S1 once no fill sits between its read and its write. Fills are held
   // from the start pulse so that this wait always ends, probes only from the entry.

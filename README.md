@@ -2,17 +2,20 @@
 
 Isiolo-TLB is the address-translation subsystem of an eight-core RV64 cluster: private
 L1 instruction and data TLBs per core, a shared L2 TLB in eight slices, sixteen page-table
-walkers with a walk cache, a fence engine, error logging and injection, and an APB4
-register file. It is written in SystemVerilog. This release is the native build (one
-stage of translation, Sv39 and Sv48, Svade); the full build with two-stage translation is
-not built yet.
+walkers with walk caches, a fence and broadcast invalidation engine, error logging,
+injection and recovery, and an APB4 register file. It is written in SystemVerilog. Two
+builds share the RTL and the ports: the native build (`rtl/ist_native.f`, one stage of
+translation, Svade) and the full build (`rtl/ist_full.f`, two-stage translation with
+VMIDs). The full build's two-stage walks work in directed tests, but its random test and
+hardware A/D updating do not work yet (see the known issues).
 
 ```
  core[0..7] --> ist_core_port[0..7] --probe--> ist_router --------> ist_slice[0..7] --miss--> ist_walker <--> ist_walk_cache
-   ^   (ITLB 32, DTLB 48,      ^       (iSLIP allocator,             |                          |   ^
-   |    miss queue 16)         |        1G/512G giant array,         |      fill                v   |
+   ^   (ITLB 32, DTLB 48,      ^       (iSLIP allocator,             |                          |   ^   (first stage, G-stage,
+   |    miss queue 16)         |        1G/512G giant array,         |      fill                v   |    GPA-to-HPA)
    +------ response -----------+------- response crossbar) <--- hit -+  <--------------- ist_pmp, ist_mem --> AXI4 master
- APB4 --> ist_regs <--> ist_ras (logs, counters, injection, watchdog)     ist_shoot (fences, three ordered phases)
+ APB4 --> ist_regs <--> ist_ras (logs, counters, injection, watchdog, retire lists)
+                   <--> ist_shoot (local fences, broadcast command queue, three ordered phases)
 ```
 
 ## Features that work in this release
@@ -20,27 +23,47 @@ not built yet.
 - Sv39 and Sv48 translation with 4 KiB, 2 MiB, 1 GiB and 512 GiB pages and Svnapot
   64 KiB pages, Svpbmt pass-through with PBMTE, SUM and MXR, canonical-address checks,
   every page-fault cause of the privileged specification and Svade faults on clear A and D.
+- Full build: V=1 requests through the VS-stage (Sv39, Sv48 or Bare) and the G-stage
+  (Sv39x4, Sv48x4 or Bare) with 16-bit ASIDs and 14-bit VMIDs, nested walks of up to 24
+  reads, stage kinds in every tag and merge key, guest-page faults with the faulting GPA
+  and the implicit-access flag, and a guest-page fault found on a cached entry walked
+  again to report its GPA. Passing top tests: `two_stage_smoke`, `two_stage_sizes`,
+  `guest_faults` and `r1_merge`.
 - L1 ITLB and DTLB per core (fully associative, tree pseudo-LRU, SEC-DED check bits used
-  for detection), hits answered two cycles after acceptance, hits under misses from a
-  16-entry miss queue.
+  for detection with one codeword check per lookup), hits answered two cycles after
+  acceptance, hits under misses from a 16-entry miss queue, and an answer slot that lets
+  misses stream at one per cycle per port.
 - Eight L2 slices of 8 ways by 256 sets in single-port RAM wrappers, with two way groups so
   that the 4 KiB and 2 MiB probes of one address are read in the same cycle, a three-stage
   lookup pipeline, SEC-DED with correction and scrub, and a 16-entry giant-page array.
 - Sixteen walkers sharing one step pipeline, a 128-slot requester table that merges misses
-  to one page, a first-stage non-leaf walk cache with SEC-DED, PMP and PMA checks of every
-  page-table read, and an AXI4 master with sixteen IDs and out-of-order responses.
-- Local SFENCE.VMA in its four forms, the Svinval forms, and the three-phase fence order
-  (walks, then shared arrays, then ports).
+  to one page, a first-stage non-leaf walk cache, and in the full build a 32-entry G-stage
+  non-leaf cache and a 64-entry GPA-to-HPA cache, all with SEC-DED. PMP and PMA checks of
+  every page-table read, and an AXI4 master with sixteen IDs and out-of-order responses.
+  In the full build ist_mem also issues AXI5 AtomicCompare (tested in its unit testbench;
+  the walker does not use it yet).
+- Local SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA in every form, the Svinval forms, and the
+  three-phase fence order (walks, then shared arrays, then ports). A local fence marks the
+  walks it covers no-fill and the covered misses in flight no-L1-fill, and never restarts
+  or reissues anything.
+- Broadcast invalidation: an eight-command queue behind APB with sequence numbers, a
+  completion interrupt, a refusal count and a hold bit. A broadcast restarts the covered
+  walks, invalidates every L1, slice, giant entry and walk cache, and reissues the covered
+  misses at every port. It takes turns with local fences.
 - Hart-local mode (the reset state) and global mode.
-- Error logs, correctable-error counters and thresholds, per-array error injection and a
-  walk watchdog, behind an APB4 register file. The C header is `sw/include/ist_regs.h`.
+- RAS: error logs with first-error capture and overflow, correctable-error counters with
+  thresholds, per-array error injection, a walk watchdog, and a four-entry retire list per
+  array kind. Every array (L1s, slices, giant array and the three walk caches) reports a
+  stuck word, and fills skip and lookups ignore a retired word. The C header is
+  `sw/include/ist_regs.h`.
 
 ## Documents
 
-`doc/interface.rst` specifies everything seen at the ports and registers.
-`doc/architecture.rst` explains the design, `doc/microarchitecture.rst` fixes the
-channels between units, `doc/protocol_model.rst` describes the Murphi models of the fence
-protocol and the slice pipeline, and `doc/design_review.rst` keeps the review table.
+`doc/interface.rst` specifies everything seen at the ports and registers, and
+`doc/registers.rst` the register map. `doc/architecture.rst` explains the design,
+`doc/microarchitecture.rst` fixes the channels between units, `doc/protocol_model.rst`
+describes the Murphi models of the fence protocol and the slice pipeline, and
+`doc/design_review.rst` keeps the review table.
 
 ## Building and testing
 
@@ -48,18 +71,22 @@ The test command is
 
     make ci
 
-which runs `make lint` (Verilator `-Wall` and slang on the native build, waivers in
+which runs `make lint` (Verilator `-Wall` and slang on both builds, waivers in
 `lint/verilator.vlt` and the Makefile, each with its reason), `make elab` (Yosys reads the
-whole design at reduced sizes and fails on any latch, combinational loop, undriven or
-multiply driven net), `make test` (every unit testbench, the reference-model cross-check against QEMU and
-the top-level tests) and `make mutants` (the one-line RTL faults of `dv/mutants.tsv`,
-each applied to a copy of `rtl/` and run against its unit testbench, for the units
-listed in `dv/mutants_units.txt`). `.ci/run` installs what these use and calls `make ci`.
-`make model` runs the Murphi models with rumur outside CI. `make elab-full` elaborates the
-default sizes outside CI.
+whole design of both builds at reduced sizes and fails on any latch, combinational loop,
+undriven or multiply driven net), `make test` (every unit testbench, the reference-model
+cross-check against QEMU, and the top-level tests of both builds), `make mutants` (the
+one-line RTL faults of `dv/mutants.tsv`, each applied to a copy of `rtl/` and run against
+its unit testbench) and `make model` (the Murphi models with rumur). `.ci/run` installs
+what these use and calls `make ci`.
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, gcc, Python 3, and from Debian
-gcc-riscv64-unknown-elf, picolibc-riscv64-unknown-elf, qemu-system-riscv and rumur.
+Outside CI: `make campaign` runs the injection campaign of 20,000 injections,
+`make synth` synthesizes each unit on ASAP7 and times it at the slow corner (it needs the
+OpenROAD flow's platform files in `FLOW_HOME`), and `make elab-full` elaborates the
+default sizes.
+
+Tools: Verilator 5.052, slang, Yosys with read_slang, OpenSTA, gcc, Python 3, and from
+Debian gcc-riscv64-unknown-elf, picolibc-riscv64-unknown-elf, qemu-system-riscv and rumur.
 
 The requirements name Spike for the cross-check of the reference model. No package
 registry that these machines reach serves Spike, so the nearest served ISA simulator,
@@ -70,51 +97,95 @@ QEMU's `qemu-system-riscv64` from Debian, stands in for it (`dv/xcheck/`).
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 miss that hits in its slice, no contention | at most 9 cycles | 9 cycles (met) | `make test` (top test `perf_latency`) |
-| Eight cores missing every cycle, 4 KiB pages | at least 5 per cycle | 4.12 per cycle (missed) | `make test` (top test `perf_tput_4k`) |
-| Eight cores missing every cycle, 4 KiB and 2 MiB mix | at least 5 per cycle | 4.12 per cycle (missed) | `make test` (top test `perf_tput_mix`) |
+| Eight cores missing every cycle, 4 KiB pages | at least 5 per cycle | 5.48 per cycle (met) | `make test` (top test `perf_tput_4k`) |
+| Eight cores missing every cycle, 4 KiB and 2 MiB mix | at least 5 per cycle | 5.44 per cycle (met) | `make test` (top test `perf_tput_mix`) |
+| Broadcast of one address, 16 walks in flight | at most 60 cycles | 18 cycles (met) | `make test` (top test `bcast_latency_addr`) |
+| Broadcast of every ASID, 16 walks in flight | at most 400 cycles | 271 cycles (met) | `make test` (top test `bcast_latency_all`) |
+| The same two behind a local fence | none | 272 and 525 cycles | `make test` (same tests) |
+| Walks per recovery, 20,000 injections over every array with traffic | at most 1 | 2 (missed), mean 0.23 | `make campaign` |
+
+These figures are from the native build. The broadcast latencies of the full build are
+measured by the same tests in `dv/run_top_full.sh`.
+
+Synthesis of each unit at its default sizes on ASAP7 (`make synth`: Yosys, then OpenSTA
+at the slow corner with a 2.5 ns clock, data pins only, before placement):
+
+| Unit | Cells | Flops | Cell area (µm²) | Worst slack (ps) | Worst path |
+|---|---:|---:|---:|---:|---|
+| ist_core_port | 112,851 | 15,935 | 15,934.6 | 190.0 | DTLB pseudo-LRU to DTLB data |
+| ist_router | 147,587 | 9,945 | 17,921.5 | 693.3 | probe valid to probe register |
+| ist_slice | 40,793 | 4,923 | 5,560.7 (plus 8 macros of 256x256) | 1,067.5 | fence index to repair set |
+| ist_walker | 103,544 | 8,115 | 12,089.1 | -767.9 | walk state to requester answer select |
+| ist_walk_cache | 39,772 | 4,174 | 5,666.3 | 693.8 | sweep group to entry data |
+| ist_mem | 1,538 | 269 | 213.5 | 1,810.7 | ID used to ID walk |
+| ist_pmp | 33,523 | 7,524 | 5,418.5 | 775.5 | request to match flags |
+| ist_shoot | 15,751 | 3,271 | 2,294.3 | 1,608.6 | port done seen to completed sequence |
+| ist_ras | 12,076 | 1,765 | 1,693.3 | 675.9 | error register to counter |
+| ist_regs | 2,304 | 361 | 324.8 | 1,744.3 | APB address to refusal count |
+
+Before the one-check L1 change a port held 145,813 generic cells and 16,130 flops before
+technology mapping, and 118,208 cells and 15,935 flops after it (the mapped count of the
+old port is missing because the mapper crashed on it).
 
 ## Known issues
 
 Failing tests stay in the suites and are named in `dv/known_failures.txt`, so CI reports
 them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
 
-- Throughput target missed: eight cores missing every cycle reach 4.12 translations per
-  cycle against at least 5 (`perf_tput_4k`, `perf_tput_mix`). The cause has not been
-  found yet. Suspects are the port's request ready, which counts every lookup in its
-  pipeline against both the miss queue and the context slots, and the refused request
-  per router response.
-- Hang under fences: with random fences running, requests accepted in the first cycles
-  after initialization are never answered within the 20,000-cycle bound (`random` seeds
-  1 to 3, `fence_race` seeds 1 and 2), and traffic collapses while fences take 218 to 386
-  cycles on average. No wrong translation was seen. The cause has not been found yet.
-- The answer bound under a sustained fence rate is not specified beyond one extra walk
-  per covering fence.
-- Six of the 30 mutants survive their unit testbenches (rows 7, 11, 17, 22, 24 and 25 of
-  `dv/mutants.tsv`): the requester-table index wrap at exactly 128, an ITLB lookup enable,
-  the slice pseudo-LRU victim, the miss-queue fence-mark width for Sv48, a walker arbiter
-  pointer and a PMP partial-match default. Each still needs a new test or an equivalence
-  proof, and none is waived.
-- The full build is not built: two-stage translation, VMIDs and VMID slots, Svadu with
-  AtomicCompare, the G-stage and GPA-to-HPA caches and guest-page faults. The review
-  cases on split superpages and late fills into a reused VMID slot wait for it.
-- The broadcast invalidation queue, its interrupt and the 60-cycle and 400-cycle fence
-  targets are not built. Their register offsets answer PSLVERR.
-- The retire lists and the recovery sequencer for stuck bits are not built. The
-  injection campaign of 20,000 injections and the fourth target are not run; the
-  top-level tests inject into every array and 142 times under traffic.
-- No coverage, formal, synthesis or place-and-route targets exist yet, and `syn/` is
-  empty. No timing has been measured.
-- `make elab` in CI elaborates the whole design at reduced sizes (two cores, two slices,
-  four entries per structure), because Yosys needs far more than ten minutes at the
-  default sizes. `make elab-full` was started here and stopped unfinished.
-- The fence-stream tests of design review row R11 and several other review tests are not
-  written yet; `doc/design_review.rst` marks each one.
+- `random` and `fence_race` (seeds 1 to 10) fail their coverage floor of 5,000 answers:
+  they see about 1,300 to 2,500 and 320 to 490. Requests are no longer lost and no wrong
+  translation is seen, but under the tests' fence rate the one fence sequencer is busy
+  almost all the time (fences take 180 to 850 cycles on average, because ASID and
+  all-entry fences sweep or clear every slice set and fences run one at a time).
+  `fence_race` also leaves some fence kinds unexercised on several seeds.
+- `two_stage_random` (full build, seeds 1 to 3) stops answering: requests or fences are
+  still outstanding 40,000 cycles after traffic ends. The cause has not been found.
+- Hardware A/D updating (Svadu) is not built in the walker. The full build behaves as if
+  ADUE were clear (Svade), `implicit_write` is always 0, and the review row R2 tests are
+  not written. ist_mem's AtomicCompare path is tested only in its unit testbench.
+- VMID slots are not built. A VMID-wide fence or broadcast sweeps every slice set, and a
+  guest address fence sweeps too, because a VS superpage over smaller G-stage pages is kept
+  as pieces in other sets. A single-address HFENCE.VVMA or HFENCE.GVMA broadcast therefore
+  takes a sweep (up to about 512 cycles) against the 60-cycle target, which is measured
+  only for first-stage broadcasts.
+- The fourth target is missed: in the campaign a recovery in the giant array or a slice
+  can cost two walks (16 of 20,000 injections; `campaign` in the top suite).
+- ist_walker fails 2.5 ns at the slow corner by 768 ps before placement, on the path from
+  a walk's state through the 128-slot answer arbiter to the selected slot's state. It has
+  not been pipelined yet. The nested-walk logic of the full build has not been
+  synthesized, and no layout has been run.
+- ist_core_port has 190 ps of slack before placement, on the DTLB pseudo-LRU to data path.
+- Mutants: rows 7, 11, 17, 22, 24, 25, 38, 39 and 40 of `dv/mutants.tsv` survive their unit
+  testbenches (the requester-table index wrap at exactly 128, an ITLB lookup enable, the
+  slice pseudo-LRU victim, the miss-queue fence-mark width for Sv48, a walker arbiter
+  pointer, a PMP partial-match default, a giant-array report flag, and the reset values of
+  a port pipeline flag and a fence done flag). Each still needs a new test or an
+  equivalence proof, and none is waived.
+- The campaign counts an injection that another core's fill takes, or that makes a word
+  unmatchable, as not detected, and cannot tell the two apart. A readback during which any
+  core's fence completed is counted but not checked.
+- `bcast_random` dates a completion by polling BCAST_COMPLETED, so responses between the
+  true completion and the poll are checked without the broadcast rule, and it does not
+  retry refused commands.
+- The model assumes that MXR does not apply to the implicit G-stage read of a VS table
+  page, and applies the NAPOT-sibling rule to first-stage NAPOT leaves only. A GPA wider
+  than 56 bits is compared in its low 56 bits.
+- Implicit VS-table loads use the mstatus.MXR of the requester that started the walk.
+- Two injected words written one after the other into one L1 entry, with no clean lookup
+  between them, are taken for a stuck entry and retire it. An L1 multiple match is
+  reported with a zero syndrome.
+- ist_mem allows four AtomicCompares in flight, and a fifth waits.
+- The top-level stuck-bit test of review row R9 (`stuck_bit_retire`), the fence-stream
+  tests of row R11, the VMID-slot tests and the Svadu tests are not written;
+  `doc/design_review.rst` names each one.
+- `make elab` elaborates the whole design at reduced sizes (two cores, two slices, four
+  entries per structure), because Yosys needs far more than ten minutes at the default
+  sizes. `make elab-full` has not finished here.
+- No coverage or formal targets exist yet.
 - A NAPOT piece in another 4 KiB region of a 64 KiB page survives an address fence of one
   region. The Svnapot extension allows this, and the specification requires software to
   fence every region.
 - The core's fence channel drives the request channel's ready low in the cycle a blocking
   fence is accepted, so a core model must not derive fence valid from request ready.
-- The port holds request ready low whenever four lookups are in its pipeline with no free
-  context slot counted, even when the requests share a context.
-- CI takes about 23 minutes (measured with `.ci/run` on a clean clone) rather than ten, because the top-level Verilator
-  build takes several minutes and each mutant rebuilds its unit testbench.
+- CI takes well over the ten-minute aim, because the two top-level Verilator builds take
+  several minutes each and each mutant rebuilds its unit testbench.
