@@ -335,11 +335,14 @@ The command runs through the same three phases as a local fence, as an
 modes. Phase 1 marks every walk in flight that the command covers: the walk fills
 nothing, answers nobody and restarts from the root once its outstanding reads have
 returned. A walk restarts once for each covering command, and no command or fence ever
-waits for a walk to end. Phase 2 reads and writes the 4 KiB and 2 MiB sets of an
-address command once in each slice, writes every word invalid without reading for a
+waits for a walk to end. Phase 2 reads and writes the 4 KiB and 2 MiB sets of a
+first-stage address command once in each slice, writes every word invalid without reading for a
 command with neither address nor ASID (256 cycles), and reads and writes every set for
-an ASID or VMID command (up to 512 cycles). VMID slots are not built, so a VMID command
-takes the ASID sweep. Phase 3 invalidates the covered entries of every L1, and every
+an ASID or VMID command and for a VVMA or GVMA command with an address (up to 512
+cycles). A guest address needs the sweep because a VS superpage over smaller G-stage
+pages is kept as pieces in the 4 KiB sets of the other addresses of its range. VMID
+slots are not built, so a VMID command takes the ASID sweep. Local fences use the same
+slice operations. Phase 3 invalidates the covered entries of every L1, and every
 covered miss in flight at any port drops its response, whenever it arrives, and probes
 again. Each request is still answered exactly once.
 
