@@ -27,8 +27,9 @@ hardware A/D updating do not work yet (see the known issues).
   (Sv39x4, Sv48x4 or Bare) with 16-bit ASIDs and 14-bit VMIDs, nested walks of up to 24
   reads, stage kinds in every tag and merge key, guest-page faults with the faulting GPA
   and the implicit-access flag, and a guest-page fault found on a cached entry walked
-  again to report its GPA. Passing top tests: `two_stage_smoke`, `two_stage_sizes`,
-  `guest_faults` and `r1_merge`.
+  again to report its GPA. Passing full-build top tests: `two_stage_smoke`,
+  `two_stage_sizes`, `guest_faults`, `r1_merge`, `split_superpage`, `bcast_latency_addr`,
+  `bcast_latency_all`, `bcast_queue_full` and `fence_storm`.
 - L1 ITLB and DTLB per core (fully associative, tree pseudo-LRU, SEC-DED check bits used
   for detection with one codeword check per lookup), hits answered two cycles after
   acceptance, hits under misses from a 16-entry miss queue, and an answer slot that lets
@@ -102,10 +103,16 @@ QEMU's `qemu-system-riscv64` from Debian, stands in for it (`dv/xcheck/`).
 | Broadcast of one address, 16 walks in flight | at most 60 cycles | 18 cycles (met) | `make test` (top test `bcast_latency_addr`) |
 | Broadcast of every ASID, 16 walks in flight | at most 400 cycles | 271 cycles (met) | `make test` (top test `bcast_latency_all`) |
 | The same two behind a local fence | none | 272 and 525 cycles | `make test` (same tests) |
-| Walks per recovery, 20,000 injections over every array with traffic | at most 1 | 2 (missed), mean 0.23 | `make campaign` |
+| Broadcast of one address, full build | at most 60 cycles | 22 cycles (met) | `make test` (full-build top test `bcast_latency_addr`) |
+| Broadcast of every ASID, full build | at most 400 cycles | 275 cycles (met) | `make test` (full-build top test `bcast_latency_all`) |
+| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 2 (missed), mean 0.24 | `make test` (top test `campaign`) |
+| Walks per recovery, 20,000 injections | at most 1 | 2 (missed), mean 0.23 | `make campaign` |
 
-These figures are from the native build. The broadcast latencies of the full build are
-measured by the same tests in `dv/run_top_full.sh`.
+The figures are from the native build unless the row names the full build. The walks in
+flight of the full-build broadcast tests are first-stage walks, so the target with
+nested walks in flight is not measured yet. The 20,000-injection run was made before the
+last fix to the walker's replay of parked requests (16 recoveries cost two walks then;
+the 2,000-injection run after it has 3).
 
 Synthesis of each unit at its default sizes on ASAP7 (`make synth`: Yosys, then OpenSTA
 at the slow corner with a 2.5 ns clock, data pins only, before placement):
@@ -138,6 +145,9 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   almost all the time (fences take 180 to 850 cycles on average, because ASID and
   all-entry fences sweep or clear every slice set and fences run one at a time).
   `fence_race` also leaves some fence kinds unexercised on several seeds.
+- `bcast_random` (both builds) fails its coverage floor of 60 broadcast commands (48 were
+  carried out in the native build). Guest address broadcasts sweep every slice set since
+  the fix for split superpages, so fewer commands complete in the test's window.
 - `two_stage_random` (full build, seeds 1 to 3) stops answering: requests or fences are
   still outstanding 40,000 cycles after traffic ends. The cause has not been found.
 - Hardware A/D updating (Svadu) is not built in the walker. The full build behaves as if
@@ -149,7 +159,9 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   takes a sweep (up to about 512 cycles) against the 60-cycle target, which is measured
   only for first-stage broadcasts.
 - The fourth target is missed: in the campaign a recovery in the giant array or a slice
-  can cost two walks (16 of 20,000 injections; `campaign` in the top suite).
+  can still cost two walks (3 of 2,000 injections in `campaign`). Requests replayed ahead
+  of their walk's fill were one cause and are fixed; the rest has not been found. The
+  campaign has not been run on the full build.
 - ist_walker fails 2.5 ns at the slow corner by 768 ps before placement, on the path from
   a walk's state through the 128-slot answer arbiter to the selected slot's state. It has
   not been pipelined yet. The nested-walk logic of the full build has not been
@@ -187,5 +199,7 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   fence every region.
 - The core's fence channel drives the request channel's ready low in the cycle a blocking
   fence is accepted, so a core model must not derive fence valid from request ready.
-- CI takes well over the ten-minute aim, because the two top-level Verilator builds take
-  several minutes each and each mutant rebuilds its unit testbench.
+- CI takes well over the ten-minute aim (26 minutes up to the end of `make test` with
+  `.ci/run` on a clean clone), because the full build's top-level Verilator build spends
+  about 20 minutes compiling one large generated C++ file, and each mutant rebuilds its
+  unit testbench.
