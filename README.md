@@ -199,7 +199,8 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   fence every region.
 - The core's fence channel drives the request channel's ready low in the cycle a blocking
   fence is accepted, so a core model must not derive fence valid from request ready.
-- CI takes well over the ten-minute aim (26 minutes up to the end of `make test` with
-  `.ci/run` on a clean clone), because the full build's top-level Verilator build spends
+- CI takes well over the ten-minute and half-hour aims: about an hour with `.ci/run` on a
+  clean clone (26 minutes up to the end of `make test`, about 28 for `make mutants` and 5
+  for `make model`), because the full build's top-level Verilator build spends
   about 20 minutes compiling one large generated C++ file, and each mutant rebuilds its
   unit testbench.
