@@ -167,10 +167,9 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   not been pipelined yet. The nested-walk logic of the full build has not been
   synthesized, and no layout has been run.
 - ist_core_port has 190 ps of slack before placement, on the DTLB pseudo-LRU to data path.
-- Mutants: rows 7, 11, 17, 22, 24, 25, 38, 39 and 40 of `dv/mutants.tsv` survive their unit
-  testbenches (the requester-table index wrap at exactly 128, an ITLB lookup enable, the
-  slice pseudo-LRU victim, the miss-queue fence-mark width for Sv48, a walker arbiter
-  pointer, a PMP partial-match default, a giant-array report flag, and the reset values of
+- Mutants: rows 7, 17, 22, 25, 38, 39 and 40 of `dv/mutants.tsv` survive their unit
+  testbenches (the requester-table index wrap at exactly 128, the slice pseudo-LRU victim,
+  the miss-queue fence-mark width for Sv48, a PMP partial-match default, a giant-array report flag, and the reset values of
   a port pipeline flag and a fence done flag). Each still needs a new test or an
   equivalence proof, and none is waived.
 - The campaign counts an injection that another core's fill takes, or that makes a word
