@@ -448,11 +448,25 @@ endtask
 `include "ist_tb_tests_campaign.svh"
 `include "ist_tb_tests_full.svh"
 
-// Test selection
+// Test selection. Every test has its own initial block, which keeps each generated
+// simulator function small enough for the C++ compiler.
+
+bit test_go = 1'b0;
+bit test_known = 1'b0;
+
+task automatic end_test();
+  int unsigned total;
+  total = total_responses();
+  $display("responses %0d, checks %0d, AXI reads %0d, APB transfers %0d", total, checked, u_axi.reads, u_apb.transfers);
+  if (checked == 0) tb_error("the test checked nothing");
+  if (errors == 0) $display("RESULT %s seed %0d PASS", test_name, seed);
+  else $display("RESULT %s seed %0d FAIL (%0d errors)", test_name, seed, errors);
+  $finish;
+endtask
 
 initial begin
   string name;
-  int unsigned total;
+  int unsigned limit;
   rst_n = 1'b0;
   errors = 0;
   allow_watchdog = 1'b0;
@@ -460,53 +474,66 @@ initial begin
   figures_failed = 0;
   if (!$value$plusargs("test=%s", name)) name = "smoke";
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  if ($value$plusargs("error_limit=%d", limit)) error_limit = limit;
   test_name = name;
   void'($urandom(seed));
   ist_model_clear();
   core_defaults();
   $display("TEST %s seed %0d", name, seed);
-  case (name)
-    "smoke": test_smoke();
-    "sizes": test_sizes();
-    "faults": test_faults();
-    "access_faults": test_access_faults();
-    "merge": test_merge();
-    "hit_under_miss": test_hit_under_miss();
-    "l1_evict": test_l1_evict();
-    "slice_evict": test_slice_evict();
-    "hart_local": test_hart_local();
-    "global_mode": test_global_mode();
-    "random": test_random(0);
-    "fence_race": test_random(1);
-    "fence_stale": test_fence_stale();
-    "fence_storm": test_fence_storm();
-    "bcast_latency_addr": test_bcast_latency(0);
-    "bcast_latency_all": test_bcast_latency(1);
-    "bcast_queue_full": test_bcast_queue_full();
-    "bcast_random": test_bcast_random();
-    "reset_traffic": test_reset_traffic();
-    "regs": test_regs();
-    "watchdog": test_watchdog();
-    "inject": test_inject();
-    "inject_random": test_inject_random();
-    "inject_l1": test_inject_l1();
-    "campaign": test_campaign();
-    "perf_latency": test_perf_latency();
-    "perf_tput_4k": test_perf_tput(0);
-    "perf_tput_mix": test_perf_tput(1);
-    default: begin
-      bit found;
-      run_full_test(name, found);
-      if (!found) tb_error($sformatf("unknown test %s", name));
-    end
-  endcase
-  total = total_responses();
-  $display("responses %0d, checks %0d, AXI reads %0d, APB transfers %0d", total, checked, u_axi.reads, u_apb.transfers);
-  if (checked == 0) tb_error("the test checked nothing");
-  if (errors == 0) $display("RESULT %s seed %0d PASS", name, seed);
-  else $display("RESULT %s seed %0d FAIL (%0d errors)", name, seed, errors);
-  $finish;
+  test_go = 1'b1;
+  #1;
+  if (!test_known) begin
+    tb_error($sformatf("unknown test %s", name));
+    end_test();
+  end
 end
+
+`define IST_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_known = 1'b1; \
+      CALL; \
+      end_test(); \
+    end \
+  end
+
+`IST_TEST("smoke", test_smoke())
+`IST_TEST("sizes", test_sizes())
+`IST_TEST("faults", test_faults())
+`IST_TEST("access_faults", test_access_faults())
+`IST_TEST("merge", test_merge())
+`IST_TEST("hit_under_miss", test_hit_under_miss())
+`IST_TEST("l1_evict", test_l1_evict())
+`IST_TEST("slice_evict", test_slice_evict())
+`IST_TEST("hart_local", test_hart_local())
+`IST_TEST("global_mode", test_global_mode())
+`IST_TEST("random", test_random(0))
+`IST_TEST("fence_race", test_random(1))
+`IST_TEST("fence_stale", test_fence_stale())
+`IST_TEST("fence_storm", test_fence_storm())
+`IST_TEST("bcast_latency_addr", test_bcast_latency(0))
+`IST_TEST("bcast_latency_all", test_bcast_latency(1))
+`IST_TEST("bcast_queue_full", test_bcast_queue_full())
+`IST_TEST("bcast_random", test_bcast_random())
+`IST_TEST("reset_traffic", test_reset_traffic())
+`IST_TEST("regs", test_regs())
+`IST_TEST("watchdog", test_watchdog())
+`IST_TEST("inject", test_inject())
+`IST_TEST("inject_random", test_inject_random())
+`IST_TEST("inject_l1", test_inject_l1())
+`IST_TEST("campaign", test_campaign())
+`IST_TEST("perf_latency", test_perf_latency())
+`IST_TEST("perf_tput_4k", test_perf_tput(0))
+`IST_TEST("perf_tput_mix", test_perf_tput(1))
+`IST_TEST("two_stage_smoke", test_two_stage_smoke())
+`IST_TEST("two_stage_sizes", test_two_stage_sizes())
+`IST_TEST("guest_faults", test_guest_faults())
+`IST_TEST("two_stage_random", test_two_stage_random())
+`IST_TEST("r1_merge", test_r1_merge())
+`IST_TEST("split_superpage", test_split_superpage())
+
+`undef IST_TEST
 
 // Whole-test watchdog
 initial begin

@@ -999,18 +999,3 @@ task automatic test_split_superpage();
   reg_expect(REG_CTRL, 32'h1, 32'h1, "global mode set");
   split_round(gi, split_pages, old_gpa, new_gpa, 1'b0);
 endtask
-
-task automatic run_full_test(string name, output bit found);
-  int unsigned limit;
-  if ($value$plusargs("error_limit=%d", limit)) error_limit = limit;
-  found = 1'b1;
-  case (name)
-    "two_stage_smoke": test_two_stage_smoke();
-    "two_stage_sizes": test_two_stage_sizes();
-    "guest_faults": test_guest_faults();
-    "two_stage_random": test_two_stage_random();
-    "r1_merge": test_r1_merge();
-    "split_superpage": test_split_superpage();
-    default: found = 1'b0;
-  endcase
-endtask
