@@ -311,6 +311,26 @@ void ist_model_broadcast(int form, int has_addr, uint64_t addr, int has_asid, in
   fence_push(&bcast_fences, &f, completed);
 }
 
+// The same with the VMID, so that the H forms cover what their instructions cover
+void ist_model_broadcast_vmid(int form, int has_addr, uint64_t addr, int has_asid, int asid, int has_vmid, int vmid,
+                              uint64_t issued, uint64_t completed) {
+  fence_t f;
+  if (bcast_fences.count == bcast_issued_capacity) {
+    bcast_issued_capacity = bcast_issued_capacity ? 2 * bcast_issued_capacity : 16;
+    bcast_issued = (uint64_t *)realloc(bcast_issued, (size_t)bcast_issued_capacity * sizeof(uint64_t));
+  }
+  bcast_issued[bcast_fences.count] = issued;
+  memset(&f, 0, sizeof(f));
+  f.kind = form == 2 ? FK_GVMA : form == 1 ? FK_VVMA : FK_VMA;
+  f.has_addr = has_addr;
+  f.vpn = addr >> 12;
+  f.has_asid = has_asid && f.kind != FK_GVMA;
+  f.asid = (uint32_t)asid & 0xffff;
+  f.has_vmid = has_vmid && f.kind != FK_VMA;
+  f.vmid = (uint32_t)vmid & 0x3fff;
+  fence_push(&bcast_fences, &f, completed);
+}
+
 void ist_model_block_reset(uint64_t time) {
   fence_t f;
   int c;

@@ -95,6 +95,8 @@ void ist_model_broadcast_done(int has_addr, uint64_t addr, int has_asid, int asi
 // A broadcast command of the given FORM, written at issued and seen complete at completed
 void ist_model_broadcast(int form, int has_addr, uint64_t addr, int has_asid, int asid, uint64_t issued,
                          uint64_t completed);
+void ist_model_broadcast_vmid(int form, int has_addr, uint64_t addr, int has_asid, int asid, int has_vmid, int vmid,
+                              uint64_t issued, uint64_t completed);
 void ist_model_block_reset(uint64_t time);
 
 // Walk of memory as it stands at time now, with the PMP of that time

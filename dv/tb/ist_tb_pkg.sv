@@ -59,6 +59,17 @@ package ist_tb_pkg;
     longint unsigned issued,
     longint unsigned completed
   );
+  import "DPI-C" function void ist_model_broadcast_vmid(
+    int form,
+    int has_addr,
+    longint unsigned addr,
+    int has_asid,
+    int asid,
+    int has_vmid,
+    int vmid,
+    longint unsigned issued,
+    longint unsigned completed
+  );
   import "DPI-C" function void ist_model_block_reset(longint unsigned time_now);
   import "DPI-C" function int ist_model_check(
     int core,

@@ -447,6 +447,7 @@ endtask
 `include "ist_tb_tests_bcast.svh"
 `include "ist_tb_tests_campaign.svh"
 `include "ist_tb_tests_full.svh"
+`include "ist_tb_tests_review.svh"
 
 // Test selection. Every test has its own initial block, which keeps each generated
 // simulator function small enough for the C++ compiler.
@@ -532,6 +533,12 @@ end
 `IST_TEST("two_stage_random", test_two_stage_random())
 `IST_TEST("r1_merge", test_r1_merge())
 `IST_TEST("split_superpage", test_split_superpage())
+`IST_TEST("fence_stream_unrelated", test_fence_stream(0))
+`IST_TEST("fence_stream_covering", test_fence_stream(1))
+`IST_TEST("stuck_bit_retire", test_stuck_bit_retire())
+`IST_TEST("napot_fence_every_region", test_napot_fence_every_region())
+`IST_TEST("bcast_during_gstage_read", test_bcast_during_gstage_read())
+`IST_TEST("bcast_irq_reset", test_bcast_irq_reset())
 
 `undef IST_TEST
 
