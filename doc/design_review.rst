@@ -100,8 +100,8 @@ Faults found in the plan
        scrub goes on a per-array retire list, and a word counts once until scrubbed.
      - ``unit:slice:stuck_retire``, ``unit:router:giant`` (stuck entries),
        ``unit:walk_cache:stuck_first_stage``, ``stuck_g_stage`` and ``stuck_gpa``,
-       ``unit:core_port:retire``, ``unit:ras``, ``top:campaign``;
-       ``top:stuck_bit_retire`` is not written
+       ``unit:core_port:retire``, ``unit:ras``, ``top:campaign``,
+       ``top:stuck_bit_retire`` (slice and giant-array words, full list, clearing)
    * - R10
      - Eight ports with one probe each for a random slice reach only about five per
        cycle because of head-of-line blocking, an eight-entry miss queue leaves too
@@ -119,8 +119,9 @@ Faults found in the plan
      - Phase 3 marks only covered misses, and unrelated fences leave a walk alone. A
        covering fence restarts a walk once, and the answer bound counts one walk for
        each covering fence, so the walk finishes once covering fences stop.
-     - ``top:fence_storm``, ``unit:walker:fence_storm``, ``model:fence_local_redo``;
-       ``top:fence_stream_unrelated`` and ``top:fence_stream_covering`` are not written
+     - ``top:fence_storm``, ``unit:walker:fence_storm``, ``model:fence_local_redo``,
+       ``top:fence_stream_unrelated``, ``top:fence_stream_covering`` and their
+       ``top_full:`` runs, which add nested walks
 
 Changes to the requirements' microarchitecture
 ----------------------------------------------
@@ -151,8 +152,8 @@ Changes to the requirements' microarchitecture
        answers its requester with the old translation.
      - data corruption
      - A marked walk neither fills nor answers, and restarts from the root.
-     - ``model:fence_no_mark_restart``, ``unit:walker:nested_fence``;
-       ``top:bcast_during_gstage_read`` is not written
+     - ``model:fence_no_mark_restart``, ``unit:walker:nested_fence``,
+       ``top_full:bcast_during_gstage_read``
    * - D4
      - Probing the 4 KiB set and then the 2 MiB set costs two slice cycles per
        translation, which caps eight slices at four per cycle.
@@ -205,8 +206,7 @@ Faults found in the second review
        region of the range (or fence with rs1 = x0) when it changes the mapping, and
        until then either translation may be used. The test generator follows that
        rule.
-     - ``top:random`` (its generator fences every region); ``top:napot_fence_every_region``
-       is not written
+     - ``top:random`` (its generator fences every region), ``top:napot_fence_every_region``
    * - S5
      - A single-bit error in a compared field hides a walk-cache or giant entry from
        a fence's stored-bit compare, and the next lookup corrects the word and uses
