@@ -831,6 +831,45 @@ static void test_two_stage_fences(void) {
   (void)gleaf;
 }
 
+// Broadcast H forms with their VMID: a guest leaf change is bound by HFENCE.VVMA of its
+// VMID and a G leaf change by HFENCE.GVMA, from the completion on, for early requests too
+static void test_broadcast_vmid(void) {
+  uint64_t groot;
+  uint64_t vroot;
+  uint64_t hgatp;
+  uint64_t vsatp;
+  uint64_t va = 0x2a5000ull;
+  uint64_t vleaf;
+
+  ist_model_clear();
+  pmp_open(0, 0);
+  groot = ist_pt_alloc_root(1, 0);
+  hgatp = (8ull << 60) | (5ull << 44) | (groot >> 12);
+  vroot = ist_guest_alloc(groot, 3, 0);
+  vsatp = (8ull << 60) | (6ull << 44) | (vroot >> 12);
+  vleaf = ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x3000, LEAF_RWX), 0);
+  ist_gpt_map(groot, 3, 0x3000000ull, 0, pte_of(0x100, G_LEAF), 0);
+  ist_gpt_map(groot, 3, 0x4000000ull, 0, pte_of(0x200, G_LEAF), 0);
+
+  ist_mem_write(vleaf, pte_of(0x4000, LEAF_RWX), 100);
+  ist_model_broadcast_vmid(0, 1, va, 0, 0, 0, 0, 110, 120);
+  ist_model_broadcast_vmid(1, 1, va, 0, 0, 1, 4, 130, 140);
+  ist_model_broadcast_vmid(2, 0, 0, 0, 0, 1, 5, 150, 160);
+  expect_vcheck("vs old after other commands", 1, va, vsatp, hgatp, 90, 200, 0, 0, 0x100000ull, SZ_4K, 0);
+  ist_model_broadcast_vmid(1, 1, va, 1, 6, 1, 5, 210, 240);
+  expect_vcheck("vs old before completion", 1, va, vsatp, hgatp, 90, 239, 0, 0, 0x100000ull, SZ_4K, 0);
+  expect_vcheck("vs old after vvma", 0, va, vsatp, hgatp, 90, 240, 0, 0, 0x100000ull, SZ_4K, 0);
+  expect_vcheck("vs new after vvma", 1, va, vsatp, hgatp, 90, 240, 0, 0, 0x200000ull, SZ_4K, 0);
+
+  ist_mem_write(ist_gpt_slot(groot, 3, 0x4000000ull, 0, 0), pte_of(0x300, G_LEAF), 300);
+  ist_model_broadcast_vmid(1, 0, 0, 0, 0, 1, 5, 310, 320);
+  ist_model_broadcast_vmid(2, 1, 0x4000000ull, 0, 0, 1, 6, 330, 340);
+  expect_vcheck("g old after other commands", 1, va, vsatp, hgatp, 290, 400, 0, 0, 0x200000ull, SZ_4K, 0);
+  ist_model_broadcast_vmid(2, 1, 0x4000000ull, 0, 0, 1, 5, 410, 430);
+  expect_vcheck("g old after gvma", 0, va, vsatp, hgatp, 290, 440, 0, 0, 0x200000ull, SZ_4K, 0);
+  expect_vcheck("g new after gvma", 1, va, vsatp, hgatp, 290, 440, 0, 0, 0x300000ull, SZ_4K, 0);
+}
+
 int main(void) {
   test_sizes();
   test_faults();
@@ -841,6 +880,7 @@ int main(void) {
   test_guest_faults();
   test_svadu_order();
   test_two_stage_fences();
+  test_broadcast_vmid();
   printf("%d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
 }
