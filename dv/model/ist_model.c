@@ -448,6 +448,8 @@ typedef struct {
   int adue_s;
   int adue_g;
   uint64_t lo_prune;  // no item's window starts earlier
+  int sibling;        // a NAPOT sibling PTE is being tried, whose fences are those of its own region
+  uint64_t sibling_vpn;
   uint64_t lo_pmp;
 
   ist_ad_update_t plan[IST_MAX_AD_UPDATES];  // A/D updates of the path being walked
@@ -868,7 +870,7 @@ static void s_pte(walk_t *w, int level, uint64_t pte_gpa, uint64_t hpa, const g_
   uint64_t pte = c->pte;
   int pbmt = (int)((pte >> PTE_PBMT_SHIFT) & 3);
   uint64_t ppn = (pte >> PTE_PPN_SHIFT) & ((1ull << 44) - 1);
-  uint64_t vpn = w->va >> 12;
+  uint64_t vpn = w->sibling ? w->sibling_vpn : w->va >> 12;
   int item = first_item(w);
   int leaf_global = global || (pte & PTE_G);
   int fault_ok = overlaps(c->start, c->end, item_lo(w, item, 1, vpn, SZ_4K, global), w->resp);
@@ -973,6 +975,9 @@ static void s_pte(walk_t *w, int level, uint64_t pte_gpa, uint64_t hpa, const g_
 // An L1 keeps the whole 64 KiB of a NAPOT leaf that a walk of another 4 KiB region
 // of the range found, so any NAPOT leaf among the sixteen PTEs of the range may
 // answer a request without its own PTE being read. hpa is where the own PTE sits.
+// A sibling's old value stays usable until a fence covers the sibling's region,
+// because the old translation is only certain to be gone once every region of the
+// range has been fenced.
 static void s_napot_siblings(walk_t *w, uint64_t pte_gpa, uint64_t hpa, const g_out_t *table, int global) {
   uint64_t own = (w->va >> 12) & 0x1ff;
   uint64_t j;
@@ -993,7 +998,10 @@ static void s_napot_siblings(walk_t *w, uint64_t pte_gpa, uint64_t hpa, const g_
       if (word->versions[i].resp != RESP_OKAY || !overlaps(c.start, c.end, w->lo_prune, w->resp)) continue;
       if (!(pte & PTE_V) || !(pte & PTE_N) || !(pte & (PTE_R | PTE_X)) || ((pte >> PTE_PPN_SHIFT) & 0xf) != 0x8)
         continue;
+      w->sibling = 1;
+      w->sibling_vpn = ((w->va >> 12) & ~0xfull) | (j & 0xf);
       s_pte(w, 0, pte_gpa, hpa, table, &c, global);
+      w->sibling = 0;
     }
   }
 }

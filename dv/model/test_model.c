@@ -360,6 +360,16 @@ static void test_napot_sibling(void) {
   expect_check("napot sibling gives the right offset only", 0, 0, va + 0x5010, satp, 100, 200, 0, 0, 0x4440010ull,
                SZ_64K);
   expect_check("4k translation never", 0, 0, va + 0x5010, satp, 100, 200, 0, 0, 0x4445010ull, SZ_4K);
+
+  // A remap fenced region by region: an unfenced sibling may still give the old leaf
+  for (j = 0; j < 16; j++) ist_mem_write(ist_pt_slot(root, 3, va + (uint64_t)j * 0x1000, 0, 0),
+                                         pte_of(0x5558, LEAF_RWX | PTE_N), 300);
+  ist_model_fence_done(0, FI_SFENCE_VMA, 1, va + 0x2000, 0, 0, 310);
+  expect_check("fenced region, old leaf of an unfenced sibling", 1, 0, va + 0x2010, satp, 320, 330, 0, 0,
+               0x4442010ull, SZ_64K);
+  for (j = 0; j < 16; j++) ist_model_fence_done(0, FI_SFENCE_VMA, 1, va + (uint64_t)j * 0x1000, 0, 0, 400 + j);
+  expect_check("every region fenced, old leaf gone", 0, 0, va + 0x2010, satp, 450, 460, 0, 0, 0x4442010ull, SZ_64K);
+  expect_check("every region fenced, new leaf", 1, 0, va + 0x2010, satp, 450, 460, 0, 0, 0x5552010ull, SZ_64K);
 }
 
 // Two-stage checks. Expected addresses are composed from the page bases by hand.

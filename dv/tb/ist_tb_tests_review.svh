@@ -117,6 +117,35 @@ typedef struct {
 longint unsigned stream_pages[$];
 int              stream_guest;
 
+// What reached the block during the current round, printed when the round fails
+string           round_notes [$];
+
+function automatic string describe_command(bcast_t b);
+  return $sformatf("cycle %0d command %0d FORM %0d%s%s%s", cycle, b.seq, b.form,
+                   b.has_addr ? $sformatf(" ADDR %h", b.addr) : "", b.has_asid ? $sformatf(" ASID %0d", b.asid) : "",
+                   b.has_vmid ? $sformatf(" VMID %0d", b.vmid) : "");
+endfunction
+
+function automatic string describe_fence(int c, ist_core_fence_t f);
+  return $sformatf("cycle %0d core %0d local %s%s%s%s", cycle, c, f.insn.name(),
+                   f.has_addr ? $sformatf(" addr %h", f.addr) : "", f.has_asid ? $sformatf(" asid %0d", f.asid) : "",
+                   f.has_vmid ? $sformatf(" vmid %0d", f.vmid) : "");
+endfunction
+
+// PTE reads of the current victim's walk, noted with their cycle
+longint unsigned watched_slots[$];
+
+always @(posedge clk) begin
+  if (rst_n && axi_arvalid && axi_arready) begin
+    foreach (watched_slots[i])
+    if (64'(axi_araddr) == watched_slots[i]) round_notes.push_back($sformatf("cycle %0d read of level %0d PTE", cycle, i));
+  end
+end
+
+function automatic void print_notes();
+  foreach (round_notes[i]) $display("  %s", round_notes[i]);
+endfunction
+
 function automatic int unsigned slot_reads(victim_t v, bit leaf_only);
   int unsigned n;
   n = 0;
@@ -249,7 +278,10 @@ task automatic unrelated_step(victim_t v, inout stream_stats_t stats);
   if ($urandom_range(2) == 0) begin
     // The victim's own core fences less often, so that its request is still taken
     if (directed_fence[c].size() == 0 && (c != v.core || $urandom_range(3) == 0)) begin
-      directed_fence[c].push_back(unrelated_local(c, v));
+      ist_core_fence_t f;
+      f = unrelated_local(c, v);
+      directed_fence[c].push_back(f);
+      round_notes.push_back(describe_fence(c, f));
       stats.locals++;
     end
   end else if (bcast_queue.size() < BCAST_DEPTH) begin
@@ -257,7 +289,10 @@ task automatic unrelated_step(victim_t v, inout stream_stats_t stats);
     bit     refused;
     b = unrelated_command(v);
     bcast_issue(b, refused);
-    if (!refused) stats.commands++;
+    if (!refused) begin
+      stats.commands++;
+      round_notes.push_back(describe_command(b));
+    end
   end
   review_poll(completed);
 endtask
@@ -282,6 +317,9 @@ task automatic unrelated_round(victim_t v, inout stream_stats_t stats);
   commands_before = stats.commands;
   locals_before = stats.locals;
   start = cycle;
+  round_notes.delete();
+  watched_slots.delete();
+  for (int l = 0; l < v.levels; l++) watched_slots.push_back(v.slot[l]);
   directed_req[v.core].push_back(v.req);
   while (directed_answered[v.core] == answered_before && cycle - start < answer_bound) begin
     unrelated_step(v, stats);
@@ -304,6 +342,10 @@ task automatic unrelated_round(victim_t v, inout stream_stats_t stats);
           "core %0d va %h: fences arrived while the walk was in flight", v.core, v.req.va));
   require(leaf == 1 && all <= v.levels, $sformatf(
           "core %0d va %h: one walk without restart (%0d leaf reads, %0d PTE reads)", v.core, v.req.va, leaf, all));
+  if (leaf != 1 || all > v.levels) begin
+    $display("round from cycle %0d, leaf read last at cycle %0d:", start, u_axi.last_read[v.slot[0]]);
+    print_notes();
+  end
 endtask
 
 // Covering commands arrive while the walk is in flight, with local fences and
