@@ -522,206 +522,181 @@ task automatic error_count_is(int array, int unsigned ce, int unsigned ue, strin
   reg_expect(REG_ERR_COUNT + 4 * array, 32'hffff_ffff, {16'(ue), 16'(ce)}, what);
 endtask
 
-// A 4 KiB page in the same slice, way group and 4 KiB set as another
-function automatic page_t same_set_page(page_t first);
-  logic [VPN_W-1:0] target;
-  target = VPN_W'(first.va >> 12);
-  for (int tries = 0; tries < 1000000; tries++) begin
-    longint unsigned  va;
-    logic [VPN_W-1:0] vpn;
-    va  = (64'($urandom_range(63, 1)) << 30) | (64'($urandom_range(511)) << 21) | (64'($urandom_range(511)) << 12);
-    vpn = VPN_W'(va >> 12);
-    if (ist_slice_hash(vpn) == ist_slice_hash(target) && ist_group_hash(vpn) == ist_group_hash(target) &&
-        ist_set_4k(vpn) == ist_set_4k(target) && va_free(va, 4096)) begin
-      va_used[va>>12] = 1'b1;
-      return map_at(root39, 3, va, SZ_4K, LEAF_RWX, 0);
-    end
-  end
-  tb_error("no page found in the same slice set");
-  return first;
-endfunction
+task automatic retire_snapshot(int array, output logic [31:0] entries[4], output logic [31:0] status);
+  for (int i = 0; i < 4; i++) reg_read(REG_RETIRE + 16 * array + 4 * i, entries[i]);
+  reg_read(REG_RETIRE_STATUS, status);
+endtask
 
-// Codeword bit of a PPN bit above the page offset: the slice word holds the PPN from
-// bit 47 and the giant word from bit 61
-function automatic int ppn_codeword_bit(int array);
-  if (array == ARR_GIANT) return 61 + $urandom_range(39, 18);
-  return 47 + $urandom_range(39);
-endfunction
-
-// One injection lands in the fill and a second in the scrub that the next lookup
-// writes, so the corrected error comes back after the scrub. The slice finds it at
-// its next lookup, the giant array in the cycle after the scrub. The word is then
-// listed in entry `entry`, or with entry -1 only dropped because the list is full.
-task automatic make_stuck(int array, int inst, page_t p, int entry, output logic [31:0] location);
-  int unsigned     reads_before;
-  int              codeword_bit;
-  logic     [31:0] data;
-  logic     [31:0] retire_before[4];
-  logic     [31:0] overflow_before;
-  for (int i = 0; i < 4; i++) reg_read(REG_RETIRE + 16 * array + 4 * i, retire_before[i]);
-  reg_read(REG_RETIRE_STATUS, overflow_before);
-  reg_write(REG_RAS_CLEAR, 32'h0100_0000 | (32'h101 << array));
-  codeword_bit = ppn_codeword_bit(array);
-  reads_before = leaf_reads_of(p.slot);
-
-  // The fill takes the first injection
-  arm_injection(array, inst, 1'b0, codeword_bit, codeword_bit);
-  fresh_lookup(p);
-  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("array %0d inst %0d: fill took the injection", array,
-                                                                inst));
-  require(leaf_reads_of(p.slot) == reads_before + 1, $sformatf("array %0d inst %0d: first access walks", array, inst));
-  error_count_is(array, 0, 0, "no error before the word is read");
-
-  // The lookup corrects the word, and its scrub takes the second injection
-  arm_injection(array, inst, 1'b0, codeword_bit, codeword_bit);
-  fresh_lookup(p);
-  tick(8);
-  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("array %0d inst %0d: the scrub took the injection",
-                                                                array, inst));
-  reg_expect(REG_LOG_STATUS, 32'h5, 32'h5, "corrected error logged");
-  reg_read(REG_LOG_LOCATION, location);
-  require(location[2:0] == 3'(array) && location[7:4] == 4'(inst), $sformatf(
-          "array %0d inst %0d: log location %h", array, inst, location));
-  require(leaf_reads_of(p.slot) == reads_before + 1, $sformatf(
-          "array %0d inst %0d: a corrected word answers without a walk", array, inst));
-
-  // The slice finds the error again at the next lookup, which still uses the word
-  if (array == ARR_SLICE) begin
-    fresh_lookup(p);
-    require(leaf_reads_of(p.slot) == reads_before + 1, $sformatf(
-            "slice %0d: the lookup that finds a stuck word answers from it", inst));
-  end
-  tick(8);
-  error_count_is(array, 2, 0, $sformatf("array %0d inst %0d: the correction and the stuck report count as CE", array,
-                                        inst));
-
-  // Listed in the lowest free entry, or only dropped when the list is full
+// The list holds the logged word in `entry` and is otherwise unchanged, or with
+// entry -1 is unchanged and OVERFLOW is set
+task automatic expect_listed(int array, int entry, logic [31:0] location, logic [31:0] previous[4],
+                             logic [31:0] status_before);
+  logic [31:0] data;
   for (int i = 0; i < 4; i++) begin
     reg_read(REG_RETIRE + 16 * array + 4 * i, data);
     checked++;
     if (i == entry) begin
-      if ((data & (RETIRE_VALID | RETIRE_FIELDS)) != (RETIRE_VALID | (location & RETIRE_FIELDS)))
-        tb_error($sformatf("array %0d: RETIRE[%0d] reads %h, expected the logged word %h", array, i, data, location));
-    end else if (data[31] != retire_before[i][31] || (data[31] && data != retire_before[i])) begin
-      tb_error($sformatf("array %0d: RETIRE[%0d] changed from %h to %h", array, i, retire_before[i], data));
+      if ((data & (RETIRE_VALID | RETIRE_FIELDS)) != (RETIRE_VALID | (location & RETIRE_FIELDS & ~32'h700)))
+        tb_error($sformatf("array %0d: RETIRE[%0d] reads %h, expected the logged entry %h with way 0", array, i, data,
+                           location));
+    end else if (data[31] != previous[i][31] || (data[31] && data != previous[i])) begin
+      tb_error($sformatf("array %0d: RETIRE[%0d] changed from %h to %h", array, i, previous[i], data));
     end
   end
   reg_read(REG_RETIRE_STATUS, data);
   checked++;
-  if (entry < 0 && !data[array]) tb_error($sformatf("array %0d: OVERFLOW not set by a stuck word with a full list", array));
-  if (entry >= 0 && data[array] != overflow_before[array])
-    tb_error($sformatf("array %0d: OVERFLOW changed by a stuck word with room in the list", array));
+  if (entry < 0 && !data[array]) tb_error($sformatf("array %0d: OVERFLOW not set by a stuck entry with a full list", array));
+  if (entry >= 0 && data[array] != status_before[array])
+    tb_error($sformatf("array %0d: OVERFLOW changed by a stuck entry with room in the list", array));
+endtask
 
-  // The word no longer answers, so the next access walks, and the refill answers
-  // the one after it without a walk and without an error
-  fresh_lookup(p);
-  require(leaf_reads_of(p.slot) == reads_before + 2, $sformatf(
-          "array %0d inst %0d: the access after the stuck report walks (%0d walks)", array, inst,
-          leaf_reads_of(p.slot) - reads_before));
-  fresh_lookup(p);
-  require(leaf_reads_of(p.slot) == reads_before + 2, $sformatf(
-          "array %0d inst %0d: the refilled page answers without a walk", array, inst));
+// An L1 only detects errors, so a stuck flop is modelled by two injected words in a
+// row in one entry. The first lookup drops the entry, the refill goes back into it
+// with the second injection, and the next lookup reports it stuck.
+task automatic l1_stuck(int array, int c, page_t p, int entry, output logic [31:0] location);
+  ist_access_e access;
+  int          codeword_bit;
+  int unsigned hits_before;
+  logic [31:0] previous[4];
+  logic [31:0] status_before;
+  access = array == ARR_ITLB ? ACC_FETCH : ACC_LOAD;
+  retire_snapshot(array, previous, status_before);
+  reg_write(REG_RAS_CLEAR, 32'h0100_0000 | (32'h101 << array));
+  codeword_bit = L1_PPN_BIT + $urandom_range(39);
+
+  // The fill takes the first injection
+  arm_injection(array, c, 1'b0, codeword_bit, codeword_bit);
+  push_req(c, p.va, access);
+  drain();
+  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("array %0d core %0d: fill took the injection", array, c));
+
+  // The lookup drops the entry, and the refill takes the second injection
+  arm_injection(array, c, 1'b0, codeword_bit, codeword_bit);
+  push_req(c, p.va + 8, access);
+  drain();
+  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("array %0d core %0d: refill took the injection", array,
+                                                                c));
   tick(8);
-  error_count_is(array, 2, 0, $sformatf("array %0d inst %0d: no error after the word left use", array, inst));
+  error_count_is(array, 0, 1, $sformatf("array %0d core %0d: first error counted as UE", array, c));
+  reg_expect(REG_LOG_STATUS, 32'h5, 32'h1, "L1 error logged, not corrected");
+  reg_read(REG_LOG_LOCATION, location);
+  require(location[2:0] == 3'(array) && location[7:4] == 4'(c) && location[10:8] == 3'h0, $sformatf(
+          "array %0d core %0d: log location %h", array, c, location));
+
+  // Found again before any clean lookup: stuck, dropped and listed
+  push_req(c, p.va + 16, access);
+  drain();
+  tick(8);
+  error_count_is(array, 0, 2, $sformatf("array %0d core %0d: stuck report counted as UE", array, c));
+  expect_listed(array, entry, location, previous, status_before);
+
+  // The page is refilled elsewhere and hits cleanly
+  hits_before = core_stats[c].hits;
+  push_req(c, p.va + 24, access);
+  drain();
+  tick(8);
+  require(core_stats[c].hits == hits_before + 1, $sformatf("array %0d core %0d: refilled page hits", array, c));
+  error_count_is(array, 0, 2, $sformatf("array %0d core %0d: no error after the entry left use", array, c));
+endtask
+
+// In a slice and the giant array an injection only changes a word as it is filled,
+// so a second injection armed while the lookup scrubs the word never makes it stuck
+task automatic shared_no_stuck(int array, int inst, page_t p);
+  int          codeword_bit;
+  int unsigned reads_before;
+  logic [31:0] previous[4];
+  logic [31:0] status_before;
+  retire_snapshot(array, previous, status_before);
+  reg_write(REG_RAS_CLEAR, 32'h0100_0000 | (32'h101 << array));
+  codeword_bit = array == ARR_GIANT ? 61 + $urandom_range(39, 18) : 47 + $urandom_range(39);
+  reads_before = leaf_reads_of(p.slot);
+  arm_injection(array, inst, 1'b0, codeword_bit, codeword_bit);
+  fresh_lookup(p);
+  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("array %0d inst %0d: fill took the injection", array,
+                                                                inst));
+  arm_injection(array, inst, 1'b0, codeword_bit, codeword_bit);
+  fresh_lookup(p);
+  fresh_lookup(p);
+  fresh_lookup(p);
+  tick(8);
+  error_count_is(array, 1, 0, $sformatf("array %0d inst %0d: one correction, then clean", array, inst));
+  require(leaf_reads_of(p.slot) == reads_before + 1, $sformatf(
+          "array %0d inst %0d: the corrected word keeps answering without a walk", array, inst));
+  for (int i = 0; i < 4; i++)
+  reg_expect(REG_RETIRE + 16 * array + 4 * i, 32'hffff_ffff, previous[i], "retire list unchanged by an injection");
+  reg_expect(REG_RETIRE_STATUS, 32'h7f, status_before, "OVERFLOW unchanged by an injection");
 endtask
 
 task automatic test_stuck_bit_retire();
-  page_t           first;
-  page_t           set_pages [$];
-  page_t           slice_pages[$];
-  page_t           giant_pages[$];
-  page_t           again;
+  page_t           target;
+  page_t           filler   [$];
   logic     [31:0] location;
   logic     [31:0] freed;
-  logic     [31:0] data;
-  int unsigned     walks_before;
-  int unsigned     walks;
+  int unsigned     hits_before;
+  int unsigned     hits;
+  int              first_core;
   setup_tables();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 1, root39);
   lookup_turn.delete();
   start_block();
-
-  // Global mode, so that a fresh L1 of any core reaches the entries of the first one
-  fence_all_cores();
-  reg_write(REG_CTRL, 32'h1);
   reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "RETIRE_STATUS after reset");
 
-  // A slice word goes on the list
-  first = map_at(root39, 3, va_in_slice($urandom_range(7)), SZ_4K, LEAF_RWX, 0);
-  make_stuck(ARR_SLICE, int'(ist_slice_hash(VPN_W'(first.va >> 12))), first, 0, location);
-  require(location[23:16] == ist_set_4k(VPN_W'(first.va >> 12)), $sformatf(
-          "slice stuck word logged in the 4 KiB set of its page (%h)", location));
-
-  // Fills skip it: three more pages of that set fit in the three ways left, so one of
-  // the four pages must walk again when a fresh L1 reads them all
-  for (int i = 0; i < 3; i++) set_pages.push_back(same_set_page(first));
-  foreach (set_pages[i]) fresh_lookup(set_pages[i]);
-  set_pages.push_back(first);
-  walks_before = 0;
-  foreach (set_pages[i]) walks_before += leaf_reads_of(set_pages[i].slot);
-  foreach (set_pages[i]) fresh_lookup(set_pages[i]);
-  walks = 0;
-  foreach (set_pages[i]) walks += leaf_reads_of(set_pages[i].slot);
-  walks -= walks_before;
-  $display("four pages over the three usable ways of a set: %0d walks on rereading them", walks);
-  require(walks >= 1, "a listed slice word is never filled, so four pages of one set do not all stay");
-  error_count_is(ARR_SLICE, 2, 0, "no error reported from the listed word");
-
-  // Three more words fill the list, and a fifth only sets OVERFLOW
-  for (int i = 1; i < 5; i++) begin
-    page_t p;
-    int    slice;
-    slice = (int'(ist_slice_hash(VPN_W'(first.va >> 12))) + i) % 8;
-    p = map_at(root39, 3, va_in_slice(slice), SZ_4K, LEAF_RWX, 0);
-    slice_pages.push_back(p);
-    make_stuck(ARR_SLICE, slice, p, i < 4 ? i : -1, location);
+  // DTLB entries of four cores fill the list, and a fifth only sets OVERFLOW
+  first_core = $urandom_range(NUM_CORES - 1);
+  for (int k = 0; k < 5; k++) begin
+    target = map_page(root39, 3, SZ_4K, LEAF_RWX, 0);
+    l1_stuck(ARR_DTLB, (first_core + k) % NUM_CORES, target, k < 4 ? k : -1, location);
   end
-  reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h1 << ARR_SLICE, "OVERFLOW of the slices set");
+  reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h1 << ARR_DTLB, "OVERFLOW of the DTLBs set");
 
-  // The overflowed word keeps failing, and each time it is dropped and walked again
-  again = slice_pages[$];
-  make_stuck(ARR_SLICE, int'(ist_slice_hash(VPN_W'(again.va >> 12))), again, -1, location);
+  // The overflowed entry is filled again and, failing again, only dropped
+  target = map_page(root39, 3, SZ_4K, LEAF_RWX, 0);
+  l1_stuck(ARR_DTLB, (first_core + 4) % NUM_CORES, target, -1, location);
+
+  // A retired entry is never filled: 48 pages do not all stay in the 47 entries left
+  filler.delete();
+  for (int i = 0; i < 48; i++) filler.push_back(map_page(root39, 3, SZ_4K, LEAF_RWX, 0));
+  foreach (filler[i]) push_req(first_core, filler[i].va, ACC_LOAD);
+  drain();
+  hits_before = core_stats[first_core].hits;
+  foreach (filler[i]) push_req(first_core, filler[i].va + 64'h10, ACC_LOAD);
+  drain();
+  hits = core_stats[first_core].hits - hits_before;
+  $display("48 pages over the 47 usable DTLB entries of core %0d: %0d of 48 reread as hits", first_core, hits);
+  require(hits < 48, "a retired DTLB entry is never filled");
+  error_count_is(ARR_DTLB, 0, 2, "no error reported from a retired entry");
 
   // Software clears OVERFLOW and frees entry 0, whose fields stay readable
-  reg_read(REG_RETIRE + 16 * ARR_SLICE, freed);
-  reg_write(REG_RETIRE_STATUS, 32'h1 << ARR_SLICE);
+  reg_read(REG_RETIRE + 16 * ARR_DTLB, freed);
+  reg_write(REG_RETIRE_STATUS, 32'h1 << ARR_DTLB);
   reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "OVERFLOW cleared");
-  reg_write(REG_RETIRE + 16 * ARR_SLICE, RETIRE_VALID);
-  reg_expect(REG_RETIRE + 16 * ARR_SLICE, RETIRE_VALID | RETIRE_FIELDS, freed & RETIRE_FIELDS, "entry 0 freed");
-  for (int i = 1; i < 4; i++) reg_expect(REG_RETIRE + 16 * ARR_SLICE + 4 * i, RETIRE_VALID, RETIRE_VALID,
-                                         "other entries still listed");
+  reg_write(REG_RETIRE + 16 * ARR_DTLB, RETIRE_VALID);
+  reg_expect(REG_RETIRE + 16 * ARR_DTLB, RETIRE_VALID | RETIRE_FIELDS, freed & RETIRE_FIELDS, "entry 0 freed");
+  for (int i = 1; i < 4; i++)
+  reg_expect(REG_RETIRE + 16 * ARR_DTLB + 4 * i, RETIRE_VALID, RETIRE_VALID, "other entries still listed");
 
-  // The next stuck word takes the freed entry
-  begin
-    page_t p;
-    int    slice;
-    slice = $urandom_range(7);
-    p = map_at(root39, 3, va_in_slice(slice), SZ_4K, LEAF_RWX, 0);
-    make_stuck(ARR_SLICE, slice, p, 0, location);
-  end
+  // The next stuck entry takes the freed list entry, and an ITLB has a list of its own
+  target = map_page(root39, 3, SZ_4K, LEAF_RWX, 0);
+  l1_stuck(ARR_DTLB, (first_core + 5) % NUM_CORES, target, 0, location);
   reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "no OVERFLOW with a free entry");
+  target = map_page(root39, 3, SZ_4K, LEAF_RWX, 0);
+  l1_stuck(ARR_ITLB, (first_core + 6) % NUM_CORES, target, 0, location);
 
-  // A giant-array word, then sixteen 1 GiB pages over the fifteen entries left
-  giant_pages.push_back(map_page(root39, 3, SZ_1G, LEAF_RWX, 0));
-  make_stuck(ARR_GIANT, 0, giant_pages[0], 0, location);
-  require(location[10:8] == 3'h0, "giant word logged with way 0");
-  for (int i = 0; i < 15; i++) giant_pages.push_back(map_page(root39, 3, SZ_1G, LEAF_RWX, 0));
-  for (int i = 1; i < 16; i++) fresh_lookup(giant_pages[i]);
-  walks_before = 0;
-  foreach (giant_pages[i]) walks_before += leaf_reads_of(giant_pages[i].slot);
-  foreach (giant_pages[i]) fresh_lookup(giant_pages[i]);
-  walks = 0;
-  foreach (giant_pages[i]) walks += leaf_reads_of(giant_pages[i].slot);
-  walks -= walks_before;
-  $display("sixteen 1 GiB pages over the fifteen usable giant entries: %0d walks on rereading them", walks);
-  require(walks >= 1, "a listed giant word is never filled, so sixteen 1 GiB pages do not all stay");
-  error_count_is(ARR_GIANT, 2, 0, "no error reported from the listed giant word");
-
-  // Freeing the giant entry
-  reg_write(REG_RETIRE + 16 * ARR_GIANT, RETIRE_VALID);
-  reg_expect(REG_RETIRE + 16 * ARR_GIANT, RETIRE_VALID, 32'h0, "giant entry 0 freed");
-  reg_read(REG_RETIRE_STATUS, data);
-  require(data[6:0] == 7'h0, $sformatf("no OVERFLOW left (%h)", data));
+  // Slice and giant words: injected errors are corrected and never retired. Global
+  // mode lets a fresh L1 of any core reach the entry that another core filled.
+  fence_all_cores();
+  reg_write(REG_CTRL, 32'h1);
+  tick(3000);
+  for (int k = 0; k < 4; k++) begin
+    int slice;
+    slice = $urandom_range(7);
+    target = map_at(root39, 3, va_in_slice(slice), SZ_4K, LEAF_RWX, 0);
+    shared_no_stuck(ARR_SLICE, slice, target);
+  end
+  target = map_page(root39, 3, SZ_1G, LEAF_RWX, 0);
+  shared_no_stuck(ARR_GIANT, 0, target);
+  reg_expect(REG_RETIRE + 16 * ARR_SLICE, RETIRE_VALID, 32'h0, "slice list empty");
+  reg_expect(REG_RETIRE + 16 * ARR_GIANT, RETIRE_VALID, 32'h0, "giant list empty");
   drain();
 endtask
 
