@@ -381,6 +381,9 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
   covering_before_answer = 0;
   answered_at = 0;
   start = cycle;
+  round_notes.delete();
+  watched_slots.delete();
+  for (int l = 0; l < v.levels; l++) watched_slots.push_back(v.slot[l]);
   directed_req[v.core].push_back(v.req);
 
   // Walk in flight
@@ -400,6 +403,7 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
     end
     b = covering_command(v);
     issue_command(b, 4000);
+    round_notes.push_back({describe_command(b), " (covering)"});
     if (remapped && remap_seq == 0) remap_seq = b.seq;
     if (directed_answered[v.core] == answered_before) covering_before_answer++;
     stats.commands++;
@@ -411,7 +415,10 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
       int c;
       c = $urandom_range(NUM_CORES - 1);
       if (directed_fence[c].size() == 0) begin
-        directed_fence[c].push_back(c == v.core ? covering_local(v) : unrelated_local(c, v));
+        ist_core_fence_t f;
+        f = c == v.core ? covering_local(v) : unrelated_local(c, v);
+        directed_fence[c].push_back(f);
+        round_notes.push_back(describe_fence(c, f));
         stats.locals++;
       end
       if ($urandom_range(3) == 0 && bcast_queue.size() < BCAST_DEPTH - 1) begin
@@ -419,7 +426,10 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
         bit     refused;
         other = unrelated_command(v);
         bcast_issue(other, refused);
-        if (!refused) stats.commands++;
+        if (!refused) begin
+          stats.commands++;
+          round_notes.push_back(describe_command(other));
+        end
       end
       review_poll(completed);
       if (remap_seq != 0 && remap_seen == 0 && int'(completed - remap_seq) >= 0) remap_seen = cycle;
@@ -450,6 +460,10 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
   require(leaf <= 1 + covering_before_answer && all <= v.levels * (1 + covering_before_answer), $sformatf(
           "core %0d va %h: at most one restart per covering command (%0d leaf reads, %0d PTE reads, %0d commands)",
           v.core, v.req.va, leaf, all, covering_before_answer));
+  if (leaf > 1 + covering_before_answer || all > v.levels * (1 + covering_before_answer)) begin
+    $display("round from cycle %0d, answered at cycle %0d:", start, answered_at);
+    print_notes();
+  end
 
   // An answer after the completion of a command that followed the change is the new translation
   answer = last_answer(v.core, v.req.va);
