@@ -101,7 +101,9 @@ Faults found in the plan
      - ``unit:slice:stuck_retire``, ``unit:router:giant`` (stuck entries),
        ``unit:walk_cache:stuck_first_stage``, ``stuck_g_stage`` and ``stuck_gpa``,
        ``unit:core_port:retire``, ``unit:ras``, ``top:campaign``,
-       ``top:stuck_bit_retire`` (slice and giant-array words, full list, clearing)
+       ``top:stuck_bit_retire`` (L1 entries listed, full list and clearing over APB,
+       and slice and giant injections that are corrected and never listed, because an
+       injection only changes a word as it is filled)
    * - R10
      - Eight ports with one probe each for a random slice reach only about five per
        cycle because of head-of-line blocking, an eight-entry miss queue leaves too
