@@ -1,5 +1,4 @@
-// Fence streams against walks in flight, stuck words, NAPOT remaps and broadcasts
-// against nested walks
+// Review tests: fence streams, stuck words, NAPOT remaps and broadcasts against walks
 
 localparam int unsigned REG_RETIRE_STATUS = 'h300;
 localparam int unsigned REG_RETIRE = 'h380;
