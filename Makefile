@@ -10,7 +10,10 @@ export TMPDIR ?= /tmp
 
 all: ci
 
-ci: lint elab test mutants model
+# After lint and elaboration, the three long checks run side by side; each one's output is
+# printed whole when it ends, and every one runs to its end even when another fails
+ci: lint elab
+	$(MAKE) --no-print-directory -k -j3 --output-sync=target test mutants model
 
 lint: lint-verilator lint-slang
 
