@@ -4,7 +4,9 @@
 // are queued. Software queues broadcast commands through ist_regs, and a command stays
 // in its queue until it completes, so the queue count is what software sees. One
 // sequencer runs a local fence or a broadcast at a time through the walk, shared-array
-// and port phases, and takes the two sources in turn when both wait.
+// and port phases, and takes the two sources in turn when both wait. When it starts a
+// local fence it also takes the queue head of every other core that the chosen fence
+// covers, runs the shared phases once and the port phase on all of those cores.
 module ist_shoot
   import ist_pkg::*;
   import ist_regs_pkg::*;
@@ -38,6 +40,7 @@ module ist_shoot
 
     // Phase 3: core ports
     output logic                 o_port_fence_start,
+    output ist_fence_op_t        o_port_fence_op  [NUM_CORES],
     input  logic [NUM_CORES-1:0] i_port_fence_done,
 
     // Register file
@@ -75,11 +78,23 @@ module ist_shoot
     return op;
   endfunction
 
+  // Everything that other matches is also matched by chosen, for every core
+  function automatic logic merge_covers(input ist_fence_op_t chosen, input ist_fence_op_t other);
+    logic addr_ok;
+    logic asid_ok;
+    logic vmid_ok;
+    addr_ok = !chosen.has_addr || (other.has_addr && (other.vpn == chosen.vpn));
+    asid_ok = !chosen.has_asid || (other.has_asid && (other.asid == chosen.asid));
+    vmid_ok = !chosen.has_vmid || (other.has_vmid && (other.vmid == chosen.vmid));
+    return (other.kind == chosen.kind) && addr_ok && asid_ok && vmid_ok;
+  endfunction
+
   // Sequencer state seen by the queues
   logic                          seq_idle;
   logic                          seq_finish;
   logic         [CORE_IDX_W-1:0] seq_core_r;
-  logic                          seq_blocking_r;
+  logic         [ NUM_CORES-1:0] seq_cores_r;
+  logic         [ NUM_CORES-1:0] seq_blocking_r;
   logic                          seq_bcast_r;
   logic         [ NUM_CORES-1:0] pick;
   logic         [CORE_IDX_W-1:0] pick_idx;
@@ -87,6 +102,8 @@ module ist_shoot
   logic                          pick_local;
   logic                          pick_bcast;
   logic                          seq_start;
+  logic         [ NUM_CORES-1:0] absorb;
+  logic         [ NUM_CORES-1:0] queue_blocking;
 
   // Per-core queues and acknowledgement
   logic         [ NUM_CORES-1:0] queue_push;
@@ -155,9 +172,9 @@ module ist_shoot
     assign queue_empty[c] = count == '0;
 
     // SFENCE.INVAL.IR finishes once nothing of its core is queued or running
-    assign ir_finish[c] = ir_wait_r[c] && queue_empty[c] &&
-        !(!seq_idle && !seq_bcast_r && (32'(seq_core_r) == c));
-    assign blocking_finish[c] = seq_finish && seq_blocking_r && (32'(seq_core_r) == c);
+    assign ir_finish[c] = ir_wait_r[c] && queue_empty[c] && !(!seq_idle && seq_cores_r[c]);
+    assign blocking_finish[c] = seq_finish && seq_blocking_r[c];
+    assign queue_blocking[c] = queue_head[c].blocking;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -254,7 +271,25 @@ module ist_shoot
   assign pick_local  = seq_idle && pick_valid && !pick_bcast;
   assign seq_start   = pick_bcast || pick_local;
 
-  assign queue_pop   = pick_local ? pick : '0;
+  // Heads that the chosen fence covers join it. Each pair of heads is compared every
+  // cycle, so only an AND-OR with the grant follows the arbiter.
+  logic [NUM_CORES-1:0] covers[NUM_CORES];
+
+  always_comb begin
+    for (int chosen = 0; chosen < NUM_CORES; chosen++) begin
+      for (int other = 0; other < NUM_CORES; other++) begin
+        covers[chosen][other] = (other != chosen) && queue_valid[other] &&
+            merge_covers(queue_head[chosen].op, queue_head[other].op);
+      end
+    end
+
+    absorb = '0;
+    for (int chosen = 0; chosen < NUM_CORES; chosen++) begin
+      if (pick[chosen]) absorb |= covers[chosen];
+    end
+  end
+
+  assign queue_pop = pick_local ? (pick | absorb) : '0;
 
   // Phase sequencer
   typedef enum logic [1:0] {
@@ -306,7 +341,8 @@ module ist_shoot
       array_start_r <= 1'b0;
       port_start_r <= 1'b0;
       seq_core_r <= '0;
-      seq_blocking_r <= 1'b0;
+      seq_cores_r <= '0;
+      seq_blocking_r <= '0;
       seq_bcast_r <= 1'b0;
       last_bcast_r <= 1'b0;
       fences_done_r <= '0;
@@ -317,11 +353,12 @@ module ist_shoot
       port_start_r <= (state_r == S_ARRAY) && array_phase_done;
       if (seq_start) begin
         seq_core_r <= pick_idx;
-        seq_blocking_r <= pick_local && queue_head[pick_idx].blocking;
+        seq_cores_r <= queue_pop;
+        seq_blocking_r <= queue_pop & queue_blocking;
         seq_bcast_r <= pick_bcast;
         last_bcast_r <= pick_bcast;
       end
-      if (seq_finish && !seq_bcast_r) fences_done_r <= fences_done_r + 1'b1;
+      if (seq_finish && !seq_bcast_r) fences_done_r <= fences_done_r + COUNT_W'($countones(seq_cores_r));
     end
   end
 
@@ -368,6 +405,14 @@ module ist_shoot
   assign o_array_fence_start = array_start_r;
   assign o_port_fence_start = port_start_r;
 
+  // Each port reads a local operation as its own when its core is in the set
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      o_port_fence_op[c] = op_r;
+      if (seq_cores_r[c]) o_port_fence_op[c].core = CORE_W'(c);
+    end
+  end
+
   always_comb begin
     o_stat = '0;
     o_stat.fences_done = fences_done_r;
@@ -410,6 +455,15 @@ module ist_shoot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_bcast_r && !seq_idle |-> bcast_valid);
   a_bcast_op_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_idle |-> op_r.broadcast == seq_bcast_r);
+  a_cores_only_local :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_idle && seq_bcast_r |-> seq_cores_r == '0);
+  a_chosen_core_runs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !seq_idle && !seq_bcast_r |-> seq_cores_r[seq_core_r] && (op_r.core == CORE_W'(seq_core_r)));
+  a_absorb_with_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_pop & ~queue_valid) == '0);
+  a_cores_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_idle |=> $stable(seq_cores_r));
   a_sources_alternate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       seq_start && pick_valid && bcast_ready |-> pick_bcast != last_bcast_r);

@@ -193,6 +193,7 @@ module ist_top
   logic giant_fence_done;
   logic [NUM_SLICES-1:0] slice_fence_done;
   logic port_fence_start;
+  ist_fence_op_t port_fence_op[NUM_CORES];
   logic [NUM_CORES-1:0] port_fence_done;
 
   // Errors and injection
@@ -233,7 +234,7 @@ module ist_top
         .i_ctx_mq(walk_ctx_mq),
         .o_ctx(port_ctx[c]),
         .i_fence_start(port_fence_start),
-        .i_fence_op(fence_op),
+        .i_fence_op(port_fence_op[c]),
         .o_fence_done(port_fence_done[c]),
         .o_itlb_err(err[c]),
         .o_dtlb_err(err[NUM_CORES+c]),
@@ -517,6 +518,7 @@ module ist_top
       .i_giant_fence_done(giant_fence_done),
       .i_slice_fence_done(slice_fence_done),
       .o_port_fence_start(port_fence_start),
+      .o_port_fence_op(port_fence_op),
       .i_port_fence_done(port_fence_done),
       .i_cfg(shoot_cfg),
       .o_stat(shoot_stat)

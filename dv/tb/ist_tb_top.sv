@@ -241,6 +241,7 @@ module ist_tb_top
       .i_pslverr(apb_pslverr)
   );
 
+  `include "ist_tb_shoot_stats.svh"
   `include "ist_tb_tests.svh"
 
 endmodule

@@ -29,6 +29,7 @@ module tb_shoot;
   logic giant_done = 1'b0;
   logic [NUM_SLICES-1:0] slice_done = '0;
   logic port_start;
+  ist_fence_op_t port_fence_op[NUM_CORES];
   logic [NUM_CORES-1:0] port_done = '0;
   ist_shoot_cfg_t shoot_cfg = '0;
   ist_shoot_stat_t shoot_stat;
@@ -59,6 +60,7 @@ module tb_shoot;
       .i_giant_fence_done(giant_done),
       .i_slice_fence_done(slice_done),
       .o_port_fence_start(port_start),
+      .o_port_fence_op(port_fence_op),
       .i_port_fence_done(port_done),
       .i_cfg(shoot_cfg),
       .o_stat(shoot_stat)
@@ -112,6 +114,17 @@ module tb_shoot;
     return op;
   endfunction
 
+  // A queued fence joins a running one when the running one removes at least what it
+  // would remove: same kind, and each of address, ASID and VMID either absent from the
+  // running fence or present in both with the same value
+  function automatic bit joins(input ist_fence_op_t running, input ist_fence_op_t queued);
+    if (running.kind != queued.kind) return 1'b0;
+    if (running.has_addr && !(queued.has_addr && queued.vpn == running.vpn)) return 1'b0;
+    if (running.has_asid && !(queued.has_asid && queued.asid == running.asid)) return 1'b0;
+    if (running.has_vmid && !(queued.has_vmid && queued.vmid == running.vmid)) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Accepted fences waiting for their done, per core
   typedef struct {
     ist_fence_insn_e insn;
@@ -123,6 +136,7 @@ module tb_shoot;
   pending_t pending[NUM_CORES][$];
   ist_fence_op_t queued_ops[NUM_CORES][$];
   int queued_serial[NUM_CORES][$];
+  int queued_accept[NUM_CORES][$];
   int next_serial = 0;
   int ops_completed = 0;
   int ops_started = 0;
@@ -149,6 +163,8 @@ module tb_shoot;
   int phase = 0;
   ist_fence_op_t cur_op;
   int cur_serial;
+  int cur_serials[NUM_CORES];
+  bit [NUM_CORES-1:0] cur_cores;
   int cur_core;
   bit cur_bcast;
   bit walk_seen;
@@ -157,6 +173,7 @@ module tb_shoot;
   bit [NUM_SLICES-1:0] slice_seen;
   bit [NUM_CORES-1:0] port_seen;
   logic [15:0] count_expected = '0;
+  int merged_fences = 0;
 
   // Fairness: starts by each core while core d waits with work
   int starts_while_waiting[NUM_CORES][NUM_CORES];
@@ -174,6 +191,8 @@ module tb_shoot;
   int issue_percent = 0;
   int insn_weights[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
   bit core_enable[NUM_CORES];
+  bit narrow_values = 1'b0;
+  ist_core_fence_t scripted[NUM_CORES][$];
 
   function automatic int pick_delay();
     return $urandom_range(1, max_delay);
@@ -184,6 +203,7 @@ module tb_shoot;
       pending[c].delete();
       queued_ops[c].delete();
       queued_serial[c].delete();
+      queued_accept[c].delete();
       wait_from[c] = -1;
       for (int d = 0; d < NUM_CORES; d++) starts_while_waiting[c][d] = 0;
     end
@@ -266,6 +286,12 @@ module tb_shoot;
       // Phase tracking
       if (in_fence) begin
         check(fence_op == cur_op, "fence operation stable while it runs");
+        for (int p = 0; p < NUM_CORES; p++) begin
+          ist_fence_op_t want;
+          want = cur_op;
+          if (!cur_bcast && cur_cores[p]) want.core = 3'(p);
+          check(port_fence_op[p] == want, $sformatf("port %0d operation", p));
+        end
         if (walk_done) walk_seen = 1'b1;
         if (wc_done) wc_seen = 1'b1;
         if (giant_done) giant_seen = 1'b1;
@@ -282,6 +308,7 @@ module tb_shoot;
         cur_op = fence_op;
         cur_core = int'(fence_op.core);
         cur_bcast = fence_op.broadcast;
+        cur_cores = '0;
         walk_seen = 1'b0;
         wc_seen = 1'b0;
         giant_seen = 1'b0;
@@ -307,8 +334,23 @@ module tb_shoot;
         end else begin
           check(fence_op == queued_ops[cur_core][0], $sformatf("operation of core %0d in order", cur_core));
           cur_serial = queued_serial[cur_core][0];
+          cur_serials[cur_core] = cur_serial;
+          cur_cores[cur_core] = 1'b1;
           void'(queued_ops[cur_core].pop_front());
           void'(queued_serial[cur_core].pop_front());
+          void'(queued_accept[cur_core].pop_front());
+
+          // Heads the design saw when it chose, two edges back, join when covered
+          for (int d = 0; d < NUM_CORES; d++) begin
+            if (d == cur_core || queued_ops[d].size() == 0) continue;
+            if (queued_accept[d][0] > cycle - 2 || !joins(fence_op, queued_ops[d][0])) continue;
+            cur_serials[d] = queued_serial[d][0];
+            cur_cores[d] = 1'b1;
+            merged_fences++;
+            void'(queued_ops[d].pop_front());
+            void'(queued_serial[d].pop_front());
+            void'(queued_accept[d].pop_front());
+          end
         end
         ops_started++;
 
@@ -321,8 +363,11 @@ module tb_shoot;
           end
         end
         if (!cur_bcast) begin
-          for (int d = 0; d < NUM_CORES; d++) starts_while_waiting[cur_core][d] = 0;
-          wait_from[cur_core] = queued_ops[cur_core].size() > 0 ? cycle : -1;
+          for (int served = 0; served < NUM_CORES; served++) begin
+            if (!cur_cores[served]) continue;
+            for (int d = 0; d < NUM_CORES; d++) starts_while_waiting[served][d] = 0;
+            wait_from[served] = queued_ops[served].size() > 0 ? cycle : -1;
+          end
         end
       end
 
@@ -356,11 +401,13 @@ module tb_shoot;
         in_fence = 1'b0;
         phase = 0;
         ops_completed++;
-        count_expected++;
-        if (cur_serial >= 0) completed_serial[cur_serial] = cycle;
-        foreach (pending[cur_core][i]) begin
-          if (pending[cur_core][i].serial == cur_serial && cur_serial >= 0)
-            pending[cur_core][i].ready_cycle = cycle + 1;
+        for (int d = 0; d < NUM_CORES; d++) begin
+          if (!cur_cores[d]) continue;
+          count_expected++;
+          completed_serial[cur_serials[d]] = cycle;
+          foreach (pending[d][i]) begin
+            if (pending[d][i].serial == cur_serials[d]) pending[d][i].ready_cycle = cycle + 1;
+          end
         end
       end
 
@@ -368,7 +415,7 @@ module tb_shoot;
       for (int c = 0; c < NUM_CORES; c++) begin
         foreach (pending[c][i]) begin
           if (pending[c][i].insn == FI_SFENCE_INVAL_IR && pending[c][i].ready_cycle < 0) begin
-            if (queued_ops[c].size() == 0 && !(in_fence && !cur_bcast && cur_core == c))
+            if (queued_ops[c].size() == 0 && !(in_fence && !cur_bcast && cur_cores[c]))
               pending[c][i].ready_cycle = cycle + 1;
           end
         end
@@ -421,6 +468,7 @@ module tb_shoot;
             entry.serial = next_serial;
             queued_ops[c].push_back(expected_op(core_fence[c], c));
             queued_serial[c].push_back(next_serial);
+            queued_accept[c].push_back(cycle);
             next_serial++;
             if (wait_from[c] < 0) wait_from[c] = cycle;
           end
@@ -463,6 +511,25 @@ module tb_shoot;
     f.asid = 16'($urandom);
     f.has_vmid = 1'($urandom);
     f.vmid = 14'($urandom);
+    // Few distinct values, so that queue heads often match
+    if (narrow_values) begin
+      f.addr = 64'($urandom_range(1, 2)) << 12 | 64'($urandom_range(0, 4095));
+      f.asid = 16'($urandom_range(1, 2));
+      f.vmid = 14'($urandom_range(1, 2));
+    end
+    return f;
+  endfunction
+
+  function automatic ist_core_fence_t make_fence(input ist_fence_insn_e insn, input bit has_addr,
+                                                 input logic [63:0] addr, input bit has_asid,
+                                                 input logic [15:0] asid);
+    ist_core_fence_t f;
+    f = '0;
+    f.insn = insn;
+    f.has_addr = has_addr;
+    f.addr = addr;
+    f.has_asid = has_asid;
+    f.asid = asid;
     return f;
   endfunction
 
@@ -477,7 +544,10 @@ module tb_shoot;
       // a request stays until it is taken
       if (core_fence_valid[c] && !(core_fence_ready_sampled[c])) continue;
       core_fence_valid[c] = 1'b0;
-      if (core_enable[c] && $urandom_range(0, 99) < issue_percent) begin
+      if (rst_n && scripted[c].size() > 0) begin
+        core_fence_valid[c] = 1'b1;
+        core_fence[c] = scripted[c].pop_front();
+      end else if (core_enable[c] && $urandom_range(0, 99) < issue_percent) begin
         core_fence_valid[c] = 1'b1;
         core_fence[c] = random_fence();
       end
@@ -533,7 +603,8 @@ module tb_shoot;
       bcast_percent = 0;
       busy = in_fence || bcast_queue.size() > 0 || shoot_cfg.bcast_push;
       for (int c = 0; c < NUM_CORES; c++)
-      if (pending[c].size() > 0 || queued_ops[c].size() > 0 || core_fence_valid[c]) busy = 1'b1;
+      if (pending[c].size() > 0 || queued_ops[c].size() > 0 || core_fence_valid[c] || scripted[c].size() > 0)
+        busy = 1'b1;
       if (!busy) break;
     end
     check(cycle < limit, "fences drained");
@@ -741,6 +812,76 @@ module tb_shoot;
     end
   endtask
 
+  // Cores queue fences behind a slow one, and every head the chosen fence covers joins it
+  task automatic merge_case(input ist_core_fence_t first, input ist_core_fence_t others[NUM_CORES],
+                            input int expected_joins);
+    int merged_before;
+    int ops_before;
+    merged_before = merged_fences;
+    ops_before = ops_completed;
+    scripted[0].push_back(first);
+    idle(4);
+    for (int c = 1; c < NUM_CORES; c++) scripted[c].push_back(others[c]);
+    drain();
+    if (expected_joins >= 0)
+      check(merged_fences - merged_before == expected_joins, $sformatf(
+            "%0d fences joined, expected %0d", merged_fences - merged_before, expected_joins));
+  endtask
+
+  task automatic t_merge_directed();
+    ist_core_fence_t others[NUM_CORES];
+    enable_cores(0);
+    issue_percent = 0;
+    max_delay = 30;
+
+    // Seven cores fence one page while core 0 runs a fence
+    for (int c = 0; c < NUM_CORES; c++) others[c] = make_fence(FI_SFENCE_VMA, 1, 64'h5000, 1, 16'd3);
+    merge_case(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0), others, 6);
+
+    // Different pages in the same 2 MiB range do not join each other
+    for (int c = 0; c < NUM_CORES; c++) others[c] = make_fence(FI_SFENCE_VMA, 1, 64'h20_0000 + 64'(c) * 64'h1000, 0, 0);
+    merge_case(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0), others, 0);
+
+    // Blocking and Svinval forms of one kind and page join, an ASID-only fence does not
+    for (int c = 0; c < NUM_CORES; c++)
+      others[c] = make_fence(c[0] ? FI_SINVAL_VMA : FI_SFENCE_VMA, 1, 64'h7000 + 64'(c), 1, 16'd9);
+    others[4] = make_fence(FI_SFENCE_VMA, 0, 0, 1, 16'd9);
+    merge_case(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0), others, 5);
+
+    // Another kind or ASID never joins
+    for (int c = 0; c < NUM_CORES; c++) others[c] = make_fence(FI_SINVAL_VMA, 1, 64'h9000, 1, 16'd4);
+    others[2] = make_fence(FI_HINVAL_VVMA, 1, 64'h9000, 1, 16'd4);
+    others[3] = make_fence(FI_SINVAL_VMA, 1, 64'h9000, 1, 16'd5);
+    others[5] = make_fence(FI_SINVAL_VMA, 1, 64'h9000, 0, 16'd4);
+    merge_case(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0), others, -1);
+
+    // SFENCE.INVAL.IR after a joined SINVAL waits for the merged run only
+    for (int c = 1; c < NUM_CORES; c++) begin
+      scripted[c].push_back(make_fence(FI_SINVAL_VMA, 0, 0, 1, 16'd6));
+      scripted[c].push_back(make_fence(FI_SFENCE_INVAL_IR, 0, 0, 0, 0));
+    end
+    scripted[0].push_back(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0));
+    drain();
+  endtask
+
+  // Random fences over two pages, two ASIDs and two VMIDs, so that heads often join
+  task automatic t_merge_random();
+    int merged_before;
+    merged_before = merged_fences;
+    enable_cores(NUM_CORES);
+    narrow_values = 1'b1;
+    set_weights(3, 2, 2, 3, 2, 2, 1, 2);
+    for (int round = 0; round < 6; round++) begin
+      max_delay = (round % 3 == 0) ? 1 : (round % 3 == 1 ? 6 : 25);
+      issue_percent = 10 + 15 * round;
+      bcast_percent = round[0] ? 10 : 0;
+      idle(3000);
+      drain();
+    end
+    narrow_values = 1'b0;
+    check(merged_fences - merged_before > 200, $sformatf("fences joined (%0d)", merged_fences - merged_before));
+  endtask
+
   task automatic run(input string name);
     test_errors = 0;
     case (name)
@@ -755,6 +896,8 @@ module tb_shoot;
       "bcast_fairness": t_bcast_fairness();
       "bcast_mixed": t_bcast_mixed();
       "bcast_reset": t_bcast_reset();
+      "merge_directed": t_merge_directed();
+      "merge_random": t_merge_random();
       default: check(1'b0, {"unknown test ", name});
     endcase
     if (ops_started == 0) check(1'b0, "no fence ran");
@@ -787,6 +930,8 @@ module tb_shoot;
     run("bcast_fairness");
     run("bcast_mixed");
     run("bcast_reset");
+    run("merge_directed");
+    run("merge_random");
     $display("RESULT %0d passed, %0d failed", passed, failed);
     $finish;
   end
