@@ -7,6 +7,7 @@ const
   MAXV    : 2;  -- page-table versions written by software
   MAXERR  : 1;  -- injected errors per run
   GIANT   : 0;  -- 1: the page is a 1 GiB leaf held in the giant array
+  QUEUE   : 0;  -- 1: local fences queue while the sequencer runs, and join at the start
 
   -- Design rules, each cleared alone by run.sh to show the fault it prevents
   FIX_MARK_RESTART : 1;  -- a broadcast-marked walk neither fills nor answers, and restarts
@@ -20,6 +21,8 @@ const
   FIX_PORT_NOL1    : 1;  -- a local fence marks covered miss-queue entries not to fill the L1
   FIX_REMARK       : 1;  -- every covering broadcast marks again (0: wait for the answer)
   FIX_LOCAL_GENTLE : 1;  -- a local fence never restarts a walk or reissues a probe
+  FIX_JOIN_START   : 1;  -- a local fence joins a merged fence only at its start
+  FIX_MERGE_PORTS  : 1;  -- phase 3 of a merged fence covers the port of every member
 
 type
   port_t : scalarset(NP);
@@ -110,8 +113,10 @@ var
   -- Shoot engine
   fphase      : fphase_t;
   f_bcast     : boolean;
-  f_core      : port_t;
-  f_floor     : ver_t;   -- memory version when the fence was issued
+  f_core      : port_t;  -- core whose fence was chosen
+  f_cores     : array [port_t] of boolean;  -- cores whose fences run in this one
+  f_floor     : ver_t;   -- memory version when the fence started
+  queued      : array [port_t] of boolean;  -- local fence waiting in its core's queue
   f_walk_pend : boolean;
   f_arr_pend  : boolean; -- slice or giant array
   f_port_pend : array [port_t] of boolean;
@@ -248,7 +253,10 @@ begin
   if f_bcast then
     return true;
   end;
-  return p = f_core;
+  if FIX_MERGE_PORTS = 0 then
+    return p = f_core;
+  end;
+  return f_cores[p];
 end;
 
 -- The fence restarts walks and reissues probes like a broadcast
@@ -307,6 +315,8 @@ begin
   glob_floor := 0;
   for p : port_t do
     f_port_pend[p] := false;
+    f_cores[p] := false;
+    queued[p] := false;
     core_floor[p] := 0;
     core_block[p] := false;
     clear_mq(p);
@@ -353,9 +363,24 @@ begin
   mem_leaf[mem_nl] := mem_cur;
 end;
 
+-- A blocking fence that arrives while the sequencer runs closes its core's request
+-- channel and waits in the queue
+ruleset c : port_t do
+  rule "local fence queued"
+    QUEUE = 1 & fphase != F_IDLE & !core_block[c]
+  ==>
+  begin
+    queued[c] := true;
+    core_block[c] := true;
+  end;
+end;
+
+-- Every queued local fence joins the chosen one, because in the model each fence
+-- covers the one page. A joined fence gets the promise of the start, which is at
+-- least as new as the one it was issued with.
 ruleset c : port_t; b : boolean do
-  rule "fence issued"
-    fphase = F_IDLE & !core_block[c]
+  rule "fence starts"
+    fphase = F_IDLE & (b | queued[c] | !core_block[c])
   ==>
   begin
     fphase := F_P1;
@@ -365,6 +390,13 @@ ruleset c : port_t; b : boolean do
     else
       f_core := c;
       core_block[c] := true;
+      f_cores[c] := true;
+      for p : port_t do
+        if queued[p] then
+          f_cores[p] := true;
+          queued[p] := false;
+        end;
+      end;
     end;
     f_floor := mem_cur;
 
@@ -392,6 +424,18 @@ ruleset c : port_t; b : boolean do
 end;
 
 -- Shoot engine phases
+
+-- Without FIX_JOIN_START a new fence joins a running one after phase 1 began, and
+-- its port may then have passed phase 3 already
+ruleset c : port_t do
+  rule "new fence joins a running fence"
+    FIX_JOIN_START = 0 & fphase != F_IDLE & !f_bcast & !core_block[c]
+  ==>
+  begin
+    f_cores[c] := true;
+    core_block[c] := true;
+  end;
+end;
 
 rule "phase 1 done: walker pool"
   fphase = F_P1 & f_walk_pend & !fill_out.valid &
@@ -472,8 +516,12 @@ rule "fence complete"
 ==>
 begin
   for p : port_t do
-    if core_covered(p) & core_floor[p] < f_floor then
+    if (f_bcast | f_cores[p]) & core_floor[p] < f_floor then
       core_floor[p] := f_floor;
+    end;
+    if f_cores[p] then
+      core_block[p] := false;
+      f_cores[p] := false;
     end;
     if f_bcast & mq[p].st != M_IDLE then
       if mq[p].floor < f_floor then
@@ -483,9 +531,6 @@ begin
   end;
   if glob_floor < f_floor then
     glob_floor := f_floor;
-  end;
-  if !f_bcast then
-    core_block[f_core] := false;
   end;
   fphase := F_IDLE;
   undefine f_bcast;

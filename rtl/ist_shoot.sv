@@ -78,15 +78,17 @@ module ist_shoot
     return op;
   endfunction
 
-  // Everything that other matches is also matched by chosen, for every core
+  // Local fence of another core whose every entry the chosen fence also removes
   function automatic logic merge_covers(input ist_fence_op_t chosen, input ist_fence_op_t other);
     logic addr_ok;
     logic asid_ok;
     logic vmid_ok;
+    logic source_ok;
     addr_ok = !chosen.has_addr || (other.has_addr && (other.vpn == chosen.vpn));
     asid_ok = !chosen.has_asid || (other.has_asid && (other.asid == chosen.asid));
     vmid_ok = !chosen.has_vmid || (other.has_vmid && (other.vmid == chosen.vmid));
-    return (other.kind == chosen.kind) && addr_ok && asid_ok && vmid_ok;
+    source_ok = !chosen.broadcast && !other.broadcast && (other.core != chosen.core);
+    return (other.kind == chosen.kind) && addr_ok && asid_ok && vmid_ok && source_ok;
   endfunction
 
   // Sequencer state seen by the queues
@@ -278,8 +280,7 @@ module ist_shoot
   always_comb begin
     for (int chosen = 0; chosen < NUM_CORES; chosen++) begin
       for (int other = 0; other < NUM_CORES; other++) begin
-        covers[chosen][other] = (other != chosen) && queue_valid[other] &&
-            merge_covers(queue_head[chosen].op, queue_head[other].op);
+        covers[chosen][other] = queue_valid[other] && merge_covers(queue_head[chosen].op, queue_head[other].op);
       end
     end
 
