@@ -4,9 +4,9 @@
 // are queued. Software queues broadcast commands through ist_regs, and a command stays
 // in its queue until it completes, so the queue count is what software sees. One
 // sequencer runs a local fence or a broadcast at a time through the walk, shared-array
-// and port phases, and takes the two sources in turn when both wait. When it starts a
-// local fence it also takes the queue head of every other core that the chosen fence
-// covers, runs the shared phases once and the port phase on all of those cores.
+// and port phases, and takes the two sources in turn when both wait. When it starts an
+// operation it also takes the queue head of every other core that the operation covers,
+// and each of those fences finishes with it.
 module ist_shoot
   import ist_pkg::*;
   import ist_regs_pkg::*;
@@ -78,7 +78,7 @@ module ist_shoot
     return op;
   endfunction
 
-  // Local fence of another core whose every entry the chosen fence also removes
+  // Local fence of another core whose every entry the chosen operation also removes
   function automatic logic merge_covers(input ist_fence_op_t chosen, input ist_fence_op_t other);
     logic addr_ok;
     logic asid_ok;
@@ -87,7 +87,7 @@ module ist_shoot
     addr_ok = !chosen.has_addr || (other.has_addr && (other.vpn == chosen.vpn));
     asid_ok = !chosen.has_asid || (other.has_asid && (other.asid == chosen.asid));
     vmid_ok = !chosen.has_vmid || (other.has_vmid && (other.vmid == chosen.vmid));
-    source_ok = !chosen.broadcast && !other.broadcast && (other.core != chosen.core);
+    source_ok = !other.broadcast && (chosen.broadcast || (other.core != chosen.core));
     return (other.kind == chosen.kind) && addr_ok && asid_ok && vmid_ok && source_ok;
   endfunction
 
@@ -105,6 +105,7 @@ module ist_shoot
   logic                          pick_bcast;
   logic                          seq_start;
   logic         [ NUM_CORES-1:0] absorb;
+  logic         [ NUM_CORES-1:0] bcast_absorb;
   logic         [ NUM_CORES-1:0] queue_blocking;
 
   // Per-core queues and acknowledgement
@@ -273,7 +274,7 @@ module ist_shoot
   assign pick_local  = seq_idle && pick_valid && !pick_bcast;
   assign seq_start   = pick_bcast || pick_local;
 
-  // Heads that the chosen fence covers join it. Each pair of heads is compared every
+  // Heads that the chosen operation covers join it. Each pair of heads is compared every
   // cycle, so only an AND-OR with the grant follows the arbiter.
   logic [NUM_CORES-1:0] covers[NUM_CORES];
 
@@ -288,9 +289,13 @@ module ist_shoot
     for (int chosen = 0; chosen < NUM_CORES; chosen++) begin
       if (pick[chosen]) absorb |= covers[chosen];
     end
+
+    for (int other = 0; other < NUM_CORES; other++) begin
+      bcast_absorb[other] = queue_valid[other] && merge_covers(bcast_op, queue_head[other].op);
+    end
   end
 
-  assign queue_pop = pick_local ? (pick | absorb) : '0;
+  assign queue_pop = pick_local ? (pick | absorb) : pick_bcast ? bcast_absorb : '0;
 
   // Phase sequencer
   typedef enum logic [1:0] {
@@ -359,7 +364,7 @@ module ist_shoot
         seq_bcast_r <= pick_bcast;
         last_bcast_r <= pick_bcast;
       end
-      if (seq_finish && !seq_bcast_r) fences_done_r <= fences_done_r + COUNT_W'($countones(seq_cores_r));
+      if (seq_finish) fences_done_r <= fences_done_r + COUNT_W'($countones(seq_cores_r));
     end
   end
 
@@ -410,7 +415,7 @@ module ist_shoot
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       o_port_fence_op[c] = op_r;
-      if (seq_cores_r[c]) o_port_fence_op[c].core = CORE_W'(c);
+      if (seq_cores_r[c] && !seq_bcast_r) o_port_fence_op[c].core = CORE_W'(c);
     end
   end
 
@@ -456,8 +461,6 @@ module ist_shoot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_bcast_r && !seq_idle |-> bcast_valid);
   a_bcast_op_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_idle |-> op_r.broadcast == seq_bcast_r);
-  a_cores_only_local :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_idle && seq_bcast_r |-> seq_cores_r == '0);
   a_chosen_core_runs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !seq_idle && !seq_bcast_r |-> seq_cores_r[seq_core_r] && (op_r.core == CORE_W'(seq_core_r)));

@@ -174,6 +174,7 @@ module tb_shoot;
   bit [NUM_CORES-1:0] port_seen;
   logic [15:0] count_expected = '0;
   int merged_fences = 0;
+  int bcast_merged_fences = 0;
 
   // Fairness: starts by each core while core d waits with work
   int starts_while_waiting[NUM_CORES][NUM_CORES];
@@ -243,6 +244,22 @@ module tb_shoot;
   function automatic bit local_waiting();
     for (int c = 0; c < NUM_CORES; c++) if (queued_ops[c].size() > 0) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // Heads the design saw when it chose, two edges back, join the operation that
+  // covers them
+  function automatic void take_covered_heads(input int chosen);
+    for (int d = 0; d < NUM_CORES; d++) begin
+      if (d == chosen || queued_ops[d].size() == 0) continue;
+      if (queued_accept[d][0] > cycle - 2 || !joins(fence_op, queued_ops[d][0])) continue;
+      cur_serials[d] = queued_serial[d][0];
+      cur_cores[d] = 1'b1;
+      merged_fences++;
+      if (cur_bcast) bcast_merged_fences++;
+      void'(queued_ops[d].pop_front());
+      void'(queued_serial[d].pop_front());
+      void'(queued_accept[d].pop_front());
+    end
   endfunction
 
   // Everything is sampled at the rising edge, before the design's registers move
@@ -327,6 +344,7 @@ module tb_shoot;
             check(got == expected_bcast_op(bcast_queue[0]), "broadcast operation of the queue head");
             check(!bcast_hold, "broadcast start while held");
             bcast_running = 1'b1;
+            take_covered_heads(-1);
           end
         end else if (queued_ops[cur_core].size() == 0) begin
           check(1'b0, $sformatf("start for core %0d with nothing queued", cur_core));
@@ -339,18 +357,7 @@ module tb_shoot;
           void'(queued_ops[cur_core].pop_front());
           void'(queued_serial[cur_core].pop_front());
           void'(queued_accept[cur_core].pop_front());
-
-          // Heads the design saw when it chose, two edges back, join when covered
-          for (int d = 0; d < NUM_CORES; d++) begin
-            if (d == cur_core || queued_ops[d].size() == 0) continue;
-            if (queued_accept[d][0] > cycle - 2 || !joins(fence_op, queued_ops[d][0])) continue;
-            cur_serials[d] = queued_serial[d][0];
-            cur_cores[d] = 1'b1;
-            merged_fences++;
-            void'(queued_ops[d].pop_front());
-            void'(queued_serial[d].pop_front());
-            void'(queued_accept[d].pop_front());
-          end
+          take_covered_heads(cur_core);
         end
         ops_started++;
 
@@ -362,12 +369,10 @@ module tb_shoot;
                   "core %0d starts twice while core %0d waits", cur_core, d));
           end
         end
-        if (!cur_bcast) begin
-          for (int served = 0; served < NUM_CORES; served++) begin
-            if (!cur_cores[served]) continue;
-            for (int d = 0; d < NUM_CORES; d++) starts_while_waiting[served][d] = 0;
-            wait_from[served] = queued_ops[served].size() > 0 ? cycle : -1;
-          end
+        for (int served = 0; served < NUM_CORES; served++) begin
+          if (!cur_cores[served]) continue;
+          for (int d = 0; d < NUM_CORES; d++) starts_while_waiting[served][d] = 0;
+          wait_from[served] = queued_ops[served].size() > 0 ? cycle : -1;
         end
       end
 
@@ -387,20 +392,17 @@ module tb_shoot;
       end
 
       // Completion after the last port done
-      if (in_fence && phase == 3 && port_seen == '1 && cur_bcast) begin
-        in_fence = 1'b0;
-        phase = 0;
-        ops_completed++;
-        bcasts_completed++;
-        completed_expected++;
-        bcast_done_expected = bcast_queue[0].irq;
-        void'(bcast_queue.pop_front());
-        bcast_running = 1'b0;
-      end
       if (in_fence && phase == 3 && port_seen == '1) begin
         in_fence = 1'b0;
         phase = 0;
         ops_completed++;
+        if (cur_bcast) begin
+          bcasts_completed++;
+          completed_expected++;
+          bcast_done_expected = bcast_queue[0].irq;
+          void'(bcast_queue.pop_front());
+          bcast_running = 1'b0;
+        end
         for (int d = 0; d < NUM_CORES; d++) begin
           if (!cur_cores[d]) continue;
           count_expected++;
@@ -415,7 +417,7 @@ module tb_shoot;
       for (int c = 0; c < NUM_CORES; c++) begin
         foreach (pending[c][i]) begin
           if (pending[c][i].insn == FI_SFENCE_INVAL_IR && pending[c][i].ready_cycle < 0) begin
-            if (queued_ops[c].size() == 0 && !(in_fence && !cur_bcast && cur_cores[c]))
+            if (queued_ops[c].size() == 0 && !(in_fence && cur_cores[c]))
               pending[c][i].ready_cycle = cycle + 1;
           end
         end
@@ -574,6 +576,11 @@ module tb_shoot;
     cmd.vpn = VPN_W'({$urandom, $urandom});
     cmd.asid = 16'($urandom);
     cmd.vmid = 14'($urandom);
+    if (narrow_values) begin
+      cmd.vpn = VPN_W'($urandom_range(1, 2));
+      cmd.asid = 16'($urandom_range(1, 2));
+      cmd.vmid = 14'($urandom_range(1, 2));
+    end
     return cmd;
   endfunction
 
@@ -867,7 +874,9 @@ module tb_shoot;
   // Random fences over two pages, two ASIDs and two VMIDs, so that heads often join
   task automatic t_merge_random();
     int merged_before;
+    int bcast_merged_before;
     merged_before = merged_fences;
+    bcast_merged_before = bcast_merged_fences;
     enable_cores(NUM_CORES);
     narrow_values = 1'b1;
     set_weights(3, 2, 2, 3, 2, 2, 1, 2);
@@ -880,6 +889,8 @@ module tb_shoot;
     end
     narrow_values = 1'b0;
     check(merged_fences - merged_before > 200, $sformatf("fences joined (%0d)", merged_fences - merged_before));
+    check(bcast_merged_fences - bcast_merged_before > 20, $sformatf(
+          "fences joined a command (%0d)", bcast_merged_fences - bcast_merged_before));
   endtask
 
   task automatic run(input string name);
