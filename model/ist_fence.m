@@ -375,9 +375,9 @@ ruleset c : port_t do
   end;
 end;
 
--- Every queued local fence joins the chosen one, because in the model each fence
--- covers the one page. A joined fence gets the promise of the start, which is at
--- least as new as the one it was issued with.
+-- Every queued local fence joins the chosen local fence or broadcast, because in the
+-- model each of them covers the one page. A joined fence gets the promise of the
+-- start, which is at least as new as the one it was issued with.
 ruleset c : port_t; b : boolean do
   rule "fence starts"
     fphase = F_IDLE & (b | queued[c] | !core_block[c])
@@ -391,11 +391,11 @@ ruleset c : port_t; b : boolean do
       f_core := c;
       core_block[c] := true;
       f_cores[c] := true;
-      for p : port_t do
-        if queued[p] then
-          f_cores[p] := true;
-          queued[p] := false;
-        end;
+    end;
+    for p : port_t do
+      if queued[p] then
+        f_cores[p] := true;
+        queued[p] := false;
       end;
     end;
     f_floor := mem_cur;

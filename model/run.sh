@@ -79,6 +79,7 @@ small=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=0)
 ecc=(NP=1 NWAY=2 MAXV=1 MAXERR=1 GIANT=0)
 giant=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=1)
 giant_ecc=(NP=1 NWAY=1 MAXV=1 MAXERR=1 GIANT=1)
+queue=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 QUEUE=1)
 
 # Any report of an old translation after a fence
 stale='older than|old translation'
@@ -89,6 +90,8 @@ run fence_ecc ist_fence.m pass "${ecc[@]}"
 run fence_giant ist_fence.m pass "${giant[@]}"
 run fence_giant_ecc ist_fence.m pass "${giant_ecc[@]}"
 run slice_pipe ist_slice_pipe.m pass
+# Queued fences and merging roughly triple the states of the small run
+limit=$((limit * 3)) run fence_queue ist_fence.m pass "${queue[@]}"
 
 # Each rule removed alone must break a property. These runs are small, so they build
 # and run four at a time.
@@ -117,6 +120,10 @@ removal fence_no_remark ist_fence.m "deadlock|can complete" \
   "${small[@]}" FIX_REMARK=0
 removal fence_local_redo ist_fence.m "local fence (restarts a walk|reissues a probe)" \
   "${small[@]}" FIX_LOCAL_GENTLE=0
+removal fence_late_join ist_fence.m "$stale" \
+  "${small[@]}" FIX_JOIN_START=0
+removal fence_merge_one_port ist_fence.m "$stale" \
+  "${queue[@]}" FIX_MERGE_PORTS=0
 removal fence_no_err_fence ist_fence.m "$stale" \
   "${ecc[@]}" FIX_ERR_FENCE=0
 removal fence_no_scrub_cancel ist_fence.m "$stale" \
