@@ -233,7 +233,8 @@ Pipeline
 The pipeline takes a new probe every cycle and never stalls. A slice accepts a probe
 only when its outcome queue has room for the result, hit or miss, counting the probes
 already in S2 and S3. Writes take the S1 slot from a new probe, in the priority
-initialization, fence, fill, scrub and drop, slot sweep, probe.
+initialization, fill, scrub and drop, slot sweep, probe. A running fence sits outside
+this order and shares S1 with it, as described below.
 
 A fill passes the pipeline as a read and then a write. The read finds a way that holds
 the same page, else an invalid way, else the pseudo-LRU victim (skipping retired
@@ -241,15 +242,75 @@ ways), and the write goes into that way. Only one fill is in a slice at a time, 
 its read until its write. With two, each could read the set before the other wrote
 and the same page could land in two ways.
 
-The slice's rules against its own hazards are these, and the slice pipeline model
-checks them cycle by cycle:
+Fences in a slice
+~~~~~~~~~~~~~~~~~
 
-* A fence enters S1 only when no fill is between its read and its write, and from
-  then on it holds probes and fills until its last write is done. New fills are held
-  from the fence's start so the wait always ends.
+A slice runs a fence in one of three ways. An address fence of the first stage reads
+the 4 KiB and 2 MiB sets of its address once and writes the matching ways invalid. A
+fence with neither address nor ASID is a blind sweep: it writes every way of every set
+invalid without reading, one set per cycle in both groups. Every other fence (an ASID,
+a VMID, or a guest address) is a read sweep: it reads each set, compares the corrected
+words in S2 and S3 like a probe, and queues a write of the covered ways for the sets
+that hold any. Only the covered ways get a write enable, because each way is its own
+RAM.
+
+Probes, fills, scrubs and drops keep running while a fence runs. The fence owns S1
+except for open cycles, and it takes an open cycle too when nothing else wants it. A
+read sweep leaves every second cycle open and a blind sweep every fourth, so under a
+probe in every cycle the slice still answers half or a quarter of its usual rate, and
+the fence takes at most twice or 4/3 of its quiet time. With 256 sets that is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice fence
+     - RAM operations
+     - Quiet
+     - Probe every cycle
+   * - Address (first stage)
+     - 1 read, at most 1 write
+     - 7 cycles
+     - at most 11 cycles
+   * - Blind sweep
+     - 256 writes
+     - 259 cycles
+     - at most 346 cycles
+   * - Read sweep (ASID, VMID, guest address)
+     - 256 reads, at most 256 writes
+     - at most 515 cycles
+     - at most 1,027 cycles
+
+The blind share is set by the all-ASID broadcast, which must complete within 400
+cycles, and the read share by the answer rate of the other cores. The blind sweep is
+already at one cycle per set, the least a one-port RAM allows. A read sweep could
+overlap the write of one set with the reads of the next only by addressing each way
+on its own, and since S2 and S3 handle all eight ways of one read together we have
+not done that.
+
+Words change under a running sweep, and these rules keep that safe:
+
+* A fill written after the sweep read its set holds a newer word, so its ways are
+  taken out of the sweep's pending write (in S2, S3 and the fence write queue). Fills
+  taken after the fence's start come from walks that phase 1 left unmarked, so they
+  may pass the sweep.
+* A scrub or drop does not change the pending write, because it rewrites the word
+  that the sweep judged, or clears it. A scrub or drop still queued when the sweep
+  writes its way is cancelled by that write, like any other write after its read.
+* A probe that finds an error in a word with a pending fence write leaves it to that
+  write, and a fence read does not report a word that a probe has already reported.
+
+A probe that reads a set before the sweep reaches it can answer the old translation.
+That is allowed because the fence completes only after phase 3. For a local fence the
+issuing core is blocked and its covered misses fill no L1, and for a broadcast every
+covered miss in flight drops its answer and probes again.
+
+The slice's other rules against its own hazards are these, and the slice pipeline
+model checks them cycle by cycle together with the ones above:
+
+* A fence enters S1 only when no fill is between its read and its write. New fills are
+  held from the fence's start until it enters so the wait always ends.
 * A scrub or drop is cancelled by any other write to its way after the probe read
-  it, even one that lands while the probe is still in S2 or S3, and by a fence
-  entering S1.
+  it, even one that lands while the probe is still in S2 or S3.
 * A fence also invalidates every word with an uncorrectable error.
 
 After reset a slice writes every word invalid (256 cycles, both groups at once)
@@ -375,8 +436,9 @@ once and waits for all of their done pulses.
    fill in its pipeline finish, then reads the 4 KiB and 2 MiB sets of an address
    fence once and writes the matches. A fence with neither address nor ASID writes
    every word invalid without reading (256 cycles), and a fence with an ASID and no
-   address reads and writes every set (at most 512 cycles). A fence limited to one
-   VMID retires that VMID's slot instead (see below).
+   address reads and writes every set (at most 512 cycles). Probes and fills go on
+   during these sweeps (see Fences in a slice). A fence limited to one VMID retires
+   that VMID's slot instead (see below).
 3. **Ports.** The covered L1s invalidate, which is the issuing core's L1 for a local
    fence and every L1 for a broadcast. Each target port marks its covered miss-queue
    entries that have a probe out. After a local fence a marked entry still answers
@@ -490,7 +552,8 @@ Budgets
        no fence waits for a walk to answer
    * - Invalidation of every ASID
      - at most 400 cycles
-     - 256-cycle blind write of every slice word, or a slot retirement for one VMID
+     - blind write of every slice word, 259 cycles quiet and at most 346 with a probe
+       every cycle, or a slot retirement for one VMID
    * - Walk, Sv48 over Sv48x4, 40-cycle memory
      - about 1,400 cycles
      - 24 reads and up to 6 AtomicCompares with no walk-cache hits

@@ -342,7 +342,10 @@ an ASID or VMID command and for a VVMA or GVMA command with an address (up to 51
 cycles). A guest address needs the sweep because a VS superpage over smaller G-stage
 pages is kept as pieces in the 4 KiB sets of the other addresses of its range. VMID
 slots are not built, so a VMID command takes the ASID sweep. Local fences use the same
-slice operations. Phase 3 invalidates the covered entries of every L1, and every
+slice operations. A slice keeps answering probes and taking fills while it sweeps, and
+gives the sweep at least one cycle in two (three in four for a blind sweep), so with a
+probe for it in every cycle a sweep takes at most 1,027 cycles and a blind sweep at
+most 346. Phase 3 invalidates the covered entries of every L1, and every
 covered miss in flight at any port drops its response, whenever it arrives, and probes
 again. Each request is still answered exactly once.
 
@@ -364,7 +367,8 @@ A + 3 + (k + 1)(T_L + 2) + k(T_B + 2). It completes T_B + 1 cycles after its sta
 most. With an empty queue and an idle sequencer it starts in cycle A + 3, and behind
 one local fence by cycle A + T_L + 5. A local fence likewise waits for at most one
 command between two local fences. An ASID-wide local fence is the longest and
-spends up to 512 cycles in its slice sweep.
+spends up to 515 cycles in its slice sweep, or up to 1,027 cycles while probes reach
+its slices in every cycle.
 
 Where a command meets other work
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -390,6 +394,13 @@ Where a command meets other work
    * - A walk fill presented before the command
      - It is written before phase 2 and removed there, so it never survives the
        completion.
+   * - A probe for a covered page while its slice runs phase 2
+     - Old or new translation, depending on whether the probe reads the set before or
+       after the slice writes it. The miss is covered, so phase 3 drops an old answer
+       still on its way and reissues the probe.
+   * - A walk fill written while its slice runs phase 2
+     - The fill comes from a walk that phase 1 did not mark. It stays if it is written
+       after the slice read its set, and may be removed if it is written before.
    * - A BCAST_CMD write in the cycle of a completion
      - Both take effect. A full queue with a completion in that cycle still refuses
        the write.
@@ -669,6 +680,10 @@ Where requests meet
    * - A fill of a walk that started before a fence, against that fence
      - The fence's done is given only after no structure can return the old
        translation to a covered request accepted after the done.
+   * - A probe of another core while a local fence sweeps the slices
+     - It is answered as usual. A covered entry may still answer it until the sweep
+       reaches its set, which a local fence allows because it promises only the
+       issuing core, and that core's covered misses fill no L1.
    * - A local fence against a walk in flight that it covers
      - The walk still answers the requests it holds, which were all accepted before
        the fence, but fills nothing and takes no new merges. A later miss to the page

@@ -55,15 +55,15 @@ never restarts a walk or reissues a probe, and only a broadcast does.
    no-L1 mark, because the new probe meets the slices after both fences. An entry that
    is still waiting to issue needs no mark, because its probe meets the slices after
    phase 2 and cannot merge into a marked walk.
-#. A slice holds new fills from its fence start pulse, not only from the fence's
-   entry into S1, so that the drain of fills always ends. It holds new probes from the
-   fence's entry into S1 until its last write.
+#. A slice holds new fills from its fence start pulse until the fence's entry into
+   S1, so that the drain of fills always ends. From the entry on, probes, fills, scrubs
+   and drops share S1 with the fence and run between its read of a set and its write.
 #. A fence enters S1 only when no fill is between its read and its write. One fill is
    in a slice at a time, from its S1 read until its word has been written, and
    ``o_fill_busy`` covers exactly that time plus the wait in the fill input buffer.
 #. A scrub or drop is cancelled by any write to its way after the probe's S1 read,
-   including a write that lands while the probe is still in S2 or S3, and by a fence
-   entering the slice.
+   including a write that lands while the probe is still in S2 or S3, and including
+   the fence's own write.
 #. A fence invalidates every slice word with an uncorrectable error as well as the
    covered words, because an uncorrectable word cannot be compared. In the flop arrays
    (walk cache and giant array) a fence also invalidates every entry whose check bits
@@ -71,6 +71,16 @@ never restarts a walk or reissues a probe, and only a broadcast does.
 #. A slice accepts a probe only while the probes in S2 and S3 plus the outcomes in its
    queue are fewer than the queue depth, counted from registers at the start of the
    cycle.
+#. A fill written to a way after the fence read its set takes that way out of the
+   fence's pending write, so the fence never erases a newer word.
+#. Only fills do that. A scrub or drop between the fence's read and write leaves the
+   pending write alone, because it rewrites the word that the fence judged, or clears
+   it.
+
+A probe that reads a set before the fence writes it may answer the old translation.
+The models check that this never outlives the fence: the port phase runs after the
+slices, so the issuing core of a local fence fills no L1 from a covered miss, and a
+broadcast drops and reissues every covered miss in flight (rule 8).
 
 What we had to decide
 ~~~~~~~~~~~~~~~~~~~~~
@@ -135,12 +145,18 @@ flight.
      - one non-leaf entry with its error state
    * - Router and slice
      - one fill queue standing for the router and slice fill queues, one fill between
-       its read and its write, one set of ways, one scrub or drop queue entry
+       its read and its write, one set of ways, one scrub or drop queue entry, and the
+       sweep's pending write of that set between its read and its write
    * - Giant array
      - one entry, used instead of the slice when the page is a 1 GiB leaf
    * - Errors
      - at most one injected error, correctable or uncorrectable, in a slice word, the
        walk cache or the giant entry
+
+Phase 2 in the slice is two steps, the sweep's read of the set and its write of the
+ways it found covered. Probes, fills, scrubs and drops can happen between them, so a
+probe can still find the old translation after the read, and a fill can land in a way
+the sweep has judged.
 
 A correctable error in a flop-array entry is modelled as the worst case, an error in a
 compared field that hides the entry from a fence's stored-bit compare while a lookup,
@@ -217,11 +233,14 @@ pipeline at the start.
 In each cycle S3 works first on the words that its operation read in S1. A probe
 compares and chooses, and it queues a scrub for a correctable word or a drop for an
 uncorrectable one. A fill chooses the match way, else an invalid way, else the victim.
-A fence marks the covered words for writing. Then S1 grants one operation in the
-order initialization, fence write, fence read (or blind write), fill write, fill read,
-scrub or drop, probe, and the RAM is read or written. Every write goes through one
-procedure that marks the way as written for the operations in S2 and S3 and cancels a
-queued scrub or drop of that way.
+A fence marks the covered words for writing. Then S1 grants one operation. An input
+says whether the cycle is open. In a closed cycle the fence's write or read (or blind
+write) goes first. In an open cycle the order is fill write, fill read, scrub or drop,
+probe, and the fence takes the cycle if none of them wants it. Initialization comes
+before all. The free choice of open cycles covers every ratio that the RTL can use.
+Every write goes through one procedure that marks the way as written for the
+operations in S2 and S3, takes a way written by a fill out of the fence's pending
+write, and cancels a queued scrub or drop of that way.
 
 The table is one set of two ways. The two way groups are not separate, because each
 way is its own RAM and every hazard here is between operations on one way. The fence is
@@ -241,6 +260,9 @@ Properties
        when a probe that entered S1 after done hits the old translation
    * - A stale scrub never rewrites a word that a later write changed
      - an error when a scrub or drop is written and the word no longer holds what it
+       read
+   * - The fence never erases a fill written after its read
+     - an error when the fence write clears a way that a fill wrote since the fence's
        read
    * - No word is written by two writers in a cycle
      - an error when more than one writer is granted in a cycle. Every RAM write in
@@ -468,7 +490,7 @@ the simulation testbench, under the name in the last column.
      - A probe finds a correctable error in a slice word and queues its scrub. Software
        changes the page and fences, the slice invalidates the word and the fence
        completes, and then the queued scrub writes the old word back. Fixed by rule 11
-       (cancel at the fence).
+       (the fence's write cancels it).
      - ``fence_scrub_after_fence``
    * - ``slice_no_fence_nofill``
      - An old fill of A is in S3 when a blind fence enters S1 and writes both ways

@@ -15,11 +15,12 @@ const
   FIX_NOFILL_MERGE : 1;  -- a walk marked by a local fence takes no new merges
   FIX_FILL_IDLE    : 1;  -- the pool's done waits until every earlier fill is written
   FIX_ERR_FENCE    : 1;  -- a fence also drops flop-array entries with check-bit errors
-  FIX_SCRUB_CANCEL : 1;  -- a fence entering the slice cancels pending scrubs and drops
+  FIX_SCRUB_CANCEL : 1;  -- the slice sweep's write cancels a queued scrub or drop of its way
   FIX_PORT_MARK    : 1;  -- a broadcast marks covered miss-queue entries to drop and reissue
   FIX_PORT_NOL1    : 1;  -- a local fence marks covered miss-queue entries not to fill the L1
   FIX_REMARK       : 1;  -- every covering broadcast marks again (0: wait for the answer)
   FIX_LOCAL_GENTLE : 1;  -- a local fence never restarts a walk or reissues a probe
+  FIX_SWEEP_SPARE  : 1;  -- a fill written between the sweep's read and write is not erased
 
 type
   port_t : scalarset(NP);
@@ -138,6 +139,9 @@ var
   words : array [way_t] of word_t;
   scq   : scrub_t;
   s_fence_wait : boolean;  -- slice fence started, waiting for fills to drain
+  s_read   : boolean;                 -- the sweep has read the set and not yet written it
+  s_mask   : array [way_t] of boolean;  -- ways the sweep will write invalid
+  s_filled : array [way_t] of boolean;  -- ways a fill wrote since the sweep's read
 
   nerr : nerr_t;
 
@@ -331,6 +335,11 @@ begin
   end;
   clear_scrub();
   s_fence_wait := false;
+  s_read := false;
+  for w : way_t do
+    s_mask[w] := false;
+    s_filled[w] := false;
+  end;
   nerr := 0;
 end;
 
@@ -417,18 +426,41 @@ begin
   f_arr_pend := false;
 end;
 
--- The slice fence enters only with no fill between its read and its write
-rule "phase 2: slice"
-  fphase = F_P2 & f_arr_pend & GIANT = 0 & !sfp.valid
+-- The slice sweep enters only with no fill between its read and its write. Probes,
+-- fills, scrubs and drops go on between the sweep's read of the set and its write.
+-- Every word of the set is the fenced page, so every valid word is covered.
+rule "phase 2: slice sweep reads the set"
+  fphase = F_P2 & f_arr_pend & GIANT = 0 & !sfp.valid & !s_read
 ==>
 begin
-  if FIX_SCRUB_CANCEL = 1 then
-    clear_scrub();
-  end;
   for w : way_t do
-    clear_word(words[w]);
+    s_mask[w] := words[w].valid;
+    s_filled[w] := false;
   end;
+  s_read := true;
   s_fence_wait := false;
+end;
+
+rule "phase 2: slice sweep writes the set"
+  fphase = F_P2 & f_arr_pend & s_read
+==>
+begin
+  for w : way_t do
+    if s_mask[w] then
+      if s_filled[w] then
+        error "the sweep erases a fill written after its read";
+      end;
+      clear_word(words[w]);
+      if scq.valid & FIX_SCRUB_CANCEL = 1 then
+        if scq.way = w then
+          clear_scrub();
+        end;
+      end;
+    end;
+    s_mask[w] := false;
+    s_filled[w] := false;
+  end;
+  s_read := false;
   f_arr_pend := false;
 end;
 
@@ -764,11 +796,17 @@ begin
       clear_scrub();
     end;
   end;
+  if s_read then
+    s_filled[sfp.way] := true;
+    if FIX_SWEEP_SPARE = 1 then
+      s_mask[sfp.way] := false;
+    end;
+  end;
   clear_sfp();
 end;
 
 rule "scrub or drop written"
-  scq.valid & !sfp.valid & !(fphase = F_P2 & f_arr_pend)
+  scq.valid & !sfp.valid
 ==>
 begin
   if scq.kind = SC_SCRUB then

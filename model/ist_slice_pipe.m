@@ -8,9 +8,10 @@ const
   -- Design rules, each cleared alone by run.sh to show the fault it prevents
   FIX_FENCE_NOFILL   : 1;  -- a fence enters S1 only with no fill in the pipeline
   FIX_ONE_FILL       : 1;  -- one fill in the pipeline at a time
-  FIX_CANCEL_ENTRY   : 1;  -- a fence entering S1 cancels the queued scrub or drop
   FIX_CANCEL_WRITE   : 1;  -- any write to a way after a read cancels that read's scrub
   FIX_CREDIT         : 1;  -- a probe is accepted only with room for its outcome
+  FIX_SWEEP_SPARE    : 1;  -- a fill written after the fence read leaves the fence write
+  FIX_SPARE_FILL     : 1;  -- only fills do that, scrubs and drops leave the mask alone
 
 type
   way_t  : 0..NWAY-1;
@@ -35,6 +36,7 @@ type
     late  : boolean;  -- probe entered S1 after the fence was done
     snap  : array [way_t] of word_t;   -- words as read in S1
     wrote : array [way_t] of boolean;  -- written since that read
+    filled : array [way_t] of boolean; -- written by a fill since that read
   end;
 
   fill_t : record
@@ -67,6 +69,7 @@ var
   f_st      : fence_state_t;
   f_blind   : boolean;
   f_mask    : array [way_t] of boolean;
+  f_filled  : array [way_t] of boolean;  -- fill writes since the fence read
   scq       : scrub_t;
   inflight  : cnt_t;    -- probes in S2 and S3
   queued    : cnt_t;    -- outcomes waiting in the queue
@@ -91,6 +94,7 @@ begin
   for w : way_t do
     clear_word(o.snap[w]);
     o.wrote[w] := false;
+    o.filled[w] := false;
   end;
 end;
 
@@ -127,10 +131,21 @@ begin
   return usable(w) & w.key = KA & w.ver = 0;
 end;
 
--- Every RAM write goes through here, so each write is seen by the reads in flight
-procedure write_way(w : way_t; var nw : word_t);
+-- Every RAM write goes through here, so each write is seen by the reads in flight and
+-- by a pending fence write
+procedure write_way(w : way_t; var nw : word_t; fill : boolean);
 begin
   words[w] := nw;
+  if fill | FIX_SPARE_FILL = 0 then
+    s2.filled[w] := true;
+    s3.filled[w] := true;
+    if f_st = F_IN | f_st = F_WRITE then
+      f_filled[w] := true;
+      if FIX_SWEEP_SPARE = 1 then
+        f_mask[w] := false;
+      end;
+    end;
+  end;
   if FIX_CANCEL_WRITE = 1 then
     s2.wrote[w] := true;
     s3.wrote[w] := true;
@@ -147,6 +162,7 @@ begin
   for w : way_t do
     o.snap[w] := words[w];
     o.wrote[w] := false;
+    o.filled[w] := false;
   end;
 end;
 
@@ -156,6 +172,7 @@ begin
   for w : way_t do
     clear_word(words[w]);
     f_mask[w] := false;
+    f_filled[w] := false;
   end;
   clear_op(s2);
   clear_op(s3);
@@ -171,9 +188,11 @@ end;
 
 -- One clock cycle. Inputs: a probe (0 none, 1 KA, 2 KB), a fill offered
 -- (0 none, 1 KA new, 2 KA old, 3 KB), a fence start (0 none, 1 address,
--- 2 blind), the pseudo-LRU victim, and the outcome queue's ready.
+-- 2 blind), the pseudo-LRU victim, the outcome queue's ready, and whether the
+-- running fence leaves this cycle open to the others.
 
-ruleset pin : 0..2; fk : 0..3; fs : 0..2; victim : way_t; drain : boolean do
+ruleset pin : 0..2; fk : 0..3; fs : 0..2; victim : way_t; drain : boolean;
+        open : boolean do
   rule "clock"
     -- an old KA fill is never offered once the fence has started, and never
     -- waits at the input when it starts (phase 1 of the shoot engine)
@@ -192,6 +211,7 @@ ruleset pin : 0..2; fk : 0..3; fs : 0..2; victim : way_t; drain : boolean do
   var cnt : 0..NWAY;
   var s1 : op_t;
   var credit : boolean;
+  var sweep : src_t;
   begin
     clear_op(s1);
     credit := inflight + queued < DEPTH;
@@ -259,9 +279,11 @@ ruleset pin : 0..2; fk : 0..3; fs : 0..2; victim : way_t; drain : boolean do
         fwr.way := victim;
       end;
     elsif s3.kind = O_FENCE then
-      -- Corrected compare. An uncorrectable word is dropped as well.
+      -- Corrected compare. An uncorrectable word is dropped as well, and a way that a
+      -- fill wrote since the read is spared.
       for w : way_t do
-        f_mask[w] := s3.snap[w].valid & (s3.snap[w].key = KA | s3.snap[w].ecc = E_UE);
+        f_mask[w] := s3.snap[w].valid & (s3.snap[w].key = KA | s3.snap[w].ecc = E_UE) &
+                     !(s3.filled[w] & FIX_SWEEP_SPARE = 1);
       end;
       f_st := F_WRITE;
     end;
@@ -271,24 +293,29 @@ ruleset pin : 0..2; fk : 0..3; fs : 0..2; victim : way_t; drain : boolean do
       queued := queued - 1;
     end;
 
-    -- S1 arbitration: initialization, fence, fill, scrub and drop, probe
+    -- S1 arbitration: initialization, then the fence unless the cycle is open, then
+    -- fill, scrub and drop, probe, and the fence takes an open cycle left over
+    sweep := G_NONE;
+    if f_st = F_WRITE & s3.kind != O_FENCE then
+      sweep := G_FENCE_WR;
+    elsif f_st = F_WAIT & (!fill_in_pipe() | FIX_FENCE_NOFILL = 0) then
+      sweep := G_FENCE_RD;
+    end;
     grant := G_NONE;
     if init_pend then
       grant := G_INIT;
-    elsif f_st = F_WRITE & s3.kind != O_FENCE then
-      grant := G_FENCE_WR;
-    elsif f_st = F_WAIT & (!fill_in_pipe() | FIX_FENCE_NOFILL = 0) then
-      grant := G_FENCE_RD;
+    elsif sweep != G_NONE & !open then
+      grant := sweep;
     elsif fwr.valid & s3.kind != O_FILL then
       grant := G_FILL_WR;
-    elsif fin.valid & f_st != F_WAIT & f_st != F_IN & f_st != F_WRITE &
-          (!fill_in_pipe() | FIX_ONE_FILL = 0) then
+    elsif fin.valid & f_st != F_WAIT & (!fill_in_pipe() | FIX_ONE_FILL = 0) then
       grant := G_FILL_RD;
     elsif scq.valid then
       grant := G_SCRUB;
-    elsif pin != 0 & f_st != F_IN & f_st != F_WRITE &
-          (credit | FIX_CREDIT = 0) then
+    elsif pin != 0 & (credit | FIX_CREDIT = 0) then
       grant := G_PROBE;
+    else
+      grant := sweep;
     end;
 
     -- One writer per way per cycle
@@ -309,26 +336,27 @@ ruleset pin : 0..2; fk : 0..3; fs : 0..2; victim : way_t; drain : boolean do
     case G_INIT:
       for w : way_t do
         clear_word(nw);
-        write_way(w, nw);
+        write_way(w, nw, false);
       end;
       init_pend := false;
     case G_FENCE_WR:
       for w : way_t do
         if f_mask[w] then
+          if f_filled[w] then
+            error "the fence write erases a fill written after its read";
+          end;
           clear_word(nw);
-          write_way(w, nw);
+          write_way(w, nw, false);
         end;
         f_mask[w] := false;
+        f_filled[w] := false;
       end;
       f_st := F_DONE;
     case G_FENCE_RD:
-      if FIX_CANCEL_ENTRY = 1 then
-        clear_scrub();
-      end;
       if f_blind then
         for w : way_t do
           clear_word(nw);
-          write_way(w, nw);
+          write_way(w, nw, false);
         end;
         f_st := F_DONE;
       else
@@ -341,7 +369,7 @@ ruleset pin : 0..2; fk : 0..3; fs : 0..2; victim : way_t; drain : boolean do
       nw.key := fwr.key;
       nw.ver := fwr.ver;
       nw.ecc := E_OK;
-      write_way(fwr.way, nw);
+      write_way(fwr.way, nw, true);
       clear_fill(fwr);
     case G_FILL_RD:
       s1.kind := O_FILL;
@@ -374,6 +402,13 @@ ruleset pin : 0..2; fk : 0..3; fs : 0..2; victim : way_t; drain : boolean do
       words[scq.way] := nw;
       s2.wrote[scq.way] := s2.wrote[scq.way] | (FIX_CANCEL_WRITE = 1);
       s3.wrote[scq.way] := s3.wrote[scq.way] | (FIX_CANCEL_WRITE = 1);
+      if FIX_SPARE_FILL = 0 then
+        s2.filled[scq.way] := true;
+        s3.filled[scq.way] := true;
+        if f_st = F_IN | f_st = F_WRITE then
+          f_mask[scq.way] := false;
+        end;
+      end;
       clear_scrub();
     case G_PROBE:
       s1.kind := O_PROBE;

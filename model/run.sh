@@ -121,6 +121,12 @@ removal fence_no_err_fence ist_fence.m "$stale" \
   "${ecc[@]}" FIX_ERR_FENCE=0
 removal fence_no_scrub_cancel ist_fence.m "$stale" \
   "${ecc[@]}" FIX_SCRUB_CANCEL=0
+removal fence_no_sweep_spare ist_fence.m "erases a fill" \
+  "${small[@]}" FIX_SWEEP_SPARE=0
+removal slice_no_sweep_spare ist_slice_pipe.m "erases a fill" \
+  FIX_SWEEP_SPARE=0
+removal slice_spare_any_write ist_slice_pipe.m "covered" \
+  FIX_SPARE_FILL=0
 removal slice_no_fence_nofill ist_slice_pipe.m "covered" \
   FIX_FENCE_NOFILL=0
 removal slice_no_one_fill ist_slice_pipe.m "two usable words|one key differently" \

@@ -1,10 +1,10 @@
 // L2 TLB slice: eight ways of NUM_SETS sets in two groups of four, each way one
 // single-port RAM with SEC-DED over its word. S1 gives the RAM cycle to initialization,
-// fence, fill, scrub and drop, or a probe, in that order, and reads or writes the ways.
-// ist_slice_lookup corrects and compares the words in S2 and S3. A probe is accepted only
-// when no write is due and both output queues have room for its outcome, so no stage stalls.
-// A word whose corrected error comes back after its scrub is dropped and reported stuck,
-// and the ways that ist_ras then lists as retired are never filled or hit.
+// fill, scrub and drop, or a probe, in that order, and ist_slice_lookup corrects and
+// compares the words in S2 and S3. A running fence takes most S1 cycles but leaves every
+// second (read sweeps) or fourth (blind sweeps) cycle to the others, so probes and fills
+// go on during a sweep. A word whose corrected error comes back after its scrub is
+// dropped and reported stuck, and ways that ist_ras lists as retired are never used.
 module ist_slice
   import ist_pkg::*;
   import ist_slice_pkg::*;
@@ -60,7 +60,13 @@ module ist_slice
   localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int REPAIR_SLOTS = 2;
   localparam int FENCE_Q_DEPTH = 4;
-  localparam int FENCE_Q_W = 2 * IDX_W + WAYS;
+  localparam int FENCE_Q_PTR_W = $clog2(FENCE_Q_DEPTH);
+  localparam int FENCE_Q_CNT_W = $clog2(FENCE_Q_DEPTH + 1);
+  // Sweep cycles between two open cycles: a blind sweep must finish an all-ASID
+  // broadcast within 400 cycles under full probe load, a read sweep has no such target
+  localparam int BLIND_RUN = 3;
+  localparam int READ_RUN = 1;
+  localparam int TURN_W = 2;
 
   typedef enum logic [3:0] {
     S1_IDLE     = 4'd0,
@@ -97,12 +103,25 @@ module ist_slice
   logic             [                  CNT_W-1:0]             fence_limit;
   ist_slice_fence_e                                           fence_mode;
   logic             [                        1:0][ IDX_W-1:0] fence_rd_addr;
-  logic                                                       fence_q_push_ready;
+  logic                                                       fence_busy;
+  logic                                                       fence_open;
+  logic             [                 TURN_W-1:0]             fence_turn_r;
+  logic             [                 TURN_W-1:0]             fence_run;
+
+  // Fence write queue
+  logic             [                        1:0][ IDX_W-1:0] fence_q_addr_r     [FENCE_Q_DEPTH];
+  logic             [                   WAYS-1:0]             fence_q_mask_r     [FENCE_Q_DEPTH];
+  logic             [          FENCE_Q_PTR_W-1:0]             fence_q_head_r;
+  logic             [          FENCE_Q_PTR_W-1:0]             fence_q_tail_r;
+  logic             [          FENCE_Q_CNT_W-1:0]             fence_q_count_r;
   logic                                                       fence_q_valid;
-  logic             [              FENCE_Q_W-1:0]             fence_q_head;
+  logic                                                       fence_q_pop;
   logic             [                        1:0][ IDX_W-1:0] fence_q_addr;
   logic             [                   WAYS-1:0]             fence_q_mask;
-  logic             [$clog2(FENCE_Q_DEPTH+1)-1:0]             fence_q_count;
+  logic             [                   WAYS-1:0]             fence_q_spare      [FENCE_Q_DEPTH];
+  logic             [          FENCE_Q_DEPTH-1:0]             fence_q_live;
+  logic                                                       fill_wr;
+  logic                                                       err_fenced;
 
   // Fill
   fill_state_e                                                fill_state_r;
@@ -192,7 +211,7 @@ module ist_slice
   ist_giant_fix_t                                             giant_fix_r;
 
   // Probe acceptance, from registered state only
-  assign o_probe_ready = init_done_r && !fence_active_r &&
+  assign o_probe_ready = init_done_r && fence_open &&
       (fill_state_r != FILL_READ) && (fill_state_r != FILL_WRITE) && (repair_valid_r == '0) &&
       (res_credit_r != '0) && (miss_credit_r != '0);
   assign probe_go = i_probe_valid && o_probe_ready;
@@ -213,22 +232,19 @@ module ist_slice
   assign fill_group = (fill_word.size == SZ_2M) ? fill_hash : !fill_hash;
   assign fill_set = IDX_W'(fill_sets[fill_group]);
 
-  // S1 arbitration
+  // S1 arbitration. The sweep owns S1 except in open cycles, and it also takes any open
+  // cycle that nothing else wants.
   assign fence_limit = (fence_mode_r == FM_ADDR) ? CNT_W'(1) : CNT_W'(NUM_SETS);
-  assign {fence_q_addr, fence_q_mask} = fence_q_head;
+  assign fence_busy = fence_active_r && (fence_q_valid || (fence_idx_r != fence_limit));
+  assign fence_open = !fence_busy || (fence_turn_r == '0);
+  assign fence_run = (fence_mode_r == FM_BLIND) ? TURN_W'(BLIND_RUN) : TURN_W'(READ_RUN);
 
   always_comb begin
     s1_op = S1_IDLE;
     if (!init_done_r) begin
       s1_op = S1_INIT;
-    end else if (fence_active_r) begin
-      if (fence_mode_r == FM_BLIND) begin
-        if (fence_idx_r != fence_limit) s1_op = S1_BLIND;
-      end else if (fence_q_valid) begin
-        s1_op = S1_FENCE_WR;
-      end else if (fence_idx_r != fence_limit) begin
-        s1_op = S1_FENCE_RD;
-      end
+    end else if (fence_busy && !fence_open) begin
+      s1_op = (fence_mode_r == FM_BLIND) ? S1_BLIND : fence_q_valid ? S1_FENCE_WR : S1_FENCE_RD;
     end else if (fill_state_r == FILL_WRITE) begin
       s1_op = S1_FILL_WR;
     end else if (fill_state_r == FILL_READ) begin
@@ -237,6 +253,20 @@ module ist_slice
       s1_op = S1_REPAIR;
     end else if (probe_go) begin
       s1_op = S1_PROBE;
+    end else if (fence_busy) begin
+      s1_op = (fence_mode_r == FM_BLIND) ? S1_BLIND : fence_q_valid ? S1_FENCE_WR : S1_FENCE_RD;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_turn_r <= '0;
+    end else if (!fence_busy) begin
+      fence_turn_r <= '0;
+    end else if (fence_turn_r == '0) begin
+      fence_turn_r <= fence_run;
+    end else begin
+      fence_turn_r <= fence_turn_r - 1'b1;
     end
   end
 
@@ -356,6 +386,7 @@ module ist_slice
       .i_wr_valid(wr_valid),
       .i_wr_addr(wr_addr),
       .i_wr_mask(wr_mask),
+      .i_wr_fill(fill_wr),
       .i_fill_word(fill_word),
       .i_fill_group(fill_group),
       .i_fence_op(fence_op_r),
@@ -395,7 +426,7 @@ module ist_slice
   end
 
   // Fill
-  assign o_fill_ready = init_done_r && (fill_state_r == FILL_IDLE) && !fence_hold_r;
+  assign o_fill_ready = init_done_r && (fill_state_r == FILL_IDLE) && !(fence_hold_r && !fence_active_r);
   assign fill_accept  = i_fill_valid && o_fill_ready;
   assign o_fill_busy  = (fill_state_r != FILL_IDLE) || fill_accept;
 
@@ -428,7 +459,8 @@ module ist_slice
   assign fence_mode = (fence_op_r.has_addr && (fence_op_r.kind == FK_VMA)) ? FM_ADDR :
       (!fence_op_r.has_addr && !fence_op_r.has_asid) ? FM_BLIND : FM_SWEEP;
   // A fence enters S1 once no fill sits between its read and its write. Fills are held
-  // from the start pulse so that this wait always ends, probes only from the entry.
+  // from the start pulse to the entry so that this wait always ends. Fills taken after
+  // the start come from walks that phase 1 left unmarked, so they may pass the sweep.
   assign fence_enter = fence_hold_r && !fence_active_r && init_done_r && (fill_state_r == FILL_IDLE);
   assign fence_finish = fence_active_r && (fence_idx_r == fence_limit) && !fence_rd_busy &&
       !fence_q_valid;
@@ -460,20 +492,56 @@ module ist_slice
     if (i_fence_start) fence_op_r <= i_fence_op;
   end
 
-  ist_fifo #(
-      .WIDTH(FENCE_Q_W),
-      .DEPTH(FENCE_Q_DEPTH)
-  ) u_fence_q (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push_valid(fence_wr_valid),
-      .o_push_ready(fence_q_push_ready),
-      .i_push_data({fence_wr_addr, fence_wr_mask}),
-      .o_pop_valid(fence_q_valid),
-      .i_pop_ready(s1_op == S1_FENCE_WR),
-      .o_pop_data(fence_q_head),
-      .o_count(fence_q_count)
-  );
+  // Fence write queue. A fill written to a queued way after the sweep read it holds a
+  // newer word, so the way is taken out of the queued write. Scrubs and drops leave the
+  // mask alone because they rewrite the word that the sweep judged, or clear it.
+  assign fence_q_valid = fence_q_count_r != '0;
+  assign fence_q_pop = s1_op == S1_FENCE_WR;
+  assign fence_q_addr = fence_q_addr_r[fence_q_head_r];
+  assign fence_q_mask = fence_q_mask_r[fence_q_head_r];
+  assign fill_wr = s1_op == S1_FILL_WR;
+
+  always_comb begin
+    for (int i = 0; i < FENCE_Q_DEPTH; i++) begin
+      fence_q_live[i] = FENCE_Q_CNT_W'(FENCE_Q_PTR_W'(i) - fence_q_head_r) < fence_q_count_r;
+      for (int w = 0; w < WAYS; w++) begin
+        fence_q_spare[i][w] = fill_wr && wr_mask[w] && (wr_addr[w/GROUP_WAYS] == fence_q_addr_r[i][w/GROUP_WAYS]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_q_head_r  <= '0;
+      fence_q_tail_r  <= '0;
+      fence_q_count_r <= '0;
+    end else begin
+      if (fence_wr_valid) fence_q_tail_r <= fence_q_tail_r + 1'b1;
+      if (fence_q_pop) fence_q_head_r <= fence_q_head_r + 1'b1;
+      fence_q_count_r <= fence_q_count_r + FENCE_Q_CNT_W'(fence_wr_valid) - FENCE_Q_CNT_W'(fence_q_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < FENCE_Q_DEPTH; i++) begin
+      fence_q_mask_r[i] <= fence_q_mask_r[i] & ~fence_q_spare[i];
+    end
+    if (fence_wr_valid) begin
+      fence_q_addr_r[fence_q_tail_r] <= fence_wr_addr;
+      fence_q_mask_r[fence_q_tail_r] <= fence_wr_mask;
+    end
+  end
+
+  // A probe error on a word with a queued fence write is left to that write
+  always_comb begin
+    err_fenced = 1'b0;
+    for (int i = 0; i < FENCE_Q_DEPTH; i++) begin
+      if (fence_q_live[i] && fence_q_mask_r[i][err_way] &&
+          (fence_q_addr_r[i][err_way[WAY_W-1]] == err_set)) begin
+        err_fenced = 1'b1;
+      end
+    end
+  end
 
   assign o_fence_done = fence_done_r;
 
@@ -501,14 +569,12 @@ module ist_slice
     end
   end
 
-  assign repair_push = err_valid && err_repair && repair_free && !repair_dup && !fence_active_r &&
-      !fence_enter;
-  assign report = repair_push || (err_valid && !err_repair);
+  // A fence read reports an error only when no probe has reported it already
+  assign repair_push = err_valid && err_repair && repair_free && !repair_dup && !err_fenced;
+  assign report = repair_push || (err_valid && !err_repair && !repair_dup);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      repair_valid_r <= '0;
-    end else if (fence_enter) begin
       repair_valid_r <= '0;
     end else begin
       repair_valid_r <= repair_valid_r & ~repair_cancel;
@@ -632,14 +698,25 @@ module ist_slice
   a_fill_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_accept |-> i_fill.size inside {SZ_4K, SZ_64K, SZ_2M});
-  a_no_probe_in_fence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) probe_go |-> !fence_active_r);
-  a_no_fill_in_fence :
+  a_sweep_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fill_accept |-> !fence_hold_r && !fence_active_r);
-  a_fence_no_fill :
+      fence_busy && !fence_open |-> s1_op inside {S1_BLIND, S1_FENCE_WR, S1_FENCE_RD});
+  a_read_sweep_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fence_active_r |-> fill_state_r == FILL_IDLE);
+      fence_busy && !fence_open && (fence_mode_r != FM_BLIND) |=> fence_open || !fence_busy);
+  a_blind_sweep_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fence_busy && !fence_open && $past(
+      fence_busy && !fence_open
+  ) && $past(
+      fence_busy && !fence_open, 2
+  ) |=> fence_open || !fence_busy);
+  a_no_fill_before_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_accept |-> !(fence_hold_r && !fence_active_r));
+  a_fence_enters_without_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fence_enter |-> fill_state_r == FILL_IDLE);
   a_one_fence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fence_start |-> !fence_hold_r);
   a_res_credit :
@@ -650,10 +727,10 @@ module ist_slice
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_push |-> res_push_ready);
   a_miss_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_push |-> miss_push_ready);
-  a_fence_q_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_wr_valid |-> fence_q_push_ready);
   a_fence_q_never_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fence_q_count) < FENCE_Q_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fence_q_count_r) < FENCE_Q_DEPTH);
+  a_fence_q_in_fence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_q_valid |-> fence_active_r);
   a_res_queue_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(res_count) + 32'(res_credit_r) <= OUT_DEPTH);
@@ -666,7 +743,7 @@ module ist_slice
   a_ready_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_probe_ready || o_fill_ready) |-> init_done_r);
-  a_no_repair_in_fence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_active_r |-> !repair_push);
+  a_no_repair_of_fenced_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) repair_push |-> !err_fenced);
 
 endmodule

@@ -32,6 +32,7 @@ module ist_slice_lookup
     input logic                       i_wr_valid,
     input logic [     1:0][IDX_W-1:0] i_wr_addr,
     input logic [WAYS-1:0]            i_wr_mask,
+    input logic                       i_wr_fill,
 
     // Fill and fence that the reads belong to
     input ist_slice_word_t i_fill_word,
@@ -91,6 +92,7 @@ module ist_slice_lookup
   logic             [         WAYS-1:0]                   s3_unc_r;
   logic             [         WAYS-1:0][WORD_CHECK_W-1:0] s3_syn_r;
   logic             [         WAYS-1:0]                   s3_hazard_r;
+  logic             [         WAYS-1:0]                   s3_fill_hazard_r;
   logic             [         WAYS-1:0]                   s3_retired_r;
   logic             [ GIANT_DATA_W-1:0]                   s3_giant_data_r;
   logic                                                   s3_giant_corr_r;
@@ -115,6 +117,7 @@ module ist_slice_lookup
   // S3 compare
   logic             [         WAYS-1:0]                   s3_write_hit;
   logic             [         WAYS-1:0]                   hazard;
+  logic             [         WAYS-1:0]                   fill_hazard;
   logic             [         WAYS-1:0]                   clean_hit;
   logic                                                   way_hit;
   logic             [        WAY_W-1:0]                   hit_way;
@@ -212,6 +215,7 @@ module ist_slice_lookup
       s3_unc_r        <= dec_unc & s2_en_r;
       s3_syn_r        <= dec_syn;
       s3_hazard_r     <= s2_write_hit;
+      s3_fill_hazard_r <= s2_write_hit & {WAYS{i_wr_fill}};
       s3_retired_r    <= s2_retired;
       s3_giant_data_r <= giant_dec_data;
       s3_giant_corr_r <= giant_dec_corr;
@@ -227,6 +231,7 @@ module ist_slice_lookup
   // A word written after its read is stale, so it is neither reported nor repaired
   assign s3_write_hit = write_hits(s3_addr_r);
   assign hazard = s3_hazard_r | s3_write_hit;
+  assign fill_hazard = s3_fill_hazard_r | (s3_write_hit & {WAYS{i_wr_fill}});
 
   // Probe compare
   always_comb begin
@@ -307,10 +312,11 @@ module ist_slice_lookup
   assign fill_spare = fill_match & ~(GROUP_WAYS'(o_fill_placed) << fill_pick);
   assign o_fill_kill = i_fill_group ? {fill_spare, {GROUP_WAYS{1'b0}}} : {{GROUP_WAYS{1'b0}}, fill_spare};
 
-  // Fence: covered words and every uncorrectable word
+  // Fence: covered words and every uncorrectable word, except where a fill has written
+  // a newer word since the read
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      covered[w] = s3_en_r[w] &&
+      covered[w] = s3_en_r[w] && !fill_hazard[w] &&
           (s3_unc_r[w] || (s3_word_r[w].valid && ist_fence_covers(ist_slice_entry_of(s3_word_r[w]),
                                                                   i_fence_op, 1'b1, '0)));
     end
@@ -321,12 +327,13 @@ module ist_slice_lookup
   assign o_fence_wr_mask  = covered;
   assign o_fence_rd_busy  = (s2_valid_r && (s2_kind_r == RD_FENCE)) || s3_fence;
 
-  // First error. A fence reports only the words that it invalidates. A corrected invalid
+  // First error. A fence reports only the words that it invalidates and that nothing
+  // has rewritten since its read, because a probe reported those. A corrected invalid
   // word is left alone, because it holds nothing and its next fill rewrites it, and that
   // keeps a stuck bit in a dropped word from reporting on every read.
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      if (s3_fence) err_cand[w] = covered[w] && (s3_corr_r[w] || s3_unc_r[w]);
+      if (s3_fence) err_cand[w] = covered[w] && (s3_corr_r[w] || s3_unc_r[w]) && !hazard[w];
       else err_cand[w] = s3_valid_r && (s3_unc_r[w] || (s3_corr_r[w] && s3_word_r[w].valid)) && !hazard[w];
       if (s3_retired_r[w]) err_cand[w] = 1'b0;
     end

@@ -39,6 +39,10 @@ tests=(
   "slice_outcome_queue_full 16 1" "slice_outcome_queue_full 16 2"
   "reset_mid 16 7" "reset_mid 256 8"
   "stuck_retire 16 1" "stuck_retire 256 1"
+  "sweep_probes 16 1" "sweep_probes 256 1"
+  "sweep_fill_race 16 1" "sweep_fill_race 256 1" "sweep_fill_race 256 2"
+  "sweep_repair_race 16 1" "sweep_repair_race 256 1"
+  "split_superpage_fence 16 1" "split_superpage_fence 256 1"
   "random 16 1" "random 16 2" "random 256 3"
   "random_reset 16 4" "random_reset 256 5"
 )

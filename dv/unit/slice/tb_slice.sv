@@ -297,22 +297,37 @@ module tb_slice
     endfunction
 
     // Fence done: covered words are gone. An address fence reads only the 4 KiB and
-    // 2 MiB sets of its page, so it can miss a NAPOT piece of another 4 KiB page.
-    function void model_fence_done(input ist_fence_op_t op);
+    // 2 MiB sets of its page, so it can miss a NAPOT piece of another 4 KiB page. Probes
+    // and fills go on during the fence, so a covered word may vanish at any point after
+    // the start, and a fill taken after the start may or may not be swept.
+    function bit fence_reaches(input int i, input ist_fence_op_t op);
       bit g;
       int set4;
       int set2;
-      bit covered;
-      bit located;
       g = ist_group_hash(op.vpn);
       set2 = int'(ist_set_2m(op.vpn)) % NUM_SETS;
       set4 = int'(ist_set_4k(op.vpn)) % NUM_SETS;
+      return !op.has_addr || (recs[i].group == g && recs[i].set == set2) ||
+          (recs[i].group != g && recs[i].set == set4);
+    endfunction
+
+    // A fence with neither address nor ASID clears every word, whatever its kind
+    function bit fence_clears(input int i, input ist_fence_op_t op);
+      return ist_fence_covers(stored_form(recs[i].e), op, 1'b1, '0) || (!op.has_addr && !op.has_asid);
+    endfunction
+
+    function void model_fence_start(input ist_fence_op_t op);
+      for (int i = 0; i < recs.size(); i++) begin
+        if (rec_alive(i) && (fence_clears(i, op))) recs[i].uncertain = 1;
+      end
+    endfunction
+
+    function void model_fence_done(input ist_fence_op_t op, input longint t_start);
+      bit covered;
       for (int i = 0; i < recs.size(); i++) begin
         if (!rec_alive(i) || recs[i].t_accept >= cyc) continue;
         covered = ist_fence_covers(stored_form(recs[i].e), op, 1'b1, '0);
-        located = !op.has_addr || (recs[i].group == g && recs[i].set == set2) ||
-            (recs[i].group != g && recs[i].set == set4);
-        if (covered && located) recs[i].t_dead = cyc;
+        if (covered && fence_reaches(i, op) && recs[i].t_accept <= t_start) recs[i].t_dead = cyc;
         else if (covered || (!op.has_addr && !op.has_asid)) recs[i].uncertain = 1;
       end
     endfunction
@@ -401,6 +416,8 @@ module tb_slice
                i,
                recs[i].e.vpn
                ));
+          $display("  rec %0d accepted %0d written %0d group %0d set %0d, probe accepted %0d: %p", i, recs[i].t_accept,
+                   recs[i].t_written, recs[i].group, recs[i].set, pd.t_accept, recs[i].e);
           return;
         end
       end
@@ -621,7 +638,10 @@ module tb_slice
 
   task automatic sample ();
     // Handshakes of this cycle
-    if (rst_n && fence_start) fence_t_start = m.cyc;
+    if (rst_n && fence_start) begin
+      fence_t_start = m.cyc;
+      m.model_fence_start(fence_op);
+    end
     if (rst_n && probe_valid && probe_ready) begin
       pending_t pd;
       int id;
@@ -652,6 +672,7 @@ module tb_slice
         m.model_fill_written();
       end
       m.model_fill_accept(fill);
+      if (fence_running && m.fence_clears(m.recs.size() - 1, running_op)) m.recs[m.recs.size()-1].uncertain = 1;
       m.pool.push_back(fill);
       if (m.pool.size() > 64) void'(m.pool.pop_front());
       m.drv_fill_valid = 1'b0;
@@ -693,7 +714,7 @@ module tb_slice
       else if (m.cyc == fence_t_start) m.fail("o_fence_done in the cycle of the start");
       fence_dones++;
       fence_cycles_last = m.cyc - fence_t_start;
-      m.model_fence_done(running_op);
+      m.model_fence_done(running_op, fence_t_start);
       m.last_fence_or_reset = m.cyc;
       fence_running = 0;
     end
@@ -1606,6 +1627,384 @@ module tb_slice
     stuck_on = 0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Sweeps under traffic. The trace below watches S1 from outside: for each group and
+  // set, the last cycle in which a fence read it and wrote it, and the cycle of each
+  // fill write. S1 op codes: 2 blind write, 3 fence write, 4 fence read, 5 fill write,
+  // 8 probe.
+  longint sweep_rd [2][int];
+  longint sweep_wr [2][int];
+  longint fill_wr_at[int];
+  int     trace_probe_reads;
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n) begin
+      case (int'(u_dut.s1_op))
+        2, 3: begin
+          for (int g = 0; g < 2; g++) begin
+            if (u_dut.wr_mask[4*g+:4] != '0 || int'(u_dut.s1_op) == 2) sweep_wr[g][int'(u_dut.wr_addr[g])] = m.cyc;
+          end
+        end
+        4: for (int g = 0; g < 2; g++) sweep_rd[g][int'(u_dut.rd_addr[g])] = m.cyc;
+        5: if (m.fill_rec >= 0) fill_wr_at[m.fill_rec] = m.cyc;
+        8: trace_probe_reads++;
+        default: ;
+      endcase
+    end
+  end
+
+  function automatic void trace_clear();
+    for (int g = 0; g < 2; g++) begin
+      sweep_rd[g].delete();
+      sweep_wr[g].delete();
+    end
+    fill_wr_at.delete();
+    trace_probe_reads = 0;
+  endfunction
+
+  // Entries of one ASID spread over the sets: bucket[g][s] lists pages that land in set
+  // s of group g
+  ist_entry_t bucket[2][int][$];
+
+  task automatic fill_buckets(input int per_set, input logic [15:0] asid);
+    ist_entry_t e;
+    for (int g = 0; g < 2; g++) for (int s = 0; s < NUM_SETS; s++) bucket[g][s].delete();
+    for (int k = 0; k < 400 * NUM_SETS; k++) begin
+      e = m.plain_entry(38'h21_0000_0000 + 38'(k * 37), SZ_4K);
+      e.asid = asid;
+      if (bucket[m.place_group(e)][m.place_set(e)].size() < per_set)
+        bucket[m.place_group(e)][m.place_set(e)].push_back(e);
+    end
+    for (int g = 0; g < 2; g++) begin
+      for (int s = 0; s < NUM_SETS; s++) begin
+        if (bucket[g][s].size() < per_set) m.fail($sformatf("too few pages for group %0d set %0d", g, s));
+      end
+    end
+  endtask
+
+  function automatic ist_fence_op_t fence_of_kind(input int kind, input ist_entry_t target);
+    ist_fence_op_t op;
+    op = '0;
+    op.kind = FK_VMA;
+    case (kind)
+      0: begin
+        op.has_addr = 1'b1;
+        op.vpn = target.vpn;
+      end
+      1: begin
+        op.has_asid = 1'b1;
+        op.asid = target.asid;
+      end
+      2: ;
+      default: begin
+        op.kind = FK_VVMA;
+        op.has_addr = 1'b1;
+        op.has_vmid = 1'b1;
+        op.vpn = target.vpn;
+      end
+    endcase
+    return op;
+  endfunction
+
+  // Probes offered every cycle during each fence kind. Covered words go, the rest keep
+  // hitting through the fence, probes get their share of S1 and the fence its bound.
+  task automatic test_sweep_probes();
+    int init_cycles;
+    ist_entry_t covered[$];
+    ist_entry_t kept[$];
+    ist_entry_t e;
+    ist_fence_op_t op;
+    string kind_name[4] = '{"address", "ASID sweep", "blind", "guest address sweep"};
+    int bound[4];
+    int share[4];
+    int accepted;
+    int cycles;
+    bound[0] = 12;
+    bound[1] = 2 * 2 * NUM_SETS + 12;
+    bound[2] = (4 * NUM_SETS + 2) / 3 + 12;
+    bound[3] = 2 * 2 * NUM_SETS + 12;
+    share = '{2, 2, 4, 2};
+    for (int kind = 0; kind < 4; kind++) begin
+      do_reset(init_cycles);
+      covered.delete();
+      kept.delete();
+      m.pool.delete();
+      for (int i = 0; i < 12; i++) begin
+        e = m.plain_entry(38'h22_0000_0000 + 38'(i * 4099), SZ_4K);
+        if (kind == 3) begin
+          e.stage = STG_VS;
+          e.leaf_size = SZ_2M;
+        end
+        e.asid = (i % 3 == 0) ? 16'h66 : 16'h77;
+        do_fill(e);
+        if (kind == 2 || (kind == 1 && e.asid == 16'h66) || ((kind == 0 || kind == 3) && i == 0))
+          covered.push_back(e);
+        else kept.push_back(e);
+        m.pool.push_back(e);
+      end
+      op = fence_of_kind(kind, covered[0]);
+      if (kind == 1) op.asid = 16'h66;
+      m.k.p_probe = 100;
+      m.k.p_fill = 0;
+      m.k.p_force = 0;
+      m.k.p_res_ready = 100;
+      m.k.p_miss_ready = 100;
+      @(negedge clk);
+      if (!m.drv_probe_valid) m.new_probe();
+      drive_defaults();
+      start_fence(op);
+      #3;
+      accepted = m.n_probes;
+      cycles = 0;
+      while (fence_running && cycles < 8 * NUM_SETS + 100) begin
+        traffic(1);
+        cycles++;
+      end
+      accepted = m.n_probes - accepted;
+      set_knobs_default();
+      drain();
+      $display("INFO %s fence under full probe load: %0d cycles, %0d probes taken", kind_name[kind],
+               fence_cycles_last, accepted);
+      if (fence_running) m.fail($sformatf("%s fence never completes", kind_name[kind]));
+      if (fence_cycles_last > bound[kind])
+        m.fail($sformatf("%s fence took %0d cycles under probe load, bound %0d", kind_name[kind],
+                         fence_cycles_last, bound[kind]));
+      if (accepted < int'(fence_cycles_last) / share[kind] - 2)
+        m.fail($sformatf("%s fence: %0d probes taken in %0d cycles", kind_name[kind], accepted,
+                         fence_cycles_last));
+      foreach (covered[i]) expect_miss(m.key_of(covered[i]), $sformatf("%s fence, covered", kind_name[kind]));
+      foreach (kept[i]) expect_hit(kept[i], $sformatf("%s fence, not covered", kind_name[kind]));
+    end
+  endtask
+
+  // Fills race an ASID sweep. Every set holds a covered word, so the sweep writes every
+  // set, and fills of covered pages are aimed at the sets just ahead of it. A fill
+  // written before the sweep read its set is swept, a fill written after it stays, and
+  // some fills must land between the sweep's read and write of their set.
+  task automatic test_sweep_fill_race();
+    int init_cycles;
+    int cycles;
+    int idx;
+    int s;
+    int g;
+    int in_window;
+    int kept;
+    int swept;
+    int used[2][int];
+    int race_rec[$];
+    ist_fence_op_t op;
+    bit hit;
+    ist_entry_t answer;
+    ist_entry_t e;
+    do_reset(init_cycles);
+    fill_buckets(4, 16'h44);
+    for (int gg = 0; gg < 2; gg++) begin
+      for (int ss = 0; ss < NUM_SETS; ss++) begin
+        do_fill(bucket[gg][ss].pop_front());
+        used[gg][ss] = 0;
+      end
+    end
+    trace_clear();
+    op = '0;
+    op.has_asid = 1'b1;
+    op.asid = 16'h44;
+    m.k.p_probe = 60;
+    m.k.p_fill = 0;
+    m.k.p_force = 0;
+    @(negedge clk);
+    drive_defaults();
+    start_fence(op);
+    #3;
+    cycles = 0;
+    while (fence_running && cycles < 8 * NUM_SETS + 100) begin
+      if (!m.drv_fill_valid && m.fill_rec < 0 && u_dut.fence_active_r) begin
+        idx = int'(u_dut.fence_idx_r);
+        s = idx + int'(m.rnd_below(3));
+        g = int'(m.rnd_below(2));
+        if (s < NUM_SETS && used[g][s] < 2 && bucket[g][s].size() > 0) begin
+          used[g][s]++;
+          m.drv_fill = bucket[g][s].pop_front();
+          m.drv_fill_valid = 1'b1;
+          race_rec.push_back(m.recs.size());
+        end
+      end
+      traffic(1);
+      cycles++;
+    end
+    set_knobs_default();
+    drain();
+    in_window = 0;
+    kept = 0;
+    swept = 0;
+    foreach (race_rec[i]) begin
+      int r;
+      longint read_at;
+      longint write_at;
+      r = race_rec[i];
+      e = m.recs[r].e;
+      g = int'(m.recs[r].group);
+      s = m.recs[r].set;
+      if (!fill_wr_at.exists(r) || !sweep_rd[g].exists(s) || !sweep_wr[g].exists(s)) begin
+        m.fail($sformatf("race fill %0d: no trace of its write or of the sweep of its set", i));
+        continue;
+      end
+      read_at = sweep_rd[g][s];
+      write_at = sweep_wr[g][s];
+      do_probe(m.key_of(e), hit, answer);
+      if (fill_wr_at[r] > read_at) begin
+        kept++;
+        if (fill_wr_at[r] < write_at) in_window++;
+        if (!hit || answer != e)
+          m.fail($sformatf("fill written at %0d after the sweep read set %0d at %0d is gone", fill_wr_at[r], s, read_at));
+      end else begin
+        swept++;
+        if (hit)
+          m.fail($sformatf("fill written at %0d before the sweep read set %0d at %0d survives", fill_wr_at[r], s,
+                           read_at));
+      end
+    end
+    $display("INFO %0d racing fills: %0d written before the sweep's read, %0d after it, %0d of those before its write",
+             race_rec.size(), swept, kept, in_window);
+    if (in_window == 0) m.fail("no fill landed between the sweep's read and write of its set");
+    if (swept == 0) m.fail("no racing fill was swept");
+  endtask
+
+  // A scrub or drop races the sweep's read and write of the same set. A probe reads an
+  // injected word at a chosen distance ahead of the sweep. The word is reported once,
+  // a covered word is gone afterwards and an uncovered corrected word stays.
+  task automatic test_sweep_repair_race();
+    int init_cycles;
+    int distance;
+    bit two;
+    bit fenced;
+    int s;
+    int g;
+    int raced;
+    int reports;
+    longint probe_at;
+    ist_entry_t x;
+    ist_entry_t filler;
+    ist_fence_op_t op;
+    raced = 0;
+    for (int trial = 0; trial < 24; trial++) begin
+      distance = trial % 6 - 1;
+      two = (trial / 6) % 2;
+      fenced = trial < 12;
+      do_reset(init_cycles);
+      trace_clear();
+      x = m.plain_entry(38'h23_0000_0000 + 38'(trial * 8191), SZ_4K);
+      x.asid = fenced ? 16'h44 : 16'h55;
+      s = m.place_set(x);
+      g = int'(m.place_group(x));
+      // A covered word in every set before it, so that the sweep writes as it goes
+      for (int k = 0; k < 64 * NUM_SETS; k++) begin
+        filler = m.plain_entry(38'h24_0000_0000 + 38'(k * 37), SZ_4K);
+        filler.asid = 16'h44;
+        if (m.place_set(filler) < s && m.place_group(filler) == m.place_group(x)) do_fill(filler);
+        if (m.n_fills > s) break;
+      end
+      arm_injection(two);
+      do_fill(x);
+      if (!(m.recs[m.recs.size()-1].flipped || m.recs[m.recs.size()-1].broken))
+        m.fail("injection not taken by the fill");
+      reports = m.n_reports;
+      op = '0;
+      op.has_asid = 1'b1;
+      op.asid = 16'h44;
+      @(negedge clk);
+      drive_defaults();
+      start_fence(op);
+      #3;
+      probe_at = -1;
+      while (fence_running) begin
+        if (probe_at < 0 && u_dut.fence_active_r && int'(u_dut.fence_idx_r) >= s - distance) begin
+          m.drv_probe = '0;
+          m.drv_probe.probe.port = PORT_W'(m.next_mq >> MQ_W);
+          m.drv_probe.probe.mq = MQ_W'(m.next_mq);
+          m.next_mq = (m.next_mq + 1) % 128;
+          m.drv_probe.probe.key = m.key_of(x);
+          m.drv_probe_valid = 1'b1;
+          m.drv_giant_usable = 0;
+          m.drv_giant_flips = 0;
+          probe_at = m.cyc;
+        end
+        step();
+        if (m.cyc - fence_t_start > 8 * NUM_SETS + 100) begin
+          m.fail("fence never completes");
+          break;
+        end
+      end
+      drain();
+      repeat (4) step();
+      // The probe read lies between the sweep's read and write of the set, or its
+      // scrub or drop was still queued when the sweep read the set
+      if (sweep_rd[g].exists(s) && sweep_wr[g].exists(s) && probe_at >= 0 &&
+          probe_at + 3 >= sweep_rd[g][s] && probe_at <= sweep_wr[g][s])
+        raced++;
+      if (fenced || two) expect_miss(m.key_of(x), $sformatf("trial %0d after the sweep", trial));
+      else expect_hit(x, $sformatf("trial %0d, uncovered corrected word", trial));
+      repeat (4) step();
+      if (m.n_reports - reports != 1)
+        m.fail($sformatf("trial %0d: %0d error reports, expected 1", trial, m.n_reports - reports));
+    end
+    $display("INFO %0d of 24 trials put the probe's read or repair inside the sweep's window", raced);
+    if (raced == 0) m.fail("no trial raced the sweep");
+  endtask
+
+  // A guest address fence leaves no 4 KiB piece of a VS 2 MiB leaf, while probes run
+  task automatic test_split_superpage_fence();
+    int init_cycles;
+    int cycles;
+    ist_entry_t piece;
+    ist_entry_t pieces[$];
+    ist_entry_t other;
+    ist_entry_t host;
+    ist_fence_op_t op;
+    do_reset(init_cycles);
+    for (int i = 0; i < 24; i++) begin
+      piece = m.plain_entry(38'h25_0000_0000 + 38'(i * 21), SZ_4K);
+      piece.stage = STG_VS;
+      piece.leaf_size = SZ_2M;
+      piece.ppn = piece.ppn + 44'(i);
+      do_fill(piece);
+      pieces.push_back(piece);
+      m.pool.push_back(piece);
+    end
+    // A piece of the next 2 MiB region and a host page at the same address stay
+    other = pieces[3];
+    other.vpn = other.vpn + VPN_W'(512);
+    do_fill(other);
+    host = pieces[5];
+    host.stage = STG_S;
+    host.leaf_size = SZ_4K;
+    do_fill(host);
+    m.pool.push_back(other);
+    m.pool.push_back(host);
+    op = '0;
+    op.kind = FK_VVMA;
+    op.has_addr = 1'b1;
+    op.has_vmid = 1'b1;
+    op.vpn = pieces[0].vpn + VPN_W'(300);
+    m.k.p_probe = 90;
+    m.k.p_fill = 0;
+    m.k.p_force = 0;
+    @(negedge clk);
+    drive_defaults();
+    start_fence(op);
+    #3;
+    cycles = 0;
+    while (fence_running && cycles < 8 * NUM_SETS + 100) begin
+      traffic(1);
+      cycles++;
+    end
+    set_knobs_default();
+    drain();
+    foreach (pieces[i]) expect_miss(m.key_of(pieces[i]), $sformatf("piece %0d of the fenced 2 MiB leaf", i));
+    expect_hit(other, "piece of the next 2 MiB region");
+    expect_hit(host, "host page at the same address");
+  endtask
+
   // Reset with probes, a fill and a fence in flight
   task automatic test_reset_mid();
     int init_cycles;
@@ -1672,6 +2071,10 @@ module tb_slice
       "slice_fills_back_to_back": test_slice_fills_back_to_back();
       "slice_scrub_behind_fill": test_slice_scrub_behind_fill();
       "slice_outcome_queue_full": test_slice_outcome_queue_full();
+      "sweep_probes": test_sweep_probes();
+      "sweep_fill_race": test_sweep_fill_race();
+      "sweep_repair_race": test_sweep_repair_race();
+      "split_superpage_fence": test_split_superpage_fence();
       "random": test_random(20000, 0);
       "random_reset": test_random(20000, 1);
       default: m.fail({"unknown test ", test_name});
