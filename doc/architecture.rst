@@ -254,11 +254,11 @@ words in S2 and S3 like a probe, and queues a write of the covered ways for the 
 that hold any. Only the covered ways get a write enable, because each way is its own
 RAM.
 
-Probes, fills, scrubs and drops keep running while a fence runs. The fence owns S1
-except for open cycles, and it takes an open cycle too when nothing else wants it. A
-read sweep leaves every second cycle open and a blind sweep every fourth, so under a
-probe in every cycle the slice still answers half or a quarter of its usual rate, and
-the fence takes at most twice or 4/3 of its quiet time. With 256 sets that is:
+Probes, fills, scrubs and drops keep running while a fence runs. The fence owns seven
+S1 cycles in eight, and the eighth is open to the others in their usual order. The
+fence takes an open cycle too when nothing else wants it. Under a probe in every cycle
+a slice therefore still answers one probe in eight cycles, and a fence takes at most
+8/7 of its quiet time. With 256 sets that is:
 
 .. list-table::
    :header-rows: 1
@@ -270,19 +270,21 @@ the fence takes at most twice or 4/3 of its quiet time. With 256 sets that is:
    * - Address (first stage)
      - 1 read, at most 1 write
      - 7 cycles
-     - at most 11 cycles
+     - at most 9 cycles
    * - Blind sweep
      - 256 writes
      - 259 cycles
-     - at most 346 cycles
+     - at most 296 cycles
    * - Read sweep (ASID, VMID, guest address)
      - 256 reads, at most 256 writes
      - at most 515 cycles
-     - at most 1,027 cycles
+     - at most 589 cycles
 
-The blind share is set by the all-ASID broadcast, which must complete within 400
-cycles, and the read share by the answer rate of the other cores. The blind sweep is
-already at one cycle per set, the least a one-port RAM allows. A read sweep could
+The cycles are counted from the slice's fence start pulse to its done. We keep the
+fence's share high because fences run one at a time in ist_shoot and a core waits for
+its own, so a longer sweep delays every fence queued behind it. The all-ASID broadcast
+must also complete within 400 cycles, and 296 leaves room for phases 1 and 3. The
+blind sweep is already at one cycle per set, the least a one-port RAM allows. A read sweep could
 overlap the write of one set with the reads of the next only by addressing each way
 on its own, and since S2 and S3 handle all eight ways of one read together we have
 not done that.
@@ -552,7 +554,7 @@ Budgets
        no fence waits for a walk to answer
    * - Invalidation of every ASID
      - at most 400 cycles
-     - blind write of every slice word, 259 cycles quiet and at most 346 with a probe
+     - blind write of every slice word, 259 cycles quiet and at most 296 with a probe
        every cycle, or a slot retirement for one VMID
    * - Walk, Sv48 over Sv48x4, 40-cycle memory
      - about 1,400 cycles

@@ -179,9 +179,10 @@ Faults found in the second review
      - data corruption
      - Entries keep the VS leaf size (``leaf_size``) and address fences compare at it.
        In slices, an address fence of a VMID slot that holds split superpages becomes
-       a slot retirement. Entries keep ``leaf_size`` in the full build; VMID slots are
-       not built, so slices compare the leaf size instead of retiring a slot.
-     - ``top_full:split_superpage``; ``unit:slice:split_superpage_fence`` is not written
+       a slot retirement. Entries keep ``leaf_size`` in the full build. VMID slots are
+       not built, so a guest address fence sweeps every slice set and compares the
+       leaf size instead of retiring a slot.
+     - ``top_full:split_superpage``, ``unit:slice:split_superpage_fence``
    * - S2
      - A walk for a VMID whose slot is retired and then reused fills late, and its
        entry lands under the slot's new VMID.

@@ -342,10 +342,9 @@ an ASID or VMID command and for a VVMA or GVMA command with an address (up to 51
 cycles). A guest address needs the sweep because a VS superpage over smaller G-stage
 pages is kept as pieces in the 4 KiB sets of the other addresses of its range. VMID
 slots are not built, so a VMID command takes the ASID sweep. Local fences use the same
-slice operations. A slice keeps answering probes and taking fills while it sweeps, and
-gives the sweep at least one cycle in two (three in four for a blind sweep), so with a
-probe for it in every cycle a sweep takes at most 1,027 cycles and a blind sweep at
-most 346. Phase 3 invalidates the covered entries of every L1, and every
+slice operations. A slice keeps answering probes and taking fills while it sweeps, at
+one cycle in eight, so with a probe for it in every cycle a sweep takes at most 589
+cycles and a blind sweep at most 296. Phase 3 invalidates the covered entries of every L1, and every
 covered miss in flight at any port drops its response, whenever it arrives, and probes
 again. Each request is still answered exactly once.
 
@@ -367,7 +366,7 @@ A + 3 + (k + 1)(T_L + 2) + k(T_B + 2). It completes T_B + 1 cycles after its sta
 most. With an empty queue and an idle sequencer it starts in cycle A + 3, and behind
 one local fence by cycle A + T_L + 5. A local fence likewise waits for at most one
 command between two local fences. An ASID-wide local fence is the longest and
-spends up to 515 cycles in its slice sweep, or up to 1,027 cycles while probes reach
+spends up to 515 cycles in its slice sweep, or up to 589 cycles while probes reach
 its slices in every cycle.
 
 Where a command meets other work

@@ -1,9 +1,8 @@
 // L2 TLB slice: eight ways of NUM_SETS sets in two groups of four, each way one
 // single-port RAM with SEC-DED over its word. S1 gives the RAM cycle to initialization,
 // fill, scrub and drop, or a probe, in that order, and ist_slice_lookup corrects and
-// compares the words in S2 and S3. A running fence takes most S1 cycles but leaves every
-// second (read sweeps) or fourth (blind sweeps) cycle to the others, so probes and fills
-// go on during a sweep. A word whose corrected error comes back after its scrub is
+// compares the words in S2 and S3. A running fence takes seven S1 cycles in eight and
+// leaves the eighth to the others, so probes and fills go on during a sweep. A word whose corrected error comes back after its scrub is
 // dropped and reported stuck, and ways that ist_ras lists as retired are never used.
 module ist_slice
   import ist_pkg::*;
@@ -62,11 +61,10 @@ module ist_slice
   localparam int FENCE_Q_DEPTH = 4;
   localparam int FENCE_Q_PTR_W = $clog2(FENCE_Q_DEPTH);
   localparam int FENCE_Q_CNT_W = $clog2(FENCE_Q_DEPTH + 1);
-  // Sweep cycles between two open cycles: a blind sweep must finish an all-ASID
-  // broadcast within 400 cycles under full probe load, a read sweep has no such target
-  localparam int BLIND_RUN = 3;
-  localparam int READ_RUN = 1;
-  localparam int TURN_W = 2;
+  // Sweep cycles between two open cycles. Fences queue behind each other in ist_shoot,
+  // so we keep the sweep close to its quiet length and give probes one cycle in eight.
+  localparam int SWEEP_RUN = 7;
+  localparam int TURN_W = 3;
 
   typedef enum logic [3:0] {
     S1_IDLE     = 4'd0,
@@ -106,7 +104,6 @@ module ist_slice
   logic                                                       fence_busy;
   logic                                                       fence_open;
   logic             [                 TURN_W-1:0]             fence_turn_r;
-  logic             [                 TURN_W-1:0]             fence_run;
 
   // Fence write queue
   logic             [                        1:0][ IDX_W-1:0] fence_q_addr_r     [FENCE_Q_DEPTH];
@@ -237,7 +234,6 @@ module ist_slice
   assign fence_limit = (fence_mode_r == FM_ADDR) ? CNT_W'(1) : CNT_W'(NUM_SETS);
   assign fence_busy = fence_active_r && (fence_q_valid || (fence_idx_r != fence_limit));
   assign fence_open = !fence_busy || (fence_turn_r == '0);
-  assign fence_run = (fence_mode_r == FM_BLIND) ? TURN_W'(BLIND_RUN) : TURN_W'(READ_RUN);
 
   always_comb begin
     s1_op = S1_IDLE;
@@ -264,7 +260,7 @@ module ist_slice
     end else if (!fence_busy) begin
       fence_turn_r <= '0;
     end else if (fence_turn_r == '0) begin
-      fence_turn_r <= fence_run;
+      fence_turn_r <= TURN_W'(SWEEP_RUN);
     end else begin
       fence_turn_r <= fence_turn_r - 1'b1;
     end
@@ -701,16 +697,9 @@ module ist_slice
   a_sweep_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fence_busy && !fence_open |-> s1_op inside {S1_BLIND, S1_FENCE_WR, S1_FENCE_RD});
-  a_read_sweep_share :
+  a_open_after_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fence_busy && !fence_open && (fence_mode_r != FM_BLIND) |=> fence_open || !fence_busy);
-  a_blind_sweep_share :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fence_busy && !fence_open && $past(
-      fence_busy && !fence_open
-  ) && $past(
-      fence_busy && !fence_open, 2
-  ) |=> fence_open || !fence_busy);
+      fence_busy && (fence_turn_r == TURN_W'(1)) |=> fence_open);
   a_no_fill_before_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_accept |-> !(fence_hold_r && !fence_active_r));

@@ -1720,11 +1720,13 @@ module tb_slice
     int share[4];
     int accepted;
     int cycles;
-    bound[0] = 12;
-    bound[1] = 2 * 2 * NUM_SETS + 12;
-    bound[2] = (4 * NUM_SETS + 2) / 3 + 12;
-    bound[3] = 2 * 2 * NUM_SETS + 12;
-    share = '{2, 2, 4, 2};
+    // The sweep owns seven S1 cycles in eight, so each of its RAM operations waits for
+    // at most one open cycle in seven
+    bound[0] = 9;
+    bound[1] = (16 * NUM_SETS + 6) / 7 + 4;
+    bound[2] = (8 * NUM_SETS + 6) / 7 + 4;
+    bound[3] = (16 * NUM_SETS + 6) / 7 + 4;
+    share = '{8, 8, 8, 8};
     for (int kind = 0; kind < 4; kind++) begin
       do_reset(init_cycles);
       covered.delete();
@@ -1785,12 +1787,12 @@ module tb_slice
   task automatic test_sweep_fill_race();
     int init_cycles;
     int cycles;
-    int idx;
     int s;
     int g;
     int in_window;
     int kept;
     int swept;
+    int rounds;
     int used[2][int];
     int race_rec[$];
     ist_fence_op_t op;
@@ -1798,76 +1800,81 @@ module tb_slice
     ist_entry_t answer;
     ist_entry_t e;
     do_reset(init_cycles);
-    fill_buckets(4, 16'h44);
-    for (int gg = 0; gg < 2; gg++) begin
-      for (int ss = 0; ss < NUM_SETS; ss++) begin
-        do_fill(bucket[gg][ss].pop_front());
-        used[gg][ss] = 0;
-      end
-    end
-    trace_clear();
-    op = '0;
-    op.has_asid = 1'b1;
-    op.asid = 16'h44;
-    m.k.p_probe = 60;
-    m.k.p_fill = 0;
-    m.k.p_force = 0;
-    @(negedge clk);
-    drive_defaults();
-    start_fence(op);
-    #3;
-    cycles = 0;
-    while (fence_running && cycles < 8 * NUM_SETS + 100) begin
-      if (!m.drv_fill_valid && m.fill_rec < 0 && u_dut.fence_active_r) begin
-        idx = int'(u_dut.fence_idx_r);
-        s = idx + int'(m.rnd_below(3));
-        g = int'(m.rnd_below(2));
-        if (s < NUM_SETS && used[g][s] < 2 && bucket[g][s].size() > 0) begin
-          used[g][s]++;
-          m.drv_fill = bucket[g][s].pop_front();
-          m.drv_fill_valid = 1'b1;
-          race_rec.push_back(m.recs.size());
-        end
-      end
-      traffic(1);
-      cycles++;
-    end
-    set_knobs_default();
-    drain();
+    fill_buckets(3, 16'h44);
     in_window = 0;
     kept = 0;
     swept = 0;
-    foreach (race_rec[i]) begin
-      int r;
-      longint read_at;
-      longint write_at;
-      r = race_rec[i];
-      e = m.recs[r].e;
-      g = int'(m.recs[r].group);
-      s = m.recs[r].set;
-      if (!fill_wr_at.exists(r) || !sweep_rd[g].exists(s) || !sweep_wr[g].exists(s)) begin
-        m.fail($sformatf("race fill %0d: no trace of its write or of the sweep of its set", i));
-        continue;
+    rounds = 0;
+    while ((in_window < 2 || swept < 2) && rounds < 16) begin
+      rounds++;
+      for (int gg = 0; gg < 2; gg++) begin
+        for (int ss = 0; ss < NUM_SETS; ss++) begin
+          do_fill(bucket[gg][ss][0]);
+          used[gg][ss] = 0;
+        end
       end
-      read_at = sweep_rd[g][s];
-      write_at = sweep_wr[g][s];
-      do_probe(m.key_of(e), hit, answer);
-      if (fill_wr_at[r] > read_at) begin
-        kept++;
-        if (fill_wr_at[r] < write_at) in_window++;
-        if (!hit || answer != e)
-          m.fail($sformatf("fill written at %0d after the sweep read set %0d at %0d is gone", fill_wr_at[r], s, read_at));
-      end else begin
-        swept++;
-        if (hit)
-          m.fail($sformatf("fill written at %0d before the sweep read set %0d at %0d survives", fill_wr_at[r], s,
-                           read_at));
+      trace_clear();
+      race_rec.delete();
+      op = '0;
+      op.has_asid = 1'b1;
+      op.asid = 16'h44;
+      m.k.p_probe = 60;
+      m.k.p_fill = 0;
+      m.k.p_force = 0;
+      @(negedge clk);
+      drive_defaults();
+      start_fence(op);
+      #3;
+      cycles = 0;
+      while (fence_running && cycles < 8 * NUM_SETS + 100) begin
+        if (!m.drv_fill_valid && m.fill_rec < 0 && u_dut.fence_active_r) begin
+          s = int'(u_dut.fence_idx_r) + int'(m.rnd_below(9));
+          g = int'(m.rnd_below(2));
+          if (s < NUM_SETS && used[g][s] < 2) begin
+            used[g][s]++;
+            m.drv_fill = bucket[g][s][used[g][s]];
+            m.drv_fill_valid = 1'b1;
+            race_rec.push_back(m.recs.size());
+          end
+        end
+        traffic(1);
+        cycles++;
+      end
+      set_knobs_default();
+      drain();
+      foreach (race_rec[i]) begin
+        int r;
+        longint read_at;
+        longint write_at;
+        r = race_rec[i];
+        e = m.recs[r].e;
+        g = int'(m.recs[r].group);
+        s = m.recs[r].set;
+        if (!fill_wr_at.exists(r) || !sweep_rd[g].exists(s) || !sweep_wr[g].exists(s)) begin
+          m.fail($sformatf("race fill %0d: no trace of its write or of the sweep of its set", i));
+          continue;
+        end
+        read_at = sweep_rd[g][s];
+        write_at = sweep_wr[g][s];
+        do_probe(m.key_of(e), hit, answer);
+        if (fill_wr_at[r] > read_at) begin
+          kept++;
+          if (fill_wr_at[r] < write_at) in_window++;
+          if (!hit || answer != e)
+            m.fail($sformatf("fill written at %0d after the sweep read set %0d at %0d is gone", fill_wr_at[r], s,
+                             read_at));
+        end else begin
+          swept++;
+          if (hit)
+            m.fail($sformatf("fill written at %0d before the sweep read set %0d at %0d survives", fill_wr_at[r], s,
+                             read_at));
+        end
       end
     end
-    $display("INFO %0d racing fills: %0d written before the sweep's read, %0d after it, %0d of those before its write",
-             race_rec.size(), swept, kept, in_window);
-    if (in_window == 0) m.fail("no fill landed between the sweep's read and write of its set");
-    if (swept == 0) m.fail("no racing fill was swept");
+    $display("INFO %0d rounds: %0d racing fills written before the sweep's read, %0d after it, %0d of those before its write",
+             rounds, swept, kept, in_window);
+    if (in_window < 2) m.fail("too few fills landed between the sweep's read and write of their set");
+    if (swept < 2) m.fail("too few racing fills were swept");
   endtask
 
   // A scrub or drop races the sweep's read and write of the same set. A probe reads an
