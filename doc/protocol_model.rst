@@ -293,10 +293,11 @@ Every run below is made by ``model/run.sh`` on rumur v2025.02.02 with eight thre
 The runs that clear a rule stop at their first error, so their state count is the
 count explored when the error was found, and the threads can report a different
 property of the same fault from one run to the next. Times were taken on a shared
-machine under heavy load (a load average between 35 and 50 on eight cores) and vary
-with it. The whole of ``make model`` took 7 min 34 s there. The five clean runs take
-about 260 s of that and the rest goes into compiling the twenty verifiers, which is
-why the script builds and runs the removal runs four at a time.
+machine under heavy load (a load average near 30 on eight cores) and vary with it.
+The whole of ``make model`` took 13 min 9 s there. The five clean runs take about
+480 s of that and the rest goes into compiling the twenty-three verifiers, which is
+why the script builds and runs the removal runs four at a time. The ``fence_base`` run
+took 215 s of its 300 s limit, so a heavier load can push it over.
 
 .. list-table::
    :header-rows: 1
@@ -310,103 +311,118 @@ why the script builds and runs the removal runs four at a time.
    * - ``fence_base``
      - 2 ports, 1 way, 2 versions, no errors, slice page
      - no error
-     - 3,431,531
-     - 99 s
+     - 3,964,874
+     - 215 s
    * - ``fence_ecc``
      - 1 port, 2 ways, 2 versions, 1 error, slice page
      - no error
-     - 556,997
-     - 16 s
+     - 719,637
+     - 30 s
    * - ``fence_giant``
      - 2 ports, 2 versions, no errors, giant page
      - no error
      - 2,589,404
-     - 97 s
+     - 101 s
    * - ``fence_giant_ecc``
      - 1 port, 2 versions, 1 error, giant page
      - no error
      - 221,065
-     - 4 s
+     - 7 s
    * - ``slice_pipe``
      - 1 set, 2 ways, 2 pages, 1 error, outcome queue of 2
      - no error
-     - 119,166
-     - 45 s
+     - 159,121
+     - 130 s
    * - ``fence_no_mark_restart``
      - as fence_base, rule 3 cleared
      - fails as expected: "response older than the last covering fence before the request"
-     - 79,454
+     - 33,267
      - 1 s
    * - ``fence_no_mark_nowc``
      - as fence_base, rule 1 (walk-cache fill) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 19,133
+     - 2,253
      - 0 s
    * - ``fence_no_local_nofill``
      - as fence_base, rule 1 (slice fill) cleared
      - fails as expected: "no walk that may still fill carries an old translation after a fence"
-     - 5,614
-     - 0 s
+     - 20,661
+     - 1 s
    * - ``fence_no_nofill_merge``
      - as fence_base, rule 2 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
-     - 172,693
+     - 86,433
      - 0 s
    * - ``fence_no_fill_idle``
      - as fence_base, rule 6 cleared
      - fails as expected: "no fill in flight is older than the last fence"
-     - 55,914
-     - 0 s
+     - 111,675
+     - 1 s
    * - ``fence_no_port_mark``
      - as fence_base, rule 8 (broadcast drop) cleared
      - fails as expected: "response older than the last covering fence before the request"
-     - 149,138
-     - 1 s
+     - 27,713
+     - 0 s
    * - ``fence_no_port_nol1``
      - as fence_base, rule 8 (local no-L1 mark) cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
-     - 13,866
-     - 0 s
+     - 155,711
+     - 2 s
    * - ``fence_no_remark``
      - as fence_base, rule 4 cleared
      - fails as expected: "deadlock"
-     - 29,322
-     - 0 s
+     - 24,555
+     - 1 s
    * - ``fence_local_redo``
      - as fence_base, local fences restart and reissue
      - fails as expected: "a local fence restarts a walk"
-     - 299
+     - 164
      - 0 s
    * - ``fence_no_err_fence``
      - as fence_ecc, rule 12 cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 3,711
+     - 13,714
      - 0 s
    * - ``fence_no_scrub_cancel``
      - as fence_ecc, rule 11 (fence cancel) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 386,610
-     - 4 s
+     - 231,738
+     - 3 s
    * - ``slice_no_fence_nofill``
      - as slice_pipe, rule 10 (fence entry) cleared
      - fails as expected: "a covered word never survives the fence"
-     - 2,776
+     - 1,250
      - 1 s
    * - ``slice_no_one_fill``
      - as slice_pipe, rule 10 (one fill) cleared
      - fails as expected: "one key never has two usable words"
-     - 13,152
-     - 1 s
+     - 17,567
+     - 4 s
    * - ``slice_no_cancel_write``
      - as slice_pipe, rule 11 (write cancel) cleared
      - fails as expected: "scrub rewrites a word changed after its read"
-     - 4,330
-     - 0 s
+     - 13,634
+     - 2 s
    * - ``slice_no_credit``
      - as slice_pipe, rule 13 cleared
      - fails as expected: "outcome queue full at S3, the pipeline would stall"
-     - 1,422
+     - 1,414
      - 0 s
+   * - ``fence_no_sweep_spare``
+     - as fence_base, rule 14 cleared
+     - fails as expected: "the sweep erases a fill written after its read"
+     - 37,169
+     - 0 s
+   * - ``slice_no_sweep_spare``
+     - as slice_pipe, rule 14 cleared
+     - fails as expected: "the fence write erases a fill written after its read"
+     - 19,272
+     - 3 s
+   * - ``slice_spare_any_write``
+     - as slice_pipe, rule 15 cleared (every write spares its way)
+     - fails as expected: "a covered word never survives the fence"
+     - 26,661
+     - 8 s
 
 Counterexamples
 ---------------
@@ -514,6 +530,21 @@ the simulation testbench, under the name in the last column.
        drained, and a probe reaches S3 with the queue full, so S3 would have to stall.
        Fixed by rule 13.
      - ``slice_outcome_queue_full``
+   * - ``fence_no_sweep_spare``
+     - A broadcast restarts a walk, and phase 2 reads the slice set. The restarted walk
+       reads the current leaf and its fill is written into the set before the sweep's
+       write, which then erases the new translation. Fixed by rule 14.
+     - ``sweep_fill_race``
+   * - ``slice_no_sweep_spare``
+     - The fence reads a word of A. A fill of A with the new translation, taken after
+       the fence's start, replaces that word in an open cycle, and the fence write then
+       clears the new word. Fixed by rule 14.
+     - ``sweep_fill_race``
+   * - ``slice_spare_any_write``
+     - A word of A with a correctable error is read by the fence and then by a probe,
+       whose scrub lands in an open cycle before the fence write. If the scrub spared
+       the way, the old word of A would survive the done. Fixed by rule 15.
+     - ``sweep_repair_race``
 
 The fence cases run at the top level, with the memory model's latency and the fence's
 start chosen to reproduce the order of events above, and they check the scoreboard's
