@@ -2,8 +2,9 @@
 // single-port RAM with SEC-DED over its word. S1 gives the RAM cycle to initialization,
 // fill, scrub and drop, or a probe, in that order, and ist_slice_lookup corrects and
 // compares the words in S2 and S3. A running fence takes seven S1 cycles in eight and
-// leaves the eighth to the others, so probes and fills go on during a sweep. A word whose corrected error comes back after its scrub is
-// dropped and reported stuck, and ways that ist_ras lists as retired are never used.
+// leaves the eighth to the others, so probes and fills go on during a sweep. A word
+// whose corrected error comes back after its scrub is dropped and reported stuck, and
+// ways that ist_ras lists as retired are never used.
 module ist_slice
   import ist_pkg::*;
   import ist_slice_pkg::*;
@@ -422,7 +423,8 @@ module ist_slice
   end
 
   // Fill
-  assign o_fill_ready = init_done_r && (fill_state_r == FILL_IDLE) && !(fence_hold_r && !fence_active_r);
+  assign o_fill_ready = init_done_r && (fill_state_r == FILL_IDLE) &&
+      !(fence_hold_r && !fence_active_r);
   assign fill_accept  = i_fill_valid && o_fill_ready;
   assign o_fill_busy  = (fill_state_r != FILL_IDLE) || fill_accept;
 
@@ -501,7 +503,8 @@ module ist_slice
     for (int i = 0; i < FENCE_Q_DEPTH; i++) begin
       fence_q_live[i] = FENCE_Q_CNT_W'(FENCE_Q_PTR_W'(i) - fence_q_head_r) < fence_q_count_r;
       for (int w = 0; w < WAYS; w++) begin
-        fence_q_spare[i][w] = fill_wr && wr_mask[w] && (wr_addr[w/GROUP_WAYS] == fence_q_addr_r[i][w/GROUP_WAYS]);
+        fence_q_spare[i][w] = fill_wr && wr_mask[w] &&
+            (wr_addr[w/GROUP_WAYS] == fence_q_addr_r[i][w/GROUP_WAYS]);
       end
     end
   end

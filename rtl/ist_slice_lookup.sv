@@ -214,7 +214,7 @@ module ist_slice_lookup
       s3_corr_r       <= dec_corr & s2_en_r;
       s3_unc_r        <= dec_unc & s2_en_r;
       s3_syn_r        <= dec_syn;
-      s3_hazard_r     <= s2_write_hit;
+      s3_hazard_r      <= s2_write_hit;
       s3_fill_hazard_r <= s2_write_hit & {WAYS{i_wr_fill}};
       s3_retired_r    <= s2_retired;
       s3_giant_data_r <= giant_dec_data;
