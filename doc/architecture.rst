@@ -420,8 +420,10 @@ Fences
 
 ist_shoot takes the cores' fences (SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA, the Svinval
 forms and SFENCE.INVAL.IR) and the broadcast commands that software queues over APB,
-and runs them one at a time through three phases. Each phase starts every target at
-once and waits for all of their done pulses.
+and runs them one operation at a time through three phases. An operation is one
+broadcast command or one local fence, and it may carry the queued fences of other
+cores that it covers (see Merging below). Each phase starts every target at once and
+waits for all of their done pulses.
 
 1. **Walks.** The pool marks every walk that the fence could cover, and the walk
    caches invalidate what the fence covers in the same cycle. A local fence marks a
@@ -441,8 +443,8 @@ once and waits for all of their done pulses.
    address reads and writes every set (at most 512 cycles). Probes and fills go on
    during these sweeps (see Fences in a slice). A fence limited to one VMID retires
    that VMID's slot instead (see below).
-3. **Ports.** The covered L1s invalidate, which is the issuing core's L1 for a local
-   fence and every L1 for a broadcast. Each target port marks its covered miss-queue
+3. **Ports.** The covered L1s invalidate, which is the L1 of every core whose fence
+   the operation carries for a local fence and every L1 for a broadcast. Each target port marks its covered miss-queue
    entries that have a probe out. After a local fence a marked entry still answers
    its core, because the request was accepted before the fence and may use the old
    translation, but its result does not fill the L1. After a broadcast a marked entry
@@ -450,8 +452,9 @@ once and waits for all of their done pulses.
    the completion as a promise that no core uses the old translation. A stream of
    local fences therefore never reissues anything.
 
-Then the fence completes. A local fence is acknowledged to its core, and a broadcast
-command advances the completed sequence number and raises its interrupt if asked.
+Then the operation completes. Every local fence it carries is acknowledged to its own
+core, and a broadcast command advances the completed sequence number and raises its
+interrupt if asked.
 
 The order is what makes this work. The walks go first, so no fill that was read
 before the fence can land in a slice after the slice has been cleaned. The slices go
@@ -469,7 +472,50 @@ the selected word on every lookup and drop it on any error, so a corrupted entry
 fence passes over can never answer.
 
 An Svinval operation is acknowledged when it is queued, and SFENCE.INVAL.IR completes
-when all of that core's earlier operations have. For a NAPOT page the Svnapot
+when all of that core's earlier operations have.
+
+Merging
+~~~~~~~
+
+An operating system that changes a leaf usually makes every core that uses it fence
+the same page, so several cores often queue the same fence at once. Run one after the
+other, four blind writes cost 1,024 cycles, and the blocking fences keep their cores'
+request ports closed for all of that time. The sequencer therefore merges them. When
+it starts an operation, it compares the operation with the queue head of every other
+core, and each head that the operation covers joins it and leaves its queue in the
+same cycle. A head is covered when all of these hold:
+
+* it is of the same kind (VMA, VVMA or GVMA),
+* the operation has no address, or both have an address in the same 4 KiB page,
+* the operation has no ASID, or both have the same ASID,
+* the operation has no VMID, or both have the same VMID.
+
+For example, SFENCE.VMA with no operands on core 0 takes SINVAL.VMA of any page on
+core 2 and SFENCE.VMA with an ASID on core 5, but SFENCE.VMA of page 0x5000 on core 0
+does not take SFENCE.VMA with no operands on core 1. Two addresses in one 2 MiB page
+do not merge either, because each may be a separate 4 KiB entry. The chosen fence
+stays the one of the round-robin pick, so merging does not change which core is
+served next.
+
+Phases 1 and 2 run once with the chosen operation. Phase 3 runs on every port, and
+each port whose core has a fence in the operation sees it as its own local fence
+(``o_port_fence_op[c].core`` is set to the port's number). The walks, walk caches,
+giant array and slices never compare the core of a fence, so the chosen operation
+removes the entries of every member core in hart-local mode as well. Entries of other
+cores with the same ASID are removed too, which is allowed over-invalidation. When
+the operation completes, each member fence finishes as it would alone: a blocking
+fence pulses done and opens its core's request port, and an SFENCE.INVAL.IR waiting
+behind a member SINVAL finishes once the rest of its queue has run.
+
+Only queue heads join, so the fences of one core still run in the order they were
+accepted. A fence joins only in the cycle its operation starts. A fence that arrives
+later waits for the next operation, because phase 1 has already marked the walks and
+phase 3 may already have passed its port. A broadcast command takes covered local
+fences the same way. Its walk restarts and miss reissues are stronger than what a
+local fence needs, and it adds no restart that the command would not make anyway.
+The pairwise compares of the eight heads are made every cycle, so the grant of the
+round-robin arbiter only selects a row of ready results.
+ For a NAPOT page the Svnapot
 extension requires software to fence every 4 KiB region of the range (or fence with
 rs1 = x0) when it changes the mapping, and until it has, either translation may be
 used. The block relies on that, so an L1 may rebuild a fenced NAPOT page from a piece

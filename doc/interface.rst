@@ -236,7 +236,9 @@ with an SFENCE.INVAL.IR before it relies on them. In the native build the H form
 accepted and acknowledged and affect nothing that is cached, because every translation
 is a V = 0 translation.
 
-Fences from different cores are carried out one at a time, in an order that is free.
+Fences from different cores are carried out one at a time, in an order that is free,
+or together when one covers the others (see Merging in the architecture). A fence that
+runs together with others is acknowledged exactly as it would be alone.
 A request that was accepted before a covering fence may be answered with the old or
 the new translation. A local fence orders only the issuing core's translations:
 another core may keep using a cached translation until it fences itself. A fence that
@@ -354,8 +356,12 @@ Sharing the sequencer with local fences
 Local fences and broadcast commands share one sequencer that runs one operation at a
 time. When a command waits at the head of the queue and a local fence waits as well,
 they take turns, so neither can starve the other. A command that reaches the head of
-the queue starts after at most one local fence besides the operation running at that
-moment.
+the queue starts after at most one local operation besides the operation running at
+that moment. A local operation is one core's fence together with the queued fences of
+other cores that it covers, and a command likewise takes the queued local fences it
+covers. Merged fences add no time to an operation, because phases 1 and 2 run once
+and phase 3 starts every port in any case, so the bounds below count operations and
+T_L is the longest single local fence.
 
 Let T_L be the duration of the longest local fence and T_B that of the longest
 command, each counted from the cycle of its phase-1 start to the cycle of its last
@@ -367,7 +373,9 @@ most. With an empty queue and an idle sequencer it starts in cycle A + 3, and be
 one local fence by cycle A + T_L + 5. A local fence likewise waits for at most one
 command between two local fences. An ASID-wide local fence is the longest and
 spends up to 515 cycles in its slice sweep, or up to 589 cycles while probes reach
-its slices in every cycle.
+its slices in every cycle. With T_L and T_B near 600 cycles, a command with three
+commands ahead of it therefore starts within about 4,200 cycles of its BCAST_CMD
+write, however many cores have fences queued.
 
 Where a command meets other work
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -379,6 +387,8 @@ Where a command meets other work
      - Outcome
    * - A command and a local fence wait together
      - They run one after the other in turn. The order is otherwise free.
+   * - A command that covers a local fence at the head of its core's queue
+     - The fence runs with the command and is acknowledged at its completion.
    * - A local fence and a command on the same address
      - Both complete and each gives its own guarantee. Which runs first is free.
    * - A request accepted before the command, answered before its completion
@@ -700,7 +710,8 @@ Where requests meet
    * - A PMP write against a walk in flight
      - The order is free: the read may be checked against the old or the new entry.
    * - Fences from two cores in the same cycle
-     - Both are accepted when ready. They run one after the other in a free order.
+     - Both are accepted when ready. They run one after the other in a free order, or
+       as one operation when one covers the other.
    * - An injected error against traffic
      - The next written word of that instance carries it. The request that reads the
        word gets a correct answer.
