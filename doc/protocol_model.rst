@@ -76,6 +76,10 @@ never restarts a walk or reissues a probe, and only a broadcast does.
 #. Only fills do that. A scrub or drop between the fence's read and write leaves the
    pending write alone, because it rewrites the word that the fence judged, or clears
    it.
+#. A queued local fence joins another core's fence or a broadcast only in the cycle
+   that operation starts. A fence that arrives later waits for the next operation.
+#. Phase 3 of an operation that carries the local fences of several cores treats the
+   port of every one of those cores as the issuing port.
 
 A probe that reads a set before the fence writes it may answer the old translation.
 The models check that this never outlives the fence: the port phase runs after the
@@ -121,7 +125,11 @@ A fence can be local to either core or a broadcast, and it is issued whenever no
 other fence runs, so a broadcast can follow a local fence while the walks and
 miss-queue entries that the local fence marked are still in flight, and the other way
 round. The fence's floor is the memory version when it is issued, since software
-changes the page before it fences. When a fence completes, the floor of every covered
+changes the page before it fences. With ``QUEUE`` set, a local fence can also arrive
+while another operation runs. It then blocks its core and waits in the queue, and
+every queued fence joins the next operation that starts, because in the model every
+fence covers the one page. A joined fence takes the floor of that start, which is at
+least its own. When a fence completes, the floor of every covered
 core rises to it, and a request accepted later must be answered with a version at or
 above its core's floor. A broadcast also raises the floor of every request still in
 flight.
@@ -135,8 +143,9 @@ flight.
      - per port one L1 entry, one miss-queue entry (state, drop mark, no-L1 mark,
        floor) and one result on its way from the response crossbar
    * - ist_shoot
-     - the phase, the kind of fence, each target's pending done, and the core blocked
-       by a local fence
+     - the phase, the kind of fence, each target's pending done, the cores whose local
+       fences the running operation carries, each core's queued fence, and the cores
+       blocked by a local fence
    * - Walker pool
      - one walk context with its restart and no-fill marks, one requester slot per
        port (waiting, merged, parked), the fill hold, and the fill presented to the
@@ -209,6 +218,10 @@ because its G-stage reads are more reads of the same kind and a mark treats them
 same way. A/D updates, the watchdog, VMID slots and their sweeps, L1 errors,
 pseudo-LRU, reset, Svinval batches and the broadcast command queue are left out.
 Software does not change memory while a fence runs. Only two versions are explored.
+Which queue heads an operation covers is not modelled, since every fence covers the
+page, and the shoot unit testbench checks that choice against its own copy of the
+rule. The clean runs other than ``fence_queue`` issue local fences only while the
+sequencer is idle, because queued fences triple the state count.
 
 The runs are cut to stay under five minutes. The two-port runs keep one slice way,
 because two ways with two ports came to 5,118,300 states and 296 s on the loaded
@@ -294,9 +307,10 @@ The runs that clear a rule stop at their first error, so their state count is th
 count explored when the error was found, and the threads can report a different
 property of the same fault from one run to the next. Times were taken on a shared
 machine under heavy load (a load average near 30 on eight cores) and vary with it.
-The whole of ``make model`` took 13 min 9 s there. The five clean runs take about
-480 s of that and the rest goes into compiling the twenty-three verifiers, which is
-why the script builds and runs the removal runs four at a time. The ``fence_base`` run
+The whole of ``make model`` took 17 min 39 s there. The six clean runs take about
+780 s of that and the rest goes into compiling the twenty-six verifiers, which is
+why the script builds and runs the removal runs four at a time. The ``fence_queue`` run
+gets three times the limit of the others. The ``fence_base`` run
 took 215 s of its 300 s limit, so a heavier load can push it over.
 
 .. list-table::
@@ -333,6 +347,11 @@ took 215 s of its 300 s limit, so a heavier load can push it over.
      - no error
      - 159,121
      - 130 s
+   * - ``fence_queue``
+     - as fence_base, with local fences queued while the sequencer runs
+     - no error
+     - 18,810,836
+     - 409 s
    * - ``fence_no_mark_restart``
      - as fence_base, rule 3 cleared
      - fails as expected: "response older than the last covering fence before the request"
@@ -388,6 +407,16 @@ took 215 s of its 300 s limit, so a heavier load can push it over.
      - fails as expected: "no shared structure holds a translation older than the last fence"
      - 231,738
      - 3 s
+   * - ``fence_late_join``
+     - as fence_base, rule 16 cleared
+     - fails as expected: "no L1 holds a translation older than its core's last fence"
+     - 201,621
+     - 4 s
+   * - ``fence_merge_one_port``
+     - as fence_queue, rule 17 cleared
+     - fails as expected: "no L1 holds a translation older than its core's last fence"
+     - 329,716
+     - 4 s
    * - ``slice_no_fence_nofill``
      - as slice_pipe, rule 10 (fence entry) cleared
      - fails as expected: "a covered word never survives the fence"
@@ -508,6 +537,18 @@ the simulation testbench, under the name in the last column.
        completes, and then the queued scrub writes the old word back. Fixed by rule 11
        (the fence's write cancels it).
      - ``fence_scrub_after_fence``
+   * - ``fence_late_join``
+     - Core 1 fills its L1 from the old translation. Software changes the page and
+       core 0 fences. Core 1 fences while phase 3 runs, after its port has been
+       passed over, and joins. Both fences complete with core 1's L1 still holding
+       the old translation. Fixed by rule 16.
+     - ``merge_random`` (shoot unit)
+   * - ``fence_merge_one_port``
+     - Both cores hold the old translation in their L1 and queue a fence behind a
+       running one. The fence of core 0 starts and core 1's joins, but phase 3 clears
+       only core 0's L1, and core 1's fence is acknowledged with the old entry still
+       in place. Fixed by rule 17.
+     - ``merge_random`` (shoot unit)
    * - ``slice_no_fence_nofill``
      - An old fill of A is in S3 when a blind fence enters S1 and writes both ways
        invalid. The fill writes its word in the next cycle and survives the done
