@@ -55,15 +55,15 @@ never restarts a walk or reissues a probe, and only a broadcast does.
    no-L1 mark, because the new probe meets the slices after both fences. An entry that
    is still waiting to issue needs no mark, because its probe meets the slices after
    phase 2 and cannot merge into a marked walk.
-#. A slice holds new fills from its fence start pulse, not only from the fence's
-   entry into S1, so that the drain of fills always ends. It holds new probes from the
-   fence's entry into S1 until its last write.
+#. A slice holds new fills from its fence start pulse until the fence's entry into
+   S1, so that the drain of fills always ends. From the entry on, probes, fills, scrubs
+   and drops share S1 with the fence and run between its read of a set and its write.
 #. A fence enters S1 only when no fill is between its read and its write. One fill is
    in a slice at a time, from its S1 read until its word has been written, and
    ``o_fill_busy`` covers exactly that time plus the wait in the fill input buffer.
 #. A scrub or drop is cancelled by any write to its way after the probe's S1 read,
-   including a write that lands while the probe is still in S2 or S3, and by a fence
-   entering the slice.
+   including a write that lands while the probe is still in S2 or S3, and including
+   the fence's own write.
 #. A fence invalidates every slice word with an uncorrectable error as well as the
    covered words, because an uncorrectable word cannot be compared. In the flop arrays
    (walk cache and giant array) a fence also invalidates every entry whose check bits
@@ -71,6 +71,20 @@ never restarts a walk or reissues a probe, and only a broadcast does.
 #. A slice accepts a probe only while the probes in S2 and S3 plus the outcomes in its
    queue are fewer than the queue depth, counted from registers at the start of the
    cycle.
+#. A fill written to a way after the fence read its set takes that way out of the
+   fence's pending write, so the fence never erases a newer word.
+#. Only fills do that. A scrub or drop between the fence's read and write leaves the
+   pending write alone, because it rewrites the word that the fence judged, or clears
+   it.
+#. A queued local fence joins another core's fence or a broadcast only in the cycle
+   that operation starts. A fence that arrives later waits for the next operation.
+#. Phase 3 of an operation that carries the local fences of several cores treats the
+   port of every one of those cores as the issuing port.
+
+A probe that reads a set before the fence writes it may answer the old translation.
+The models check that this never outlives the fence: the port phase runs after the
+slices, so the issuing core of a local fence fills no L1 from a covered miss, and a
+broadcast drops and reissues every covered miss in flight (rule 8).
 
 What we had to decide
 ~~~~~~~~~~~~~~~~~~~~~
@@ -111,7 +125,11 @@ A fence can be local to either core or a broadcast, and it is issued whenever no
 other fence runs, so a broadcast can follow a local fence while the walks and
 miss-queue entries that the local fence marked are still in flight, and the other way
 round. The fence's floor is the memory version when it is issued, since software
-changes the page before it fences. When a fence completes, the floor of every covered
+changes the page before it fences. With ``QUEUE`` set, a local fence can also arrive
+while another operation runs. It then blocks its core and waits in the queue, and
+every queued fence joins the next operation that starts, because in the model every
+fence covers the one page. A joined fence takes the floor of that start, which is at
+least its own. When a fence completes, the floor of every covered
 core rises to it, and a request accepted later must be answered with a version at or
 above its core's floor. A broadcast also raises the floor of every request still in
 flight.
@@ -125,8 +143,9 @@ flight.
      - per port one L1 entry, one miss-queue entry (state, drop mark, no-L1 mark,
        floor) and one result on its way from the response crossbar
    * - ist_shoot
-     - the phase, the kind of fence, each target's pending done, and the core blocked
-       by a local fence
+     - the phase, the kind of fence, each target's pending done, the cores whose local
+       fences the running operation carries, each core's queued fence, and the cores
+       blocked by a local fence
    * - Walker pool
      - one walk context with its restart and no-fill marks, one requester slot per
        port (waiting, merged, parked), the fill hold, and the fill presented to the
@@ -135,12 +154,18 @@ flight.
      - one non-leaf entry with its error state
    * - Router and slice
      - one fill queue standing for the router and slice fill queues, one fill between
-       its read and its write, one set of ways, one scrub or drop queue entry
+       its read and its write, one set of ways, one scrub or drop queue entry, and the
+       sweep's pending write of that set between its read and its write
    * - Giant array
      - one entry, used instead of the slice when the page is a 1 GiB leaf
    * - Errors
      - at most one injected error, correctable or uncorrectable, in a slice word, the
        walk cache or the giant entry
+
+Phase 2 in the slice is two steps, the sweep's read of the set and its write of the
+ways it found covered. Probes, fills, scrubs and drops can happen between them, so a
+probe can still find the old translation after the read, and a fill can land in a way
+the sweep has judged.
 
 A correctable error in a flop-array entry is modelled as the worst case, an error in a
 compared field that hides the entry from a fence's stored-bit compare while a lookup,
@@ -193,6 +218,10 @@ because its G-stage reads are more reads of the same kind and a mark treats them
 same way. A/D updates, the watchdog, VMID slots and their sweeps, L1 errors,
 pseudo-LRU, reset, Svinval batches and the broadcast command queue are left out.
 Software does not change memory while a fence runs. Only two versions are explored.
+Which queue heads an operation covers is not modelled, since every fence covers the
+page, and the shoot unit testbench checks that choice against its own copy of the
+rule. The clean runs other than ``fence_queue`` issue local fences only while the
+sequencer is idle, because queued fences triple the state count.
 
 The runs are cut to stay under five minutes. The two-port runs keep one slice way,
 because two ways with two ports came to 5,118,300 states and 296 s on the loaded
@@ -217,11 +246,14 @@ pipeline at the start.
 In each cycle S3 works first on the words that its operation read in S1. A probe
 compares and chooses, and it queues a scrub for a correctable word or a drop for an
 uncorrectable one. A fill chooses the match way, else an invalid way, else the victim.
-A fence marks the covered words for writing. Then S1 grants one operation in the
-order initialization, fence write, fence read (or blind write), fill write, fill read,
-scrub or drop, probe, and the RAM is read or written. Every write goes through one
-procedure that marks the way as written for the operations in S2 and S3 and cancels a
-queued scrub or drop of that way.
+A fence marks the covered words for writing. Then S1 grants one operation. An input
+says whether the cycle is open. In a closed cycle the fence's write or read (or blind
+write) goes first. In an open cycle the order is fill write, fill read, scrub or drop,
+probe, and the fence takes the cycle if none of them wants it. Initialization comes
+before all. The free choice of open cycles covers every ratio that the RTL can use.
+Every write goes through one procedure that marks the way as written for the
+operations in S2 and S3, takes a way written by a fill out of the fence's pending
+write, and cancels a queued scrub or drop of that way.
 
 The table is one set of two ways. The two way groups are not separate, because each
 way is its own RAM and every hazard here is between operations on one way. The fence is
@@ -241,6 +273,9 @@ Properties
        when a probe that entered S1 after done hits the old translation
    * - A stale scrub never rewrites a word that a later write changed
      - an error when a scrub or drop is written and the word no longer holds what it
+       read
+   * - The fence never erases a fill written after its read
+     - an error when the fence write clears a way that a fill wrote since the fence's
        read
    * - No word is written by two writers in a cycle
      - an error when more than one writer is granted in a cycle. Every RAM write in
@@ -271,10 +306,12 @@ Every run below is made by ``model/run.sh`` on rumur v2025.02.02 with eight thre
 The runs that clear a rule stop at their first error, so their state count is the
 count explored when the error was found, and the threads can report a different
 property of the same fault from one run to the next. Times were taken on a shared
-machine under heavy load (a load average between 35 and 50 on eight cores) and vary
-with it. The whole of ``make model`` took 7 min 34 s there. The five clean runs take
-about 260 s of that and the rest goes into compiling the twenty verifiers, which is
-why the script builds and runs the removal runs four at a time.
+machine under heavy load (a load average near 30 on eight cores) and vary with it.
+The whole of ``make model`` took 17 min 39 s there. The six clean runs take about
+780 s of that and the rest goes into compiling the twenty-six verifiers, which is
+why the script builds and runs the removal runs four at a time. The ``fence_queue`` run
+gets three times the limit of the others. The ``fence_base`` run
+took 215 s of its 300 s limit, so a heavier load can push it over.
 
 .. list-table::
    :header-rows: 1
@@ -288,103 +325,133 @@ why the script builds and runs the removal runs four at a time.
    * - ``fence_base``
      - 2 ports, 1 way, 2 versions, no errors, slice page
      - no error
-     - 3,431,531
-     - 99 s
+     - 3,964,874
+     - 215 s
    * - ``fence_ecc``
      - 1 port, 2 ways, 2 versions, 1 error, slice page
      - no error
-     - 556,997
-     - 16 s
+     - 719,637
+     - 30 s
    * - ``fence_giant``
      - 2 ports, 2 versions, no errors, giant page
      - no error
      - 2,589,404
-     - 97 s
+     - 101 s
    * - ``fence_giant_ecc``
      - 1 port, 2 versions, 1 error, giant page
      - no error
      - 221,065
-     - 4 s
+     - 7 s
    * - ``slice_pipe``
      - 1 set, 2 ways, 2 pages, 1 error, outcome queue of 2
      - no error
-     - 119,166
-     - 45 s
+     - 159,121
+     - 130 s
+   * - ``fence_queue``
+     - as fence_base, with local fences queued while the sequencer runs
+     - no error
+     - 18,810,836
+     - 409 s
    * - ``fence_no_mark_restart``
      - as fence_base, rule 3 cleared
      - fails as expected: "response older than the last covering fence before the request"
-     - 79,454
+     - 33,267
      - 1 s
    * - ``fence_no_mark_nowc``
      - as fence_base, rule 1 (walk-cache fill) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 19,133
+     - 2,253
      - 0 s
    * - ``fence_no_local_nofill``
      - as fence_base, rule 1 (slice fill) cleared
      - fails as expected: "no walk that may still fill carries an old translation after a fence"
-     - 5,614
-     - 0 s
+     - 20,661
+     - 1 s
    * - ``fence_no_nofill_merge``
      - as fence_base, rule 2 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
-     - 172,693
+     - 86,433
      - 0 s
    * - ``fence_no_fill_idle``
      - as fence_base, rule 6 cleared
      - fails as expected: "no fill in flight is older than the last fence"
-     - 55,914
-     - 0 s
+     - 111,675
+     - 1 s
    * - ``fence_no_port_mark``
      - as fence_base, rule 8 (broadcast drop) cleared
      - fails as expected: "response older than the last covering fence before the request"
-     - 149,138
-     - 1 s
+     - 27,713
+     - 0 s
    * - ``fence_no_port_nol1``
      - as fence_base, rule 8 (local no-L1 mark) cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
-     - 13,866
-     - 0 s
+     - 155,711
+     - 2 s
    * - ``fence_no_remark``
      - as fence_base, rule 4 cleared
      - fails as expected: "deadlock"
-     - 29,322
-     - 0 s
+     - 24,555
+     - 1 s
    * - ``fence_local_redo``
      - as fence_base, local fences restart and reissue
      - fails as expected: "a local fence restarts a walk"
-     - 299
+     - 164
      - 0 s
    * - ``fence_no_err_fence``
      - as fence_ecc, rule 12 cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 3,711
+     - 13,714
      - 0 s
    * - ``fence_no_scrub_cancel``
      - as fence_ecc, rule 11 (fence cancel) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 386,610
+     - 231,738
+     - 3 s
+   * - ``fence_late_join``
+     - as fence_base, rule 16 cleared
+     - fails as expected: "no L1 holds a translation older than its core's last fence"
+     - 201,621
+     - 4 s
+   * - ``fence_merge_one_port``
+     - as fence_queue, rule 17 cleared
+     - fails as expected: "no L1 holds a translation older than its core's last fence"
+     - 329,716
      - 4 s
    * - ``slice_no_fence_nofill``
      - as slice_pipe, rule 10 (fence entry) cleared
      - fails as expected: "a covered word never survives the fence"
-     - 2,776
+     - 1,250
      - 1 s
    * - ``slice_no_one_fill``
      - as slice_pipe, rule 10 (one fill) cleared
      - fails as expected: "one key never has two usable words"
-     - 13,152
-     - 1 s
+     - 17,567
+     - 4 s
    * - ``slice_no_cancel_write``
      - as slice_pipe, rule 11 (write cancel) cleared
      - fails as expected: "scrub rewrites a word changed after its read"
-     - 4,330
-     - 0 s
+     - 13,634
+     - 2 s
    * - ``slice_no_credit``
      - as slice_pipe, rule 13 cleared
      - fails as expected: "outcome queue full at S3, the pipeline would stall"
-     - 1,422
+     - 1,414
      - 0 s
+   * - ``fence_no_sweep_spare``
+     - as fence_base, rule 14 cleared
+     - fails as expected: "the sweep erases a fill written after its read"
+     - 37,169
+     - 0 s
+   * - ``slice_no_sweep_spare``
+     - as slice_pipe, rule 14 cleared
+     - fails as expected: "the fence write erases a fill written after its read"
+     - 19,272
+     - 3 s
+   * - ``slice_spare_any_write``
+     - as slice_pipe, rule 15 cleared (every write spares its way)
+     - fails as expected: "a covered word never survives the fence"
+     - 26,661
+     - 8 s
 
 Counterexamples
 ---------------
@@ -468,8 +535,20 @@ the simulation testbench, under the name in the last column.
      - A probe finds a correctable error in a slice word and queues its scrub. Software
        changes the page and fences, the slice invalidates the word and the fence
        completes, and then the queued scrub writes the old word back. Fixed by rule 11
-       (cancel at the fence).
+       (the fence's write cancels it).
      - ``fence_scrub_after_fence``
+   * - ``fence_late_join``
+     - Core 1 fills its L1 from the old translation. Software changes the page and
+       core 0 fences. Core 1 fences while phase 3 runs, after its port has been
+       passed over, and joins. Both fences complete with core 1's L1 still holding
+       the old translation. Fixed by rule 16.
+     - ``merge_random`` (shoot unit)
+   * - ``fence_merge_one_port``
+     - Both cores hold the old translation in their L1 and queue a fence behind a
+       running one. The fence of core 0 starts and core 1's joins, but phase 3 clears
+       only core 0's L1, and core 1's fence is acknowledged with the old entry still
+       in place. Fixed by rule 17.
+     - ``merge_random`` (shoot unit)
    * - ``slice_no_fence_nofill``
      - An old fill of A is in S3 when a blind fence enters S1 and writes both ways
        invalid. The fill writes its word in the next cycle and survives the done
@@ -492,6 +571,21 @@ the simulation testbench, under the name in the last column.
        drained, and a probe reaches S3 with the queue full, so S3 would have to stall.
        Fixed by rule 13.
      - ``slice_outcome_queue_full``
+   * - ``fence_no_sweep_spare``
+     - A broadcast restarts a walk, and phase 2 reads the slice set. The restarted walk
+       reads the current leaf and its fill is written into the set before the sweep's
+       write, which then erases the new translation. Fixed by rule 14.
+     - ``sweep_fill_race``
+   * - ``slice_no_sweep_spare``
+     - The fence reads a word of A. A fill of A with the new translation, taken after
+       the fence's start, replaces that word in an open cycle, and the fence write then
+       clears the new word. Fixed by rule 14.
+     - ``sweep_fill_race``
+   * - ``slice_spare_any_write``
+     - A word of A with a correctable error is read by the fence and then by a probe,
+       whose scrub lands in an open cycle before the fence write. If the scrub spared
+       the way, the old word of A would survive the done. Fixed by rule 15.
+     - ``sweep_repair_race``
 
 The fence cases run at the top level, with the memory model's latency and the fence's
 start chosen to reproduce the order of events above, and they check the scoreboard's
