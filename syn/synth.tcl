@@ -5,7 +5,9 @@ set out $::env(OUT_DIR)
 set lib_dir $::env(LIB_DIR)
 set clock_ps $::env(CLOCK_PS)
 
-set cell_libs [glob $lib_dir/asap7sc7p5t_*.lib]
+# ABC crashes in its timing commands when the merged library does not begin with the
+# simple cells, so we fix the order rather than take the directory's
+set cell_libs [lsort -decreasing [glob $lib_dir/asap7sc7p5t_*.lib]]
 set macro_libs [glob $lib_dir/fakeram*.lib]
 set cell_args {}
 foreach lib $cell_libs {
