@@ -56,6 +56,8 @@ module ist_walker_req
   localparam int ANSWER_CNT_W = $clog2(ANSWER_DEPTH + 1);
   localparam int COUNT_W = SLOT_IDX_W + 1;
   localparam int RES_W = $bits(ist_result_t);
+  localparam int PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
+  localparam int MQ_IDX_W = MISSQ_ENTRIES > 1 ? $clog2(MISSQ_ENTRIES) : 1;
 
   // Slot position helpers, compares against constants only
   function automatic logic [PORT_W-1:0] slot_port(input logic [SLOT_IDX_W-1:0] slot);
@@ -133,9 +135,17 @@ module ist_walker_req
 
   // Answer path
   logic            [       SLOTS-1:0] answer_cand;
-  logic            [       SLOTS-1:0] answer_grant;
-  logic            [  SLOT_IDX_W-1:0] answer_idx;
-  logic                               answer_any;
+  logic            [   NUM_PORTS-1:0] port_cand;
+  logic            [   NUM_PORTS-1:0] port_grant;
+  logic            [  PORT_IDX_W-1:0] pick_port;
+  logic            [    MQ_IDX_W-1:0] port_pick_mq     [ NUM_PORTS];
+  logic                               pick_any;
+  logic            [  SLOT_IDX_W-1:0] pick_slot;
+  logic                               pick_load;
+  logic                               pick_valid_r;
+  logic            [  SLOT_IDX_W-1:0] pick_slot_r;
+  logic                               pick_ok;
+  logic                               answer_room;
   logic                               answer_take;
   logic                               sel_valid_r;
   logic            [  SLOT_IDX_W-1:0] sel_slot_r;
@@ -320,29 +330,74 @@ module ist_walker_req
     end
   end
 
-  // Answer selection
+  // Answer selection. We pick a slot a cycle ahead, per port and then across the ports,
+  // because one round robin over every slot behind the walk status was too slow for
+  // 2.5 ns. The pick is checked again when it is taken, since a fence, a kill or a walk
+  // end can land in between, and a pick that no longer qualifies is dropped.
+  function automatic logic answer_ready(input ist_slot_state_e state, input logic walk_ok);
+    return ((state == SLOT_MERGED) && walk_ok) || (state == SLOT_RETRY) || (state == SLOT_ABORT) ||
+        (state == SLOT_BADVA) || (state == SLOT_BADGPA);
+  endfunction
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      answer_cand[s] = ((slot_state_r[s] == SLOT_MERGED) && i_walk_answerable[slot_walk_r[s]] &&
-                        !i_fence_start) || (slot_state_r[s] == SLOT_RETRY) ||
-          (slot_state_r[s] == SLOT_ABORT) || (slot_state_r[s] == SLOT_BADVA) || (slot_state_r[s] == SLOT_BADGPA);
+      answer_cand[s] = answer_ready(slot_state_r[s], i_walk_answerable[slot_walk_r[s]] && !i_fence_start) &&
+          !(pick_valid_r && (32'(pick_slot_r) == s));
     end
   end
 
+  // Round robin per port, then across ports
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_arb
+    // Only the index of the port's winner is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [MISSQ_ENTRIES-1:0] grant;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    ist_rr_arb #(
+        .N(MISSQ_ENTRIES)
+    ) u_arb (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_req(answer_cand[p*MISSQ_ENTRIES+:MISSQ_ENTRIES]),
+        .i_advance(pick_load && port_grant[p]),
+        .o_grant(grant),
+        .o_grant_idx(port_pick_mq[p]),
+        .o_valid(port_cand[p])
+    );
+  end
+
   ist_rr_arb #(
-      .N(SLOTS)
-  ) u_answer_arb (
+      .N(NUM_PORTS)
+  ) u_port_arb (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_req(answer_cand),
-      .i_advance(answer_take),
-      .o_grant(answer_grant),
-      .o_grant_idx(answer_idx),
-      .o_valid(answer_any)
+      .i_req(port_cand),
+      .i_advance(pick_load),
+      .o_grant(port_grant),
+      .o_grant_idx(pick_port),
+      .o_valid(pick_any)
   );
 
-  assign answer_take = answer_any && ((32'(out_count) + 32'(sel_valid_r)) < ANSWER_DEPTH);
+  assign pick_slot = SLOT_IDX_W'(32'(pick_port) * MISSQ_ENTRIES + 32'(port_pick_mq[pick_port]));
 
+  // Held pick
+  assign pick_ok = pick_valid_r && answer_ready(
+      slot_state_r[pick_slot_r], i_walk_answerable[slot_walk_r[pick_slot_r]] && !i_fence_start
+  );
+  assign answer_room = (32'(out_count) + 32'(sel_valid_r)) < ANSWER_DEPTH;
+  assign answer_take = pick_ok && answer_room;
+  assign pick_load = !pick_ok || answer_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pick_valid_r <= 1'b0;
+    else if (pick_load) pick_valid_r <= pick_any;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_load && pick_any) pick_slot_r <= pick_slot;
+  end
+
+  // Taken answer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) sel_valid_r <= 1'b0;
     else sel_valid_r <= answer_take;
@@ -350,9 +405,9 @@ module ist_walker_req
 
   always_ff @(posedge i_clk) begin
     if (answer_take) begin
-      sel_slot_r  <= answer_idx;
-      sel_state_r <= slot_state_r[answer_idx];
-      sel_walk_r  <= slot_walk_r[answer_idx];
+      sel_slot_r  <= pick_slot_r;
+      sel_state_r <= slot_state_r[pick_slot_r];
+      sel_walk_r  <= slot_walk_r[pick_slot_r];
     end
   end
 
@@ -444,7 +499,7 @@ module ist_walker_req
         state = start_state;
         walk  = start_walk;
       end
-      if (answer_take && answer_grant[s]) state = SLOT_FREE;
+      if (answer_take && (32'(pick_slot_r) == s)) state = SLOT_FREE;
       if ((state == SLOT_MERGED) && i_walk_kill[walk]) state = SLOT_ABORT;
       if ((state == SLOT_PARKED) && (i_walk_kill[walk] || i_walk_end[walk])) state = SLOT_RETRY;
       slot_state_nxt[s] = state;
@@ -519,6 +574,10 @@ module ist_walker_req
       32'(wait_count) == 32'(count_r) + 32'(fetch_valid_r) + 32'(start_valid_r));
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= SLOTS);
+  a_pick_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_load && pick_any |-> answer_cand[pick_slot]);
+  a_take_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_take |-> pick_valid_r && (slot_state_r[pick_slot_r] != SLOT_FREE) && (slot_state_r[pick_slot_r] != SLOT_WAIT) && (slot_state_r[pick_slot_r] != SLOT_PARKED));
   a_answer_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid_r |-> out_push_ready);
   a_res_stable :
