@@ -1285,13 +1285,18 @@ module tb_slice
     end
     if (first.size() < 7) m.fail("no seven pages found for one set");
     foreach (first[i]) do_fill(first[i]);
+
+    // Tree pseudo-LRU over four ways, every fill counting as a use: whichever order the
+    // first four fills take the free ways, the next three evict exactly those three, so
+    // the four newest fills are the ones left
     hits = 0;
     foreach (first[i]) begin
       do_probe(m.key_of(first[i]), hit, answer);
       if (hit) hits++;
+      if (hit != (i >= 3))
+        m.fail($sformatf("fill %0d of 7 %s after the set overflowed", i, hit ? "survived" : "is gone"));
     end
     $display("INFO %0d of 7 entries of one set region still hit", hits);
-    if (hits < 4) m.fail("fewer entries than ways survived");
   endtask
 
 
