@@ -1202,6 +1202,44 @@ module tb_core_port;
     fence_marks(1, 6);
   endtask
 
+  // A miss that a 512 GiB Sv48 leaf answers, fenced at an address in another GiB of the
+  // same leaf while the old result is still on its way. The port cannot know the leaf
+  // size before the result comes, so it must treat the miss as covered. After the fence,
+  // neither address may be answered with the old leaf.
+  task automatic fence_giant(input bit broadcast, input int region);
+    ist_fence_op_t op;
+    logic [63:0] va;
+    logic [63:0] fenced;
+    retry_pct   = 0;
+    bound_check = 0;
+    va = va48(region, 1, 5, 7);
+    fenced = va48(region, 9, 2, 3);
+    map(satp_b, va, 3, rw_leaf(44'(region) << 27));
+    router_hold = 1;
+    accept_pct  = 100;
+    push(make_req(va, ACC_LOAD, PRIV_S, satp_b), 0, 1, broadcast);
+    step(30);
+    map(satp_b, va, 3, rw_leaf(44'(region + 1) << 27));
+    op = '0;
+    op.kind = FK_VMA;
+    op.has_addr = 1;
+    op.vpn = fenced[49:12];
+    op.broadcast = broadcast;
+    op.core = CORE_W'(broadcast ? PORT_ID + 1 : PORT_ID);
+    fence(op);
+    router_hold = 0;
+    drain();
+
+    push(make_req(fenced + 8, ACC_LOAD, PRIV_S, satp_b), 0, 0, 1);
+    push(make_req(va + 8, ACC_LOAD, PRIV_S, satp_b), 0, 0, 1);
+    drain();
+  endtask
+
+  task automatic test_fence_giant();
+    fence_giant(0, 5);
+    fence_giant(1, 7);
+  endtask
+
   task automatic inject_one(input bit itlb, input int bit0, input bit two, input int bit1);
     logic [63:0] va = va39(1, 16, itlb ? 40 + bit0 % 8 : bit0 % 8);
     ist_access_e acc = itlb ? ACC_FETCH : ACC_LOAD;
@@ -1581,6 +1619,7 @@ module tb_core_port;
       "noncanonical": test_noncanonical();
       "fence": test_fence();
       "fence_marks": test_fence_marks();
+      "fence_giant": test_fence_giant();
       "fence_storm": test_fence_storm();
       "fence_race": test_fence_race();
       "inject": test_inject();
