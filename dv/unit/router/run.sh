@@ -86,11 +86,13 @@ build_giant() {
 
 if build_giant giant16 16; then
   run giant16 stuck 1
+  run giant16 report_merge 1
 fi
 
 if build_giant giant4 4; then
   run giant4 stuck 1
   run giant4 all_retired 1
+  run giant4 report_merge 1
 fi
 
 echo "$passed passed, $failed failed"

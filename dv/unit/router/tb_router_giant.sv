@@ -313,6 +313,68 @@ module tb_router_giant
     end
   endtask
 
+  // Two corrected words are reported in one cycle, so the higher entry's report waits a
+  // cycle. A drop of that entry lands while it waits, and a drop counts as UE, so the
+  // report that leaves for it must say uncorrected.
+  task automatic test_report_merge();
+    ist_entry_t g[2];
+    int idx[2];
+    int low;
+    int high;
+    int dropped;
+    bit hit;
+    bit had_error;
+    int flip;
+    flip = 2 + 4 + 5 + 3 + 5 + 14 + 1 + 16 + 1 + 1 + 2 + 1 + 3 + 3 + 20;
+    for (int i = 0; i < 2; i++) begin
+      g[i] = giant_entry(10 + i);
+      do_fill(g[i]);
+      do_lookup(key_of(g[i]), hit, idx[i], had_error);
+      check(hit && !had_error, "clean fill hits");
+    end
+    check(idx[0] != idx[1], "two fills take two entries");
+    low  = idx[0] < idx[1] ? idx[0] : idx[1];
+    high = idx[0] < idx[1] ? idx[1] : idx[0];
+    dropped = idx[0] < idx[1] ? 1 : 0;
+
+    // A PPN bit flipped in both words
+    @(negedge clk);
+    u_dut.data_r[low][flip]  = !u_dut.data_r[low][flip];
+    u_dut.data_r[high][flip] = !u_dut.data_r[high][flip];
+    reports.delete();
+
+    // Both slices ask for a scrub in one cycle, then slice 0 drops the higher entry
+    @(negedge clk);
+    for (int s = 0; s < NS; s++) begin
+      fix_valid[s] = 1'b1;
+      fix[s].drop = 1'b0;
+      fix[s].idx = GIANT_W'(s == 0 ? low : high);
+      fix[s].syndrome = '1;
+    end
+    @(negedge clk);
+    fix_valid[1] = 1'b0;
+    fix[0].drop = 1'b1;
+    fix[0].idx = GIANT_W'(high);
+    @(negedge clk);
+    fix_valid[0] = 1'b0;
+    step(6);
+
+    begin
+      int low_ce;
+      int high_ue;
+      low_ce  = 0;
+      high_ue = 0;
+      foreach (reports[i]) begin
+        if (int'(reports[i].index) == low && reports[i].corrected) low_ce++;
+        if (int'(reports[i].index) == high && !reports[i].corrected) high_ue++;
+      end
+      check(low_ce == 1, $sformatf("lower entry: %0d corrected reports, expected 1", low_ce));
+      check(high_ue == 1, $sformatf("dropped entry: %0d uncorrected reports, expected 1", high_ue));
+    end
+    do_lookup(key_of(g[dropped]), hit, idx[dropped], had_error);
+    check(!hit, "dropped entry no longer hits");
+  endtask
+
   // Every entry retired: a fill is taken and not written, and an armed injection waits
   task automatic test_all_retired();
     ist_entry_t g;
@@ -350,6 +412,7 @@ module tb_router_giant
     step(2);
     case (test)
       "stuck": test_stuck();
+      "report_merge": test_report_merge();
       "all_retired": begin
         if (NG <= RETIRE_ENTRIES) test_all_retired();
         else check(0, "all_retired needs at most four entries");
