@@ -208,6 +208,9 @@ def run(args):
     if enabled.exists():
         units = {u.strip() for u in enabled.read_text().split() if u.strip()}
     selected = [r for r in rows if r["unit"] in units and r["test"]]
+    if args.rows:
+        wanted = {ident.strip() for ident in args.rows.split(",") if ident.strip()}
+        selected = [r for r in selected if r["id"] in wanted]
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     if not selected:
@@ -262,6 +265,7 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--build", default="build/mutants")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("--rows", default="", help="comma-separated row ids to run (default: every row)")
     sub.add_parser("relocate")
     args = parser.parse_args()
     if args.command == "relocate":
