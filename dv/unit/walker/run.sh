@@ -6,18 +6,26 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build/walker}
 mkdir -p "$build"
 
-native_tests="random_sv39 random_sv48 nocache global merge errors fence fence_bcast fence_mix fence_storm watchdog full"
+native_tests="random_sv39 random_sv48 nocache global merge errors fence fence_bcast fence_mix fence_storm answer_race watchdog full"
 full_tests="nested nested_nocache nested_global nested_errors nested_fence random_sv48 fence_mix"
+# Six ports give 96 requester slots, so the table's pointers wrap at a count that is not a power of two
+ports6_tests="random_sv39 merge fence_bcast full"
 
 passed=0
 failed=0
-for cfg in native full; do
-  rtl="$rtl_dir/ist_cfg_${cfg}_pkg.sv $rtl_dir/ist_pkg.sv $rtl_dir/ist_walker_pkg.sv \
+for cfg in native full ports6; do
+  pkg=$cfg
+  params=""
+  if [ $cfg = ports6 ]; then
+    pkg=native
+    params="-GNP=6"
+  fi
+  rtl="$rtl_dir/ist_cfg_${pkg}_pkg.sv $rtl_dir/ist_pkg.sv $rtl_dir/ist_walker_pkg.sv \
     $rtl_dir/ist_fifo.sv $rtl_dir/ist_rr_arb.sv $rtl_dir/ist_walker_pte.sv $rtl_dir/ist_walker_next.sv \
     $rtl_dir/ist_walker_req.sv $rtl_dir/ist_walker_step.sv $rtl_dir/ist_walker.sv"
   obj=$build/obj_$cfg
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs 2 -CFLAGS -O1 \
-    --top-module tb_walker -Mdir "$obj" -o tb_walker \
+    --top-module tb_walker $params -Mdir "$obj" -o tb_walker \
     $rtl "$root/dv/unit/walker/tb_walker.sv" >"$build/build_$cfg.log" 2>&1; then
     tail -20 "$build/build_$cfg.log"
     echo "BUILD FAILED ($cfg)"
@@ -25,10 +33,15 @@ for cfg in native full; do
     continue
   fi
 
-  if [ $cfg = native ]; then tests=$native_tests; else tests=$full_tests; fi
+  case $cfg in
+    native) tests=$native_tests ;;
+    full) tests=$full_tests ;;
+    *) tests=$ports6_tests ;;
+  esac
   for t in $tests; do
     seeds="1 2"
-    case $t in fence* | nested | nested_fence) seeds="1 2 3 4" ;; esac
+    case $t in fence* | nested | nested_fence | answer_race) seeds="1 2 3 4" ;; esac
+    if [ $cfg = ports6 ]; then seeds="1"; fi
     for s in $seeds; do
       log=$build/${cfg}_${t}_${s}.log
       timeout 600 "$obj/tb_walker" +test=$t +seed=$s >"$log" 2>&1

@@ -1,8 +1,9 @@
 // Walker pool unit testbench
-module tb_walker;
+module tb_walker #(
+    parameter int NP = 8
+);
   import ist_pkg::*;
 
-  localparam int NP = 8;
   localparam int NS = 8;
   localparam int MQ = 16;
   localparam int NW = 16;
@@ -144,6 +145,7 @@ module tb_walker;
   bit    full_check;
   int    wd_limit;
   bit    debug;
+  int    stale_picks = 0;
 
   // Failure accounting
   int    errors = 0;
@@ -1096,7 +1098,7 @@ module tb_walker;
   int broadcasts = 0;
   int stale_answers[int];
   int stale_total = 0;
-  localparam int ANSWER_LIMIT = 5;  // answer FIFO and the selected answer
+  int answers_chosen[int];  // answers already chosen when each broadcast started
   int drops = 0;
   int drv_slot[NS];
   bit miss_taken[NS];
@@ -1218,6 +1220,8 @@ module tb_walker;
   int fence_pending_change = -1;
   longint fill_written[$];  // cycle at which each transferred fill is written
   ist_entry_t fill_written_entry[$];
+  longint fill_landed[$];  // the same since the last fence start, kept until the next
+  ist_entry_t fill_landed_entry[$];
 
   function automatic bit fence_covers(input fence_rec_t f, input longint unsigned va, input int c);
     model_t m;
@@ -1272,6 +1276,11 @@ module tb_walker;
     return 1;
   endfunction
 
+  function automatic bit fits_slot(input ist_entry_t e, input int s, input int port);
+    return ctx_fits_entry(slot[s].ctx_id, e) && (global_mode || (int'(e.core) == port)) &&
+        (((e.vpn ^ slot[s].va[49:12]) & ist_size_mask(e.size)) == '0);
+  endfunction
+
   // Checks of one answer
   function automatic void check_answer(input ist_result_t r);
     int s;
@@ -1291,13 +1300,17 @@ module tb_walker;
       // A replay ahead of the fill for its page would miss in the slice and walk again. A
       // watchdog expiry or a fence since the acceptance may replay at once, because the walk
       // then fills nothing or another walk of the page fills, so we leave those cases out.
+      // This testbench sends every miss on, so later walks of a hot page keep filling it.
+      // A fill of the page that has already landed since the last fence serves the replay,
+      // and only then may another fill of the page still be on its way.
       if (!stall_on && (fences == 0 || fence_t_start < slot[s].t_accept)) begin
+        bit landed;
+        landed = 0;
+        foreach (fill_landed[i]) begin
+          if (fill_landed[i] <= cycle && fits_slot(fill_landed_entry[i], s, int'(r.port))) landed = 1;
+        end
         foreach (fill_written[i]) begin
-          ist_entry_t e;
-          e = fill_written_entry[i];
-          if (fill_written[i] > cycle && ctx_fits_entry(slot[s].ctx_id, e) &&
-              (global_mode || (int'(e.core) == int'(r.port))) &&
-              (((e.vpn ^ slot[s].va[49:12]) & ist_size_mask(e.size)) == '0))
+          if (fill_written[i] > cycle && !landed && fits_slot(fill_written_entry[i], s, int'(r.port)))
             fail($sformatf("slot %0d replayed before the fill of its page was written", s));
         end
       end
@@ -1310,8 +1323,8 @@ module tb_walker;
       return;
     end
     // Like the port, drop the answer of a miss that a broadcast covered and send it again.
-    // Only the answers already chosen when the broadcast started may still show the old
-    // memory, and the walker holds at most ANSWER_LIMIT of them.
+    // Only the answers already chosen when the broadcast started (in the answer FIFO or
+    // the selected-answer stage) may still show the old memory.
     if (slot[s].dropped) begin
       bit fresh;
       // A later local fence may still let the restarted walk answer from memory as it
@@ -1330,7 +1343,7 @@ module tb_walker;
       if (!fresh) begin
         stale_answers[slot[s].drop_fence]++;
         stale_total++;
-        if (stale_answers[slot[s].drop_fence] > ANSWER_LIMIT)
+        if (stale_answers[slot[s].drop_fence] > answers_chosen[slot[s].drop_fence])
           fail($sformatf("slot %0d answered from a walk that a broadcast marked", s));
       end
       slot[s].dropped = 0;
@@ -1612,6 +1625,8 @@ module tb_walker;
         fence_op <= f.op;
         fence_active = 1;
         fence_t_start = cycle;
+        fill_landed.delete();
+        fill_landed_entry.delete();
         fence_pending_change = -1;
         fence_t_next = cycle + fence_gap + $urandom % (5 * fence_gap);
         fences++;
@@ -1673,9 +1688,15 @@ module tb_walker;
       end
     end
 
-    // Answers and fills
+    // Answers and fills. A held answer pick whose walk stopped answering in between
+    // must be dropped rather than taken, and we count how often that happens.
+    if (dut.u_req.pick_valid_r && !dut.u_req.pick_ok &&
+        (dut.u_req.slot_state_r[dut.u_req.pick_slot_r] == ist_walker_pkg::SLOT_MERGED))
+      stale_picks++;
     if (res_valid && res_ready) check_answer(res);
     if (fence_start && fence_op.broadcast) begin
+      answers_chosen[fence_log.size()-1] = int'(dut.u_req.out_count) + int'(dut.u_req.sel_valid_r) -
+          int'(res_valid && res_ready);
       for (int s = 0; s < SLOTS; s++) begin
         if (slot[s].busy && slot[s].in_walker && fence_covers(fence_log[$], slot[s].va, slot[s].ctx_id))
         begin
@@ -1690,6 +1711,8 @@ module tb_walker;
       fill_shown_t = -1;
       fill_written.push_back(cycle + 1 + $urandom % 6);
       fill_written_entry.push_back(fill);
+      fill_landed.push_back(fill_written[$]);
+      fill_landed_entry.push_back(fill);
     end
     while (fill_written.size() > 0 && fill_written[0] < cycle - 10) begin
       void'(fill_written.pop_front());
@@ -1847,6 +1870,16 @@ module tb_walker;
         fence_gap = 100;
         p_broadcast = test_name == "fence_bcast" ? 100 : 50;
       end
+      "answer_race": begin
+        fences_on = 1;
+        global_mode = 1'b1;
+        p_hot = 60;
+        p_fill_ready = 25;
+        p_res_ready = 50;
+        n_requests = 3000;
+        fence_gap = 50;
+        p_broadcast = 100;
+      end
       "fence_storm": begin
         fences_on = 1;
         global_mode = 1'b1;
@@ -1997,6 +2030,7 @@ module tb_walker;
     if (walk_active != '0) fail("walks still active at the end");
     if (full_check && max_outstanding != SLOTS) fail($sformatf("only %0d misses outstanding at most", max_outstanding));
     if (test_name == "merge" && (retries == 0 || 2 * starts >= issued)) fail("no merge or park seen");
+    if (test_name == "answer_race" && stale_picks == 0) fail("no held answer pick lost its walk");
     if (test_name == "errors" && access_faults == 0) fail("no access fault seen");
     if (test_name == "watchdog" && (expiries == 0 || access_faults == 0)) fail("no watchdog expiry seen");
     if (fences_on && fences == 0) fail("no fence ran");
@@ -2005,9 +2039,9 @@ module tb_walker;
     if (nested && (guest_faults == 0 || implicit_faults == 0)) fail("no guest-page fault or none from an implicit access");
     if (nested && wc_on && (gpa_hits == 0 || wcg_hits == 0)) fail("no G-stage cache hit");
     $display(
-        "requests %0d answers %0d entries %0d page faults %0d access faults %0d retries %0d fills %0d walks %0d expiries %0d guest faults %0d implicit %0d G hits %0d %0d fences %0d broadcasts %0d drops %0d stale %0d max outstanding %0d checks %0d",
+        "requests %0d answers %0d entries %0d page faults %0d access faults %0d retries %0d fills %0d walks %0d expiries %0d guest faults %0d implicit %0d G hits %0d %0d fences %0d broadcasts %0d drops %0d stale %0d stale picks %0d max outstanding %0d checks %0d",
         issued, answered, entries, page_faults, access_faults, retries, fills, starts, expiries, guest_faults, implicit_faults, gpa_hits, wcg_hits, fences,
-        broadcasts, drops, stale_total, max_outstanding, checks);
+        broadcasts, drops, stale_total, stale_picks, max_outstanding, checks);
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
     $finish;
