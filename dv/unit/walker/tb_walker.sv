@@ -1220,8 +1220,8 @@ module tb_walker #(
   int fence_pending_change = -1;
   longint fill_written[$];  // cycle at which each transferred fill is written
   ist_entry_t fill_written_entry[$];
-  longint fill_landed[$];  // the same since the last fence start, kept until the next
-  ist_entry_t fill_landed_entry[$];
+  longint walk_fill_due[NW];  // cycle at which each walk's last fill is written
+  longint retry_fill_due[SLOTS];  // the same for the walk a replayed slot waited for
 
   function automatic bit fence_covers(input fence_rec_t f, input longint unsigned va, input int c);
     model_t m;
@@ -1276,11 +1276,6 @@ module tb_walker #(
     return 1;
   endfunction
 
-  function automatic bit fits_slot(input ist_entry_t e, input int s, input int port);
-    return ctx_fits_entry(slot[s].ctx_id, e) && (global_mode || (int'(e.core) == port)) &&
-        (((e.vpn ^ slot[s].va[49:12]) & ist_size_mask(e.size)) == '0);
-  endfunction
-
   // Checks of one answer
   function automatic void check_answer(input ist_result_t r);
     int s;
@@ -1297,23 +1292,13 @@ module tb_walker #(
       retries++;
       slot[s].retries++;
       if (slot[s].retries > 16) fail($sformatf("slot %0d retried %0d times", s, slot[s].retries));
-      // A replay ahead of the fill for its page would miss in the slice and walk again. A
-      // watchdog expiry or a fence since the acceptance may replay at once, because the walk
-      // then fills nothing or another walk of the page fills, so we leave those cases out.
-      // This testbench sends every miss on, so later walks of a hot page keep filling it.
-      // A fill of the page that has already landed since the last fence serves the replay,
-      // and only then may another fill of the page still be on its way.
-      if (!stall_on && (fences == 0 || fence_t_start < slot[s].t_accept)) begin
-        bit landed;
-        landed = 0;
-        foreach (fill_landed[i]) begin
-          if (fill_landed[i] <= cycle && fits_slot(fill_landed_entry[i], s, int'(r.port))) landed = 1;
-        end
-        foreach (fill_written[i]) begin
-          if (fill_written[i] > cycle && !landed && fits_slot(fill_written_entry[i], s, int'(r.port)))
-            fail($sformatf("slot %0d replayed before the fill of its page was written", s));
-        end
-      end
+      // A replay ahead of the fill of the walk it waited for would miss in the slice and
+      // walk again. A watchdog expiry or a fence since the acceptance may replay at once,
+      // because the walk then fills nothing or another walk of the page fills, so we leave
+      // those cases out. This testbench sends every miss on, so a later walk of a hot page
+      // may be filling it too, and we follow the walk that the slot was parked on.
+      if (!stall_on && (fences == 0 || fence_t_start < slot[s].t_accept) && retry_fill_due[s] > cycle)
+        fail($sformatf("slot %0d replayed before the fill of its page was written", s));
       slot[s].reissue = 1;
       slot[s].t_ready = cycle + 1 + $urandom % 8;
       if (slot[s].dropped) begin
@@ -1625,8 +1610,6 @@ module tb_walker #(
         fence_op <= f.op;
         fence_active = 1;
         fence_t_start = cycle;
-        fill_landed.delete();
-        fill_landed_entry.delete();
         fence_pending_change = -1;
         fence_t_next = cycle + fence_gap + $urandom % (5 * fence_gap);
         fences++;
@@ -1711,12 +1694,19 @@ module tb_walker #(
       fill_shown_t = -1;
       fill_written.push_back(cycle + 1 + $urandom % 6);
       fill_written_entry.push_back(fill);
-      fill_landed.push_back(fill_written[$]);
-      fill_landed_entry.push_back(fill);
+      walk_fill_due[dut.u_step.fill_walk_r] = fill_written[$];
     end
     while (fill_written.size() > 0 && fill_written[0] < cycle - 10) begin
       void'(fill_written.pop_front());
       void'(fill_written_entry.pop_front());
+    end
+
+    // Walks that parked slots wait for, followed inside the requester table
+    if (dut.u_req.o_start_valid) walk_fill_due[dut.u_req.o_start_walk] = 0;
+    for (int q = 0; q < SLOTS; q++) begin
+      if ((dut.u_req.slot_state_r[q] != ist_walker_pkg::SLOT_RETRY) &&
+          (dut.u_req.slot_state_nxt[q] == ist_walker_pkg::SLOT_RETRY))
+        retry_fill_due[q] = walk_fill_due[dut.u_req.slot_walk_nxt[q]];
     end
 
     // Walk cache
@@ -1932,7 +1922,11 @@ module tb_walker #(
       drv_slot[k] = 0;
       miss_taken[k] = 0;
     end
-    for (int w = 0; w < NW; w++) wd_count[w] = 0;
+    for (int w = 0; w < NW; w++) begin
+      wd_count[w] = 0;
+      walk_fill_due[w] = 0;
+    end
+    for (int q = 0; q < SLOTS; q++) retry_fill_due[q] = 0;
     for (int i = 0; i < 3; i++) begin
       wc_pipe_valid[i] = 0;
       wcg_pipe_valid[i] = 0;
