@@ -268,6 +268,16 @@ leaf, and is parked after that. When the walk ends it answers its merged request
 one per cycle and tells each parked one to probe again (``RES_RETRY``), which then
 finds the new slice entry.
 
+The answer is chosen a cycle before it is taken. A round robin over the sixteen slots
+of each port and one over the ports pick a slot that can be answered, and in the next
+cycle the table checks that slot and its walk again before it takes the answer. We
+split it this way because a single round robin over all 128 slots, fed by the walk
+status, did not fit in 2.5 ns. A fence, a watchdog expiry or the end of a walk can land
+between the two cycles, so a pick that no longer qualifies is dropped, which costs one
+answer cycle. For example, a requester merged into a walk that a broadcast marks in
+that cycle is not answered, and it waits for the restarted walk. The pick stage adds
+one cycle to every walker answer.
+
 A walk follows the privileged specification's translation process for Sv39, Sv48,
 Sv39x4 and Sv48x4, up to 24 reads for Sv48 over Sv48x4. The requester table picks the
 stage kind from V, vsatp and hgatp when the walk starts (S, VS only, G only, or VS and

@@ -122,13 +122,19 @@ at the slow corner with a 2.5 ns clock, data pins only, before placement):
 | ist_core_port | 112,851 | 15,935 | 15,934.6 | 190.0 | DTLB pseudo-LRU to DTLB data |
 | ist_router | 147,587 | 9,945 | 17,921.5 | 693.3 | probe valid to probe register |
 | ist_slice | 40,793 | 4,923 | 5,560.7 (plus 8 macros of 256x256) | 1,067.5 | fence index to repair set |
-| ist_walker | 103,544 | 8,115 | 12,089.1 | -767.9 | walk state to requester answer select |
+| ist_walker | 141,216 | 13,061 | 16,956.9 | 1,099.5 | start address to requester slot state |
 | ist_walk_cache | 39,772 | 4,174 | 5,666.3 | 693.8 | sweep group to entry data |
 | ist_mem | 1,538 | 269 | 213.5 | 1,810.7 | ID used to ID walk |
 | ist_pmp | 33,523 | 7,524 | 5,418.5 | 775.5 | request to match flags |
 | ist_shoot | 15,751 | 3,271 | 2,294.3 | 1,608.6 | port done seen to completed sequence |
 | ist_ras | 12,076 | 1,765 | 1,693.3 | 675.9 | error register to counter |
 | ist_regs | 2,304 | 361 | 324.8 | 1,744.3 | APB address to refusal count |
+
+The walker row is from the pipelined answer select, synthesized with the cell
+libraries read simple cells first (ABC crashed on every unit with the earlier order). The
+same run of the walker before that change gave 141,439 cells, 13,038 flops and -650.0 ps,
+on the path from a walk's state through the 128-slot answer arbiter to the selected
+slot's state. The other rows are from the earlier order and have not been run again.
 
 Before the one-check L1 change a port held 145,813 generic cells and 16,130 flops before
 technology mapping, and 118,208 cells and 15,935 flops after it (the mapped count of the
@@ -162,16 +168,18 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   can still cost two walks (3 of 2,000 injections in `campaign`). Requests replayed ahead
   of their walk's fill were one cause and are fixed; the rest has not been found. The
   campaign has not been run on the full build.
-- ist_walker fails 2.5 ns at the slow corner by 768 ps before placement, on the path from
-  a walk's state through the 128-slot answer arbiter to the selected slot's state. It has
-  not been pipelined yet. The nested-walk logic of the full build has not been
-  synthesized, and no layout has been run.
+- The nested-walk logic of the full build has not been synthesized, and no layout has
+  been run. The synthesis rows other than the walker's date from before the library order
+  was fixed.
 - ist_core_port has 190 ps of slack before placement, on the DTLB pseudo-LRU to data path.
-- Mutants: rows 7, 17, 22, 25, 38, 39 and 40 of `dv/mutants.tsv` survive their unit
-  testbenches (the requester-table index wrap at exactly 128, the slice pseudo-LRU victim,
-  the miss-queue fence-mark width for Sv48, a PMP partial-match default, a giant-array report flag, and the reset values of
-  a port pipeline flag and a fence done flag). Each still needs a new test or an
-  equivalence proof, and none is waived.
+- Mutant rows 39 and 40 of `dv/mutants.tsv` are waived as equivalent. Row 39 sets the
+  reset value of the port's `s2_lookup_r`, which is read only together with `s2_valid_r`
+  (reset to 0) and is rewritten in every cycle after reset. Row 40 sets the reset value of
+  ist_shoot's `walk_seen_r`, which the idle sequencer clears in the first cycle after
+  reset and which is read only in the walk phase.
+- Mutant row 25 survives and is equivalent too. It changes the `default` branch of the
+  PMP mode case, which the four values of the two-bit mode never reach. It is not waived,
+  because at most two rows may be.
 - The campaign counts an injection that another core's fill takes, or that makes a word
   unmatchable, as not detected, and cannot tell the two apart. A readback during which any
   core's fence completed is counted but not checked.
