@@ -320,18 +320,25 @@ reports a GPA of zero, which the privileged specification allows. The walker use
 mstatus.MXR of the requester that started the walk for the implicit loads of that
 walk.
 
-Hardware A/D updating is not built yet. The walker behaves as if menvcfg.ADUE and
-henvcfg.ADUE were clear in both builds. A leaf with A clear, in either stage, faults,
-and a store to a leaf with D clear takes a page fault or a store guest-page fault, and
-nothing is written.
+In the full build the walker updates A and D in memory wherever menvcfg.ADUE (S and G
+stages) or henvcfg.ADUE (VS stage) of the request that started the walk is set, and
+otherwise behaves as Svade: a clear A, or a clear D under a store, faults and nothing
+is written. Each PTE that needs A or D gets its own AtomicCompare at the point where
+the need is known, in walk order, and a walk has one outstanding at a time. In a
+nested walk the G-stage leaf of each VS table page gets A when it is first read. When
+the VS leaf needs an update, we translate the GPA of the VS leaf PTE again as an
+implicit store, so the G-stage leaf of that table page is checked for W and gets D,
+and then read the VS leaf again. Then the VS leaf gets A and, for a store, D, and last
+the G-stage leaf of the final GPA gets A and D. A nested Sv39 walk can issue six of
+them and an Sv48 walk seven. Before each one ist_pmp checks the PTE address as a
+write, which also refuses a PMA region without atomics. A compare that fails restarts
+the walk from the root.
 
-When hardware A/D updating is built, every PTE that needs A or D will get its own
-AtomicCompare at the point where the need is known, in walk order. In a nested walk
-the G-stage leaf of each VS table page gets A when it is first used, the G-stage leaf
-of the VS leaf's table page is checked for W and gets D before the VS leaf is written
-(that write is an implicit store), then the VS leaf gets A and, for a store, D, and
-last the G-stage leaf of the final GPA. A nested walk can need six of them, and a
-compare that fails restarts the walk.
+A walk sets A speculatively on any leaf it reaches, but D only for its own access,
+which is that of the request that started it. A merged store that needs D the walk did
+not set is walked again on its own, so D is never set for a store that did not pass
+its checks. A store that finds D clear in a cached entry is treated as a miss and
+walks. The interface specification gives the exact rules.
 
 Memory and PMP
 --------------
@@ -493,7 +500,7 @@ Budgets
      - 256-cycle blind write of every slice word, or a slot retirement for one VMID
    * - Walk, Sv48 over Sv48x4, 40-cycle memory
      - about 1,400 cycles
-     - 24 reads and up to 6 AtomicCompares with no walk-cache hits
+     - 24 reads and up to 7 AtomicCompares with no walk-cache hits, plus 5 reads when the VS leaf is updated
    * - Answer bound without memory stalls
      - two walks plus the wait for a walker, plus one walk per covering broadcast
      - local fences never restart a walk or reissue a miss, and a broadcast restarts

@@ -13,7 +13,7 @@ Builds
 
 Two builds share the RTL and the ports. The native build (``rtl/ist_native.f``) has one
 stage of translation, Sv39 and Sv48, Svade, and issues no AXI writes. The full build
-adds two-stage translation, VMIDs and Svadu, and is not built yet. Everything below
+adds two-stage translation, VMIDs and hardware A/D updating (Svadu). Everything below
 describes the native build unless it says otherwise.
 
 Clock and reset
@@ -109,8 +109,9 @@ the ASID is ``satp.ASID`` (16 bits).
   any of bits 60:54 set; PBMT = 3; PBMT not zero while menvcfg.PBMTE is clear; N set
   on a non-leaf PTE, or on a leaf that is not at level 0, or with PPN[3:0] other than
   ``1000``; a non-leaf PTE with D, A or U set; a non-leaf PTE at level 0; a misaligned
-  superpage; A clear (Svade); a store or AMO with D clear (Svade); and a permission
-  failure of the leaf.
+  superpage; A clear; a store or AMO with D clear; and a permission failure of the
+  leaf. The native build always follows Svade for A and D. The full build does too
+  where ADUE is clear, and updates A and D in memory where it is set (below).
 * Leaf permissions: a fetch needs X, a load needs R (or X with sstatus.MXR), an HLVX
   read needs X, and a store or AMO needs W. A U-mode access needs U = 1. An S-mode
   fetch needs U = 0. An S-mode load or store to a page with U = 1 needs sstatus.SUM.
@@ -137,13 +138,10 @@ stage (Bare, Sv39x4 or Sv48x4, VMID ``hgatp.VMID``). The root of the G stage is
   response's ``gpa`` is the faulting guest physical address: the PTE address for an
   implicit VS table access (``implicit_access`` = 1), or the final GPA, whose low 12
   bits are those of the VA. A G-only request (vsatp Bare) whose VA does not fit the G
-  stage answers ``gpa`` = 0. ``implicit_write`` is zero, because the block does not
-  update A or D yet.
+  stage answers ``gpa`` = 0. ``implicit_write`` is set only for the implicit store
+  of a VS-stage A/D update (below).
 * The response's ``size`` is the smaller of the two leaves, and ``pbmt`` is the VS-stage
   PBMT when it is not zero, or the G-stage PBMT otherwise.
-* Hardware A/D updating is not built yet, so the full build also faults on a clear A
-  and on a store to a clear D, in either stage, whatever menvcfg.ADUE and henvcfg.ADUE
-  hold.
 
 The exception codes are those of the privileged specification:
 
@@ -175,6 +173,131 @@ The PMA table of the native configuration (``ist_cfg_pkg``) has two memory regio
 Addresses from 0 to ``0x7F_FFFF_FFFF`` are memory with atomics, addresses from
 ``0x80_0000_0000`` to ``0xBF_FFFF_FFFF`` are memory without atomics, and every other
 address is I/O, where a page-table read takes an access fault.
+
+Hardware A/D updating
+~~~~~~~~~~~~~~~~~~~~~
+
+The full build sets A and D bits in memory with AXI AtomicCompare transactions
+instead of faulting, in each stage whose enable is set. The enables arrive with every
+request in ``ist_status_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - CSR bit
+     - Stages it enables
+   * - ``status.m_adue``
+     - menvcfg.ADUE
+     - the first stage of V = 0 requests, and the G stage
+   * - ``status.h_adue``
+     - henvcfg.ADUE
+     - the VS stage
+
+The core presents the bits as its CSRs hold them, so ``h_adue`` is already zero when
+``m_adue`` is zero. The native build ignores both. A stage whose enable is clear
+follows Svade: a leaf with A clear, or a store or AMO to a leaf with D clear, takes a
+page fault (a guest-page fault in the G stage) and nothing is written.
+
+A walk makes the updates that one access needs, its own access, which is the access
+type, privilege and status bits of the request that started the walk. The walk also
+takes its ADUE bits from that request, as it does PBMTE and MXR, so a core that
+changes ADUE must fence as the privileged specification requires before every request
+sees the new value. The updates follow the privileged specification's translation
+process for the own access:
+
+* A is set on every leaf that the walk reaches and that passes the PTE checks (V, W
+  without R, reserved bits, PBMT, NAPOT encoding, superpage alignment, and U = 1 in the
+  G stage). The R, W, X, U and SUM permissions of the own access do not matter for A,
+  because the specification allows A to be set speculatively. A G-stage leaf of a VS
+  table page must also allow the implicit load (R, or X with mstatus.MXR). Otherwise
+  the walk takes its guest-page fault and writes nothing.
+* D is set exactly. The S or VS leaf gets D when the own access is a store or AMO that
+  the leaf permits (W, and the U and SUM rules of its privilege). The G-stage leaf of
+  the final GPA gets D when the own access is a store or AMO that the VS leaf permits
+  (always so in a G-only walk) and the G-stage leaf has W.
+* In a nested walk the write of the VS leaf is itself an implicit store to the page
+  that holds the VS leaf, so the G-stage leaf of that table page must have W and gets
+  D before the VS leaf is written.
+
+Each PTE update is one AtomicCompare, and a walk has at most one outstanding. A and D
+of one PTE are set in the same AtomicCompare when both are due at the same point. The
+updates come in walk order:
+
+1. Each VS table address of a nested walk, root first, is translated by the G stage.
+   When its G-stage leaf is read from memory with A clear, A is set before the VS PTE
+   is read.
+2. When the VS leaf of a nested walk needs A or D, the walk translates the GPA of that
+   VS PTE again, now as an implicit store. A GPA-to-HPA cache hit is used only if it
+   shows W and D. Otherwise the G-stage leaf is read again from memory. A leaf without
+   W, or with D clear while ``m_adue`` is clear, ends the walk with a guest-page fault
+   (below). A leaf with D clear gets D (and A, if another agent cleared it). The walk
+   then reads the VS leaf PTE again at its host address and checks it afresh, without
+   repeating this step.
+3. The S or VS leaf gets A, and D when the own access needs it.
+4. The G-stage leaf of the final GPA (in a nested or a G-only walk) gets A, and D when
+   the own access needs it. A GPA-to-HPA cache hit lacks D only when its PTE had D
+   clear when it was read, so a hit that lacks a needed D is ignored and the leaf is
+   read from memory.
+
+A leaf from the GPA-to-HPA cache always has A set, so step 1 and the A of step 4 only
+happen for leaves read from memory. A nested walk therefore issues at most one
+AtomicCompare per VS level in step 1 and one each in steps 2, 3 and 4, which is six
+for Sv39 and seven for Sv48 over the G stage. A G-only walk issues at most one, and a
+first-stage walk of V = 0 at most one.
+
+For example, a V = 1 store (VS Sv39, G Sv39x4, both ADUE bits set, empty walk caches)
+to a page whose VS leaf and every G-stage leaf have A and D clear issues these
+AtomicCompares: A on the G leaf of the VS root table page, A on the G leaf of the
+level-1 table page, A on the G leaf of the level-0 table page, D on that same G leaf,
+A and D on the VS leaf, and A and D on the G leaf of the final GPA. Between the fourth
+and the fifth, the walk reads the VS leaf PTE a second time.
+
+The compare value of each AtomicCompare is the 64-bit PTE exactly as the walk read it,
+and the swap value is that PTE with bit 6 (A), and bit 7 (D) where due, set. When the
+original value returned on R equals the compare value, the update is done and the walk
+goes on with the swap value. Otherwise another agent changed the PTE, and the walk
+restarts from the root (using the walk caches again, and keeping its merged
+requesters). A restart for a failed compare does not restart the watchdog count, so a
+PTE that keeps changing ends in the watchdog's access fault.
+
+Before each AtomicCompare the PTE address is checked as an 8-byte S-mode write: the
+walking core's PMP entry must grant W, and the address must lie in a PMA region with
+atomics. A denial is an access fault, and no AXI transaction is issued. In the PMA
+table of both configurations the region from ``0x80_0000_0000`` to
+``0xBF_FFFF_FFFF`` is memory without atomics, so page tables there can be read but
+not updated. SLVERR or DECERR on the R beat or the B response of an AtomicCompare is
+an access fault. After either, the walk fills nothing, and memory may or may not hold
+the update.
+
+A guest-page fault of step 2 reports ``gpa`` as the GPA of the VS leaf PTE, with
+``implicit_access`` and ``implicit_write`` set. A guest-page fault of an implicit VS
+table read (step 1, or a table read without the update) has ``implicit_write``
+clear. The cause is the guest-page fault of the request's own access type in both
+cases.
+
+Every cached leaf, in an L1, a slice or the giant array, has A set, because a leaf
+with A clear is never filled. A store or AMO that finds D clear in a cached entry,
+where the leaf permits it and the stage's enable of that request is set, is not
+answered from the entry. It is sent to the walker as a walk of its own, which sets D.
+With the enable clear it takes its page fault (or guest-page fault) as under Svade.
+
+Each requester merged into a walk is checked against the walk's result with its own
+access type, privilege and status bits, first against the S or VS leaf and then
+against the G-stage leaf. A requester that the leaf permits but that finds D clear,
+where its own enable of that stage is set, is walked again by a walk of its own, which
+sets D. This happens to a store merged into a walk started by a load. For example, a
+load and a store of one core miss on the same clean page and merge, with the load
+first. The walk sets A only, and the load is answered. The store finds D clear and is
+walked again, and that walk sets D with a second AtomicCompare. Had the store started
+the walk, one AtomicCompare would set A and D and both would be answered from it. A
+requester that the walk's updates do not cover is never answered with a fault that
+only those updates would have avoided.
+
+When the walk ends in an access fault after its S or VS leaf has been read (a PMP or
+PMA denial, an AXI error, or the watchdog), a requester that fails the check of that
+leaf takes its page fault, one that needs D there is walked again, and every other
+requester takes the access fault.
 
 Which answer is correct
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -683,6 +806,15 @@ Where requests meet
        response is answered within four cycles.
    * - A full miss queue
      - The request channel is not ready until an entry frees.
+   * - A load and a store of one core miss on one clean page (full build, ADUE set)
+     - They may share one walk. A walk started by the load sets A only, and the store
+       is walked again and sets D. A walk started by the store sets A and D in one
+       AtomicCompare and answers both.
+   * - Another agent writes a PTE between the walk's read and its AtomicCompare
+     - The compare fails, nothing is written, and the walk restarts from the root.
+   * - Two walks update the same PTE
+     - Each issues its own AtomicCompare with the value it read. The second one fails
+       its compare if the first changed the PTE, and its walk restarts.
    * - A PMP write against a walk in flight
      - The order is free: the read may be checked against the old or the new entry.
    * - Fences from two cores in the same cycle
@@ -705,7 +837,12 @@ Bounds
 
 Absent memory stalls, every accepted request is answered within the time of two walks
 plus the wait for a free walker, plus one walk for each covering broadcast that arrives
-while it is outstanding. Local fences never restart a walk or reissue a request. A walk makes at most 4 reads in Sv48. The testbench treats a
+while it is outstanding. A store that is walked again to set D (see hardware A/D
+updating) adds one walk. Local fences never restart a walk or reissue a request. A
+walk makes at most 4 reads in Sv48. In the full build a nested Sv48 walk over Sv48x4
+makes at most 24 reads, plus at most five for the second G-stage translation and
+read of the VS leaf when the VS leaf is updated, and at most seven AtomicCompares,
+and a failed compare starts it again. The testbench treats a
 request that is still unanswered 20,000 cycles after acceptance, with memory answering
 every read within 200 cycles, as a hang.
 
