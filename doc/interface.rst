@@ -290,14 +290,15 @@ sets D. This happens to a store merged into a walk started by a load. For exampl
 load and a store of one core miss on the same clean page and merge, with the load
 first. The walk sets A only, and the load is answered. The store finds D clear and is
 walked again, and that walk sets D with a second AtomicCompare. Had the store started
-the walk, one AtomicCompare would set A and D and both would be answered from it. A
-requester that the walk's updates do not cover is never answered with a fault that
-only those updates would have avoided.
+the walk, one AtomicCompare would set A and D and both would be answered from it.
 
-When the walk ends in an access fault after its S or VS leaf has been read (a PMP or
-PMA denial, an AXI error, or the watchdog), a requester that fails the check of that
-leaf takes its page fault, one that needs D there is walked again, and every other
-requester takes the access fault.
+When the walk ends in a guest-page fault or an access fault after its S or VS leaf has
+been read (in a later G-stage step, or through a PMP or PMA denial or an AXI error on
+an update), a requester that fails the check of that leaf takes its page fault, and
+every other requester takes the walk's fault, whether it needed D or not. The walk sets
+D only for its own access, so a merged store that faults this way leaves D as it was.
+A walk started by a store may already have set the VS leaf's D (step 3) when the final
+GPA faults, which is the order of the privileged specification.
 
 Which answer is correct
 ~~~~~~~~~~~~~~~~~~~~~~~

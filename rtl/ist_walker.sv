@@ -3,7 +3,8 @@
 // they merge into a walk for the same page or wait for one of the walk contexts. The
 // contexts share one step pipeline toward the walk caches, PMP and memory, fill the
 // slices with the normalised leaf, and answer every merged requester on its own terms.
-// In the full build a V=1 walk runs the VS stage, the G stage, or both nested.
+// In the full build a V=1 walk runs the VS stage, the G stage, or both nested, and a walk
+// sets A and D in memory with AtomicCompare where ADUE allows it.
 module ist_walker
   import ist_pkg::*;
   import ist_walker_pkg::*;
@@ -67,10 +68,7 @@ module ist_walker
     input  logic                           i_mem_rd_ready,
     output logic                           o_mem_amo_valid,
     output ist_mem_amo_t                   o_mem_amo,
-    // The native build issues no AtomicCompare, so the ready is never looked at
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                           i_mem_amo_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           i_mem_rsp_valid,
     input  ist_mem_rsp_t                   i_mem_rsp,
     input  logic         [NUM_WALKERS-1:0] i_mem_busy,
@@ -178,6 +176,9 @@ module ist_walker
       .o_mem_rd_valid(o_mem_rd_valid),
       .o_mem_rd(o_mem_rd),
       .i_mem_rd_ready(i_mem_rd_ready),
+      .o_mem_amo_valid(o_mem_amo_valid),
+      .o_mem_amo(o_mem_amo),
+      .i_mem_amo_ready(i_mem_amo_ready),
       .i_mem_rsp_valid(i_mem_rsp_valid),
       .i_mem_rsp(i_mem_rsp),
       .i_mem_busy(i_mem_busy),
@@ -189,13 +190,9 @@ module ist_walker
       .i_watchdog_expire(i_watchdog_expire)
   );
 
-  // The native build runs Svade, so it never updates A or D in memory
-  assign o_mem_amo_valid = 1'b0;
-  assign o_mem_amo = '0;
-
   // Assertions
   a_no_amo :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_mem_amo_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ist_cfg_pkg::FULL_BUILD || !o_mem_amo_valid);
   a_res_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_res_valid |-> (32'(o_res.port) < NUM_PORTS) && (32'(o_res.mq) < MISSQ_ENTRIES));

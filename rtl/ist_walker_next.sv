@@ -3,6 +3,8 @@
 // the final GPA are guest physical, so each goes through a G-stage step first: a lookup
 // of the GPA-to-HPA and G-stage non-leaf caches, then G-stage reads from the deepest
 // cached table. A G-only walk is that G-stage step alone, for the guest VA itself.
+// In the full build a leaf that needs A or D takes a write PMP check and an AtomicCompare
+// before the walk goes on, and a compare that finds the PTE changed restarts the walk.
 module ist_walker_next
   import ist_pkg::*;
   import ist_walker_pkg::*;
@@ -14,6 +16,7 @@ module ist_walker_next
     input logic i_gc_grant,
     input logic i_pmp_grant,
     input logic i_mem_grant,
+    input logic i_amo_grant,
     input logic i_fill_done,
     input logic i_fill_shown,
     input logic i_fill_held,
@@ -30,11 +33,14 @@ module ist_walker_next
     input logic            i_pmp_valid,
     input logic            i_pmp_ok,
     input logic            i_rsp_valid,
+    input logic            i_amo_valid,
     input logic            i_rsp_err,
+    input logic [63:0]     i_rsp_data,
 
     // Decoded PTE of the response
     input logic                  i_pte_fault,
     input logic                  i_pte_leaf,
+    input logic                  i_pte_accessed,
     input logic      [PPN_W-1:0] i_pte_next_ppn,
     input logic      [PPN_W-1:0] i_pte_leaf_ppn,
     input ist_size_e             i_pte_size,
@@ -75,6 +81,9 @@ module ist_walker_next
     n.table_ppn = w.root_ppn;
     n.gphase = 1'b0;
     n.g_hit = 1'b0;
+    n.amo = 1'b0;
+    n.tbl_write = 1'b0;
+    n.vs_seen = 1'b0;
     if (w.key.stage == STG_G) begin
       n.state  = WS_GPA_REQ;
       n.gfinal = 1'b1;
@@ -109,6 +118,46 @@ module ist_walker_next
     n.outcome = outcome;
     n.state = (outcome == OUT_LEAF) ? WS_FILL : WS_ANSWER;
     return n;
+  endfunction
+
+  // Send the PTE just read to an AtomicCompare, after a write check of its address
+  function automatic ist_walk_t update(input ist_walk_t w, input logic set_a, input logic set_d);
+    ist_walk_t n;
+    n = w;
+    n.amo = 1'b1;
+    n.amo_a = set_a;
+    n.amo_d = set_d;
+    n.state = WS_PMP_REQ;
+    return n;
+  endfunction
+
+  // A first-stage leaf is complete: a nested walk goes on to the final GPA
+  function automatic ist_walk_t first_leaf(input ist_walk_t w);
+    ist_walk_t n;
+    n = w;
+    n.tbl_write = 1'b0;
+    if (w.key.stage == STG_VSG) begin
+      n.state  = WS_GPA_REQ;
+      n.gfinal = 1'b1;
+      n.gpa    = {w.leaf_ppn | {{(PPN_W - VPN_W) {1'b0}}, w.key.vpn & ~ist_size_mask(w.leaf_size)}, 12'h000};
+    end else begin
+      n = decide(n, OUT_LEAF);
+    end
+    return n;
+  endfunction
+
+  // Does the walk's own store need D on the final G-stage leaf. It must have passed the VS
+  // leaf, whose D the walk has set by now if hardware updating applies there.
+  function automatic logic final_store(input ist_walk_t w);
+    if (w.key.stage == STG_G) return (w.own.access == ACC_STORE) || (w.own.access == ACC_AMO);
+    return ist_write_ok(w.perm, w.own) && w.perm.d;
+  endfunction
+
+  // Does a G-stage leaf need an update for this walk. Only a leaf read from memory may
+  // have A clear, because the GPA-to-HPA cache keeps leaves with A set.
+  function automatic logic g_need_d(input ist_walk_t w, input ist_gperm_t gperm);
+    if (w.tbl_write) return !gperm.d;
+    return w.gfinal && final_store(w) && gperm.w && !gperm.d && ist_adue_g(w.own);
   endfunction
 
   // A G-stage leaf was found for gpa, in the GPA-to-HPA cache or in memory. A table read
@@ -181,6 +230,10 @@ module ist_walker_next
       walk.state = WS_MEM_WAIT;
       walk.mem_pend = 1'b1;
     end
+    if (i_amo_grant) begin
+      walk.state = WS_AMO_WAIT;
+      walk.amo_pend = 1'b1;
+    end
     if (i_fill_done && (i_walk.state == WS_FILL)) walk.state = WS_ANSWER;
 
     // A no-fill walk skips its fill unless the router already shows it
@@ -228,8 +281,9 @@ module ist_walker_next
     end
     if ((i_walk.state == WS_GPA_WAIT) && !i_walk.gc_pend && !i_walk.gpa_pend) begin
       if (i_walk.marked) restart = 1'b1;
-      else if (i_walk.g_hit) walk = g_leaf(walk);
-      else begin
+      else if (i_walk.g_hit && !(i_walk.tbl_write && !i_walk.gperm.w) && !g_need_d(i_walk, i_walk.gperm)) begin
+        walk = g_leaf(walk);
+      end else begin
         walk.gphase = 1'b1;
         walk.read_addr = ist_g_pte_addr(i_walk.g_table_ppn, i_walk.gpa, i_walk.g_level,
                                         i_walk.g_level == root_level(i_walk.key.g_mode));
@@ -242,7 +296,7 @@ module ist_walker_next
       walk.pmp_pend = 1'b0;
       if (i_walk.state == WS_PMP_WAIT) begin
         if (i_walk.marked) restart = 1'b1;
-        else if (i_pmp_ok) walk.state = WS_MEM_REQ;
+        else if (i_pmp_ok) walk.state = i_walk.amo ? WS_AMO_REQ : WS_MEM_REQ;
         else walk = decide(walk, OUT_ACCESS);
       end
     end
@@ -259,12 +313,28 @@ module ist_walker_next
             walk.implicit = !i_walk.gfinal;
             walk = decide(walk, OUT_GUEST);
           end else if (i_pte_leaf) begin
+            ist_gperm_t gperm;
+            logic set_a;
+            logic set_d;
+            gperm = '{r: i_pte_perm.r, w: i_pte_perm.w, x: i_pte_perm.x, d: i_pte_perm.d};
+            set_a = !i_pte_accessed;
+            set_d = g_need_d(i_walk, gperm);
             walk.g_leaf_ppn = i_pte_leaf_ppn;
             walk.g_size = i_pte_size;
             walk.g_napot = i_pte_napot;
-            walk.gperm = '{r: i_pte_perm.r, w: i_pte_perm.w, x: i_pte_perm.x, d: i_pte_perm.d};
+            walk.gperm = gperm;
             walk.g_pbmt = i_pte_pbmt;
-            walk = g_leaf(walk);
+            walk.pte = i_rsp_data;
+            // The implicit read and write of a VS table page are checked before any update
+            if (!i_walk.gfinal && (!(gperm.r || (gperm.x && i_walk.mxr)) ||
+                                   (i_walk.tbl_write && (!gperm.w || (!gperm.d && !ist_adue_g(i_walk.own)))))) begin
+              walk.implicit = 1'b1;
+              walk = decide(walk, OUT_GUEST);
+            end else if (set_a || set_d) begin
+              walk = update(walk, set_a, set_d);
+            end else begin
+              walk = g_leaf(walk);
+            end
           end else begin
             walk.g_level = i_walk.g_level - 1'b1;
             walk.g_table_ppn = i_pte_next_ppn;
@@ -274,6 +344,10 @@ module ist_walker_next
         end else if (i_pte_fault) begin
           walk = decide(walk, OUT_PAGE);
         end else if (i_pte_leaf) begin
+          logic set_a;
+          logic set_d;
+          set_a = !i_pte_accessed;
+          set_d = ist_adue_first(i_walk.own) && ist_write_ok(i_pte_perm, i_walk.own) && !i_pte_perm.d;
           walk.leaf_ppn = i_pte_leaf_ppn;
           walk.leaf_size = i_pte_size;
           walk.size = i_pte_size;
@@ -281,15 +355,21 @@ module ist_walker_next
           walk.perm = i_pte_perm;
           walk.pbmt = i_pte_pbmt;
           walk.glob = i_walk.glob || i_pte_glob;
-          if (i_walk.key.stage == STG_VSG) begin
-            walk.state = WS_GPA_REQ;
-            walk.gfinal = 1'b1;
-            walk.gpa = {i_pte_leaf_ppn | {{(PPN_W - VPN_W) {1'b0}}, i_walk.key.vpn & ~ist_size_mask(i_pte_size)},
-                        12'h000};
+          walk.vs_seen = 1'b1;
+          walk.pte = i_rsp_data;
+          // A nested walk first makes the VS table page writable and dirty in the G stage,
+          // then reads the leaf again and updates it
+          if ((set_a || set_d) && (i_walk.key.stage == STG_VSG) && !i_walk.tbl_write) begin
+            walk.tbl_write = 1'b1;
+            walk = table_step(walk);
+          end else if (set_a || set_d) begin
+            walk = update(walk, set_a, set_d);
           end else begin
-            walk = decide(walk, OUT_LEAF);
+            walk = first_leaf(walk);
           end
         end else begin
+          walk.tbl_write = 1'b0;
+          walk.vs_seen = 1'b0;
           walk.level = i_walk.level - 1'b1;
           walk.table_ppn = i_pte_next_ppn;
           walk.glob = i_walk.glob || i_pte_glob;
@@ -298,9 +378,32 @@ module ist_walker_next
       end
     end
 
+    // AtomicCompare. The old value must equal the PTE we read, or another agent changed
+    // it and the walk starts again. This restart keeps the watchdog count running.
+    if (i_amo_valid) begin
+      walk.amo_pend = 1'b0;
+      if (i_walk.state == WS_AMO_WAIT) begin
+        if (i_walk.marked) restart = 1'b1;
+        else if (i_rsp_err) walk = decide(walk, OUT_ACCESS);
+        else if (i_rsp_data != i_walk.pte) walk = from_root(walk);
+        else begin
+          walk.amo = 1'b0;
+          walk.pte = i_walk.pte | {56'd0, i_walk.amo_d, i_walk.amo_a, 6'd0};
+          if (i_walk.gphase) begin
+            walk.gperm.d = i_walk.gperm.d || i_walk.amo_d;
+            walk = g_leaf(walk);
+          end else begin
+            walk.perm.d = i_walk.perm.d || i_walk.amo_d;
+            walk = first_leaf(walk);
+          end
+        end
+      end
+    end
+
     // Restart of a marked walk once nothing of it is outstanding
     if (i_walk.marked && ((i_walk.state == WS_WC_REQ) || (i_walk.state == WS_GPA_REQ) ||
                           (i_walk.state == WS_PMP_REQ) || (i_walk.state == WS_MEM_REQ) ||
+                          (i_walk.state == WS_AMO_REQ) ||
                           (i_walk.state == WS_ANSWER) || ((i_walk.state == WS_FILL) && !i_fill_shown))) begin
       restart = 1'b1;
     end
@@ -320,7 +423,7 @@ module ist_walker_next
     // Stay in DRAIN while a fill shown before the expiry still waits for the router. A new
     // walk started here meanwhile would find the fill slot taken and skip its own fill.
     if ((i_walk.state == WS_DRAIN) && !walk.wc_pend && !walk.gc_pend && !walk.gpa_pend && !walk.pmp_pend &&
-        !walk.mem_pend && !i_mem_busy && !i_fill_held) begin
+        !walk.mem_pend && !walk.amo_pend && !i_mem_busy && !i_fill_held) begin
       walk.state = WS_IDLE;
     end
     if ((walk.state == WS_IDLE) || (walk.state == WS_DRAIN)) begin
@@ -337,6 +440,7 @@ module ist_walker_next
       walk.pbmte = i_start.pbmte;
       walk.g_pbmte = i_start.g_pbmte;
       walk.mxr = i_start.mxr;
+      walk.own = i_start.own;
       walk = from_root(walk);
       restart = 1'b1;
     end

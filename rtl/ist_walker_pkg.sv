@@ -14,8 +14,7 @@ package ist_walker_pkg;
     SLOT_BADGPA = 3'd7
   } ist_slot_state_e;
 
-  // Walk context states. The GPA states belong to the two-stage walk of the full build,
-  // and the AMO states to hardware A/D updating, which is not built yet.
+  // Walk context states. The GPA and AMO states are reached only in the full build.
   typedef enum logic [3:0] {
     WS_IDLE     = 4'd0,
     WS_WC_REQ   = 4'd1,
@@ -59,6 +58,7 @@ package ist_walker_pkg;
     logic             pbmte;
     logic             g_pbmte;
     logic             mxr;
+    ist_req_attr_t    own;  // request that started the walk
   } ist_walk_start_t;
 
   // One walk context
@@ -97,6 +97,15 @@ package ist_walker_pkg;
     ist_gperm_t         gperm;
     logic [1:0]         g_pbmt;
     logic               implicit;
+    // Hardware A/D updating
+    ist_req_attr_t      own;
+    logic [63:0]        pte;        // PTE as read, the compare value
+    logic               amo;        // the PMP check and memory step are an AtomicCompare
+    logic               amo_a;
+    logic               amo_d;
+    logic               tbl_write;  // G stage of the VS leaf's table page, as an implicit store
+    logic               vs_seen;    // first-stage leaf recorded in perm
+    logic               amo_pend;
     logic               wc_pend;
     logic               gc_pend;
     logic               gpa_pend;
@@ -110,7 +119,8 @@ package ist_walker_pkg;
     ist_entry_t        entry;
     logic [PA_W-1:0]   gpa;       // faulting GPA, or the final GPA page of a leaf
     logic              implicit;
-    logic              vs_leaf;   // decided after the VS leaf of a nested walk
+    logic              implicit_write;
+    logic              vs_leaf;   // decided after the first-stage leaf was read
   } ist_walk_answer_t;
 
   // Does a probe key ask for the page that a walk translates. Slice words keep a VMID
@@ -128,6 +138,23 @@ package ist_walker_pkg;
         (global_mode || (w.core == k.core));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Does a first-stage leaf permit this store or AMO
+  function automatic logic ist_write_ok(input ist_perm_t perm, input ist_req_attr_t a);
+    logic user_ok;
+    if (a.priv == PRIV_U) user_ok = perm.u;
+    else user_ok = !perm.u || (a.virt ? a.status.vsum : a.status.sum);
+    return ((a.access == ACC_STORE) || (a.access == ACC_AMO)) && perm.w && user_ok;
+  endfunction
+
+  // ADUE of the first stage and of the G stage for a request
+  function automatic logic ist_adue_first(input ist_req_attr_t a);
+    return ist_cfg_pkg::FULL_BUILD && (a.virt ? a.status.h_adue : a.status.m_adue);
+  endfunction
+
+  function automatic logic ist_adue_g(input ist_req_attr_t a);
+    return ist_cfg_pkg::FULL_BUILD && a.status.m_adue;
+  endfunction
 
   // Page size that a leaf at a level maps
   function automatic ist_size_e ist_level_size(input logic [LEVEL_W-1:0] level);

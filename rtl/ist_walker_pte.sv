@@ -5,7 +5,9 @@ module ist_walker_pte
     input  logic      [       63:0] i_pte,
     input  logic      [LEVEL_W-1:0] i_level,
     input  logic                    i_pbmte,
+    input  logic                    i_adue,
     output logic                    o_fault,
+    output logic                    o_accessed,
     output logic                    o_leaf,
     output logic      [  PPN_W-1:0] o_next_ppn,
     output logic      [  PPN_W-1:0] o_leaf_ppn,
@@ -67,10 +69,11 @@ module ist_walker_pte
   // Fault checks
   assign bad_common = !valid || (!read && write) || (reserved != '0) || (pbmt == 2'd3) || ((pbmt != 2'd0) && !i_pbmte);
   assign bad_pointer = napot || (pbmt != 2'd0) || i_pte[PTE_D] || accessed || i_pte[PTE_U] || (i_level == '0);
-  assign bad_leaf = misaligned || !accessed || (napot && ((i_level != '0) || (ppn[3:0] != 4'b1000)));
+  assign bad_leaf = misaligned || (!accessed && !i_adue) || (napot && ((i_level != '0) || (ppn[3:0] != 4'b1000)));
 
   assign o_fault = bad_common || (leaf ? bad_leaf : bad_pointer);
   assign o_leaf = leaf;
+  assign o_accessed = accessed;
   assign o_next_ppn = ppn;
 
   // Normalised leaf

@@ -298,6 +298,7 @@ module ist_walker_req
       slot_attr_r[start_slot_r].status.h_pbmte;
   assign o_start.g_pbmte = slot_attr_r[start_slot_r].status.m_pbmte;
   assign o_start.mxr = slot_attr_r[start_slot_r].status.mxr;
+  assign o_start.own = slot_attr_r[start_slot_r];
 
   // Waiting queue
   always_ff @(posedge i_clk) begin
@@ -356,9 +357,9 @@ module ist_walker_req
     end
   end
 
-  // Answer of the selected slot. Hardware A/D updating is not built, so the walker checks
-  // as if ADUE were clear and a store to a clean page faults. A guest-page fault on the
-  // final GPA reports it with this requester's own page offset.
+  // Answer of the selected slot. A guest-page fault on the final GPA reports it with this
+  // requester's own page offset. A store that needs a D bit the walk did not set gets the
+  // entry back, and its port sends it to a walk of its own.
   always_comb begin
     ist_req_attr_t attr;
     ist_walk_answer_t walk;
@@ -366,12 +367,15 @@ module ist_walker_req
     ist_pc_t vs_check;
     ist_entry_t vs_entry;
     logic [PA_W-1:0] final_gpa;
+    logic g_dirty;
     attr = slot_attr_r[sel_slot_r];
     walk = i_walk_answer[sel_walk_r];
-    check = ist_check_perm(walk.entry, attr, 1'b0);
+    check = ist_check_perm(walk.entry, attr, ist_cfg_pkg::FULL_BUILD);
     vs_entry = walk.entry;
     vs_entry.stage = STG_VS;
-    vs_check = ist_check_perm(vs_entry, attr, 1'b0);
+    vs_check = ist_check_perm(vs_entry, attr, ist_cfg_pkg::FULL_BUILD);
+    g_dirty = ((attr.access == ACC_STORE) || (attr.access == ACC_AMO)) && walk.entry.gperm.w &&
+        !walk.entry.gperm.d && ist_adue_g(attr);
     final_gpa = {walk.gpa[PA_W-1:12], slot_offset_r[sel_slot_r]};
     sel_res = '0;
     sel_res.port = slot_port(sel_slot_r);
@@ -384,7 +388,8 @@ module ist_walker_req
       SLOT_MERGED: begin
         case (walk.outcome)
           OUT_LEAF: begin
-            if (check.verdict == PC_OK) begin
+            if ((check.verdict == PC_OK) || ((check.verdict == PC_WALK) &&
+                                             ((check.cause == ist_page_cause(attr.access)) || g_dirty))) begin
               sel_res.kind  = RES_ENTRY;
               sel_res.entry = walk.entry;
             end else begin
@@ -393,18 +398,19 @@ module ist_walker_req
             end
           end
           OUT_PAGE: sel_res.cause = ist_page_cause(attr.access);
-          // The VS leaf is checked before the G stage translates the final GPA
+          // The first-stage leaf is checked before the G stage translates the final GPA
           OUT_GUEST: begin
-            if (walk.vs_leaf && (vs_check.verdict != PC_OK)) begin
+            if (walk.vs_leaf && (vs_check.verdict == PC_FAULT)) begin
               sel_res.cause = vs_check.cause;
             end else begin
               sel_res.cause = ist_guest_cause(attr.access);
               sel_res.gpa = walk.implicit ? walk.gpa : final_gpa;
               sel_res.implicit_access = walk.implicit;
+              sel_res.implicit_write = walk.implicit_write;
             end
           end
           default:
-          sel_res.cause = (walk.vs_leaf && (vs_check.verdict != PC_OK)) ? vs_check.cause :
+          sel_res.cause = (walk.vs_leaf && (vs_check.verdict == PC_FAULT)) ? vs_check.cause :
               ist_access_cause(attr.access);
         endcase
       end

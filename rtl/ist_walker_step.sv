@@ -1,8 +1,9 @@
 // Walk contexts and their shared step pipeline.
 // Each context holds one walk and asks for its next step: a walk-cache lookup at the
-// start, then a PMP check and a memory read per level. Each resource has its own
-// round-robin arbiter, so every cycle one walk can look up, one can be checked, one can
-// read and one PTE can be checked, and all sixteen walks progress together.
+// start, then a PMP check and a memory read per level, and in the full build a PMP check
+// and an AtomicCompare for each A/D update. Each resource has its own round-robin
+// arbiter, so every cycle one walk can look up, one can be checked, one can read, one can
+// update and one PTE can be checked, and all sixteen walks progress together.
 module ist_walker_step
   import ist_pkg::*;
   import ist_walker_pkg::*;
@@ -65,6 +66,9 @@ module ist_walker_step
     output logic                           o_mem_rd_valid,
     output ist_mem_rd_t                    o_mem_rd,
     input  logic                           i_mem_rd_ready,
+    output logic                           o_mem_amo_valid,
+    output ist_mem_amo_t                   o_mem_amo,
+    input  logic                           i_mem_amo_ready,
     input  logic                           i_mem_rsp_valid,
     input  ist_mem_rsp_t                   i_mem_rsp,
     input  logic         [NUM_WALKERS-1:0] i_mem_busy,
@@ -111,6 +115,11 @@ module ist_walker_step
   logic            [     WALK_W-1:0] fill_idx;
   logic                              fill_any;
   logic                              fill_take;
+  logic            [NUM_WALKERS-1:0] amo_req;
+  logic            [NUM_WALKERS-1:0] amo_grant;
+  logic            [     WALK_W-1:0] amo_idx;
+  logic                              amo_any;
+  logic                              amo_take;
 
   // Output registers
   logic                              wc_valid_r;
@@ -121,6 +130,8 @@ module ist_walker_step
   ist_pmp_req_t                      pmp_req_r;
   logic                              mem_valid_r;
   ist_mem_rd_t                       mem_rd_r;
+  logic                              amo_valid_r;
+  ist_mem_amo_t                      amo_r;
   logic                              fill_valid_r;
   logic                              fill_shown_r;
   logic            [     WALK_W-1:0] fill_walk_r;
@@ -137,6 +148,8 @@ module ist_walker_step
   logic                              rsp_marked;
   logic            [    LEVEL_W-1:0] rsp_level;
   logic                              rsp_pbmte;
+  logic                              rsp_adue;
+  logic                              pte_accessed;
   logic                              rsp_glob;
   logic                              rsp_gphase;
   logic                              rsp_fill_ok;
@@ -205,7 +218,8 @@ module ist_walker_step
       o_walk_answer[w].entry = walk_entry[w];
       o_walk_answer[w].gpa = walk_r[w].gpa;
       o_walk_answer[w].implicit = walk_r[w].implicit;
-      o_walk_answer[w].vs_leaf = walk_r[w].gfinal && (walk_r[w].key.stage == STG_VSG);
+      o_walk_answer[w].implicit_write = walk_r[w].implicit && walk_r[w].tbl_write;
+      o_walk_answer[w].vs_leaf = walk_r[w].vs_seen;
     end
   end
 
@@ -221,6 +235,7 @@ module ist_walker_step
           ist_gpa_ok(walk_r[w].gpa, walk_r[w].key.g_mode);
       pmp_req[w]  = (walk_r[w].state == WS_PMP_REQ) && !walk_r[w].marked;
       mem_req[w]  = (walk_r[w].state == WS_MEM_REQ) && !walk_r[w].marked;
+      amo_req[w]  = ist_cfg_pkg::FULL_BUILD && (walk_r[w].state == WS_AMO_REQ) && !walk_r[w].marked;
       fill_req[w] = (walk_r[w].state == WS_FILL) && !walk_r[w].marked && !walk_r[w].no_fill &&
           !(fill_valid_r && (32'(fill_walk_r) == w));
     end
@@ -276,6 +291,18 @@ module ist_walker_step
 
   ist_rr_arb #(
       .N(NUM_WALKERS)
+  ) u_amo_arb (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(amo_req),
+      .i_advance(amo_take),
+      .o_grant(amo_grant),
+      .o_grant_idx(amo_idx),
+      .o_valid(amo_any)
+  );
+
+  ist_rr_arb #(
+      .N(NUM_WALKERS)
   ) u_fill_arb (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -287,6 +314,7 @@ module ist_walker_step
   );
 
   assign mem_take = mem_any && (!mem_valid_r || i_mem_rd_ready);
+  assign amo_take = amo_any && (!amo_valid_r || i_mem_amo_ready);
 
   // Walk-cache lookup, PMP check and memory read issue
   always_ff @(posedge i_clk) begin
@@ -301,6 +329,22 @@ module ist_walker_step
       pmp_valid_r <= pmp_any;
       if (mem_take) mem_valid_r <= 1'b1;
       else if (i_mem_rd_ready) mem_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) amo_valid_r <= 1'b0;
+    else if (amo_take) amo_valid_r <= 1'b1;
+    else if (i_mem_amo_ready) amo_valid_r <= 1'b0;
+  end
+
+  // The swap value sets bit 6 (A) and bit 7 (D) of the PTE as read
+  always_ff @(posedge i_clk) begin
+    if (amo_take) begin
+      amo_r.walk <= amo_idx;
+      amo_r.addr <= walk_r[amo_idx].read_addr;
+      amo_r.compare <= walk_r[amo_idx].pte;
+      amo_r.swap <= walk_r[amo_idx].pte | {56'd0, walk_r[amo_idx].amo_d, walk_r[amo_idx].amo_a, 6'd0};
     end
   end
 
@@ -320,7 +364,7 @@ module ist_walker_step
     pmp_req_r.walk <= pmp_idx;
     pmp_req_r.core <= walk_r[pmp_idx].key.core;
     pmp_req_r.addr <= walk_r[pmp_idx].read_addr;
-    pmp_req_r.write <= 1'b0;
+    pmp_req_r.write <= walk_r[pmp_idx].amo;
     if (mem_take) begin
       mem_rd_r.walk <= mem_idx;
       mem_rd_r.addr <= walk_r[mem_idx].read_addr;
@@ -335,6 +379,8 @@ module ist_walker_step
   assign o_pmp_req = pmp_req_r;
   assign o_mem_rd_valid = mem_valid_r;
   assign o_mem_rd = mem_rd_r;
+  assign o_mem_amo_valid = ist_cfg_pkg::FULL_BUILD && amo_valid_r;
+  assign o_mem_amo = amo_r;
 
   // Memory response and PTE check
   always_ff @(posedge i_clk) begin
@@ -352,13 +398,16 @@ module ist_walker_step
   assign rsp_level = rsp_gphase ? walk_r[rsp_r.walk].g_level : walk_r[rsp_r.walk].level;
   assign rsp_pbmte = rsp_gphase ? walk_r[rsp_r.walk].g_pbmte : walk_r[rsp_r.walk].pbmte;
   assign rsp_glob = walk_r[rsp_r.walk].glob;
+  assign rsp_adue = rsp_gphase ? ist_adue_g(walk_r[rsp_r.walk].own) : ist_adue_first(walk_r[rsp_r.walk].own);
   assign rsp_use = rsp_valid_r && !rsp_r.amo && (rsp_state == WS_MEM_WAIT) && !rsp_marked;
 
   ist_walker_pte u_pte (
       .i_pte(rsp_r.data),
       .i_level(rsp_level),
       .i_pbmte(rsp_pbmte),
+      .i_adue(rsp_adue),
       .o_fault(pte_fault),
+      .o_accessed(pte_accessed),
       .o_leaf(pte_leaf),
       .o_next_ppn(pte_next_ppn),
       .o_leaf_ppn(pte_leaf_ppn),
@@ -394,7 +443,7 @@ module ist_walker_step
     o_wcg_fill.level = rsp_level - 1'b1;
     o_wcg_fill.ppn = pte_next_ppn;
 
-    o_gpa_fill_valid = rsp_fill_ok && rsp_gphase && pte_leaf && pte_perm.u;
+    o_gpa_fill_valid = rsp_fill_ok && rsp_gphase && pte_leaf && pte_perm.u && pte_accessed;
     o_gpa_fill.gvpn = walk_r[rsp_r.walk].gpa[49:12];
     o_gpa_fill.g_mode = walk_r[rsp_r.walk].key.g_mode;
     o_gpa_fill.vmid = walk_r[rsp_r.walk].key.vmid;
@@ -462,6 +511,7 @@ module ist_walker_step
         .i_gc_grant(gc_grant[w]),
         .i_pmp_grant(pmp_grant[w]),
         .i_mem_grant(mem_take && mem_grant[w]),
+        .i_amo_grant(amo_take && amo_grant[w]),
         .i_fill_done(fill_done && (32'(fill_walk_r) == w)),
         .i_fill_shown(fill_shown_r && (32'(fill_walk_r) == w)),
         .i_fill_held(fill_valid_r && (32'(fill_walk_r) == w)),
@@ -474,9 +524,12 @@ module ist_walker_step
         .i_pmp_valid(i_pmp_rsp_valid && (32'(i_pmp_rsp.walk) == w)),
         .i_pmp_ok(i_pmp_rsp.ok),
         .i_rsp_valid(rsp_valid_r && !rsp_r.amo && (32'(rsp_r.walk) == w)),
+        .i_amo_valid(rsp_valid_r && rsp_r.amo && (32'(rsp_r.walk) == w)),
         .i_rsp_err(rsp_r.err),
+        .i_rsp_data(rsp_r.data),
         .i_pte_fault(pte_fault),
         .i_pte_leaf(pte_leaf),
+        .i_pte_accessed(pte_accessed),
         .i_pte_next_ppn(pte_next_ppn),
         .i_pte_leaf_ppn(pte_leaf_ppn),
         .i_pte_size(pte_size),
@@ -535,6 +588,21 @@ module ist_walker_step
   assign o_fence_done = fence_done_r;
 
   // Assertions
+  logic [NUM_WALKERS-1:0] amo_out_r;
+  logic [NUM_WALKERS-1:0] amo_rsp_here;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WALKERS; w++) amo_rsp_here[w] = rsp_valid_r && rsp_r.amo && (32'(rsp_r.walk) == w);
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      if (!i_rst_n) amo_out_r[w] <= 1'b0;
+      else if (o_mem_amo_valid && i_mem_amo_ready && (32'(o_mem_amo.walk) == w)) amo_out_r[w] <= 1'b1;
+      else if (amo_rsp_here[w]) amo_out_r[w] <= 1'b0;
+    end
+  end
+
   a_no_fill_in_fence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_fence_start || fence_busy_r) && !fill_shown_r |-> !o_fill_valid);
@@ -551,6 +619,11 @@ module ist_walker_step
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start_valid |-> (walk_r[i_start_walk].state == WS_IDLE) && !i_mem_busy[i_start_walk]);
+  a_amo_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_amo_valid && !i_mem_amo_ready |=> o_mem_amo_valid && $stable(
+      o_mem_amo
+  ));
   a_one_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fill_valid && !fill_shown_r |-> (walk_r[fill_walk_r].state == WS_FILL));
@@ -559,19 +632,34 @@ module ist_walker_step
     a_drain_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (walk_r[w].state == WS_IDLE) |-> !walk_r[w].mem_pend && !walk_r[w].wc_pend &&
-        !walk_r[w].pmp_pend && !walk_r[w].gc_pend && !walk_r[w].gpa_pend);
+        !walk_r[w].pmp_pend && !walk_r[w].gc_pend && !walk_r[w].gpa_pend && !walk_r[w].amo_pend);
     a_idle_no_fill :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (walk_r[w].state == WS_IDLE) |-> !(fill_valid_r && (32'(fill_walk_r) == w)));
     a_one_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         32'(walk_r[w].mem_pend) + 32'(walk_r[w].wc_pend) + 32'(walk_r[w].pmp_pend) +
-        32'(walk_r[w].gc_pend || walk_r[w].gpa_pend) <= 1);
+        32'(walk_r[w].gc_pend || walk_r[w].gpa_pend) + 32'(walk_r[w].amo_pend) <= 1);
     a_known_states :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         walk_r[w].state inside {WS_IDLE, WS_WC_REQ, WS_WC_WAIT, WS_PMP_REQ, WS_PMP_WAIT,
                                 WS_MEM_REQ, WS_MEM_WAIT, WS_FILL, WS_ANSWER, WS_DRAIN,
-                                WS_GPA_REQ, WS_GPA_WAIT});
+                                WS_GPA_REQ, WS_GPA_WAIT, WS_AMO_REQ, WS_AMO_WAIT});
+    a_amo_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ist_cfg_pkg::FULL_BUILD || !(walk_r[w].state inside {WS_AMO_REQ, WS_AMO_WAIT}));
+    a_amo_single :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_mem_amo_valid && i_mem_amo_ready && (32'(o_mem_amo.walk) == w) |-> !amo_out_r[w]);
+    a_amo_waits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (walk_r[w].state == WS_AMO_WAIT) && !amo_rsp_here[w] && !o_walk_kill[w] |=>
+        (walk_r[w].state == WS_AMO_WAIT));
+    a_amo_compare :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        amo_rsp_here[w] && (walk_r[w].state == WS_AMO_WAIT) && !walk_r[w].marked && !rsp_r.err &&
+        (rsp_r.data != walk_r[w].pte) && !o_walk_kill[w] |=>
+        (walk_r[w].state inside {WS_WC_REQ, WS_GPA_REQ}) && !walk_r[w].decided);
     a_gpa_nested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (walk_r[w].state inside {WS_GPA_REQ, WS_GPA_WAIT}) || walk_r[w].gphase |->

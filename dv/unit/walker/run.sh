@@ -8,6 +8,8 @@ mkdir -p "$build"
 
 native_tests="random_sv39 random_sv48 nocache global merge errors fence fence_bcast fence_mix fence_storm watchdog full"
 full_tests="nested nested_nocache nested_global nested_errors nested_fence random_sv48 fence_mix"
+ad_tests="s_load_a s_store_ad s_store_d s_store_denied svade compare_fail amo_error no_atomics merge_load_store
+  merge_store_load nested_store nested_load nested_write_protected nested_vs_svade g_only"
 
 passed=0
 failed=0
@@ -38,6 +40,31 @@ for cfg in native full; do
       else
         failed=$((failed + 1))
         echo "FAIL $cfg $t seed $s (see $log)"
+      fi
+    done
+  done
+
+  # Hardware A/D updating, directed; the native build checks that it stays Svade
+  ad_obj=$build/obj_ad_$cfg
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs 2 -CFLAGS -O1 \
+    --top-module tb_walker_ad -Mdir "$ad_obj" -o tb_walker_ad \
+    $rtl "$root/dv/unit/walker/tb_walker_ad.sv" >"$build/build_ad_$cfg.log" 2>&1; then
+    tail -20 "$build/build_ad_$cfg.log"
+    echo "BUILD FAILED (A/D, $cfg)"
+    failed=$((failed + 1))
+    continue
+  fi
+  if [ $cfg = native ]; then tests=svade; else tests=$ad_tests; fi
+  for t in $tests; do
+    for s in 1 2; do
+      log=$build/${cfg}_ad_${t}_${s}.log
+      timeout 120 "$ad_obj/tb_walker_ad" +test=$t +seed=$s >"$log" 2>&1
+      if grep -q "^PASS" "$log" && ! grep -qi "assert\|%Error" "$log"; then
+        passed=$((passed + 1))
+        echo "PASS $cfg ad_$t seed $s"
+      else
+        failed=$((failed + 1))
+        echo "FAIL $cfg ad_$t seed $s (see $log)"
       fi
     done
   done
