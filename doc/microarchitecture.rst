@@ -89,6 +89,15 @@ Slice misses enter the requester table, which has one slot per miss-queue entry
 arbitration and never for lack of space. Answers leave on ``o_res_valid``, ``o_res``
 and ``i_res_ready``, one per cycle.
 
+In the full build the walker sends its A/D updates to ist_mem on ``o_mem_amo_valid``,
+``o_mem_amo`` and ``i_mem_amo_ready``, each after a PMP request with ``write`` set for
+the same address, and a walk has at most one of them outstanding. ``compare`` is the
+PTE as read and ``swap`` the same PTE with A, or A and D, set. The walk compares
+``data`` of the answer with ``compare`` before it goes on. A merged store that needs a
+D bit the walk did not set is answered with the entry (``RES_ENTRY``, D clear), and its
+port's own permission check then sends it back as a forced walk. The native build
+never raises ``o_mem_amo_valid`` and never asks for a write check.
+
 The walk cache takes one lookup per cycle on ``i_lookup_valid`` and ``i_lookup`` and
 answers exactly two cycles later on ``o_result_valid`` and ``o_result`` with the deepest
 cached table. ``level`` is the level of the table that ``ppn`` points to (3 is the Sv48

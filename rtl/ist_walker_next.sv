@@ -146,6 +146,7 @@ module ist_walker_next
     return n;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   // Does the walk's own store need D on the final G-stage leaf. It must have passed the VS
   // leaf, whose D the walk has set by now if hardware updating applies there.
   function automatic logic final_store(input ist_walk_t w);
@@ -159,6 +160,7 @@ module ist_walker_next
     if (w.tbl_write) return !gperm.d;
     return w.gfinal && final_store(w) && gperm.w && !gperm.d && ist_adue_g(w.own);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A G-stage leaf was found for gpa, in the GPA-to-HPA cache or in memory. A table read
   // continues at the host address, and the final GPA completes the entry. The entry size
@@ -206,8 +208,14 @@ module ist_walker_next
   always_comb begin
     ist_walk_t walk;
     logic restart;
+    ist_gperm_t gperm;
+    logic set_a;
+    logic set_d;
     walk = i_walk;
     restart = 1'b0;
+    gperm = '0;
+    set_a = 1'b0;
+    set_d = 1'b0;
 
     // Issued steps
     if (i_wc_grant) begin
@@ -313,9 +321,6 @@ module ist_walker_next
             walk.implicit = !i_walk.gfinal;
             walk = decide(walk, OUT_GUEST);
           end else if (i_pte_leaf) begin
-            ist_gperm_t gperm;
-            logic set_a;
-            logic set_d;
             gperm = '{r: i_pte_perm.r, w: i_pte_perm.w, x: i_pte_perm.x, d: i_pte_perm.d};
             set_a = !i_pte_accessed;
             set_d = g_need_d(i_walk, gperm);
@@ -344,8 +349,6 @@ module ist_walker_next
         end else if (i_pte_fault) begin
           walk = decide(walk, OUT_PAGE);
         end else if (i_pte_leaf) begin
-          logic set_a;
-          logic set_d;
           set_a = !i_pte_accessed;
           set_d = ist_adue_first(i_walk.own) && ist_write_ok(i_pte_perm, i_walk.own) && !i_pte_perm.d;
           walk.leaf_ppn = i_pte_leaf_ppn;

@@ -139,6 +139,7 @@ package ist_walker_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  /* verilator lint_off UNUSEDSIGNAL */
   // Does a first-stage leaf permit this store or AMO
   function automatic logic ist_write_ok(input ist_perm_t perm, input ist_req_attr_t a);
     logic user_ok;
@@ -155,6 +156,7 @@ package ist_walker_pkg;
   function automatic logic ist_adue_g(input ist_req_attr_t a);
     return ist_cfg_pkg::FULL_BUILD && a.status.m_adue;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Page size that a leaf at a level maps
   function automatic ist_size_e ist_level_size(input logic [LEVEL_W-1:0] level);
