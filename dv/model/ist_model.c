@@ -182,6 +182,48 @@ static int pmp_allows(const pmp_state_t *s, uint64_t addr, int perm) {
 }
 
 static int pma_memory(uint64_t addr) { return addr < 0xC000000000ull; }
+static int pma_atomic(uint64_t addr) { return addr < 0x8000000000ull; }
+
+// Error responses that the AXI model gives to an AtomicCompare, by PTE address
+
+#define MAX_ATOMIC_ERRORS 64
+
+typedef struct {
+  uint64_t addr;
+  int resp;
+} atomic_err_t;
+
+static atomic_err_t atomic_errors[MAX_ATOMIC_ERRORS];
+static int atomic_error_count;
+
+void ist_mem_set_atomic_err(uint64_t addr, int resp) {
+  int i;
+  addr &= ~7ull;
+  for (i = 0; i < atomic_error_count; i++) {
+    if (atomic_errors[i].addr == addr) {
+      atomic_errors[i].resp = resp;
+      return;
+    }
+  }
+  if (atomic_error_count == MAX_ATOMIC_ERRORS) {
+    fprintf(stderr, "ist_model: too many AtomicCompare error addresses\n");
+    return;
+  }
+  atomic_errors[atomic_error_count].addr = addr;
+  atomic_errors[atomic_error_count].resp = resp;
+  atomic_error_count++;
+}
+
+int ist_mem_atomic_err(uint64_t addr) {
+  int i;
+  addr &= ~7ull;
+  for (i = 0; i < atomic_error_count; i++)
+    if (atomic_errors[i].addr == addr) return atomic_errors[i].resp;
+  return RESP_OKAY;
+}
+
+// An A/D update of the PTE at addr ends in an access fault
+static int update_denied(uint64_t addr) { return !pma_atomic(addr) || ist_mem_atomic_err(addr) != RESP_OKAY; }
 
 // Fence log
 
@@ -753,6 +795,10 @@ static void g_pte(walk_t *w, uint64_t gpa, int acc, int level, uint64_t addr, co
       g_push_kind(l, GO_GUEST);
       return;
     }
+    if (update_denied(addr)) {
+      g_push_kind(l, GO_ACCESS);
+      return;
+    }
     verdicts = pmp_verdicts(w, addr, 2);
     if (verdicts & 2) g_push_kind(l, GO_ACCESS);
     if (!(verdicts & 1)) return;
@@ -930,11 +976,20 @@ static void s_pte(walk_t *w, int level, uint64_t pte_gpa, uint64_t hpa, const g_
           add_guest(w, pte_gpa, 1, 1);
           return;
         }
+        if (update_denied(table->leaf_addr)) {
+          add_fault(w, access_cause(access));
+          return;
+        }
         verdicts = pmp_verdicts(w, table->leaf_addr, 2);
         if (verdicts & 2) add_fault(w, access_cause(access));
         if (!(verdicts & 1)) return;
         plan_push(w, table->leaf_addr, table->leaf_pte, table->leaf_pte | PTE_D);
       }
+    }
+    if (update_denied(hpa)) {
+      add_fault(w, access_cause(access));
+      w->plan_count = saved;
+      return;
     }
     verdicts = pmp_verdicts(w, hpa, 2);
     if (verdicts & 2) add_fault(w, access_cause(access));
@@ -1160,6 +1215,14 @@ void ist_model_ad_get(int index, ist_ad_update_t *update) {
     *update = walk_state.result_plan[index];
   else
     memset(update, 0, sizeof(*update));
+}
+
+void ist_model_ad_fields(int index, uint64_t *addr, uint64_t *old_pte, uint64_t *new_pte) {
+  ist_ad_update_t u;
+  ist_model_ad_get(index, &u);
+  *addr = u.addr;
+  *old_pte = u.old_pte;
+  *new_pte = u.new_pte;
 }
 
 void ist_model_apply_ad(uint64_t time) {
@@ -1422,4 +1485,5 @@ void ist_model_clear(void) {
   guest_next = 0x1c000000000ull;
   guest_limit = 0x1c040000000ull;
   svadu_enabled = 0;
+  atomic_error_count = 0;
 }

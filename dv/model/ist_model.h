@@ -126,6 +126,12 @@ void ist_model_set_svadu(int enable);
 int ist_model_ad_count(void);
 void ist_model_ad_get(int index, ist_ad_update_t *update);
 void ist_model_apply_ad(uint64_t time);
+void ist_model_ad_fields(int index, uint64_t *addr, uint64_t *old_pte, uint64_t *new_pte);
+
+// AtomicCompare errors by PTE address. An update of that PTE is an access fault, as is
+// an update of a PTE outside the memory that supports atomics (below 0x80_0000_0000).
+void ist_mem_set_atomic_err(uint64_t addr, int resp);
+int ist_mem_atomic_err(uint64_t addr);
 
 // Page-table construction for the tests
 void ist_pt_set_pool(uint64_t base, uint64_t limit);

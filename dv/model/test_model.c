@@ -831,6 +831,62 @@ static void test_two_stage_fences(void) {
   (void)gleaf;
 }
 
+// Svadu access faults: a PTE outside the memory with atomics, and an AtomicCompare error
+static void test_svadu_access_faults(void) {
+  uint64_t root;
+  uint64_t satp;
+  uint64_t groot;
+  uint64_t vroot;
+  uint64_t hgatp;
+  uint64_t vsatp;
+  uint64_t slot;
+  uint64_t gleaf;
+  uint64_t va = 0x40201000ull;
+  int status = LOAD_OK_STATUS | ST_M_ADUE;
+  int gstatus = GSTATUS | ST_M_ADUE | ST_H_ADUE;
+
+  ist_model_clear();
+  ist_model_pmp_write(0, 0, 0x18 | 3, (1ull << 54) - 1, 0);
+  ist_model_set_svadu(1);
+
+  // Tables in memory without atomics: reads work, updates fault
+  ist_pt_set_pool(0x8000000000ull, 0x8000100000ull);
+  root = ist_pt_alloc(0);
+  satp = SV39 | (3ull << 44) | (root >> 12);
+  slot = ist_pt_map(root, 3, va, 0, pte_of(0x123, PTE_V | PTE_R | PTE_W | PTE_A), 0);
+  expect_pa("no-atomic region load, A set", 0, va, ACC_LOAD, PRIV_S, satp, status, 0x123000ull, SZ_4K, 0);
+  expect_fault("no-atomic region store, D clear", 0, va, ACC_STORE, PRIV_S, satp, status, 7);
+  ist_mem_write(slot, pte_of(0x123, PTE_V | PTE_R | PTE_X), 10);
+  expect_fault("no-atomic region fetch, A clear", 0, va, ACC_FETCH, PRIV_S, satp, status, 1);
+  expect_fault("no-atomic region, Svade", 0, va, ACC_FETCH, PRIV_S, satp, LOAD_OK_STATUS, 12);
+
+  // An error on the AtomicCompare of a leaf
+  ist_pt_set_pool(0x10000000ull, 0x20000000ull);
+  root = ist_pt_alloc(0);
+  satp = SV39 | (3ull << 44) | (root >> 12);
+  slot = ist_pt_map(root, 3, va, 0, pte_of(0x456, PTE_V | PTE_R | PTE_W), 20);
+  expect_pa("atomic leaf load", 0, va, ACC_LOAD, PRIV_S, satp, status, 0x456000ull, SZ_4K, 0);
+  ist_mem_set_atomic_err(slot, RESP_SLVERR);
+  expect_fault("atomic slverr load", 0, va, ACC_LOAD, PRIV_S, satp, status, 5);
+  expect_fault("atomic slverr store", 0, va, ACC_STORE, PRIV_S, satp, status, 7);
+  ist_mem_write(slot, pte_of(0x456, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D), 30);
+  expect_pa("atomic slverr, no update needed", 0, va, ACC_STORE, PRIV_S, satp, status, 0x456000ull, SZ_4K, 0);
+
+  // An error on the G leaf of a VS table page gives the original access type's fault
+  groot = ist_pt_alloc_root(1, 40);
+  hgatp = SV39 | (9ull << 44) | (groot >> 12);
+  vroot = ist_guest_alloc(groot, 3, 40);
+  vsatp = SV39 | (4ull << 44) | (vroot >> 12);
+  ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x9000, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D), 40);
+  ist_gpt_map(groot, 3, 0x9000000ull, 0, pte_of(0xabc, G_LEAF), 40);
+  gleaf = ist_gpt_slot(groot, 3, vroot, 0, 40);
+  ist_mem_write(gleaf, ist_mem_peek(gleaf) & ~PTE_A, 50);
+  expect_v("g table leaf A", va, ACC_FETCH, PRIV_S, vsatp, hgatp, gstatus, 0xabc000ull, SZ_4K, 0);
+  ist_mem_set_atomic_err(gleaf, RESP_DECERR);
+  expect_vfault("g table leaf decerr", va, ACC_FETCH, PRIV_S, vsatp, hgatp, gstatus, 1, 0, 0, 0);
+  ist_model_set_svadu(0);
+}
+
 int main(void) {
   test_sizes();
   test_faults();
@@ -840,6 +896,7 @@ int main(void) {
   test_two_stage_sizes();
   test_guest_faults();
   test_svadu_order();
+  test_svadu_access_faults();
   test_two_stage_fences();
   printf("%d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
