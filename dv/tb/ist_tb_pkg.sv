@@ -165,6 +165,18 @@ package ist_tb_pkg;
     longint unsigned time_now
   );
   import "DPI-C" function void ist_model_set_svadu(int enable);
+  import "DPI-C" function int ist_model_ad_count();
+  import "DPI-C" function void ist_model_ad_fields(
+    int index,
+    output longint unsigned addr,
+    output longint unsigned old_pte,
+    output longint unsigned new_pte
+  );
+  import "DPI-C" function void ist_mem_set_atomic_err(
+    longint unsigned addr,
+    int resp
+  );
+  import "DPI-C" function int ist_mem_atomic_err(longint unsigned addr);
   import "DPI-C" function longint unsigned ist_pt_alloc_root(
     int x4,
     longint unsigned time_now
