@@ -21,6 +21,7 @@ default_tests=(
   reset_traffic:1 reset_traffic:2 regs:1 watchdog:1 inject:1 inject_random:1 inject_l1:1 campaign:1
   bcast_latency_addr:1 bcast_latency_all:1 bcast_random:1 bcast_queue_full:1
   perf_latency:1 perf_tput_4k:1 perf_tput_mix:1
+  no_aw_native:1
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 

@@ -100,6 +100,17 @@ int ist_mem_read(uint64_t addr, uint64_t *data) {
   return w->versions[w->count - 1].resp;
 }
 
+// Did the word hold data at some time up to and including time
+int ist_mem_held(uint64_t addr, uint64_t data, uint64_t time) {
+  word_t *w = mem_find(addr, 0);
+  int i;
+  if (!w || !w->count) return data == 0;
+  if (w->versions[0].time > 0 && data == 0) return 1;
+  for (i = 0; i < w->count && w->versions[i].time <= time; i++)
+    if (w->versions[i].data == data) return 1;
+  return 0;
+}
+
 uint64_t ist_mem_peek(uint64_t addr) {
   uint64_t data;
   ist_mem_read(addr, &data);

@@ -82,6 +82,7 @@ void ist_mem_write(uint64_t addr, uint64_t data, uint64_t time);
 void ist_mem_set_err(uint64_t addr, int resp, uint64_t time);
 int ist_mem_read(uint64_t addr, uint64_t *data);
 uint64_t ist_mem_peek(uint64_t addr);
+int ist_mem_held(uint64_t addr, uint64_t data, uint64_t time);
 
 // Per-core PMP CSR writes, effective two cycles after the write
 void ist_model_pmp_write(int core, int index, int cfg, uint64_t addr, uint64_t time);

@@ -81,19 +81,6 @@ module ist_tb_axi
     longint unsigned     due;
   } write_resp_t;
 
-  // One AtomicCompare as the memory carried it out
-  typedef struct {
-    logic [AXI_ID_W-1:0] id;
-    longint unsigned     addr;
-    longint unsigned     compare;
-    longint unsigned     swap;
-    longint unsigned     original;
-    logic [1:0]          rresp;
-    logic [1:0]          bresp;
-    bit                  written;
-    longint unsigned     aw_cycle;
-    longint unsigned     done_cycle;
-  } atomic_t;
 
   localparam logic [5:0] ATOP_COMPARE = 6'b110001;
 
@@ -115,7 +102,7 @@ module ist_tb_axi
   write_addr_t aw_waiting      [ $];
   write_beat_t w_waiting       [ $];
   write_resp_t b_pending       [ $];
-  atomic_t     atomics         [ $];
+  axi_atomic_t atomics         [ $];
   bit          b_busy          [16];
   bit          atomic_r_busy   [16];
   longint unsigned atomic_r_cycle[16];
@@ -147,7 +134,7 @@ module ist_tb_axi
   // Carry out one AtomicCompare on the image when its address and both beats are in
   function automatic void do_atomic(write_addr_t aw, write_beat_t compare_beat, write_beat_t swap_beat,
                                     longint unsigned now);
-    atomic_t         a;
+    axi_atomic_t     a;
     read_t           r;
     write_resp_t     b;
     longint unsigned data;

@@ -177,6 +177,11 @@ package ist_tb_pkg;
     int resp
   );
   import "DPI-C" function int ist_mem_atomic_err(longint unsigned addr);
+  import "DPI-C" function int ist_mem_held(
+    longint unsigned addr,
+    longint unsigned data,
+    longint unsigned time_now
+  );
   import "DPI-C" function longint unsigned ist_pt_alloc_root(
     int x4,
     longint unsigned time_now
@@ -328,6 +333,20 @@ package ist_tb_pkg;
   int unsigned outstanding[8];
   int unsigned directed_answered[8];
   int unsigned fences_pending[8];
+
+  // One AtomicCompare as the AXI memory model carried it out
+  typedef struct {
+    logic [ist_pkg::AXI_ID_W-1:0] id;
+    longint unsigned              addr;
+    longint unsigned              compare;
+    longint unsigned              swap;
+    longint unsigned              original;
+    logic [1:0]                   rresp;
+    logic [1:0]                   bresp;
+    bit                           written;
+    longint unsigned              aw_cycle;
+    longint unsigned              done_cycle;
+  } axi_atomic_t;
 
   // Access faults that a walk watchdog may give while memory is stalled
   bit allow_watchdog = 1'b0;

@@ -447,6 +447,7 @@ endtask
 `include "ist_tb_tests_bcast.svh"
 `include "ist_tb_tests_campaign.svh"
 `include "ist_tb_tests_full.svh"
+`include "ist_tb_tests_svadu.svh"
 
 // Test selection. Every test has its own initial block, which keeps each generated
 // simulator function small enough for the C++ compiler.
@@ -532,6 +533,16 @@ end
 `IST_TEST("two_stage_random", test_two_stage_random())
 `IST_TEST("r1_merge", test_r1_merge())
 `IST_TEST("split_superpage", test_split_superpage())
+`IST_TEST("svadu_two_stage_random", test_svadu_two_stage_random())
+`IST_TEST("svadu_r2_gstage_wp", test_svadu_r2_gstage_wp())
+`IST_TEST("svadu_r2_d_both", test_svadu_r2_d_both())
+`IST_TEST("svadu_merged_load_store", test_svadu_merged_load_store())
+`IST_TEST("svadu_compare_fail", test_svadu_compare_fail())
+`IST_TEST("svadu_atomic_slverr", test_svadu_atomic_error(RESP_SLVERR))
+`IST_TEST("svadu_atomic_decerr", test_svadu_atomic_error(RESP_DECERR))
+`IST_TEST("svadu_no_atomic_region", test_svadu_no_atomic_region())
+`IST_TEST("svadu_off", test_svadu_off())
+`IST_TEST("no_aw_native", test_no_aw_native())
 
 `undef IST_TEST
 
