@@ -38,9 +38,10 @@ Faults found in the plan
      - One AtomicCompare for each PTE that needs A or D, in walk order, with the W check
        and D of the table page's G-stage leaf before the VS leaf is written. A nested
        walk can issue six.
-     - Svadu is not built in the walker, so ``top:svadu_two_stage_random``,
-       ``top:svadu_table_page_write_protected`` and ``top:svadu_merged_one_store`` are
-       not written; the C model checks the update order (``model_unit``)
+     - ``top_full:svadu_r2_d_both`` (order of the AtomicCompares seen on AW),
+       ``top_full:svadu_r2_gstage_wp``, ``top_full:svadu_merged_load_store``,
+       ``top_full:svadu_two_stage_random``, and the update order in the C model
+       (``model_unit``)
    * - R3
      - A fill from before a fence is in S2 when an address fence enters S1 behind it.
        The fence reads the set before the fill writes, finds nothing, and the old fill

@@ -39,13 +39,15 @@ task automatic svadu_setup();
   pte_rewritten.delete();
 endtask
 
-function automatic nested_page_t nested_page(int gi, longint unsigned vflags, longint unsigned gflags);
+function automatic nested_page_t nested_page(int gi, longint unsigned vflags, longint unsigned gflags,
+                                             longint unsigned va_hint = 0);
   nested_page_t    n;
   guest_t          g;
   longint unsigned table_gpa;
   g = guests[gi];
   n.guest = gi;
-  n.va = pick_va(g.vlevels, SZ_4K);
+  n.va = va_hint != 0 ? va_hint : pick_va(g.vlevels, SZ_4K);
+  va_used[n.va>>12] = 1'b1;
   n.gpa = alloc_gpa(gi, 64'h1000);
   n.hpa = random_ppn(SZ_4K) << 12;
   n.vs_slot = ist_vpt_map(g.vroot, g.vlevels, g.groot, g.glevels, n.va, 0, pte_of(n.gpa >> 12, vflags), cycle);
@@ -269,7 +271,7 @@ task automatic test_svadu_r2_gstage_wp();
   svadu_setup();
   gi = new_guest(3, 3, 31, 6);
   n = nested_page(gi, PTE_V | PTE_R | PTE_W | PTE_X, G_LEAF & ~PTE_D);
-  clean = nested_page(gi, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D, G_LEAF & ~PTE_D);
+  clean = nested_page(gi, LEAF_RWX, G_LEAF & ~PTE_D, n.va ^ 64'h1000);
   require(clean.table_g_slot == n.table_g_slot, "WP setup: both pages share one VS table page");
   ist_mem_write(n.table_g_slot, ist_mem_peek(n.table_g_slot) & ~(PTE_W | PTE_D), cycle);
   original_pte[0] = ist_mem_peek(n.vs_slot);
