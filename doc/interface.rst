@@ -276,6 +276,15 @@ table read (step 1, or a table read without the update) has ``implicit_write``
 clear. The cause is the guest-page fault of the request's own access type in both
 cases.
 
+A NAPOT leaf is updated in the PTE that the walk read, which is the PTE of the requested
+4 KiB piece. The translation that the walk caches answers every piece of the 64 KiB
+range, so a later access to another piece can be answered from it while the PTE of
+that piece keeps its own A and D, as Svnapot allows. Software that needs the state of
+such a page reads all sixteen PTEs. A G-stage NAPOT leaf in the GPA-to-HPA cache
+behaves the same way. For example, a store to piece 3 of a clean NAPOT page sets A and D
+in the PTE of piece 3, and a store to piece 5 that follows is answered from the cached
+entry, leaving the PTE of piece 5 clean.
+
 Every cached leaf, in an L1, a slice or the giant array, has A set, because a leaf
 with A clear is never filled. A store or AMO that finds D clear in a cached entry,
 where the leaf permits it and the stage's enable of that request is set, is not
