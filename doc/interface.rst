@@ -282,8 +282,9 @@ range, so a later access to another piece can be answered from it while the PTE 
 that piece keeps its own A and D, as Svnapot allows. Software that needs the state of
 such a page reads all sixteen PTEs. A G-stage NAPOT leaf in the GPA-to-HPA cache
 behaves the same way. For example, a store to piece 3 of a clean NAPOT page sets A and D
-in the PTE of piece 3, and a store to piece 5 that follows is answered from the cached
-entry, leaving the PTE of piece 5 clean.
+in the PTE of piece 3. A store to piece 5 that then hits the core's L1 entry is answered
+from it and leaves the PTE of piece 5 clean, while one that misses walks and updates the
+PTE of piece 5.
 
 Every cached leaf, in an L1, a slice or the giant array, has A set, because a leaf
 with A clear is never filled. A store or AMO that finds D clear in a cached entry,
