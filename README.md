@@ -6,8 +6,8 @@ walkers with walk caches, a fence and broadcast invalidation engine, error loggi
 injection and recovery, and an APB4 register file. It is written in SystemVerilog. Two
 builds share the RTL and the ports: the native build (`rtl/ist_native.f`, one stage of
 translation, Svade) and the full build (`rtl/ist_full.f`, two-stage translation with
-VMIDs). The full build's two-stage walks work in directed tests, but its random test and
-hardware A/D updating do not work yet (see the known issues).
+VMIDs and hardware A/D updating). The full build's two-stage walks and A/D updates work in
+directed tests, but its random tests do not work yet (see the known issues).
 
 ```
  core[0..7] --> ist_core_port[0..7] --probe--> ist_router --------> ist_slice[0..7] --miss--> ist_walker <--> ist_walk_cache
@@ -29,7 +29,9 @@ hardware A/D updating do not work yet (see the known issues).
   and the implicit-access flag, and a guest-page fault found on a cached entry walked
   again to report its GPA. Passing full-build top tests: `two_stage_smoke`,
   `two_stage_sizes`, `guest_faults`, `r1_merge`, `split_superpage`, `bcast_latency_addr`,
-  `bcast_latency_all`, `bcast_queue_full` and `fence_storm`.
+  `bcast_latency_all`, `bcast_queue_full` and `fence_storm`, and for A/D updating
+  `svadu_r2_d_both`, `svadu_r2_gstage_wp`, `svadu_merged_load_store`,
+  `svadu_atomic_slverr`, `svadu_atomic_decerr`, `svadu_no_atomic_region` and `svadu_off`.
 - L1 ITLB and DTLB per core (fully associative, tree pseudo-LRU, SEC-DED check bits used
   for detection with one codeword check per lookup), hits answered two cycles after
   acceptance, hits under misses from a 16-entry miss queue, and an answer slot that lets
@@ -41,8 +43,10 @@ hardware A/D updating do not work yet (see the known issues).
   to one page, a first-stage non-leaf walk cache, and in the full build a 32-entry G-stage
   non-leaf cache and a 64-entry GPA-to-HPA cache, all with SEC-DED. PMP and PMA checks of
   every page-table read, and an AXI4 master with sixteen IDs and out-of-order responses.
-  In the full build ist_mem also issues AXI5 AtomicCompare (tested in its unit testbench;
-  the walker does not use it yet).
+  In the full build the walker sets A and D with AXI5 AtomicCompare (Svadu, enabled by
+  menvcfg.ADUE and henvcfg.ADUE), one per PTE in walk order, with a write PMP and PMA
+  check before each one. A failed compare restarts the walk, and the native build
+  issues no AW or W transfer.
 - Local SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA in every form, the Svinval forms, and the
   three-phase fence order (walks, then shared arrays, then ports). A local fence marks the
   walks it covers no-fill and the covered misses in flight no-L1-fill, and never restarts
@@ -150,9 +154,12 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   the fix for split superpages, so fewer commands complete in the test's window.
 - `two_stage_random` (full build, seeds 1 to 3) stops answering: requests or fences are
   still outstanding 40,000 cycles after traffic ends. The cause has not been found.
-- Hardware A/D updating (Svadu) is not built in the walker. The full build behaves as if
-  ADUE were clear (Svade), `implicit_write` is always 0, and the review row R2 tests are
-  not written. ist_mem's AtomicCompare path is tested only in its unit testbench.
+- `svadu_compare_fail` (full build) fails one check: after the final G leaf is replaced
+  by a PTE without X, the test expects X in the updated PTE. The walk sets only A and D.
+- `svadu_two_stage_random` (full build) stops answering fences like `two_stage_random`,
+  and seed 1 also reports one answered AMO whose PTE in memory lacks D. That report has
+  not been traced to its page; a NAPOT alias answered from a cached entry would explain
+  it, which the interface specification allows.
 - VMID slots are not built. A VMID-wide fence or broadcast sweeps every slice set, and a
   guest address fence sweeps too, because a VS superpage over smaller G-stage pages is kept
   as pieces in other sets. A single-address HFENCE.VVMA or HFENCE.GVMA broadcast therefore
@@ -187,7 +194,7 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   reported with a zero syndrome.
 - ist_mem allows four AtomicCompares in flight, and a fifth waits.
 - The top-level stuck-bit test of review row R9 (`stuck_bit_retire`), the fence-stream
-  tests of row R11, the VMID-slot tests and the Svadu tests are not written;
+  tests of row R11 and the VMID-slot tests are not written;
   `doc/design_review.rst` names each one.
 - `make elab` elaborates the whole design at reduced sizes (two cores, two slices, four
   entries per structure), because Yosys needs far more than ten minutes at the default
