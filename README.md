@@ -156,6 +156,9 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   still outstanding 40,000 cycles after traffic ends. The cause has not been found.
 - `svadu_compare_fail` (full build) fails one check: after the final G leaf is replaced
   by a PTE without X, the test expects X in the updated PTE. The walk sets only A and D.
+- `no_aw_native` (native build, seed 1) fails its coverage floor of 2,000 responses (591
+  were answered), which fits the fence-sequencer load described for `random`. Its checks
+  of no AW or W transfer and of Svade page faults with ADUE set pass.
 - `svadu_two_stage_random` (full build) stops answering fences like `two_stage_random`,
   and seed 1 also reports one answered AMO whose PTE in memory lacks D. That report has
   not been traced to its page; a NAPOT alias answered from a cached entry would explain
