@@ -103,7 +103,11 @@ function automatic void apply_overrides();
     for (int c = value; c < NUM_CORES; c++) begin
       pages[c].delete();
       page_span[c].delete();
+      guest_pieces[c].delete();
+      guest_gpas[c].delete();
+      core_cfg[c].fence_rate = 0;
     end
+  if ($value$plusargs("virt_pct=%d", value)) for (int c = 0; c < NUM_CORES; c++) core_cfg[c].virt_pct = value;
 endfunction
 
 task automatic start_block();
@@ -127,6 +131,61 @@ task automatic traffic(bit on);
   end
 endtask
 
+// State of the fence sequencer, the walk pool and the miss queues, printed when a test hangs
+`define IST_DUMP_PORT(C) \
+  for (int i = 0; i < ist_cfg_pkg::MISSQ_ENTRIES; i++) \
+  if (u_dut.g_port[C].u_port.u_missq.valid_r[i]) \
+    $display("  port %0d mq %0d: tag %0d va %h issued %0d drop %0d no_fill %0d force %0d", C, i, \
+             u_dut.g_port[C].u_port.u_missq.tag_r[i], u_dut.g_port[C].u_port.u_missq.va_r[i], \
+             u_dut.g_port[C].u_port.u_missq.issued_r[i], u_dut.g_port[C].u_port.u_missq.drop_r[i], \
+             u_dut.g_port[C].u_port.u_missq.no_fill_r[i], u_dut.g_port[C].u_port.u_missq.force_r[i]);
+`define IST_DUMP_SLICE(S) \
+  $display("  slice %0d: fence hold %0d active %0d idx %0d fill state %0d", S, \
+           u_dut.g_slice[S].u_slice.fence_hold_r, u_dut.g_slice[S].u_slice.fence_active_r, \
+           u_dut.g_slice[S].u_slice.fence_idx_r, u_dut.g_slice[S].u_slice.fill_state_r);
+
+task automatic dump_stuck();
+  $display("shoot: state %0d op %p seen walk %0d wc %0d giant %0d slices %b ports %b", u_dut.u_shoot.state_r,
+           u_dut.u_shoot.op_r, u_dut.u_shoot.walk_seen_r, u_dut.u_shoot.wc_seen_r, u_dut.u_shoot.giant_seen_r,
+           u_dut.u_shoot.slice_seen_r, u_dut.u_shoot.port_seen_r);
+  $display("shoot: core busy %b queue valid %b ir wait %b", u_dut.u_shoot.busy_r, u_dut.u_shoot.queue_valid,
+           u_dut.u_shoot.ir_wait_r);
+  $display("walker: fence busy %0d wait %0d, fill valid %0d shown %0d walk %0d, fill wait %b, router fill idle %0d",
+           u_dut.u_walker.u_step.fence_busy_r, u_dut.u_walker.u_step.fence_wait_r, u_dut.u_walker.u_step.fill_valid_r,
+           u_dut.u_walker.u_step.fill_shown_r, u_dut.u_walker.u_step.fill_walk_r, u_dut.u_walker.u_step.fill_wait_r,
+           u_dut.fill_idle);
+  for (int w = 0; w < ist_cfg_pkg::NUM_WALKERS; w++)
+  if (u_dut.u_walker.u_step.walk_r[w].state != 0)
+    $display("  walk %0d: state %0d marked %0d no_fill %0d decided %0d outcome %0d stage %0d vpn %h core %0d",
+             w, u_dut.u_walker.u_step.walk_r[w].state, u_dut.u_walker.u_step.walk_r[w].marked,
+             u_dut.u_walker.u_step.walk_r[w].no_fill, u_dut.u_walker.u_step.walk_r[w].decided,
+             u_dut.u_walker.u_step.walk_r[w].outcome, u_dut.u_walker.u_step.walk_r[w].key.stage,
+             u_dut.u_walker.u_step.walk_r[w].key.vpn, u_dut.u_walker.u_step.walk_r[w].key.core);
+  for (int k = 0; k < NUM_CORES * ist_cfg_pkg::MISSQ_ENTRIES; k++)
+  if (u_dut.u_walker.u_req.slot_state_r[k] != 0)
+    $display("  slot %0d (port %0d mq %0d): state %0d walk %0d", k, k / ist_cfg_pkg::MISSQ_ENTRIES, k % ist_cfg_pkg::MISSQ_ENTRIES,
+             u_dut.u_walker.u_req.slot_state_r[k], u_dut.u_walker.u_req.slot_walk_r[k]);
+  `IST_DUMP_PORT(0)
+  `IST_DUMP_PORT(1)
+  `IST_DUMP_PORT(2)
+  `IST_DUMP_PORT(3)
+  `IST_DUMP_PORT(4)
+  `IST_DUMP_PORT(5)
+  `IST_DUMP_PORT(6)
+  `IST_DUMP_PORT(7)
+  `IST_DUMP_SLICE(0)
+  `IST_DUMP_SLICE(1)
+  `IST_DUMP_SLICE(2)
+  `IST_DUMP_SLICE(3)
+  `IST_DUMP_SLICE(4)
+  `IST_DUMP_SLICE(5)
+  `IST_DUMP_SLICE(6)
+  `IST_DUMP_SLICE(7)
+endtask
+
+`undef IST_DUMP_PORT
+`undef IST_DUMP_SLICE
+
 task automatic drain(int unsigned limit = 40000);
   int unsigned n;
   traffic(1'b0);
@@ -135,7 +194,10 @@ task automatic drain(int unsigned limit = 40000);
     @(posedge clk);
     n++;
   end
-  if (!all_idle()) tb_error($sformatf("requests or fences still outstanding after %0d cycles", limit));
+  if (!all_idle()) begin
+    tb_error($sformatf("requests or fences still outstanding after %0d cycles", limit));
+    dump_stuck();
+  end
   tick(4);
 endtask
 

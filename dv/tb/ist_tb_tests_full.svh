@@ -288,6 +288,7 @@ task automatic settle(int unsigned limit = 40000);
     for (int c = 0; c < NUM_CORES; c++)
     $display("core %0d: %0d requests outstanding, %0d fences pending, %0d directed requests waiting", c,
              outstanding[c], fences_pending[c], directed_req[c].size());
+    dump_stuck();
   end
   tick(4);
 endtask
@@ -750,6 +751,12 @@ endtask
 task automatic test_two_stage_random();
   int group[$];
   page_t p;
+  int guest_mask;
+  int guest_page_count;
+  int native_page_count;
+  if (!$value$plusargs("guests=%d", guest_mask)) guest_mask = 'h1f;
+  if (!$value$plusargs("guest_pages=%d", guest_page_count)) guest_page_count = 20;
+  if (!$value$plusargs("native_pages=%d", native_page_count)) native_page_count = 16;
   full_setup();
   group.push_back(new_guest(3, 3, 1, 1));
   group.push_back(new_guest(4, 4, 14'h2abc, 5));
@@ -759,7 +766,8 @@ task automatic test_two_stage_random();
   foreach (group[i]) begin
     guest_t g;
     g = guests[group[i]];
-    for (int n = 0; n < 20; n++) begin
+    if (((guest_mask >> i) & 1) == 0) continue;
+    for (int n = 0; n < guest_page_count; n++) begin
       ist_size_e vs_size;
       ist_size_e g_size;
       int        page;
@@ -775,7 +783,7 @@ task automatic test_two_stage_random();
 
   // V=0 pages next to the guests
   for (int r = 0; r < 2; r++) begin
-    for (int n = 0; n < 16; n++) begin
+    for (int n = 0; n < native_page_count; n++) begin
       p = map_page(r == 0 ? root39 : root48, r == 0 ? 3 : 4, random_size(r == 0 ? 3 : 4),
                    random_flags($urandom_range(3) != 0), $urandom_range(2));
       for (int c = r * 4; c < r * 4 + 4; c++) give_page(c, p);
@@ -795,7 +803,7 @@ task automatic test_two_stage_random();
   traffic_full(1'b1);
   for (int t = 0; t < 100; t++) begin
     tick(200);
-    change_guest_leaf();
+    if (!$test$plusargs("no_leaf_changes")) change_guest_leaf();
   end
   settle();
 
