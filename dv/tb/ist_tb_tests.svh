@@ -148,6 +148,8 @@ task automatic dump_stuck();
   $display("shoot: state %0d op %p seen walk %0d wc %0d giant %0d slices %b ports %b", u_dut.u_shoot.state_r,
            u_dut.u_shoot.op_r, u_dut.u_shoot.walk_seen_r, u_dut.u_shoot.wc_seen_r, u_dut.u_shoot.giant_seen_r,
            u_dut.u_shoot.slice_seen_r, u_dut.u_shoot.port_seen_r);
+  $display("shoot: %0d local fences done, broadcast issued %0d completed %0d", u_dut.u_shoot.fences_done_r,
+           u_dut.u_shoot.issued_r, u_dut.u_shoot.completed_r);
   $display("shoot: core busy %b queue valid %b ir wait %b", u_dut.u_shoot.busy_r, u_dut.u_shoot.queue_valid,
            u_dut.u_shoot.ir_wait_r);
   $display("walker: fence busy %0d wait %0d, fill valid %0d shown %0d walk %0d, fill wait %b, router fill idle %0d",

@@ -277,7 +277,9 @@ endfunction
 // Wait until every core is idle, with traffic off
 task automatic settle(int unsigned limit = 40000);
   int unsigned n;
+  int unsigned fences_before[NUM_CORES];
   traffic_full(1'b0);
+  for (int c = 0; c < NUM_CORES; c++) fences_before[c] = core_stats[c].fences_done;
   n = 0;
   while (!all_idle() && n < limit) begin
     @(posedge clk);
@@ -286,8 +288,10 @@ task automatic settle(int unsigned limit = 40000);
   if (!all_idle()) begin
     tb_error($sformatf("requests or fences still outstanding after %0d cycles", limit));
     for (int c = 0; c < NUM_CORES; c++)
-    $display("core %0d: %0d requests outstanding, %0d fences pending, %0d directed requests waiting", c,
-             outstanding[c], fences_pending[c], directed_req[c].size());
+    $display("core %0d: %0d requests outstanding, %0d fences pending, %0d directed requests waiting, %0d fences done (%0d while settling, mean latency %0d)",
+             c, outstanding[c], fences_pending[c], directed_req[c].size(), core_stats[c].fences_done,
+             core_stats[c].fences_done - fences_before[c],
+             core_stats[c].fences_done ? core_stats[c].fence_latency_sum / core_stats[c].fences_done : 0);
     dump_stuck();
   end
   tick(4);
