@@ -131,6 +131,35 @@ task automatic traffic(bit on);
   end
 endtask
 
+// Where each core's cycles went: request accepted, refused while a fence blocks the
+// core, refused for another reason, or no request offered
+longint unsigned cycles_accepted[NUM_CORES] = '{default: 0};
+longint unsigned cycles_fence_blocked[NUM_CORES] = '{default: 0};
+longint unsigned cycles_refused[NUM_CORES] = '{default: 0};
+longint unsigned cycles_idle[NUM_CORES] = '{default: 0};
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (core_req_valid[c] && core_req_ready[c]) cycles_accepted[c]++;
+      else if (core_req_valid[c] && u_dut.u_shoot.busy_r[c]) cycles_fence_blocked[c]++;
+      else if (core_req_valid[c]) cycles_refused[c]++;
+      else cycles_idle[c]++;
+    end
+  end
+end
+
+task automatic print_core_stats();
+  for (int c = 0; c < NUM_CORES; c++)
+  $display({"core %0d: %0d answers, %0d hits, latency mean %0d max %0d, %0d fences (latency mean %0d max %0d), ",
+            "cycles accepting %0d, fence-blocked %0d, refused %0d, idle %0d"}, c, core_stats[c].responses,
+           core_stats[c].hits, core_stats[c].responses ? core_stats[c].latency_sum / core_stats[c].responses : 0,
+           core_stats[c].latency_max, core_stats[c].fences_done,
+           core_stats[c].fences_done ? core_stats[c].fence_latency_sum / core_stats[c].fences_done : 0,
+           core_stats[c].fence_latency_max, cycles_accepted[c], cycles_fence_blocked[c], cycles_refused[c],
+           cycles_idle[c]);
+endtask
+
 // State of the fence sequencer, the walk pool and the miss queues, printed when a test hangs
 `define IST_DUMP_PORT(C) \
   for (int i = 0; i < ist_cfg_pkg::MISSQ_ENTRIES; i++) \

@@ -810,6 +810,7 @@ task automatic test_two_stage_random();
     if (!$test$plusargs("no_leaf_changes")) change_guest_leaf();
   end
   settle();
+  print_core_stats();
 
   require(virt_responses(1) > 2000, "V=1 responses");
   require(virt_responses(0) > 1000, "V=0 responses");

@@ -130,6 +130,7 @@ task automatic test_random(bit fence_heavy);
     $display("fence acceptance to done: mean %0.1f, max %0d cycles over %0d fences", count ? real'(sum) / count : 0.0,
              worst, count);
   end
+  print_core_stats();
   for (int k = 0; k < 8; k++) require(kinds[k] > 0, $sformatf("fence kind %0d carried out", k));
   require(total_responses() > 5000, "random traffic answered");
   require(total_cause(5) + total_cause(7) + total_cause(1) > 0, "bus errors in random traffic");
