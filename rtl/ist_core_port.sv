@@ -61,7 +61,8 @@ module ist_core_port
 );
 
   localparam bit FULL = ist_cfg_pkg::FULL_BUILD;
-  localparam int CTX_ENTRIES = 4;
+  // One context slot per miss-queue entry, so only a full miss queue ever refuses a request
+  localparam int CTX_ENTRIES = MISSQ_ENTRIES;
   localparam int MQ_CNT_W = $clog2(MISSQ_ENTRIES + 1);
   localparam int CTX_CNT_W = $clog2(CTX_ENTRIES + 1);
   localparam int BUF_DEPTH = 2;
@@ -185,7 +186,7 @@ module ist_core_port
   assign mq_room = SUM_W'(mq_used) + pending < SUM_W'(MISSQ_ENTRIES);
   assign ctx_room = SUM_W'(ctx_used) + pending < SUM_W'(CTX_ENTRIES);
   assign hold_slot = wants_slot != '0;
-  assign o_req_ready = i_rst_n && !init_r && !i_fence_busy && mq_room && ctx_room && !hold_slot;
+  assign o_req_ready = i_rst_n && !init_r && !i_fence_busy && mq_room && !hold_slot;
   assign accept = i_req_valid && o_req_ready;
 
   always_ff @(posedge i_clk) begin
@@ -510,6 +511,8 @@ module ist_core_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid |-> head_issued);
   a_alloc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> 32'(mq_used) < MISSQ_ENTRIES);
+  a_ctx_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mq_room |-> ctx_room);
   for (genvar p = 0; p < BUF_DEPTH; p++) begin : g_buf_check
     a_wait_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) in_buf[p] |-> 32'(wait_r[p]) <= WAIT_BOUND);

@@ -150,14 +150,16 @@ always @(posedge clk) begin
 end
 
 task automatic print_core_stats();
-  for (int c = 0; c < NUM_CORES; c++)
-  $display({"core %0d: %0d answers, %0d hits, latency mean %0d max %0d, %0d fences (latency mean %0d max %0d), ",
-            "cycles accepting %0d, fence-blocked %0d, refused %0d, idle %0d"}, c, core_stats[c].responses,
+  for (int c = 0; c < NUM_CORES; c++) begin
+    $write("core %0d: %0d answers, %0d hits, latency mean %0d max %0d, ", c, core_stats[c].responses,
            core_stats[c].hits, core_stats[c].responses ? core_stats[c].latency_sum / core_stats[c].responses : 0,
-           core_stats[c].latency_max, core_stats[c].fences_done,
+           core_stats[c].latency_max);
+    $write("%0d fences (latency mean %0d max %0d), ", core_stats[c].fences_done,
            core_stats[c].fences_done ? core_stats[c].fence_latency_sum / core_stats[c].fences_done : 0,
-           core_stats[c].fence_latency_max, cycles_accepted[c], cycles_fence_blocked[c], cycles_refused[c],
-           cycles_idle[c]);
+           core_stats[c].fence_latency_max);
+    $display("cycles accepting %0d, fence-blocked %0d, refused %0d, idle %0d", cycles_accepted[c],
+             cycles_fence_blocked[c], cycles_refused[c], cycles_idle[c]);
+  end
 endtask
 
 // State of the fence sequencer, the walk pool and the miss queues, printed when a test hangs
@@ -597,6 +599,7 @@ end
 `IST_TEST("access_faults", test_access_faults())
 `IST_TEST("merge", test_merge())
 `IST_TEST("hit_under_miss", test_hit_under_miss())
+`IST_TEST("ctx_many", test_ctx_many())
 `IST_TEST("l1_evict", test_l1_evict())
 `IST_TEST("slice_evict", test_slice_evict())
 `IST_TEST("hart_local", test_hart_local())

@@ -364,6 +364,36 @@ task automatic test_hit_under_miss();
   require(under > 100, $sformatf("hits under misses (%0d seen)", under));
 endtask
 
+// Misses under many root contexts at once. Each request names its own ASID, so each
+// brings a new context, and the port must take them all while its miss queue has room.
+task automatic test_ctx_many();
+  page_t           p[$];
+  longint unsigned first_answer;
+  int unsigned     late;
+  setup_tables();
+  for (int i = 0; i < 12; i++) p.push_back(map_page(root39, 3, SZ_4K, LEAF_RWX, 0));
+  start_block();
+
+  core_cfg[0].log_responses = 1'b1;
+  foreach (p[i]) begin
+    ist_core_req_t r;
+    r = make_req(0, p[i].va, ACC_LOAD, PRIV_S, core_cfg[0].status);
+    r.satp = satp_of(SV39, 16 + i, root39);
+    directed_req[0].push_back(r);
+  end
+  drain();
+
+  // Every walk reads memory, so the first answer comes long after the last request could
+  // have been taken
+  first_answer = '1;
+  foreach (rsp_log[0][i]) if (rsp_log[0][i].answer < first_answer) first_answer = rsp_log[0][i].answer;
+  late = 0;
+  foreach (rsp_log[0][i]) if (rsp_log[0][i].accept >= first_answer) late++;
+  require(rsp_log[0].size() == p.size(), "every request answered");
+  require(late == 0, $sformatf("%0d of %0d requests with their own contexts taken only after the first answer", late,
+                               p.size()));
+endtask
+
 task automatic test_l1_evict();
   page_t p;
   setup_tables();

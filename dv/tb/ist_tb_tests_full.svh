@@ -274,24 +274,48 @@ function automatic void traffic_full(bit on);
   end
 endfunction
 
-// Wait until every core is idle, with traffic off
+function automatic int unsigned total_fences_done();
+  int unsigned n;
+  n = 0;
+  for (int c = 0; c < NUM_CORES; c++) n += core_stats[c].fences_done;
+  return n;
+endfunction
+
+// Wait until every core is idle, with traffic off. A hang is a stretch of limit cycles in
+// which no request is answered and no fence completes. Queued fences can take far longer
+// than that to drain, because every local fence of a guest sweeps the slices, and that
+// wait is reported but is not a hang.
 task automatic settle(int unsigned limit = 40000);
   int unsigned n;
+  int unsigned quiet;
+  int unsigned progress;
   int unsigned fences_before[NUM_CORES];
   traffic_full(1'b0);
   for (int c = 0; c < NUM_CORES; c++) fences_before[c] = core_stats[c].fences_done;
   n = 0;
-  while (!all_idle() && n < limit) begin
+  quiet = 0;
+  progress = total_responses() + total_fences_done();
+  while (!all_idle() && quiet < limit) begin
     @(posedge clk);
     n++;
+    if (total_responses() + total_fences_done() != progress) begin
+      progress = total_responses() + total_fences_done();
+      quiet = 0;
+    end else begin
+      quiet++;
+    end
   end
+  if (n > limit || !all_idle())
+    $display("settling took %0d cycles, %0d fences carried out meanwhile", n, total_fences_done() - fences_before.sum());
   if (!all_idle()) begin
-    tb_error($sformatf("requests or fences still outstanding after %0d cycles", limit));
-    for (int c = 0; c < NUM_CORES; c++)
-    $display("core %0d: %0d requests outstanding, %0d fences pending, %0d directed requests waiting, %0d fences done (%0d while settling, mean latency %0d)",
-             c, outstanding[c], fences_pending[c], directed_req[c].size(), core_stats[c].fences_done,
-             core_stats[c].fences_done - fences_before[c],
-             core_stats[c].fences_done ? core_stats[c].fence_latency_sum / core_stats[c].fences_done : 0);
+    tb_error($sformatf("requests or fences still outstanding and nothing completed for %0d cycles", limit));
+    for (int c = 0; c < NUM_CORES; c++) begin
+      $write("core %0d: %0d requests outstanding, %0d fences pending, %0d directed requests waiting, ", c,
+             outstanding[c], fences_pending[c], directed_req[c].size());
+      $display("%0d fences done (%0d while settling, mean latency %0d)", core_stats[c].fences_done,
+               core_stats[c].fences_done - fences_before[c],
+               core_stats[c].fences_done ? core_stats[c].fence_latency_sum / core_stats[c].fences_done : 0);
+    end
     dump_stuck();
   end
   tick(4);

@@ -745,17 +745,17 @@ module tb_core_port;
     drain();
     if (answered != MISSQ_ENTRIES + 6) fail("not every miss answered");
 
-    // Misses from six address spaces share four context slots
+    // Misses from twelve address spaces: only a full miss queue may refuse them
     accept_pct = 0;
     first = accepted;
     for (int i = 0; i < 12; i++) begin
       logic [63:0] satp = satp_a;
-      satp[59:44] = 16'h100 + 16'(i % 6);
+      satp[59:44] = 16'h100 + 16'(i);
       push(make_req(va39(1, 7, i) + 8, ACC_LOAD, PRIV_S, satp), 0, 1);
     end
     step(100);
-    if (accepted - first != 4) fail($sformatf("%0d misses accepted with four context slots", accepted - first));
-    if (req_ready) fail("ready with every context slot taken");
+    if (accepted - first != 12) fail($sformatf("%0d of 12 misses with their own contexts accepted", accepted - first));
+    if (!req_ready) fail("not ready with four miss-queue entries free");
     accept_pct = 60;
     drain();
     if (answered != MISSQ_ENTRIES + 18) fail("not every miss answered");
