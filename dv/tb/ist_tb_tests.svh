@@ -162,6 +162,43 @@ task automatic print_core_stats();
   end
 endtask
 
+// Fence sequencer occupancy, local and broadcast, by the slice operation that the
+// operands call for: one address, a read-and-write sweep, or a blind clear
+localparam int SEQ_ADDR = 0;
+localparam int SEQ_SWEEP = 1;
+localparam int SEQ_BLIND = 2;
+longint unsigned seq_busy[2][3] = '{default: 0};
+int unsigned seq_ops[2][3] = '{default: 0};
+longint unsigned seq_started_at = 0;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (u_dut.u_shoot.seq_start) seq_started_at = cycle;
+    if (u_dut.u_shoot.seq_finish) begin
+      ist_fence_op_t op;
+      int            form;
+      op = u_dut.u_shoot.op_r;
+      form = op.has_addr && op.kind == FK_VMA ? SEQ_ADDR : !op.has_addr && !op.has_asid ? SEQ_BLIND : SEQ_SWEEP;
+      seq_busy[op.broadcast][form] += cycle - seq_started_at + 1;
+      seq_ops[op.broadcast][form]++;
+    end
+  end
+end
+
+task automatic print_sequencer_stats();
+  longint unsigned busy;
+  busy = 0;
+  for (int b = 0; b < 2; b++) begin
+    for (int f = 0; f < 3; f++) begin
+      busy += seq_busy[b][f];
+      $display("sequencer: %s %s operations %0d, mean %0d cycles", b ? "broadcast" : "local",
+               f == SEQ_ADDR ? "address" : f == SEQ_SWEEP ? "sweep" : "blind", seq_ops[b][f],
+               seq_ops[b][f] ? seq_busy[b][f] / seq_ops[b][f] : 0);
+    end
+  end
+  $display("sequencer: busy %0d of %0d cycles", busy, cycle);
+endtask
+
 // State of the fence sequencer, the walk pool and the miss queues, printed when a test hangs
 `define IST_DUMP_PORT(C) \
   for (int i = 0; i < ist_cfg_pkg::MISSQ_ENTRIES; i++) \

@@ -400,6 +400,7 @@ task automatic test_bcast_random();
   end
   drain(80000);
   $display("broadcast commands %0d, refused %0d, interrupts checked %0d", commands, refusals, irq_checks);
+  print_sequencer_stats();
   require(commands > 60, "broadcast commands carried out");
   require(refusals > 0, "full queue met under traffic");
   require(total_responses() > 5000, "random traffic answered");

@@ -835,6 +835,7 @@ task automatic test_two_stage_random();
   end
   settle();
   print_core_stats();
+  print_sequencer_stats();
 
   require(virt_responses(1) > 2000, "V=1 responses");
   require(virt_responses(0) > 1000, "V=0 responses");

@@ -131,6 +131,7 @@ task automatic test_random(bit fence_heavy);
              worst, count);
   end
   print_core_stats();
+  print_sequencer_stats();
   for (int k = 0; k < 8; k++) require(kinds[k] > 0, $sformatf("fence kind %0d carried out", k));
   require(total_responses() > 5000, "random traffic answered");
   require(total_cause(5) + total_cause(7) + total_cause(1) > 0, "bus errors in random traffic");
