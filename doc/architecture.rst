@@ -233,7 +233,8 @@ Pipeline
 The pipeline takes a new probe every cycle and never stalls. A slice accepts a probe
 only when its outcome queue has room for the result, hit or miss, counting the probes
 already in S2 and S3. Writes take the S1 slot from a new probe, in the priority
-initialization, fence, fill, scrub and drop, slot sweep, probe.
+initialization, fill, scrub and drop, slot sweep, probe. A running fence sits outside
+this order and shares S1 with it, as described below.
 
 A fill passes the pipeline as a read and then a write. The read finds a way that holds
 the same page, else an invalid way, else the pseudo-LRU victim (skipping retired
@@ -241,15 +242,77 @@ ways), and the write goes into that way. Only one fill is in a slice at a time, 
 its read until its write. With two, each could read the set before the other wrote
 and the same page could land in two ways.
 
-The slice's rules against its own hazards are these, and the slice pipeline model
-checks them cycle by cycle:
+Fences in a slice
+~~~~~~~~~~~~~~~~~
 
-* A fence enters S1 only when no fill is between its read and its write, and from
-  then on it holds probes and fills until its last write is done. New fills are held
-  from the fence's start so the wait always ends.
+A slice runs a fence in one of three ways. An address fence of the first stage reads
+the 4 KiB and 2 MiB sets of its address once and writes the matching ways invalid. A
+fence with neither address nor ASID is a blind sweep: it writes every way of every set
+invalid without reading, one set per cycle in both groups. Every other fence (an ASID,
+a VMID, or a guest address) is a read sweep: it reads each set, compares the corrected
+words in S2 and S3 like a probe, and queues a write of the covered ways for the sets
+that hold any. Only the covered ways get a write enable, because each way is its own
+RAM.
+
+Probes, fills, scrubs and drops keep running while a fence runs. The fence owns seven
+S1 cycles in eight, and the eighth is open to the others in their usual order. The
+fence takes an open cycle too when nothing else wants it. Under a probe in every cycle
+a slice therefore still answers one probe in eight cycles, and a fence takes at most
+8/7 of its quiet time. With 256 sets that is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice fence
+     - RAM operations
+     - Quiet
+     - Probe every cycle
+   * - Address (first stage)
+     - 1 read, at most 1 write
+     - 7 cycles
+     - at most 9 cycles
+   * - Blind sweep
+     - 256 writes
+     - 259 cycles
+     - at most 296 cycles
+   * - Read sweep (ASID, VMID, guest address)
+     - 256 reads, at most 256 writes
+     - at most 515 cycles
+     - at most 589 cycles
+
+The cycles are counted from the slice's fence start pulse to its done. We keep the
+fence's share high because fences run one at a time in ist_shoot and a core waits for
+its own, so a longer sweep delays every fence queued behind it. The all-ASID broadcast
+must also complete within 400 cycles, and 296 leaves room for phases 1 and 3. The
+blind sweep is already at one cycle per set, the least a one-port RAM allows. A read sweep could
+overlap the write of one set with the reads of the next only by addressing each way
+on its own, and since S2 and S3 handle all eight ways of one read together we have
+not done that.
+
+Words change under a running sweep, and these rules keep that safe:
+
+* A fill written after the sweep read its set holds a newer word, so its ways are
+  taken out of the sweep's pending write (in S2, S3 and the fence write queue). Fills
+  taken after the fence's start come from walks that phase 1 left unmarked, so they
+  may pass the sweep.
+* A scrub or drop does not change the pending write, because it rewrites the word
+  that the sweep judged, or clears it. A scrub or drop still queued when the sweep
+  writes its way is cancelled by that write, like any other write after its read.
+* A probe that finds an error in a word with a pending fence write leaves it to that
+  write, and a fence read does not report a word that a probe has already reported.
+
+A probe that reads a set before the sweep reaches it can answer the old translation.
+That is allowed because the fence completes only after phase 3. For a local fence the
+issuing core is blocked and its covered misses fill no L1, and for a broadcast every
+covered miss in flight drops its answer and probes again.
+
+The slice's other rules against its own hazards are these, and the slice pipeline
+model checks them cycle by cycle together with the ones above:
+
+* A fence enters S1 only when no fill is between its read and its write. New fills are
+  held from the fence's start until it enters so the wait always ends.
 * A scrub or drop is cancelled by any other write to its way after the probe read
-  it, even one that lands while the probe is still in S2 or S3, and by a fence
-  entering S1.
+  it, even one that lands while the probe is still in S2 or S3.
 * A fence also invalidates every word with an uncorrectable error.
 
 After reset a slice writes every word invalid (256 cycles, both groups at once)
@@ -267,6 +330,16 @@ stage kind and modes (and core, in hart-local mode) until that walk has read its
 leaf, and is parked after that. When the walk ends it answers its merged requesters
 one per cycle and tells each parked one to probe again (``RES_RETRY``), which then
 finds the new slice entry.
+
+The answer is chosen a cycle before it is taken. A round robin over the sixteen slots
+of each port and one over the ports pick a slot that can be answered, and in the next
+cycle the table checks that slot and its walk again before it takes the answer. We
+split it this way because a single round robin over all 128 slots, fed by the walk
+status, did not fit in 2.5 ns. A fence, a watchdog expiry or the end of a walk can land
+between the two cycles, so a pick that no longer qualifies is dropped, which costs one
+answer cycle. For example, a requester merged into a walk that a broadcast marks in
+that cycle is not answered, and it waits for the restarted walk. The pick stage adds
+one cycle to every walker answer.
 
 A walk follows the privileged specification's translation process for Sv39, Sv48,
 Sv39x4 and Sv48x4, up to 24 reads for Sv48 over Sv48x4. The requester table picks the
@@ -357,8 +430,10 @@ Fences
 
 ist_shoot takes the cores' fences (SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA, the Svinval
 forms and SFENCE.INVAL.IR) and the broadcast commands that software queues over APB,
-and runs them one at a time through three phases. Each phase starts every target at
-once and waits for all of their done pulses.
+and runs them one operation at a time through three phases. An operation is one
+broadcast command or one local fence, and it may carry the queued fences of other
+cores that it covers (see Merging below). Each phase starts every target at once and
+waits for all of their done pulses.
 
 1. **Walks.** The pool marks every walk that the fence could cover, and the walk
    caches invalidate what the fence covers in the same cycle. A local fence marks a
@@ -375,10 +450,11 @@ once and waits for all of their done pulses.
    fill in its pipeline finish, then reads the 4 KiB and 2 MiB sets of an address
    fence once and writes the matches. A fence with neither address nor ASID writes
    every word invalid without reading (256 cycles), and a fence with an ASID and no
-   address reads and writes every set (at most 512 cycles). A fence limited to one
-   VMID retires that VMID's slot instead (see below).
-3. **Ports.** The covered L1s invalidate, which is the issuing core's L1 for a local
-   fence and every L1 for a broadcast. Each target port marks its covered miss-queue
+   address reads and writes every set (at most 512 cycles). Probes and fills go on
+   during these sweeps (see Fences in a slice). A fence limited to one VMID retires
+   that VMID's slot instead (see below).
+3. **Ports.** The covered L1s invalidate, which is the L1 of every core whose fence
+   the operation carries for a local fence and every L1 for a broadcast. Each target port marks its covered miss-queue
    entries that have a probe out. After a local fence a marked entry still answers
    its core, because the request was accepted before the fence and may use the old
    translation, but its result does not fill the L1. After a broadcast a marked entry
@@ -386,8 +462,9 @@ once and waits for all of their done pulses.
    the completion as a promise that no core uses the old translation. A stream of
    local fences therefore never reissues anything.
 
-Then the fence completes. A local fence is acknowledged to its core, and a broadcast
-command advances the completed sequence number and raises its interrupt if asked.
+Then the operation completes. Every local fence it carries is acknowledged to its own
+core, and a broadcast command advances the completed sequence number and raises its
+interrupt if asked.
 
 The order is what makes this work. The walks go first, so no fill that was read
 before the fence can land in a slice after the slice has been cleaned. The slices go
@@ -405,7 +482,50 @@ the selected word on every lookup and drop it on any error, so a corrupted entry
 fence passes over can never answer.
 
 An Svinval operation is acknowledged when it is queued, and SFENCE.INVAL.IR completes
-when all of that core's earlier operations have. For a NAPOT page the Svnapot
+when all of that core's earlier operations have.
+
+Merging
+~~~~~~~
+
+An operating system that changes a leaf usually makes every core that uses it fence
+the same page, so several cores often queue the same fence at once. Run one after the
+other, four blind writes cost 1,024 cycles, and the blocking fences keep their cores'
+request ports closed for all of that time. The sequencer therefore merges them. When
+it starts an operation, it compares the operation with the queue head of every other
+core, and each head that the operation covers joins it and leaves its queue in the
+same cycle. A head is covered when all of these hold:
+
+* it is of the same kind (VMA, VVMA or GVMA),
+* the operation has no address, or both have an address in the same 4 KiB page,
+* the operation has no ASID, or both have the same ASID,
+* the operation has no VMID, or both have the same VMID.
+
+For example, SFENCE.VMA with no operands on core 0 takes SINVAL.VMA of any page on
+core 2 and SFENCE.VMA with an ASID on core 5, but SFENCE.VMA of page 0x5000 on core 0
+does not take SFENCE.VMA with no operands on core 1. Two addresses in one 2 MiB page
+do not merge either, because each may be a separate 4 KiB entry. The chosen fence
+stays the one of the round-robin pick, so merging does not change which core is
+served next.
+
+Phases 1 and 2 run once with the chosen operation. Phase 3 runs on every port, and
+each port whose core has a fence in the operation sees it as its own local fence
+(``o_port_fence_op[c].core`` is set to the port's number). The walks, walk caches,
+giant array and slices never compare the core of a fence, so the chosen operation
+removes the entries of every member core in hart-local mode as well. Entries of other
+cores with the same ASID are removed too, which is allowed over-invalidation. When
+the operation completes, each member fence finishes as it would alone: a blocking
+fence pulses done and opens its core's request port, and an SFENCE.INVAL.IR waiting
+behind a member SINVAL finishes once the rest of its queue has run.
+
+Only queue heads join, so the fences of one core still run in the order they were
+accepted. A fence joins only in the cycle its operation starts. A fence that arrives
+later waits for the next operation, because phase 1 has already marked the walks and
+phase 3 may already have passed its port. A broadcast command takes covered local
+fences the same way. Its walk restarts and miss reissues are stronger than what a
+local fence needs, and it adds no restart that the command would not make anyway.
+The pairwise compares of the eight heads are made every cycle, so the grant of the
+round-robin arbiter only selects a row of ready results.
+ For a NAPOT page the Svnapot
 extension requires software to fence every 4 KiB region of the range (or fence with
 rs1 = x0) when it changes the mapping, and until it has, either translation may be
 used. The block relies on that, so an L1 may rebuild a fenced NAPOT page from a piece
@@ -490,7 +610,8 @@ Budgets
        no fence waits for a walk to answer
    * - Invalidation of every ASID
      - at most 400 cycles
-     - 256-cycle blind write of every slice word, or a slot retirement for one VMID
+     - blind write of every slice word, 259 cycles quiet and at most 296 with a probe
+       every cycle, or a slot retirement for one VMID
    * - Walk, Sv48 over Sv48x4, 40-cycle memory
      - about 1,400 cycles
      - 24 reads and up to 6 AtomicCompares with no walk-cache hits

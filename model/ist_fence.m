@@ -7,6 +7,7 @@ const
   MAXV    : 2;  -- page-table versions written by software
   MAXERR  : 1;  -- injected errors per run
   GIANT   : 0;  -- 1: the page is a 1 GiB leaf held in the giant array
+  QUEUE   : 0;  -- 1: local fences queue while the sequencer runs, and join at the start
 
   -- Design rules, each cleared alone by run.sh to show the fault it prevents
   FIX_MARK_RESTART : 1;  -- a broadcast-marked walk neither fills nor answers, and restarts
@@ -15,11 +16,14 @@ const
   FIX_NOFILL_MERGE : 1;  -- a walk marked by a local fence takes no new merges
   FIX_FILL_IDLE    : 1;  -- the pool's done waits until every earlier fill is written
   FIX_ERR_FENCE    : 1;  -- a fence also drops flop-array entries with check-bit errors
-  FIX_SCRUB_CANCEL : 1;  -- a fence entering the slice cancels pending scrubs and drops
+  FIX_SCRUB_CANCEL : 1;  -- the slice sweep's write cancels a queued scrub or drop of its way
   FIX_PORT_MARK    : 1;  -- a broadcast marks covered miss-queue entries to drop and reissue
   FIX_PORT_NOL1    : 1;  -- a local fence marks covered miss-queue entries not to fill the L1
   FIX_REMARK       : 1;  -- every covering broadcast marks again (0: wait for the answer)
   FIX_LOCAL_GENTLE : 1;  -- a local fence never restarts a walk or reissues a probe
+  FIX_JOIN_START   : 1;  -- a local fence joins a merged fence only at its start
+  FIX_MERGE_PORTS  : 1;  -- phase 3 of a merged fence covers the port of every member
+  FIX_SWEEP_SPARE  : 1;  -- a fill written between the sweep's read and write is not erased
 
 type
   port_t : scalarset(NP);
@@ -110,8 +114,10 @@ var
   -- Shoot engine
   fphase      : fphase_t;
   f_bcast     : boolean;
-  f_core      : port_t;
-  f_floor     : ver_t;   -- memory version when the fence was issued
+  f_core      : port_t;  -- core whose fence was chosen
+  f_cores     : array [port_t] of boolean;  -- cores whose fences run in this one
+  f_floor     : ver_t;   -- memory version when the fence started
+  queued      : array [port_t] of boolean;  -- local fence waiting in its core's queue
   f_walk_pend : boolean;
   f_arr_pend  : boolean; -- slice or giant array
   f_port_pend : array [port_t] of boolean;
@@ -138,6 +144,9 @@ var
   words : array [way_t] of word_t;
   scq   : scrub_t;
   s_fence_wait : boolean;  -- slice fence started, waiting for fills to drain
+  s_read   : boolean;                 -- the sweep has read the set and not yet written it
+  s_mask   : array [way_t] of boolean;  -- ways the sweep will write invalid
+  s_filled : array [way_t] of boolean;  -- ways a fill wrote since the sweep's read
 
   nerr : nerr_t;
 
@@ -248,7 +257,10 @@ begin
   if f_bcast then
     return true;
   end;
-  return p = f_core;
+  if FIX_MERGE_PORTS = 0 then
+    return p = f_core;
+  end;
+  return f_cores[p];
 end;
 
 -- The fence restarts walks and reissues probes like a broadcast
@@ -307,6 +319,8 @@ begin
   glob_floor := 0;
   for p : port_t do
     f_port_pend[p] := false;
+    f_cores[p] := false;
+    queued[p] := false;
     core_floor[p] := 0;
     core_block[p] := false;
     clear_mq(p);
@@ -331,6 +345,11 @@ begin
   end;
   clear_scrub();
   s_fence_wait := false;
+  s_read := false;
+  for w : way_t do
+    s_mask[w] := false;
+    s_filled[w] := false;
+  end;
   nerr := 0;
 end;
 
@@ -353,9 +372,24 @@ begin
   mem_leaf[mem_nl] := mem_cur;
 end;
 
+-- A blocking fence that arrives while the sequencer runs closes its core's request
+-- channel and waits in the queue
+ruleset c : port_t do
+  rule "local fence queued"
+    QUEUE = 1 & fphase != F_IDLE & !core_block[c]
+  ==>
+  begin
+    queued[c] := true;
+    core_block[c] := true;
+  end;
+end;
+
+-- Every queued local fence joins the chosen local fence or broadcast, because in the
+-- model each of them covers the one page. A joined fence gets the promise of the
+-- start, which is at least as new as the one it was issued with.
 ruleset c : port_t; b : boolean do
-  rule "fence issued"
-    fphase = F_IDLE & !core_block[c]
+  rule "fence starts"
+    fphase = F_IDLE & (b | queued[c] | !core_block[c])
   ==>
   begin
     fphase := F_P1;
@@ -365,6 +399,13 @@ ruleset c : port_t; b : boolean do
     else
       f_core := c;
       core_block[c] := true;
+      f_cores[c] := true;
+    end;
+    for p : port_t do
+      if queued[p] then
+        f_cores[p] := true;
+        queued[p] := false;
+      end;
     end;
     f_floor := mem_cur;
 
@@ -393,6 +434,18 @@ end;
 
 -- Shoot engine phases
 
+-- Without FIX_JOIN_START a new fence joins a running one after phase 1 began, and
+-- its port may then have passed phase 3 already
+ruleset c : port_t do
+  rule "new fence joins a running fence"
+    FIX_JOIN_START = 0 & fphase != F_IDLE & !f_bcast & !core_block[c]
+  ==>
+  begin
+    f_cores[c] := true;
+    core_block[c] := true;
+  end;
+end;
+
 rule "phase 1 done: walker pool"
   fphase = F_P1 & f_walk_pend & !fill_out.valid &
   (fill_idle() | FIX_FILL_IDLE = 0) &
@@ -417,18 +470,41 @@ begin
   f_arr_pend := false;
 end;
 
--- The slice fence enters only with no fill between its read and its write
-rule "phase 2: slice"
-  fphase = F_P2 & f_arr_pend & GIANT = 0 & !sfp.valid
+-- The slice sweep enters only with no fill between its read and its write. Probes,
+-- fills, scrubs and drops go on between the sweep's read of the set and its write.
+-- Every word of the set is the fenced page, so every valid word is covered.
+rule "phase 2: slice sweep reads the set"
+  fphase = F_P2 & f_arr_pend & GIANT = 0 & !sfp.valid & !s_read
 ==>
 begin
-  if FIX_SCRUB_CANCEL = 1 then
-    clear_scrub();
-  end;
   for w : way_t do
-    clear_word(words[w]);
+    s_mask[w] := words[w].valid;
+    s_filled[w] := false;
   end;
+  s_read := true;
   s_fence_wait := false;
+end;
+
+rule "phase 2: slice sweep writes the set"
+  fphase = F_P2 & f_arr_pend & s_read
+==>
+begin
+  for w : way_t do
+    if s_mask[w] then
+      if s_filled[w] then
+        error "the sweep erases a fill written after its read";
+      end;
+      clear_word(words[w]);
+      if scq.valid & FIX_SCRUB_CANCEL = 1 then
+        if scq.way = w then
+          clear_scrub();
+        end;
+      end;
+    end;
+    s_mask[w] := false;
+    s_filled[w] := false;
+  end;
+  s_read := false;
   f_arr_pend := false;
 end;
 
@@ -472,8 +548,12 @@ rule "fence complete"
 ==>
 begin
   for p : port_t do
-    if core_covered(p) & core_floor[p] < f_floor then
+    if (f_bcast | f_cores[p]) & core_floor[p] < f_floor then
       core_floor[p] := f_floor;
+    end;
+    if f_cores[p] then
+      core_block[p] := false;
+      f_cores[p] := false;
     end;
     if f_bcast & mq[p].st != M_IDLE then
       if mq[p].floor < f_floor then
@@ -483,9 +563,6 @@ begin
   end;
   if glob_floor < f_floor then
     glob_floor := f_floor;
-  end;
-  if !f_bcast then
-    core_block[f_core] := false;
   end;
   fphase := F_IDLE;
   undefine f_bcast;
@@ -764,11 +841,17 @@ begin
       clear_scrub();
     end;
   end;
+  if s_read then
+    s_filled[sfp.way] := true;
+    if FIX_SWEEP_SPARE = 1 then
+      s_mask[sfp.way] := false;
+    end;
+  end;
   clear_sfp();
 end;
 
 rule "scrub or drop written"
-  scq.valid & !sfp.valid & !(fphase = F_P2 & f_arr_pend)
+  scq.valid & !sfp.valid
 ==>
 begin
   if scq.kind = SC_SCRUB then
