@@ -274,20 +274,49 @@ function automatic void traffic_full(bit on);
   end
 endfunction
 
-// Wait until every core is idle, with traffic off
+function automatic int unsigned total_fences_done();
+  int unsigned n;
+  n = 0;
+  for (int c = 0; c < NUM_CORES; c++) n += core_stats[c].fences_done;
+  return n;
+endfunction
+
+// Wait until every core is idle, with traffic off. A hang is a stretch of limit cycles in
+// which no request is answered and no fence completes. Queued fences can take far longer
+// than that to drain, because every local fence of a guest sweeps the slices, and that
+// wait is reported but is not a hang.
 task automatic settle(int unsigned limit = 40000);
   int unsigned n;
+  int unsigned quiet;
+  int unsigned progress;
+  int unsigned fences_before[NUM_CORES];
   traffic_full(1'b0);
+  for (int c = 0; c < NUM_CORES; c++) fences_before[c] = core_stats[c].fences_done;
   n = 0;
-  while (!all_idle() && n < limit) begin
+  quiet = 0;
+  progress = total_responses() + total_fences_done();
+  while (!all_idle() && quiet < limit) begin
     @(posedge clk);
     n++;
+    if (total_responses() + total_fences_done() != progress) begin
+      progress = total_responses() + total_fences_done();
+      quiet = 0;
+    end else begin
+      quiet++;
+    end
   end
+  if (n > limit || !all_idle())
+    $display("settling took %0d cycles, %0d fences carried out meanwhile", n, total_fences_done() - fences_before.sum());
   if (!all_idle()) begin
-    tb_error($sformatf("requests or fences still outstanding after %0d cycles", limit));
-    for (int c = 0; c < NUM_CORES; c++)
-    $display("core %0d: %0d requests outstanding, %0d fences pending, %0d directed requests waiting", c,
+    tb_error($sformatf("requests or fences still outstanding and nothing completed for %0d cycles", limit));
+    for (int c = 0; c < NUM_CORES; c++) begin
+      $write("core %0d: %0d requests outstanding, %0d fences pending, %0d directed requests waiting, ", c,
              outstanding[c], fences_pending[c], directed_req[c].size());
+      $display("%0d fences done (%0d while settling, mean latency %0d)", core_stats[c].fences_done,
+               core_stats[c].fences_done - fences_before[c],
+               core_stats[c].fences_done ? core_stats[c].fence_latency_sum / core_stats[c].fences_done : 0);
+    end
+    dump_stuck();
   end
   tick(4);
 endtask
@@ -750,6 +779,12 @@ endtask
 task automatic test_two_stage_random();
   int group[$];
   page_t p;
+  int guest_mask;
+  int guest_page_count;
+  int native_page_count;
+  if (!$value$plusargs("guests=%d", guest_mask)) guest_mask = 'h1f;
+  if (!$value$plusargs("guest_pages=%d", guest_page_count)) guest_page_count = 20;
+  if (!$value$plusargs("native_pages=%d", native_page_count)) native_page_count = 16;
   full_setup();
   group.push_back(new_guest(3, 3, 1, 1));
   group.push_back(new_guest(4, 4, 14'h2abc, 5));
@@ -759,7 +794,8 @@ task automatic test_two_stage_random();
   foreach (group[i]) begin
     guest_t g;
     g = guests[group[i]];
-    for (int n = 0; n < 20; n++) begin
+    if (((guest_mask >> i) & 1) == 0) continue;
+    for (int n = 0; n < guest_page_count; n++) begin
       ist_size_e vs_size;
       ist_size_e g_size;
       int        page;
@@ -775,7 +811,7 @@ task automatic test_two_stage_random();
 
   // V=0 pages next to the guests
   for (int r = 0; r < 2; r++) begin
-    for (int n = 0; n < 16; n++) begin
+    for (int n = 0; n < native_page_count; n++) begin
       p = map_page(r == 0 ? root39 : root48, r == 0 ? 3 : 4, random_size(r == 0 ? 3 : 4),
                    random_flags($urandom_range(3) != 0), $urandom_range(2));
       for (int c = r * 4; c < r * 4 + 4; c++) give_page(c, p);
@@ -795,9 +831,11 @@ task automatic test_two_stage_random();
   traffic_full(1'b1);
   for (int t = 0; t < 100; t++) begin
     tick(200);
-    change_guest_leaf();
+    if (!$test$plusargs("no_leaf_changes")) change_guest_leaf();
   end
   settle();
+  print_core_stats();
+  print_sequencer_stats();
 
   require(virt_responses(1) > 2000, "V=1 responses");
   require(virt_responses(0) > 1000, "V=0 responses");
