@@ -247,11 +247,11 @@ Fences in a slice
 
 A slice runs a fence in one of three ways. An address fence of the first stage reads
 the 4 KiB and 2 MiB sets of its address once and writes the matching ways invalid. A
-fence with neither address nor ASID is a blind sweep: it writes every way of every set
-invalid without reading, one set per cycle in both groups. Every other fence (an ASID,
-a VMID, or a guest address) is a read sweep: it reads each set, compares the corrected
-words in S2 and S3 like a probe, and queues a write of the covered ways for the sets
-that hold any. Only the covered ways get a write enable, because each way is its own
+fence with neither address nor ASID is a blind sweep, which writes every way of every
+set invalid without reading, one set per cycle in both groups. Every other fence (an
+ASID, a VMID, or a guest address) is a read sweep. It reads each set, compares the
+corrected words in S2 and S3 like a probe, and queues a write of the covered ways for
+the sets that hold any. Only the covered ways get a write enable, because each way is its own
 RAM.
 
 Probes, fills, scrubs and drops keep running while a fence runs. The fence owns seven
@@ -284,10 +284,10 @@ The cycles are counted from the slice's fence start pulse to its done. We keep t
 fence's share high because fences run one at a time in ist_shoot and a core waits for
 its own, so a longer sweep delays every fence queued behind it. The all-ASID broadcast
 must also complete within 400 cycles, and 296 leaves room for phases 1 and 3. The
-blind sweep is already at one cycle per set, the least a one-port RAM allows. A read sweep could
-overlap the write of one set with the reads of the next only by addressing each way
-on its own, and since S2 and S3 handle all eight ways of one read together we have
-not done that.
+blind sweep is already at one cycle per set, the least a one-port RAM allows. A read
+sweep could overlap the write of one set with the reads of the next only by addressing
+each way on its own, and since S2 and S3 handle all eight ways of one read together we
+have not done that.
 
 Words change under a running sweep, and these rules keep that safe:
 
