@@ -1697,8 +1697,14 @@ module tb_slice
         op.asid = target.asid;
       end
       2: ;
-      default: begin
+      3: begin
         op.kind = FK_VVMA;
+        op.has_addr = 1'b1;
+        op.has_vmid = 1'b1;
+        op.vpn = target.vpn;
+      end
+      default: begin
+        op.kind = FK_GVMA;
         op.has_addr = 1'b1;
         op.has_vmid = 1'b1;
         op.vpn = target.vpn;
@@ -1715,9 +1721,9 @@ module tb_slice
     ist_entry_t kept[$];
     ist_entry_t e;
     ist_fence_op_t op;
-    string kind_name[4] = '{"address", "ASID sweep", "blind", "guest address sweep"};
-    int bound[4];
-    int share[4];
+    string kind_name[5] = '{"address", "ASID sweep", "blind", "guest address sweep", "G-stage address sweep"};
+    int bound[5];
+    int share[5];
     int accepted;
     int cycles;
     // The sweep owns seven S1 cycles in eight, so each of its RAM operations waits for
@@ -1726,8 +1732,9 @@ module tb_slice
     bound[1] = (16 * NUM_SETS + 6) / 7 + 4;
     bound[2] = (8 * NUM_SETS + 6) / 7 + 4;
     bound[3] = (16 * NUM_SETS + 6) / 7 + 4;
-    share = '{8, 8, 8, 8};
-    for (int kind = 0; kind < 4; kind++) begin
+    bound[4] = bound[3];
+    share = '{8, 8, 8, 8, 8};
+    for (int kind = 0; kind < 5; kind++) begin
       do_reset(init_cycles);
       covered.delete();
       kept.delete();
@@ -1738,9 +1745,10 @@ module tb_slice
           e.stage = STG_VS;
           e.leaf_size = SZ_2M;
         end
+        if (kind == 4) e.stage = STG_G;
         e.asid = (i % 3 == 0) ? 16'h66 : 16'h77;
         do_fill(e);
-        if (kind == 2 || (kind == 1 && e.asid == 16'h66) || ((kind == 0 || kind == 3) && i == 0))
+        if (kind == 2 || (kind == 1 && e.asid == 16'h66) || (kind != 1 && i == 0))
           covered.push_back(e);
         else kept.push_back(e);
         m.pool.push_back(e);
