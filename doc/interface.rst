@@ -346,9 +346,9 @@ pages is kept as pieces in the 4 KiB sets of the other addresses of its range. V
 slots are not built, so a VMID command takes the ASID sweep. Local fences use the same
 slice operations. A slice keeps answering probes and taking fills while it sweeps, at
 one cycle in eight, so with a probe for it in every cycle a sweep takes at most 589
-cycles and a blind sweep at most 296. Phase 3 invalidates the covered entries of every L1, and every
-covered miss in flight at any port drops its response, whenever it arrives, and probes
-again. Each request is still answered exactly once.
+cycles and a blind sweep at most 296. Phase 3 invalidates the covered entries of every
+L1, and every covered miss in flight at any port drops its response, whenever it
+arrives, and probes again. Each request is still answered exactly once.
 
 Sharing the sequencer with local fences
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
