@@ -1702,8 +1702,14 @@ module tb_slice
         op.asid = target.asid;
       end
       2: ;
-      default: begin
+      3: begin
         op.kind = FK_VVMA;
+        op.has_addr = 1'b1;
+        op.has_vmid = 1'b1;
+        op.vpn = target.vpn;
+      end
+      default: begin
+        op.kind = FK_GVMA;
         op.has_addr = 1'b1;
         op.has_vmid = 1'b1;
         op.vpn = target.vpn;
@@ -1720,9 +1726,9 @@ module tb_slice
     ist_entry_t kept[$];
     ist_entry_t e;
     ist_fence_op_t op;
-    string kind_name[4] = '{"address", "ASID sweep", "blind", "guest address sweep"};
-    int bound[4];
-    int share[4];
+    string kind_name[5] = '{"address", "ASID sweep", "blind", "guest address sweep", "G-stage address sweep"};
+    int bound[5];
+    int share[5];
     int accepted;
     int cycles;
     // The sweep owns seven S1 cycles in eight, so each of its RAM operations waits for
@@ -1731,8 +1737,9 @@ module tb_slice
     bound[1] = (16 * NUM_SETS + 6) / 7 + 4;
     bound[2] = (8 * NUM_SETS + 6) / 7 + 4;
     bound[3] = (16 * NUM_SETS + 6) / 7 + 4;
-    share = '{8, 8, 8, 8};
-    for (int kind = 0; kind < 4; kind++) begin
+    bound[4] = bound[3];
+    share = '{8, 8, 8, 8, 8};
+    for (int kind = 0; kind < 5; kind++) begin
       do_reset(init_cycles);
       covered.delete();
       kept.delete();
@@ -1743,9 +1750,10 @@ module tb_slice
           e.stage = STG_VS;
           e.leaf_size = SZ_2M;
         end
+        if (kind == 4) e.stage = STG_G;
         e.asid = (i % 3 == 0) ? 16'h66 : 16'h77;
         do_fill(e);
-        if (kind == 2 || (kind == 1 && e.asid == 16'h66) || ((kind == 0 || kind == 3) && i == 0))
+        if (kind == 2 || (kind == 1 && e.asid == 16'h66) || (kind != 1 && i == 0))
           covered.push_back(e);
         else kept.push_back(e);
         m.pool.push_back(e);
