@@ -309,9 +309,9 @@ property of the same fault from one run to the next. Times were taken on a share
 machine under heavy load (a load average near 30 on eight cores) and vary with it.
 The whole of ``make model`` took 17 min 39 s there. The six clean runs take about
 780 s of that and the rest goes into compiling the twenty-six verifiers, which is
-why the script builds and runs the removal runs four at a time. The ``fence_queue`` run
-gets three times the limit of the others. The ``fence_base`` run
-took 215 s of its 300 s limit, so a heavier load can push it over.
+why the script builds and runs the removal runs four at a time. Each run has a limit of 900 s (``MODEL_TIMEOUT``),
+and the ``fence_queue`` run gets three times that. The limit only guards against a
+run that does not end, because CI runs the models beside the tests and the mutants.
 
 .. list-table::
    :header-rows: 1

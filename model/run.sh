@@ -5,7 +5,7 @@ set -euo pipefail
 
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 out="${1:-$here/../build/model}"
-limit="${MODEL_TIMEOUT:-300}"
+limit="${MODEL_TIMEOUT:-900}"
 mkdir -p "$out"
 
 for tool in rumur cc timeout; do
