@@ -367,6 +367,9 @@ once and waits for all of their done pulses.
    walk-cache fill) and takes no new merges, so a later miss for the same page starts
    its own walk. A broadcast marks a walk for restart. The walk neither fills nor
    answers, and it restarts from the root once its outstanding reads have returned.
+   A broadcast whose address covers the walk only if the walk ends on a large page
+   waits for the leaf before it marks, so a command for another page never restarts
+   the walk.
    Every covering broadcast marks again, even a walk that an earlier one has
    restarted, and no fence ever waits for a walk. From the start until its done the
    pool presents no new fill, and its done waits until every fill it presented
@@ -383,7 +386,8 @@ once and waits for all of their done pulses.
    its core, because the request was accepted before the fence and may use the old
    translation, but its result does not fill the L1. After a broadcast a marked entry
    drops its next result, whenever it comes, and probes again, because software takes
-   the completion as a promise that no core uses the old translation. A stream of
+   the completion as a promise that no core uses the old translation. It does so only
+   when the result answers for a page that the broadcast covers. A stream of
    local fences therefore never reissues anything.
 
 Then the fence completes. A local fence is acknowledged to its core, and a broadcast

@@ -253,14 +253,33 @@ from the first start pulse until the last done.
    and write of every set for a fence with an ASID and no address).
 3. ``o_port_fence_start`` goes to every port. A port invalidates its covered L1 entries
    when the fence is a broadcast or was issued by its own core, and marks every
-   miss-queue entry in flight that the fence could cover. A marked entry drops its
-   result, whatever it is, when it consumes it, and issues its probe again. Ports that
-   are not targets pulse done at once.
+   miss-queue entry in flight that the fence could cover. After a broadcast the entry
+   also keeps the smallest page size that the broadcast covers, and it drops its result
+   and issues its probe again only when the result answers for a page at least that
+   large. Ports that are not targets pulse done at once.
 
 A walk could cover an address fence when the fence page agrees with the walk's page at
 the page size of the level that the walk is reading, and a miss-queue entry when they
 agree at the largest page size of the entry's translation mode. Both also need the
 stage kind and the ASID and VMID filters of ``ist_fence_covers`` to agree.
+
+A broadcast that could cover a walk is not always a covering one, because the page is
+only known at the leaf. Take a walk for 0x4_2d9f_d208 that reads its Sv48 root when a
+command for 0x5_33e9_8380 arrives. Both addresses lie in one 512 GiB page but in
+different 4 KiB pages, so the command covers the walk only if the walk finds a 512 GiB
+leaf. We therefore mark a walk for restart at once only when the command covers it at
+4 KiB or the walk has already decided its answer. Otherwise the walk keeps running as
+a suspect with the smallest page size that the command covers. A suspect is marked
+when it decides an answer for a page at least that large (a leaf of that size, or a
+page fault at a level of that size), and it is cleared as soon as it reaches a level
+whose pages are smaller. Guest-page and access faults count as the largest page.
+
+The ports apply the same rule to results. A fault result carries the size of the page
+that it answers for in ``entry.leaf_size`` (the level of a page fault, the leaf of a
+permission fault, and 512 GiB otherwise), and a miss-queue entry marked by a broadcast
+drops its result only when that size is at least the one it kept. A stream of commands
+for other pages in the same region therefore never costs a walk a restart or a
+second walk.
 
 Errors and injection
 --------------------

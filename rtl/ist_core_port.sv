@@ -470,6 +470,7 @@ module ist_core_port
       .o_look_tag(head_tag),
       .o_look_attr(head_attr),
       .o_look_issued(head_issued),
+      .i_look_size(buf_head.entry.leaf_size),
       .o_look_drop(head_drop),
       .o_look_no_fill(head_no_fill),
       .i_done_valid(consume),

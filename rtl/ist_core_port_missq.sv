@@ -4,7 +4,9 @@
 // found with an age matrix. Root pointers are kept once per distinct context in a small
 // reference-counted table. A fence marks every issued entry that it could cover: a local
 // fence lets its result answer without filling the L1, and a broadcast drops its result
-// and sends the probe again.
+// and sends the probe again. A broadcast also notes the smallest page that it covers, and
+// only a result at least that large is dropped, so an address in the same region but
+// another page never costs a second walk.
 module ist_core_port_missq
   import ist_pkg::*;
 #(
@@ -41,6 +43,7 @@ module ist_core_port_missq
     output logic          [TAG_W-1:0] o_look_tag,
     output ist_req_attr_t             o_look_attr,
     output logic                      o_look_issued,
+    input  ist_size_e                 i_look_size,
     output logic                      o_look_drop,
     output logic                      o_look_no_fill,
 
@@ -70,8 +73,15 @@ module ist_core_port_missq
     logic [XLEN-1:0] hgatp;
   } roots_t;
 
-  // Could a fence cover the translation that an entry waits for
-  function automatic logic fence_could_cover(input ist_key_t k, input ist_fence_op_t f);
+  typedef struct packed {
+    logic      hit;
+    ist_size_e size;
+  } cover_t;
+
+  // Could a fence cover the translation that an entry waits for, and the smallest
+  // page size at which it does. Cover only grows with the size.
+  function automatic cover_t fence_could_cover(input ist_key_t k, input ist_fence_op_t f);
+    cover_t c;
     ist_entry_t e;
     logic wide;
     e = '0;
@@ -84,9 +94,17 @@ module ist_core_port_missq
     e.slot = k.slot;
     e.core = k.core;
     wide = (k.stage == STG_G) ? k.g_mode : k.s_mode;
-    e.leaf_size = wide ? SZ_512G : SZ_1G;
-    e.size = e.leaf_size;
-    return ist_fence_covers(e, f, 1'b0, '0);
+    c.hit = 1'b0;
+    c.size = SZ_512G;
+    for (int z = int'(SZ_512G); z >= int'(SZ_4K); z--) begin
+      e.leaf_size = ist_size_e'(z);
+      e.size = e.leaf_size;
+      if ((wide || (z != int'(SZ_512G))) && ist_fence_covers(e, f, 1'b0, '0)) begin
+        c.hit = 1'b1;
+        c.size = ist_size_e'(z);
+      end
+    end
+    return c;
   endfunction
 
   // Entry state
@@ -96,6 +114,8 @@ module ist_core_port_missq
   logic          [MISSQ_ENTRIES-1:0] issued_nxt;
   logic          [MISSQ_ENTRIES-1:0] drop_r;
   logic          [MISSQ_ENTRIES-1:0] drop_nxt;
+  ist_size_e                         drop_size_r   [MISSQ_ENTRIES];
+  ist_size_e                         drop_size_nxt [MISSQ_ENTRIES];
   logic          [MISSQ_ENTRIES-1:0] no_fill_r;
   logic          [MISSQ_ENTRIES-1:0] no_fill_nxt;
   logic          [MISSQ_ENTRIES-1:0] force_r;
@@ -133,6 +153,7 @@ module ist_core_port_missq
   logic          [MISSQ_ENTRIES-1:0] accepted;
 
   // Fence marks
+  cover_t                            fence_cover   [MISSQ_ENTRIES];
   logic          [MISSQ_ENTRIES-1:0] covered;
   logic          [MISSQ_ENTRIES-1:0] covered_drop;
   logic          [MISSQ_ENTRIES-1:0] covered_no_fill;
@@ -210,7 +231,8 @@ module ist_core_port_missq
   // Fence marks, only issued entries can have a stale result in flight
   always_comb begin
     for (int i = 0; i < MISSQ_ENTRIES; i++) begin
-      covered[i] = i_fence_start && valid_r[i] && issued_r[i] && fence_could_cover(key_r[i], i_fence_op);
+      fence_cover[i] = fence_could_cover(key_r[i], i_fence_op);
+      covered[i] = i_fence_start && valid_r[i] && issued_r[i] && fence_cover[i].hit;
     end
     // Local fences stop the fill, broadcasts drop the result
     covered_drop = i_fence_op.broadcast ? covered : '0;
@@ -226,6 +248,12 @@ module ist_core_port_missq
     drop_nxt = (drop_r | covered_drop) & ~done_onehot & ~alloc_onehot;
     no_fill_nxt = (no_fill_r | covered_no_fill) & ~done_onehot & ~alloc_onehot;
     force_nxt  = force_r;
+    for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+      drop_size_nxt[i] = drop_size_r[i];
+      if (covered_drop[i] && (!drop_r[i] || (fence_cover[i].size < drop_size_r[i]))) begin
+        drop_size_nxt[i] = fence_cover[i].size;
+      end
+    end
     for (int i = 0; i < MISSQ_ENTRIES; i++) begin
       if (alloc_onehot[i]) force_nxt[i] = i_alloc_force_walk;
       else if (done_onehot[i] && i_done_force_walk) force_nxt[i] = 1'b1;
@@ -254,6 +282,7 @@ module ist_core_port_missq
       no_fill_r <= '0;
       force_r  <= '0;
       used_r   <= '0;
+      for (int i = 0; i < MISSQ_ENTRIES; i++) drop_size_r[i] <= SZ_4K;
       for (int i = 0; i < MISSQ_ENTRIES; i++) older_r[i] <= '0;
       for (int c = 0; c < CTX_ENTRIES; c++) ref_r[c] <= '0;
     end else begin
@@ -262,6 +291,7 @@ module ist_core_port_missq
       drop_r <= drop_nxt;
       no_fill_r <= no_fill_nxt;
       force_r <= force_nxt;
+      drop_size_r <= drop_size_nxt;
       used_r <= used_r + CNT_W'(i_alloc_valid) - CNT_W'(i_done_valid && i_done_free);
       older_r <= older_nxt;
       ref_r <= ref_nxt;
@@ -300,7 +330,8 @@ module ist_core_port_missq
       o_look_tag = tag_r[i_look_mq];
       o_look_attr = attr_r[i_look_mq];
       o_look_issued = valid_r[i_look_mq] && issued_r[i_look_mq];
-      o_look_drop = drop_r[i_look_mq] || covered_drop[i_look_mq];
+      o_look_drop = (drop_r[i_look_mq] && (i_look_size >= drop_size_r[i_look_mq])) ||
+          (covered_drop[i_look_mq] && (i_look_size >= fence_cover[i_look_mq].size));
       o_look_no_fill = no_fill_r[i_look_mq] || covered_no_fill[i_look_mq];
     end
   end

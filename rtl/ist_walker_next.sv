@@ -47,8 +47,9 @@ module ist_walker_next
     input logic i_end,
     input logic i_kill,
     input logic i_mem_busy,
-    input logic i_fence_mark,
-    input logic i_fence_broadcast,
+    input logic      i_fence_mark,
+    input logic      i_fence_broadcast,
+    input ist_size_e i_fence_size,
 
     // New walk
     input logic            i_start_valid,
@@ -68,6 +69,7 @@ module ist_walker_next
     n = w;
     n.decided = 1'b0;
     n.marked = 1'b0;
+    n.suspect = 1'b0;
     n.no_fill = 1'b0;
     n.glob = 1'b0;
     n.implicit = 1'b0;
@@ -100,6 +102,16 @@ module ist_walker_next
       n.state = WS_PMP_REQ;
     end
     return n;
+  endfunction
+
+  // Page size that a decided walk answers for
+  function automatic ist_size_e decided_size(input ist_walk_outcome_e outcome, input ist_size_e leaf_size,
+                                             input logic [LEVEL_W-1:0] level);
+    case (outcome)
+      OUT_LEAF: return leaf_size;
+      OUT_PAGE: return ist_level_size(level);
+      default:  return SZ_512G;
+    endcase
   endfunction
 
   function automatic ist_walk_t decide(input ist_walk_t w, input ist_walk_outcome_e outcome);
@@ -309,10 +321,29 @@ module ist_walker_next
     // Answered
     if (i_end) walk.state = WS_IDLE;
 
-    // Fence marks
+    // Suspect walk, settled once its page size is known. It is marked when the page is
+    // covered and cleared when the walk has gone below the covered size.
+    if (walk.suspect) begin
+      if (walk.decided) begin
+        walk.suspect = 1'b0;
+        if (decided_size(walk.outcome, walk.leaf_size, walk.level) >= walk.suspect_size) walk.marked = 1'b1;
+      end else if (ist_level_size(walk.level) < walk.suspect_size) begin
+        walk.suspect = 1'b0;
+      end
+    end
+
+    // Fence marks. A broadcast that covers the walk only if its page turns out large
+    // leaves it running as a suspect, because restarting for a smaller page would let a
+    // stream of commands for other pages hold the walk back forever.
     if (i_fence_mark) begin
-      if (i_fence_broadcast) walk.marked = 1'b1;
-      else walk.no_fill = 1'b1;
+      if (!i_fence_broadcast) begin
+        walk.no_fill = 1'b1;
+      end else if (walk.decided || (i_fence_size == SZ_4K)) begin
+        walk.marked = 1'b1;
+      end else begin
+        if (!walk.suspect || (i_fence_size < walk.suspect_size)) walk.suspect_size = i_fence_size;
+        walk.suspect = 1'b1;
+      end
     end
 
     // Watchdog expiry
@@ -325,6 +356,7 @@ module ist_walker_next
     end
     if ((walk.state == WS_IDLE) || (walk.state == WS_DRAIN)) begin
       walk.marked  = 1'b0;
+      walk.suspect = 1'b0;
       walk.no_fill = 1'b0;
       walk.decided = 1'b0;
     end

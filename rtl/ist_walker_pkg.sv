@@ -65,6 +65,8 @@ package ist_walker_pkg;
   typedef struct packed {
     ist_walk_state_e    state;
     logic               marked;    // broadcast: no fill, no answer, restart
+    logic               suspect;   // broadcast that covers the walk only for a page of suspect_size or more
+    ist_size_e          suspect_size;
     logic               no_fill;   // local fence: answer but fill nothing
     logic               decided;
     ist_walk_outcome_e  outcome;

@@ -377,6 +377,14 @@ module ist_walker_req
     sel_res.port = slot_port(sel_slot_r);
     sel_res.mq = slot_mq(sel_slot_r);
     sel_res.kind = RES_FAULT;
+
+    // A fault carries the page size that it answers for, so that a port drops it only for
+    // a broadcast that covers that page. Faults that are not tied to a page take the largest.
+    sel_res.entry.leaf_size = SZ_512G;
+    if ((sel_state_r == SLOT_MERGED) && ((walk.outcome == OUT_LEAF) || (walk.outcome == OUT_PAGE))) begin
+      sel_res.entry.leaf_size = walk.entry.leaf_size;
+    end
+
     case (sel_state_r)
       SLOT_RETRY: sel_res.kind = RES_RETRY;
       SLOT_BADVA: sel_res.cause = ist_page_cause(attr.access);

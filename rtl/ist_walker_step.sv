@@ -86,6 +86,7 @@ module ist_walker_step
   logic            [NUM_WALKERS-1:0] restart_nxt;
   logic            [NUM_WALKERS-1:0] live;
   logic            [NUM_WALKERS-1:0] covered;
+  ist_size_e                         cover_size     [NUM_WALKERS];
   ist_entry_t                        walk_entry   [NUM_WALKERS];
 
   // Arbiters
@@ -166,7 +167,8 @@ module ist_walker_step
       walk_entry[w].vpn = walk_r[w].key.vpn;
       walk_entry[w].ppn = walk_r[w].leaf_ppn;
       walk_entry[w].size = walk_r[w].size;
-      walk_entry[w].leaf_size = walk_r[w].leaf_size;
+      walk_entry[w].leaf_size = (walk_r[w].decided && (walk_r[w].outcome == OUT_PAGE)) ?
+          ist_level_size(walk_r[w].level) : walk_r[w].leaf_size;
       walk_entry[w].napot = walk_r[w].napot;
       walk_entry[w].stage = walk_r[w].key.stage;
       walk_entry[w].s_mode = walk_r[w].key.s_mode;
@@ -187,6 +189,18 @@ module ist_walker_step
           ist_level_size(walk_r[w].level);
       probe.size = probe.leaf_size;
       covered[w] = ist_fence_covers(probe, i_fence_op, 1'b0, '0);
+
+      // Smallest page size that the fence covers
+      cover_size[w] = probe.leaf_size;
+      for (int z = int'(SZ_512G); z >= int'(SZ_4K); z--) begin
+        ist_entry_t sized;
+        sized = probe;
+        sized.leaf_size = ist_size_e'(z);
+        sized.size = sized.leaf_size;
+        if ((z <= int'(probe.leaf_size)) && ist_fence_covers(sized, i_fence_op, 1'b0, '0)) begin
+          cover_size[w] = ist_size_e'(z);
+        end
+      end
     end
   end
 
@@ -489,6 +503,7 @@ module ist_walker_step
         .i_mem_busy(i_mem_busy[w]),
         .i_fence_mark(i_fence_start && live[w] && covered[w]),
         .i_fence_broadcast(i_fence_op.broadcast),
+        .i_fence_size(cover_size[w]),
         .i_start_valid(i_start_valid && (32'(i_start_walk) == w)),
         .i_start(i_start),
         .o_walk(walk_nxt[w]),

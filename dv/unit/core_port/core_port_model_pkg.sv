@@ -166,6 +166,15 @@ package core_port_model_pkg;
     return access_fault ? 5'd5 : 5'd13;
   endfunction
 
+  function automatic ist_size_e level_size(input int level);
+    case (level)
+      0: return SZ_4K;
+      1: return SZ_2M;
+      2: return SZ_1G;
+      default: return SZ_512G;
+    endcase
+  endfunction
+
   // Page size and number of offset bits of a leaf
   function automatic ist_size_e leaf_size(input walk_t w);
     if (w.pte[PTE_N]) return SZ_64K;

@@ -337,6 +337,7 @@ module tb_core_port;
     if (w.kind != WALK_OK) begin
       r.kind  = RES_FAULT;
       r.cause = cause_of(p.attr.access, w.kind == WALK_ACCESS_FAULT);
+      r.entry.leaf_size = w.kind == WALK_ACCESS_FAULT ? SZ_512G : level_size(w.level);
       return r;
     end
     // A walker may answer a permission fault itself, a slice always returns the entry
@@ -347,6 +348,7 @@ module tb_core_port;
         )) begin
       r.kind  = RES_FAULT;
       r.cause = cause_of(p.attr.access, 1'b0);
+      r.entry.leaf_size = leaf_size(w);
       return r;
     end
     r.kind  = RES_ENTRY;
@@ -1011,14 +1013,16 @@ module tb_core_port;
     step(40);
     for (int i = 0; i < 6; i++) map(satp_a, cold[i], 0, rw_leaf(rand_ppn(0)));
     probes = total_probes;
-    // A probe is marked by the gigapage around its address, so one address covers all six
-    op = '0;
-    op.kind = FK_VMA;
-    op.has_addr = 1;
-    op.vpn = cold[0][49:12];
-    op.broadcast = 1;
-    op.core = CORE_W'(PORT_ID + 1);
-    fence(op);
+    // One broadcast for each page
+    for (int i = 0; i < 6; i++) begin
+      op = '0;
+      op.kind = FK_VMA;
+      op.has_addr = 1;
+      op.vpn = cold[i][49:12];
+      op.broadcast = 1;
+      op.core = CORE_W'(PORT_ID + 1);
+      fence(op);
+    end
     router_hold = 0;
     drain();
     if (total_probes != probes + 6)
@@ -1175,10 +1179,14 @@ module tb_core_port;
     step(30);
     for (int i = 0; i < 8; i++) map(satp_b, pages[i], 0, rw_leaf(rand_ppn(0)));
     probes_before = total_probes;
+    // A local fence marks every page of the region that one address names. A broadcast
+    // drops only what it covers, so it names the ASID of all eight.
     op = '0;
     op.kind = FK_VMA;
-    op.has_addr = 1;
+    op.has_addr = !broadcast;
     op.vpn = pages[0][49:12];
+    op.has_asid = broadcast;
+    op.asid = satp_b[59:44];
     op.broadcast = broadcast;
     op.core = CORE_W'(broadcast ? PORT_ID + 1 : PORT_ID);
     fence(op);
@@ -1193,6 +1201,50 @@ module tb_core_port;
     drain();
     if (total_probes != probes_before + (broadcast ? 0 : 8))
       fail($sformatf("%0d probes after the marked results, want %0d", total_probes - probes_before, broadcast ? 0 : 8));
+  endtask
+
+  // Broadcasts that name another page of the same 1 GiB region, in the misses' own ASID,
+  // cover none of the 4 KiB leaves or level-0 faults held in the router, so none of them
+  // may be reissued. A broadcast naming one of the pages reissues that miss alone.
+  task automatic fence_near_page(input int region, input bit named);
+    ist_fence_op_t op;
+    logic [63:0] pages[12];
+    logic [63:0] named_va;
+    int probes_before;
+    int want;
+    retry_pct   = 0;
+    bound_check = 0;
+    for (int i = 0; i < 12; i++) pages[i] = va48(0, 2, region, i);
+    for (int i = 0; i < 8; i++) map(satp_b, pages[i], 0, rw_leaf(rand_ppn(0)));
+
+    // Leaves and faults held
+    router_hold = 1;
+    accept_pct  = 100;
+    for (int i = 0; i < 12; i++) push(make_req(pages[i], ACC_LOAD, PRIV_S, satp_b), 0, 1, 1);
+    step(30);
+    probes_before = total_probes;
+    op = '0;
+    op.kind = FK_VMA;
+    op.has_addr = 1;
+    named_va = named ? pages[3] : va48(0, 2, region + 1, 3);
+    op.vpn = named_va[49:12];
+    op.has_asid = 1;
+    op.asid = satp_b[59:44];
+    op.broadcast = 1;
+    op.core = CORE_W'(PORT_ID + 1);
+    fence(op);
+    router_hold = 0;
+    drain();
+    want = named ? 1 : 0;
+    if (total_probes != probes_before + want)
+      fail($sformatf("%0d misses reissued after a broadcast for %s, want %0d", total_probes - probes_before,
+                     named ? "one of the pages" : "a page in another 2 MiB block", want));
+  endtask
+
+  task automatic test_fence_near_page();
+    fence_near_page(8, 0);
+    fence_near_page(10, 1);
+    fence_near_page(12, 0);
   endtask
 
   task automatic test_fence_marks();
@@ -1581,6 +1633,7 @@ module tb_core_port;
       "noncanonical": test_noncanonical();
       "fence": test_fence();
       "fence_marks": test_fence_marks();
+      "fence_near_page": test_fence_near_page();
       "fence_storm": test_fence_storm();
       "fence_race": test_fence_race();
       "inject": test_inject();
