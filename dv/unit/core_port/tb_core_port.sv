@@ -1212,6 +1212,7 @@ module tb_core_port;
     logic [63:0] named_va;
     int probes_before;
     int want;
+    string what;
     retry_pct   = 0;
     bound_check = 0;
     for (int i = 0; i < 12; i++) pages[i] = va48(0, 2, region, i);
@@ -1236,9 +1237,10 @@ module tb_core_port;
     router_hold = 0;
     drain();
     want = named ? 1 : 0;
+    what = named ? "one of the pages" : "a page in another 2 MiB block";
     if (total_probes != probes_before + want)
-      fail($sformatf("%0d misses reissued after a broadcast for %s, want %0d", total_probes - probes_before,
-                     named ? "one of the pages" : "a page in another 2 MiB block", want));
+      fail($sformatf("%0d misses reissued after a broadcast for %s, want %0d", total_probes - probes_before, what,
+                     want));
   endtask
 
   task automatic test_fence_near_page();
