@@ -10,7 +10,7 @@ build=${BUILD_DIR:-$root/build/top}
 rtl=${RTL_DIR:-$root/rtl}
 logs=$build/logs
 jobs=${JOBS:-4}
-mkdir -p "$logs" "$root/build/model_c"
+mkdir -p "$logs"
 
 default_tests=(
   smoke:1 sizes:1 sizes:2 faults:1 access_faults:1 merge:1 hit_under_miss:1 ctx_many:1
@@ -34,9 +34,9 @@ record() {
 }
 
 # Reference model unit tests
-if gcc -O2 -Wall -Wextra -o "$root/build/model_c/test_model" "$root/dv/model/test_model.c" \
+if gcc -O2 -Wall -Wextra -o "$build/test_model" "$root/dv/model/test_model.c" \
   "$root/dv/model/ist_model.c" >"$logs/model_unit.log" 2>&1 &&
-  "$root/build/model_c/test_model" >>"$logs/model_unit.log" 2>&1; then
+  "$build/test_model" >>"$logs/model_unit.log" 2>&1; then
   record model_unit pass
 else
   record model_unit fail

@@ -8,7 +8,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/build/top_full
 logs=$build/logs
 jobs=${JOBS:-4}
-mkdir -p "$logs" "$root/build/model_c"
+mkdir -p "$logs"
 
 default_tests=(
   two_stage_smoke:1 ctx_many:1 two_stage_sizes:1 two_stage_sizes:2 guest_faults:1
@@ -30,9 +30,9 @@ record() {
 }
 
 # Reference model unit tests, two-stage checks included
-if gcc -O2 -Wall -Wextra -o "$root/build/model_c/test_model" "$root/dv/model/test_model.c" \
+if gcc -O2 -Wall -Wextra -o "$build/test_model" "$root/dv/model/test_model.c" \
   "$root/dv/model/ist_model.c" >"$logs/model_unit.log" 2>&1 &&
-  "$root/build/model_c/test_model" >>"$logs/model_unit.log" 2>&1; then
+  "$build/test_model" >>"$logs/model_unit.log" 2>&1; then
   record model_unit pass
 else
   record model_unit fail
