@@ -15,6 +15,7 @@ default_tests=(
   two_stage_random:1 two_stage_random:2 two_stage_random:3 r1_merge:1 r1_merge:2
   split_superpage:1 split_superpage:2 smoke:1 random:1
   bcast_latency_addr:1 bcast_latency_all:1 bcast_random:1 bcast_queue_full:1 fence_storm:1
+  campaign:1
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 

@@ -54,6 +54,7 @@ module ist_tb_core
   // Fences between acceptance and done
   ist_core_fence_t fence_inflight   [       $];
   longint unsigned fence_accepted_at[       $];
+  int              fence_record_at  [       $];
   bit              blocking_open;
   longint unsigned blocking_since;
 
@@ -211,6 +212,7 @@ module ist_tb_core
         end
         fence_inflight.delete();
         fence_accepted_at.delete();
+        fence_record_at.delete();
         blocking_open = 1'b0;
         in_reset = 1'b1;
       end
@@ -317,6 +319,8 @@ module ist_tb_core
       if (o_fence_valid && i_fence_ready) begin
         fence_inflight.push_back(o_fence);
         fence_accepted_at.push_back(now);
+        fence_record_at.push_back(fence_records.size());
+        fence_records.push_back('{CORE, o_fence, now, 0});
         void'(directed_fence[CORE].pop_front());
         if (is_blocking(o_fence.insn)) begin
           blocking_open  = 1'b1;
@@ -331,6 +335,7 @@ module ist_tb_core
           int unsigned     latency;
           f = fence_inflight.pop_front();
           latency = int'(now - fence_accepted_at.pop_front());
+          fence_records[fence_record_at.pop_front()].done = now;
           core_stats[CORE].fence_latency_sum += latency;
           if (latency > core_stats[CORE].fence_latency_max) core_stats[CORE].fence_latency_max = latency;
           ist_model_fence_done_vmid(CORE, int'(f.insn), int'(f.has_addr), f.addr, int'(f.has_asid), int'(f.asid),

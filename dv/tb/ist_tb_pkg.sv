@@ -285,8 +285,17 @@ package ist_tb_pkg;
     longint unsigned        answer;
   } rsp_log_t;
 
+  // Every accepted fence with its done cycle (zero while outstanding)
+  typedef struct {
+    int                      core;
+    ist_pkg::ist_core_fence_t fence;
+    longint unsigned         accepted;
+    longint unsigned         done;
+  } fence_record_t;
+
   core_cfg_t core_cfg[8];
   core_stats_t core_stats[8];
+  fence_record_t fence_records[$];
   longint unsigned pages[8][$];
 
   // Guest pages that a core's V=1 traffic touches, each with its own context, and the

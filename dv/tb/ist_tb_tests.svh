@@ -445,8 +445,8 @@ endtask
 `include "ist_tb_tests_ras.svh"
 `include "ist_tb_tests_fence.svh"
 `include "ist_tb_tests_bcast.svh"
-`include "ist_tb_tests_campaign.svh"
 `include "ist_tb_tests_full.svh"
+`include "ist_tb_tests_campaign.svh"
 
 // Test selection. Every test has its own initial block, which keeps each generated
 // simulator function small enough for the C++ compiler.
@@ -523,6 +523,7 @@ end
 `IST_TEST("inject_random", test_inject_random())
 `IST_TEST("inject_l1", test_inject_l1())
 `IST_TEST("campaign", test_campaign())
+`IST_TEST("campaign_fence", test_campaign_fence())
 `IST_TEST("perf_latency", test_perf_latency())
 `IST_TEST("perf_tput_4k", test_perf_tput(0))
 `IST_TEST("perf_tput_mix", test_perf_tput(1))

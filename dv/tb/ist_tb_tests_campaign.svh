@@ -12,12 +12,18 @@ typedef struct {
   int unsigned disturbed;
 } campaign_stats_t;
 
-localparam string ARRAY_NAMES[ARR_COUNT] = '{"itlb", "dtlb", "giant", "slice", "walk_cache"};
+// The full build adds the G-stage walk cache and the GPA-to-HPA cache
+localparam int CAMPAIGN_ARRAYS = ist_cfg_pkg::FULL_BUILD ? 7 : ARR_COUNT;
+localparam string ARRAY_NAMES[7] = '{"itlb", "dtlb", "giant", "slice", "walk_cache", "g_walk_cache", "gpa_cache"};
 
 // The registers give the codeword layout of the giant array only. We take the slice
 // and the L1s to use the same word, and the walk cache ist_wc_fill_t (121 bits) with
 // 9 check bits, so every flip lands inside a codeword whichever way the valid bit sits.
 localparam int WC_CODEWORD_BITS = 130;
+localparam int WCG_DATA_BITS = $bits(ist_wcg_fill_t) + 1;
+localparam int WCG_CODEWORD_BITS = WCG_DATA_BITS + ist_ecc_check_w(WCG_DATA_BITS);
+localparam int GPA_DATA_BITS = $bits(ist_gpa_fill_t) + 1;
+localparam int GPA_CODEWORD_BITS = GPA_DATA_BITS + ist_ecc_check_w(GPA_DATA_BITS);
 
 localparam int POOL_PAGES = 96;
 localparam int PROBE_TURN = 100;
@@ -119,12 +125,58 @@ endfunction
 
 int slice_target = 0;
 
-function automatic int unsigned fences_completed();
+int campaign_guest = -1;
+
+// Fences of any core outstanding at some point between two cycles
+function automatic int unsigned fences_between(longint unsigned from, longint unsigned to, bit show);
   int unsigned n;
   n = 0;
-  for (int c = 0; c < NUM_CORES; c++) n += core_stats[c].fences_done;
+  for (int i = fence_records.size() - 1; i >= 0; i--) begin
+    if (fence_records[i].done != 0 && fence_records[i].done < from) begin
+      if (fence_records[i].accepted + 100000 < from) break;
+      continue;
+    end
+    if (fence_records[i].accepted > to) continue;
+    n++;
+    if (show)
+      $display("  fence core %0d insn %0d addr %0d %h asid %0d %h accepted %0d done %0d", fence_records[i].core,
+               fence_records[i].fence.insn, fence_records[i].fence.has_addr, fence_records[i].fence.addr,
+               fence_records[i].fence.has_asid, fence_records[i].fence.asid, fence_records[i].accepted,
+               fence_records[i].done);
+  end
   return n;
 endfunction
+
+// One readback request and the walks that it costs, counted as reads of the page's leaf
+task automatic readback_walks(int c, ist_core_req_t r, longint unsigned slot, inout int unsigned target,
+                              output int unsigned walks);
+  int unsigned reads_before;
+  reads_before = leaf_reads_of(slot);
+  directed_req[c].push_back(r);
+  target++;
+  wait_directed(c, target, 40000);
+  walks = leaf_reads_of(slot) - reads_before;
+endtask
+
+// Outcome of one episode. Readbacks with a fence of any core outstanding are counted
+// for the report only, since a local fence never makes one request walk twice.
+task automatic campaign_verdict(int array, int c, int bit0, int bit1, bit two, longint unsigned va,
+                                int unsigned walks, longint unsigned readback_start, int unsigned ce_before,
+                                int unsigned ue_before, int unsigned ce_after, int unsigned ue_after,
+                                inout campaign_stats_t stats);
+  if (ce_after > ce_before) stats.corrected++;
+  if (ue_after > ue_before) stats.dropped++;
+  if (ce_after == ce_before && ue_after == ue_before) stats.undetected++;
+  if (ce_after > ce_before || ue_after > ue_before) stats.walks += walks;
+  if (fences_between(readback_start, cycle, 1'b0) != 0) stats.disturbed++;
+  if (walks > stats.walks_max) stats.walks_max = walks;
+  checked++;
+  if (walks > 1) begin
+    tb_error($sformatf("%s core %0d bits %0d %0d two %0d va %h: one readback cost %0d walks", ARRAY_NAMES[array], c,
+                       bit0, bit1, two, va, walks));
+    void'(fences_between(readback_start - 2000, cycle, 1'b1));
+  end
+endtask
 
 // One injection. The L1 episodes run on a quiet probe core so that its L1s see
 // nothing else. The others run on a core whose own traffic goes on, and arm once
@@ -143,14 +195,14 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
   int unsigned     ue_before;
   int unsigned     ce_after;
   int unsigned     ue_after;
-  int unsigned     reads_before;
   int unsigned     walks;
+  int unsigned     second_walks;
   int unsigned     target;
   logic     [31:0] pending;
   ist_access_e     fill_access;
   ist_access_e     read_access;
   int              saved_fence_rate;
-  int unsigned     fences_before;
+  longint unsigned readback_start;
 
   if (array <= ARR_DTLB) begin
     c = probe;
@@ -230,49 +282,121 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
   if (!pending[array]) stats.taken++;
 
   // Readback from the array that holds the word: the same L1, the other L1 so that
-  // the shared arrays answer, or a sibling walk through the same pointer
+  // the shared arrays answer, or a sibling walk through the same pointer. The second
+  // readback goes once the first is answered, because the bound is per request and two
+  // misses of one page may or may not share a walk.
   error_counts(array, ce_before, ue_before);
   core_cfg[c].log_responses = 1'b1;
   rsp_log[c].delete();
-  fences_before = fences_completed();
-  reads_before = leaf_reads_of(readback.slot);
-  push_req(c, readback.va + 8, read_access);
-  target++;
+  readback_start = cycle;
+  readback_walks(c, make_req(c, readback.va + 8, read_access, PRIV_S, core_cfg[c].status), readback.slot, target,
+                 walks);
+
+  // The sibling's first walk is its own
+  if (array == ARR_WC_S1 && walks > 0) walks--;
   if (array != ARR_WC_S1) begin
-    push_req(c, readback.va + 16, read_access);
-    target++;
+    readback_walks(c, make_req(c, readback.va + 16, read_access, PRIV_S, core_cfg[c].status), readback.slot, target,
+                   second_walks);
+    if (second_walks > walks) walks = second_walks;
   end
-  wait_directed(c, target, 40000);
   tick(4);
   error_counts(array, ce_after, ue_after);
   if (array > ARR_DTLB) begin
     core_cfg[c].fence_rate = saved_fence_rate;
     core_owned[c] = 1'b0;
   end
-
-  // The sibling's first walk is its own, so only further walks count
-  walks = leaf_reads_of(readback.slot) - reads_before;
-  if (array == ARR_WC_S1 && walks > 0) walks--;
-  if (ce_after > ce_before) stats.corrected++;
-  if (ue_after > ue_before) stats.dropped++;
-  if (ce_after == ce_before && ue_after == ue_before) stats.undetected++;
-  if (ce_after > ce_before || ue_after > ue_before) stats.walks += walks;
-  // A fence of any core may invalidate more than it covers, and then the readback
-  // walks once more for the fence, so such readbacks are only counted
-  checked++;
-  if (walks > 1 && fences_completed() != fences_before) begin
-    stats.disturbed++;
-  end else if (walks > 1) begin
-    tb_error($sformatf("%s inst %0d core %0d bits %0d %0d two %0d va %h: recovery cost %0d walks", ARRAY_NAMES[array],
-                       inst, c, bit0, bit1, two, readback.va, walks));
-    foreach (rsp_log[c][i])
-      if (rsp_log[c][i].req.va >> 12 == readback.va >> 12)
-        $display("  readback accepted %0d answered %0d pa %h fault %0d, last leaf read %0d", rsp_log[c][i].accept,
-                 rsp_log[c][i].answer, rsp_log[c][i].rsp.pa, rsp_log[c][i].rsp.fault, u_axi.last_read[readback.slot]);
-  end
+  campaign_verdict(array, c, bit0, bit1, two, readback.va, walks, readback_start, ce_before, ue_before, ce_after,
+                   ue_after, stats);
+  foreach (rsp_log[c][i])
+    if (walks > 1 && rsp_log[c][i].req.va >> 12 == readback.va >> 12)
+      $display("  readback accepted %0d answered %0d pa %h fault %0d, last leaf read %0d", rsp_log[c][i].accept,
+               rsp_log[c][i].answer, rsp_log[c][i].rsp.pa, rsp_log[c][i].rsp.fault, u_axi.last_read[readback.slot]);
   core_cfg[c].log_responses = 1'b0;
   rsp_log[c].delete();
-  if (walks > stats.walks_max && fences_completed() == fences_before) stats.walks_max = walks;
+endtask
+
+// One injection into the G-stage walk cache or the GPA-to-HPA cache. Only this thread
+// makes two-stage walks, so the injection is armed before the walk. The walk of a new
+// guest page fills pointers and table translations that the walk of its sibling, one
+// page over and inside the same G-stage leaf, uses again.
+task automatic campaign_guest_episode(int array, inout campaign_stats_t stats);
+  int              c;
+  int              pi;
+  bit              two;
+  int              bit0;
+  int              bit1;
+  int              width;
+  guest_page_t     pg;
+  longint unsigned sibling_va;
+  page_t           readback;
+  int unsigned     ce_before;
+  int unsigned     ue_before;
+  int unsigned     ce_after;
+  int unsigned     ue_after;
+  int unsigned     walks;
+  int unsigned     target;
+  logic     [31:0] pending;
+  int              saved_fence_rate;
+  longint unsigned readback_start;
+
+  take_core($urandom_range(NUM_CORES - 1), 1, c);
+  saved_fence_rate = core_cfg[c].fence_rate;
+  core_cfg[c].fence_rate = 0;
+  two = $urandom_range(1) == 1;
+  width = array == ARR_WC_G ? WCG_CODEWORD_BITS : GPA_CODEWORD_BITS;
+  bit0 = $urandom_range(width - 1);
+  bit1 = (bit0 + $urandom_range(width - 1, 1)) % width;
+
+  pi = map_guest_page(campaign_guest, SZ_4K, SZ_2M, LEAF_RWX, G_LEAF);
+  pg = guest_pages[pi];
+  sibling_va = pg.va ^ 64'h1000;
+  if (!va_free(sibling_va, 4096)) sibling_va = pg.va ^ 64'h3000;
+  va_used[sibling_va>>12] = 1'b1;
+  vs_write(campaign_guest, sibling_va, SZ_4K, vs_pte_of(pg.gpa + 64'h1000, SZ_4K, LEAF_RWX, 0));
+  readback = '{va: sibling_va, span: 4096, size: SZ_4K, levels: 3, root: guests[campaign_guest].vroot, pte: 0,
+               slot: ist_vpt_slot(guests[campaign_guest].vroot, 3, guests[campaign_guest].groot, 3, sibling_va, 0,
+                                  cycle)};
+
+  target = directed_answered[c] + 1;
+  arm_injection(array, 0, two, bit0, bit1);
+  push_vreq(c, campaign_guest, pg.va, ACC_LOAD);
+  wait_directed(c, target, 40000);
+  reg_read(REG_INJ_PENDING, pending);
+  stats.injections++;
+  if (two) stats.doubles++;
+  if (!pending[array]) stats.taken++;
+
+  error_counts(array, ce_before, ue_before);
+  readback_start = cycle;
+  readback_walks(c, make_vreq(c, campaign_guest, sibling_va + 8, ACC_LOAD, PRIV_S, ST_GUEST), readback.slot, target,
+                 walks);
+  tick(4);
+  error_counts(array, ce_after, ue_after);
+
+  // An injection that no fill took would land in the next episode's walk, so walks of
+  // fresh pages take it here
+  for (int n = 0; n < 8 && pending[array]; n++) begin
+    pi = map_guest_page(campaign_guest, SZ_4K, SZ_2M, LEAF_RWX, G_LEAF);
+    push_vreq(c, campaign_guest, guest_pages[pi].va, ACC_LOAD);
+    target++;
+    wait_directed(c, target, 40000);
+    reg_read(REG_INJ_PENDING, pending);
+  end
+  core_cfg[c].fence_rate = saved_fence_rate;
+  core_owned[c] = 1'b0;
+
+  // The sibling's first walk is its own
+  if (walks > 0) walks--;
+  campaign_verdict(array, c, bit0, bit1, two, sibling_va, walks, readback_start, ce_before, ue_before, ce_after,
+                   ue_after, stats);
+endtask
+
+task automatic campaign_guest_thread(int unsigned count, inout campaign_stats_t stats_g,
+                                     inout campaign_stats_t stats_gpa);
+  for (int unsigned n = 0; n < count; n++) begin
+    if (n % 2 == 0) campaign_guest_episode(ARR_WC_G, stats_g);
+    else campaign_guest_episode(ARR_WC_GPA, stats_gpa);
+  end
 endtask
 
 // Injections into one array kind. An L1 thread keeps a quiet probe core for
@@ -306,9 +430,13 @@ task automatic campaign_thread(int array, int unsigned count, inout campaign_sta
   end
 endtask
 
+function automatic int unsigned share_of(int unsigned injections, int array);
+  return injections / CAMPAIGN_ARRAYS + (array < int'(injections % CAMPAIGN_ARRAYS) ? 1 : 0);
+endfunction
+
 task automatic test_campaign();
   int unsigned     injections;
-  campaign_stats_t stats[ARR_COUNT];
+  campaign_stats_t stats[CAMPAIGN_ARRAYS];
   int unsigned     total_walks;
   int unsigned     worst;
   int unsigned     recoveries;
@@ -335,25 +463,29 @@ task automatic test_campaign();
     l1_cursor[c] = 0;
   end
   foreach (slice_region_next[s, g]) slice_region_next[s][g] = 0;
+  if (ist_cfg_pkg::FULL_BUILD) campaign_guest = new_guest(3, 3, 9, 5);
   start_block();
   traffic(1'b1);
   foreach (stats[a]) stats[a] = '{default: 0};
   fork
-    campaign_thread(ARR_ITLB, (injections + 4) / 5, stats[ARR_ITLB]);
-    campaign_thread(ARR_DTLB, (injections + 3) / 5, stats[ARR_DTLB]);
-    campaign_thread(ARR_GIANT, (injections + 2) / 5, stats[ARR_GIANT]);
-    campaign_thread(ARR_SLICE, (injections + 1) / 5, stats[ARR_SLICE]);
-    campaign_thread(ARR_WC_S1, injections / 5, stats[ARR_WC_S1]);
+    campaign_thread(ARR_ITLB, share_of(injections, ARR_ITLB), stats[ARR_ITLB]);
+    campaign_thread(ARR_DTLB, share_of(injections, ARR_DTLB), stats[ARR_DTLB]);
+    campaign_thread(ARR_GIANT, share_of(injections, ARR_GIANT), stats[ARR_GIANT]);
+    campaign_thread(ARR_SLICE, share_of(injections, ARR_SLICE), stats[ARR_SLICE]);
+    campaign_thread(ARR_WC_S1, share_of(injections, ARR_WC_S1), stats[ARR_WC_S1]);
+    if (CAMPAIGN_ARRAYS > ARR_COUNT)
+      campaign_guest_thread(share_of(injections, ARR_WC_G) + share_of(injections, ARR_WC_GPA), stats[ARR_WC_G],
+                            stats[ARR_WC_GPA]);
   join
   drain(80000);
 
   total_walks = 0;
   worst = 0;
   recoveries = 0;
-  for (int a = 0; a < ARR_COUNT; a++) begin
+  for (int a = 0; a < CAMPAIGN_ARRAYS; a++) begin
     reg_read(REG_INJ_COUNT + 4 * a, data);
     $display(
-        "FIGURE campaign_%s = %0d injections (%0d double, %0d taken by their episode, INJ_COUNT %0d), %0d corrected, %0d dropped, %0d not detected, walks per readback max %0d, %0d readbacks with a fence of any core (reported, no target) measured by make campaign",
+        "FIGURE campaign_%s = %0d injections (%0d double, %0d taken by their episode, INJ_COUNT %0d), %0d corrected, %0d dropped, %0d not detected, walks per readback max %0d, %0d readbacks with a fence of any core outstanding (reported, no target) measured by make campaign",
         ARRAY_NAMES[a], stats[a].injections, stats[a].doubles, stats[a].taken, data[15:0], stats[a].corrected,
         stats[a].dropped, stats[a].undetected, stats[a].walks_max, stats[a].disturbed);
     total_walks += stats[a].walks;
@@ -364,5 +496,71 @@ task automatic test_campaign();
   figure("campaign_walks_per_recovery_max", real'(worst), 1.0, 1'b0, "walks");
   report_figure("campaign_walks_per_recovery_mean", recoveries ? real'(total_walks) / real'(recoveries) : 0.0,
                 "walks");
-  require(injections >= ARR_COUNT, "injections into every array");
+  require(injections >= CAMPAIGN_ARRAYS, "injections into every array");
+endtask
+
+// An uncorrectable giant word found by one readback, with a second request for the page
+// sent after a fence of another core has closed the first walk. The second request must
+// walk again and the first must not, so the recovery costs each request one walk at
+// most while the page sees two.
+task automatic test_campaign_fence();
+  page_t           p;
+  int unsigned     reads_before;
+  int unsigned     page_walks;
+  int unsigned     later_walks;
+  int unsigned     target;
+  int unsigned     ue_before;
+  int unsigned     ue_after;
+  int unsigned     ce;
+  int              record;
+  bit              seen;
+  setup_tables();
+  for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 1, root39);
+  start_block();
+
+  for (int round = 0; round < 2; round++) begin
+    p = map_page(root39, 3, SZ_1G, LEAF_RWX, 0);
+    arm_injection(ARR_GIANT, 0, 1'b1, 0, 1);
+    push_req(1, p.va, ACC_LOAD);
+    drain();
+    reg_expect(REG_INJ_PENDING, 32'h1 << ARR_GIANT, 32'h0, "giant injection taken");
+    error_counts(ARR_GIANT, ce, ue_before);
+
+    // First request finds the error and walks
+    target = directed_answered[1];
+    reads_before = leaf_reads_of(p.slot);
+    push_req(1, p.va + 8, ACC_FETCH);
+    target++;
+    wait_leaf_read(p.slot, reads_before, 2000, seen);
+    require(seen, "first request walks");
+
+    // Fence of everything from core 2 while that walk waits for memory, then the
+    // second request, which must not merge into the closed walk
+    record = fence_records.size();
+    if (round == 1) begin
+      directed_fence[2].push_back(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0));
+      for (int n = 0; n < 200 && !u_dut.walk_fence_start; n++) @(posedge clk);
+      require(u_dut.walk_fence_start, "fence reached the walkers");
+      tick(2);
+    end
+    push_req(1, p.va + 16, ACC_FETCH);
+    target++;
+    wait_directed(1, target, 4000);
+    tick(4);
+    error_counts(ARR_GIANT, ce, ue_after);
+    page_walks = leaf_reads_of(p.slot) - reads_before;
+    $display("round %0d: %0d walks for two requests, %0d detections", round, page_walks, ue_after - ue_before);
+    require(ue_after == ue_before + 1, "uncorrectable giant word detected once");
+    if (round == 0) require(page_walks == 1, $sformatf("two requests shared the recovery walk (%0d)", page_walks));
+    else require(page_walks == 2, $sformatf("request after the fence walked on its own (%0d)", page_walks));
+
+    // A third request finds the page refilled, or walks once if the fence kept the fill out
+    drain();
+    reads_before = leaf_reads_of(p.slot);
+    push_req(1, p.va + 24, ACC_FETCH);
+    drain();
+    later_walks = leaf_reads_of(p.slot) - reads_before;
+    require(later_walks <= 1, $sformatf("later request walks at most once (%0d)", later_walks));
+    if (round == 1) require(fence_records.size() == record + 1 && fence_records[record].done != 0, "fence done");
+  end
 endtask
