@@ -161,8 +161,8 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
 - Two misses of one page that meet one error can each walk once: the second waits in the
   walker's start queue behind other misses and starts after the first walk has ended, or
   a fence of any core has closed the first walk to merges. Each request still walks once
-  at most. The full-build campaign ran once with the earlier count, which charged both
-  walks to the injection (7 of 2,000 injections, all double flips).
+  at most. The full-build campaign (`campaign:1` of the full script, which adds the G-stage
+  and GPA-to-HPA caches) passes on seed 1 only; 20,000 injections have not been run there.
 - ist_walker fails 2.5 ns at the slow corner by 768 ps before placement, on the path from
   a walk's state through the 128-slot answer arbiter to the selected slot's state. It has
   not been pipelined yet. The nested-walk logic of the full build has not been
