@@ -577,8 +577,8 @@ endtask
 `include "ist_tb_tests_ras.svh"
 `include "ist_tb_tests_fence.svh"
 `include "ist_tb_tests_bcast.svh"
-`include "ist_tb_tests_campaign.svh"
 `include "ist_tb_tests_full.svh"
+`include "ist_tb_tests_campaign.svh"
 `include "ist_tb_tests_review.svh"
 `include "ist_tb_tests_svadu.svh"
 
@@ -658,6 +658,7 @@ end
 `IST_TEST("inject_random", test_inject_random())
 `IST_TEST("inject_l1", test_inject_l1())
 `IST_TEST("campaign", test_campaign())
+`IST_TEST("campaign_fence", test_campaign_fence())
 `IST_TEST("perf_latency", test_perf_latency())
 `IST_TEST("perf_tput_4k", test_perf_tput(0))
 `IST_TEST("perf_tput_mix", test_perf_tput(1))
