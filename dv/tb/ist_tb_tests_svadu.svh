@@ -497,7 +497,7 @@ task automatic test_svadu_compare_fail();
   // Final G leaf moves to another host page, still clean
   compare_fail_case("final G leaf", 2, make_vreq(2, gi, m.va + 64'h58, ACC_STORE, PRIV_S, ST_GUEST | ST_ADUE), m.g_slot,
                     pte_of(64'h12_3456, PTE_V | PTE_R | PTE_W | PTE_U), (64'h12_3456 << 12) | 64'h58);
-  expect_pte("final G leaf after the retry", m.g_slot, pte_of(64'h12_3456, G_LEAF));
+  expect_pte("final G leaf after the retry", m.g_slot, pte_of(64'h12_3456, PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D));
 endtask
 
 // SLVERR or DECERR on an AtomicCompare is an access fault of the request's own kind
