@@ -750,8 +750,23 @@ function automatic void check_atomic_log();
   require(failed_compares > 0, "AtomicCompares that failed their compare");
 endfunction
 
+// A cached NAPOT leaf answers for all sixteen 4 KiB regions, so the update may have gone to
+// any of the aliases
+function automatic bit napot_alias_updated(longint unsigned addr, longint unsigned old_pte, longint unsigned new_pte);
+  longint unsigned bits;
+  if ((old_pte & PTE_N) == 0) return 1'b0;
+  bits = new_pte & ~old_pte;
+  for (int j = 0; j < 16; j++) begin
+    longint unsigned alias_pte;
+    alias_pte = ist_mem_peek((addr & ~64'h7f) + 64'(j) * 8);
+    if ((alias_pte & PTE_N) != 0 && (alias_pte & bits) == bits) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 // An answer that needed A or D finds them in memory, unless the testbench rewrote the PTE
 function automatic void check_answers_updated();
+  string       missing;
   int unsigned needed;
   needed = 0;
   for (int c = 0; c < NUM_CORES; c++) begin
@@ -764,19 +779,21 @@ function automatic void check_answers_updated();
       m = model_now(c, e.req);
       if (m.fault || m.pa != e.rsp.pa) continue;
       touched = 1'b0;
+      missing = "";
       for (int k = 0; k < ist_model_ad_count(); k++) begin
         longint unsigned addr;
         longint unsigned old_pte;
         longint unsigned new_pte;
         ist_model_ad_fields(k, addr, old_pte, new_pte);
-        if (pte_rewritten.exists(addr)) touched = 1'b1;
+        if (pte_rewritten.exists(addr) || napot_alias_updated(addr, old_pte, new_pte)) touched = 1'b1;
+        missing = {missing, $sformatf(" %h: %h -> %h", addr, old_pte, new_pte)};
       end
       checked++;
       if (ist_model_ad_count() > 0 && !touched) begin
         needed++;
         if (needed <= 5)
-          tb_error($sformatf("core %0d va %h %s answered at %0d, but memory still lacks %0d of its A/D updates", c,
-                             e.req.va, e.req.access.name(), e.answer, ist_model_ad_count()));
+          tb_error($sformatf("core %0d va %h %s V=%0d status %h answered at %0d, but memory still lacks%s", c, e.req.va,
+                             e.req.access.name(), e.req.virt, e.req.status, e.answer, missing));
       end
     end
   end
