@@ -714,7 +714,9 @@ task automatic svadu_change_leaf();
   end
   pte = (pte & ~64'hdf) | ((vs_side ? svadu_flags() : svadu_g_flags()) & 64'hdf);
   foreach (slots[i]) ist_mem_write(slots[i], pte, cycle);
-  if ($urandom_range(9) < 3) return;
+
+  // +no_leaf_fences leaves the rewrites unfenced, to look at updates without fence traffic
+  if ($urandom_range(9) < 3 || $test$plusargs("no_leaf_fences")) return;
   for (int c = 0; c < NUM_CORES; c++) begin
     bit uses;
     uses = 1'b0;
