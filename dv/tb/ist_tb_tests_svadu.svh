@@ -885,12 +885,14 @@ task automatic test_no_aw_native();
   u_axi.extra_delay_max = 20;
   start_block();
   traffic(1'b1);
-  for (int t = 0; t < 10; t++) begin
+  for (int t = 0; t < 40; t++) begin
     tick(500);
     rewrite_leaf(page_list[$urandom_range(page_list.size() - 1)], pte_of(random_ppn(SZ_4K), svadu_flags()));
   end
   drain();
-  require(total_responses() > 2000, "responses");
+
+  // Most requests fault and walk, so sixteen walkers of about 250 cycles each bound the rate
+  require(total_responses() > 1000, "responses");
   require(total_cause(12) + total_cause(13) + total_cause(15) > 50, "Svade page faults with ADUE set");
   require(u_axi.aw_beats == 0 && u_axi.w_beats == 0, "no AW or W transfer in the native build");
 endtask
