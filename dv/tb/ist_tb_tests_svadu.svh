@@ -497,7 +497,7 @@ task automatic test_svadu_compare_fail();
   // Final G leaf moves to another host page, still clean
   compare_fail_case("final G leaf", 2, make_vreq(2, gi, m.va + 64'h58, ACC_STORE, PRIV_S, ST_GUEST | ST_ADUE), m.g_slot,
                     pte_of(64'h12_3456, PTE_V | PTE_R | PTE_W | PTE_U), (64'h12_3456 << 12) | 64'h58);
-  expect_pte("final G leaf after the retry", m.g_slot, pte_of(64'h12_3456, G_LEAF));
+  expect_pte("final G leaf after the retry", m.g_slot, pte_of(64'h12_3456, PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D));
 endtask
 
 // SLVERR or DECERR on an AtomicCompare is an access fault of the request's own kind
@@ -714,7 +714,9 @@ task automatic svadu_change_leaf();
   end
   pte = (pte & ~64'hdf) | ((vs_side ? svadu_flags() : svadu_g_flags()) & 64'hdf);
   foreach (slots[i]) ist_mem_write(slots[i], pte, cycle);
-  if ($urandom_range(9) < 3) return;
+
+  // +no_leaf_fences leaves the rewrites unfenced, to look at updates without fence traffic
+  if ($urandom_range(9) < 3 || $test$plusargs("no_leaf_fences")) return;
   for (int c = 0; c < NUM_CORES; c++) begin
     bit uses;
     uses = 1'b0;
@@ -750,8 +752,23 @@ function automatic void check_atomic_log();
   require(failed_compares > 0, "AtomicCompares that failed their compare");
 endfunction
 
+// A cached NAPOT leaf answers for all sixteen 4 KiB regions, so the update may have gone to
+// any of the aliases
+function automatic bit napot_alias_updated(longint unsigned addr, longint unsigned old_pte, longint unsigned new_pte);
+  longint unsigned bits;
+  if ((old_pte & PTE_N) == 0) return 1'b0;
+  bits = new_pte & ~old_pte;
+  for (int j = 0; j < 16; j++) begin
+    longint unsigned alias_pte;
+    alias_pte = ist_mem_peek((addr & ~64'h7f) + 64'(j) * 8);
+    if ((alias_pte & PTE_N) != 0 && (alias_pte & bits) == bits) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 // An answer that needed A or D finds them in memory, unless the testbench rewrote the PTE
 function automatic void check_answers_updated();
+  string       missing;
   int unsigned needed;
   needed = 0;
   for (int c = 0; c < NUM_CORES; c++) begin
@@ -764,19 +781,21 @@ function automatic void check_answers_updated();
       m = model_now(c, e.req);
       if (m.fault || m.pa != e.rsp.pa) continue;
       touched = 1'b0;
+      missing = "";
       for (int k = 0; k < ist_model_ad_count(); k++) begin
         longint unsigned addr;
         longint unsigned old_pte;
         longint unsigned new_pte;
         ist_model_ad_fields(k, addr, old_pte, new_pte);
-        if (pte_rewritten.exists(addr)) touched = 1'b1;
+        if (pte_rewritten.exists(addr) || napot_alias_updated(addr, old_pte, new_pte)) touched = 1'b1;
+        missing = {missing, $sformatf(" %h: %h -> %h", addr, old_pte, new_pte)};
       end
       checked++;
       if (ist_model_ad_count() > 0 && !touched) begin
         needed++;
         if (needed <= 5)
-          tb_error($sformatf("core %0d va %h %s answered at %0d, but memory still lacks %0d of its A/D updates", c,
-                             e.req.va, e.req.access.name(), e.answer, ist_model_ad_count()));
+          tb_error($sformatf("core %0d va %h %s V=%0d status %h answered at %0d, but memory still lacks%s", c, e.req.va,
+                             e.req.access.name(), e.req.virt, e.req.status, e.answer, missing));
       end
     end
   end
@@ -866,12 +885,14 @@ task automatic test_no_aw_native();
   u_axi.extra_delay_max = 20;
   start_block();
   traffic(1'b1);
-  for (int t = 0; t < 10; t++) begin
+  for (int t = 0; t < 40; t++) begin
     tick(500);
     rewrite_leaf(page_list[$urandom_range(page_list.size() - 1)], pte_of(random_ppn(SZ_4K), svadu_flags()));
   end
   drain();
-  require(total_responses() > 2000, "responses");
+
+  // Most requests fault and walk, so sixteen walkers of about 250 cycles each bound the rate
+  require(total_responses() > 1000, "responses");
   require(total_cause(12) + total_cause(13) + total_cause(15) > 50, "Svade page faults with ADUE set");
   require(u_axi.aw_beats == 0 && u_axi.w_beats == 0, "no AW or W transfer in the native build");
 endtask
