@@ -665,8 +665,8 @@ needs more than dropping an entry and walking again. A request never receives a 
 translation because of an error, and each recovery costs the request that found the
 error at most one walk. Software sees each detection in the error log, the counters and
 the interrupts, and injects errors through the injection registers: the next word
-written into the chosen array instance has the chosen one or two codeword bits
-inverted. The codeword of each array numbers its data bits first and then its check
+that the chosen array instance fills has the chosen one or two codeword bits inverted.
+The walk caches also take a pending injection on a scrub. The codeword of each array numbers its data bits first and then its check
 bits.
 
 .. list-table::
@@ -800,8 +800,9 @@ usually goes back into the dropped entry. A retired entry is never matched and n
 filled, and a retired replacement victim gives way to its tree sibling.
 
 In a slice, the giant array or the walk cache an injected error is never taken for a
-stuck bit, because injection only changes a word as it is filled and the scrub or drop
-then removes the error. In an L1, injection is how a stuck flop is modelled: two injected
+stuck bit, because injection only changes a word as it is filled (or, in a walk cache,
+scrubbed, and such a scrub leaves the word unmarked) and the scrub or drop then removes
+the error. In an L1, injection is how a stuck flop is modelled: two injected
 words written one after the other into the same entry, with no clean lookup of that
 entry between them, make a stuck report. A run of injections that each read back clean
 before the next one leaves every retire list empty.

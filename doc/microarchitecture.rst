@@ -296,8 +296,9 @@ Errors and injection
 Every array reports each detection on its ``ist_err_t`` output for one cycle. A word
 with a correctable error is reported once until its scrub has been written. ist_ras
 drives one ``ist_inj_t`` per array kind. When ``armed`` is set and ``inst`` names the
-instance, the next word that the instance writes has codeword bit ``bit0`` (and
-``bit1`` when ``two`` is set) inverted, and the instance pulses its ``inj_taken``.
+instance, the next word that the instance fills (or, in a walk cache, scrubs) has
+codeword bit ``bit0`` (and ``bit1`` when ``two`` is set) inverted, and the instance
+pulses its ``inj_taken``.
 Codeword bits count the data bits first and then the check bits.
 
 A report with ``stuck`` set names a word whose corrected error came back after its
