@@ -8,13 +8,14 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 logs="$build/test-logs"
 mkdir -p "$logs"
 
+# The top-level suites take longest, so they start first
 suites=()
+if [[ $which == all || $which == top ]]; then
+  suites+=("$root/dv/run_top.sh" "$root/dv/run_top_full.sh")
+fi
 if [[ $which == all || $which == unit ]]; then
   for s in "$root"/dv/unit/*/run.sh; do suites+=("$s"); done
   suites+=("$root/dv/xcheck/run.sh")
-fi
-if [[ $which == all || $which == top ]]; then
-  suites+=("$root/dv/run_top.sh" "$root/dv/run_top_full.sh")
 fi
 if [[ ${#suites[@]} -eq 0 ]]; then
   echo "test: no suites found"

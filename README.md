@@ -50,11 +50,15 @@ directed tests, but its random tests do not work yet (see the known issues).
 - Local SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA in every form, the Svinval forms, and the
   three-phase fence order (walks, then shared arrays, then ports). A local fence marks the
   walks it covers no-fill and the covered misses in flight no-L1-fill, and never restarts
-  or reissues anything.
+  or reissues anything. When the sequencer starts a fence it also takes the queued fence
+  of every other core that the chosen one covers, and runs the port phase on all of their
+  ports. Slices keep answering probes and taking fills while they run a fence.
 - Broadcast invalidation: an eight-command queue behind APB with sequence numbers, a
   completion interrupt, a refusal count and a hold bit. A broadcast restarts the covered
   walks, invalidates every L1, slice, giant entry and walk cache, and reissues the covered
-  misses at every port. It takes turns with local fences.
+  misses at every port. A walk or miss is restarted or reissued only when the command
+  covers its page, judged at the page size once the walk has found it. Broadcasts take
+  turns with local fences and also take the queued local fences that they cover.
 - Hart-local mode (the reset state) and global mode.
 - RAS: error logs with first-error capture and overflow, correctable-error counters with
   thresholds, per-array error injection, a walk watchdog, and a four-entry retire list per
