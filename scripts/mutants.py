@@ -7,8 +7,10 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -184,21 +186,48 @@ def run_one(row, build):
     env = dict(os.environ, RTL_DIR=str(rtl_copy), BUILD_DIR=str(work / "build"))
     if test != "all":
         env["TESTS"] = test
-    try:
-        result = subprocess.run([str(script)], env=env, capture_output=True, text=True,
-                                timeout=1800)
-    except subprocess.TimeoutExpired:
+    # The run stops at the first failing test, which already kills the mutant. A build
+    # that fails is no kill, whatever the script prints for it.
+    build_failed = re.compile(r"BUILD FAILED|^FAIL build|\(no build\)", re.M)
+    test_failed = re.compile(r"^FAIL")
+    proc = subprocess.Popen([str(script)], env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, start_new_session=True)
+    def stop():
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(1800, stop)
+    timer.start()
+    lines = []
+    stopped = False
+    for line in proc.stdout:
+        lines.append(line)
+        if build_failed.search(line):
+            break
+        if test_failed.match(line):
+            stopped = True
+            break
+    if proc.poll() is None:
+        stop()
+    proc.wait()
+    timed_out = not timer.is_alive() and not stopped and proc.returncode == -signal.SIGKILL
+    timer.cancel()
+    log = "".join(lines)
+    (work / "run.log").write_text(log)
+    if build_failed.search(log):
+        return row["id"], "no-build", log[-400:]
+    if stopped:
+        return row["id"], "killed", ""
+    if timed_out:
         # A wall-clock time-out is no kill: only the testbench's own checks count
         return row["id"], "timeout", ""
-    log = result.stdout + result.stderr
-    (work / "run.log").write_text(log)
-    if "BUILD FAILED" in log:
-        return row["id"], "no-build", log[-400:]
     summary = re.findall(r"^(\d+) passed, (\d+) failed", log, re.M)
     if not summary:
         return row["id"], "no-result", log[-400:]
     failed = int(summary[-1][1])
-    return row["id"], "killed" if failed > 0 or result.returncode != 0 else "survived", ""
+    return row["id"], "killed" if failed > 0 or proc.returncode != 0 else "survived", ""
 
 
 def run(args):
