@@ -304,13 +304,14 @@ Results
 
 Every run below is made by ``model/run.sh`` on rumur v2025.02.02 with eight threads.
 The runs that clear a rule stop at their first error, so their state count is the
-count explored when the error was found, and the threads can report a different
-property of the same fault from one run to the next. Times were taken on a shared
-machine under heavy load (a load average near 30 on eight cores) and vary with it.
-The whole of ``make model`` took 17 min 39 s there. The six clean runs take about
-780 s of that and the rest goes into compiling the twenty-six verifiers, which is
-why the script builds and runs the removal runs four at a time. Each run has a limit of 900 s (``MODEL_TIMEOUT``),
-and the ``fence_queue`` run gets three times that. The limit only guards against a
+count explored when the error was found. The script runs them on one thread, so each
+one always reports the same property; the counts in the table were taken with eight
+threads. Times were taken on a shared machine under heavy load (a load average near 30
+on eight cores) and vary with it. The whole of ``make model`` took 17 min 39 s there.
+The six clean runs take about 780 s of that and the rest goes into compiling the
+twenty-six verifiers, which is why the script builds and runs the removal runs four at
+a time. Each run has a limit of 900 s (``MODEL_TIMEOUT``), and the ``fence_queue`` run
+gets three times that. The limit only guards against a
 run that does not end, because CI runs the models beside the tests and the mutants.
 
 .. list-table::

@@ -38,7 +38,7 @@ run() {
     sed -Ei "s/^(  $key +: )[0-9]+;/\1$value;/" "$src"
   done
 
-  if ! rumur --quiet --deadlock-detection stuck --output "$out/$name.c" "$src" ||
+  if ! rumur --quiet --deadlock-detection stuck --threads "${THREADS:-0}" --output "$out/$name.c" "$src" ||
     ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread; then
     echo "FAIL $name: does not build" >&2
     echo "$name" >>"$failed"
@@ -94,12 +94,13 @@ run slice_pipe ist_slice_pipe.m pass
 limit=$((limit * 3)) run fence_queue ist_fence.m pass "${queue[@]}"
 
 # Each rule removed alone must break a property. These runs are small, so they build
-# and run four at a time.
+# and run four at a time, each on one thread so that the first error found is always
+# the same one.
 removal() {
   while [ "$(jobs -rp | wc -l)" -ge 4 ]; do
     wait -n || true
   done
-  run "$@" &
+  THREADS=1 run "$@" &
 }
 
 removal fence_no_mark_restart ist_fence.m "$stale" \
