@@ -49,10 +49,10 @@ for cfg in native full ports6; do
       timeout 600 "$obj/tb_walker" +test=$t +seed=$s >"$log" 2>&1
       if grep -q "^PASS" "$log" && ! grep -qi "assert\|%Error" "$log"; then
         passed=$((passed + 1))
-        echo "PASS $cfg $t seed $s"
+        echo "PASS ${cfg}_${t}_seed$s"
       else
         failed=$((failed + 1))
-        echo "FAIL $cfg $t seed $s (see $log)"
+        echo "FAIL ${cfg}_${t}_seed$s (see $log)"
       fi
     done
   done
@@ -74,10 +74,10 @@ for cfg in native full ports6; do
       timeout 120 "$ad_obj/tb_walker_ad" +test=$t +seed=$s >"$log" 2>&1
       if grep -q "^PASS" "$log" && ! grep -qi "assert\|%Error" "$log"; then
         passed=$((passed + 1))
-        echo "PASS $cfg ad_$t seed $s"
+        echo "PASS ${cfg}_ad_${t}_seed$s"
       else
         failed=$((failed + 1))
-        echo "FAIL $cfg ad_$t seed $s (see $log)"
+        echo "FAIL ${cfg}_ad_${t}_seed$s (see $log)"
       fi
     done
   done
