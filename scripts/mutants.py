@@ -200,13 +200,23 @@ def run_one(row, build):
 
     timer = threading.Timer(1800, stop)
     timer.start()
+    # A test that fails without the mutant too (dv/known_failures.txt) kills nothing
+    known_path = ROOT / "dv" / "known_failures.txt"
+    known = set()
+    if known_path.exists():
+        known = {k.split()[0] for k in known_path.read_text().splitlines() if k.strip() and not k.startswith("#")}
     lines = []
     stopped = False
+    known_seen = 0
     for line in proc.stdout:
         lines.append(line)
         if build_failed.search(line):
             break
         if test_failed.match(line):
+            words = re.sub(r"^FAIL[: ]+", "", line).split()
+            if words and f"{suite}:{words[0]}" in known:
+                known_seen += 1
+                continue
             stopped = True
             break
     if proc.poll() is None:
@@ -227,7 +237,7 @@ def run_one(row, build):
     if not summary:
         return row["id"], "no-result", log[-400:]
     failed = int(summary[-1][1])
-    return row["id"], "killed" if failed > 0 or proc.returncode != 0 else "survived", ""
+    return row["id"], "killed" if failed > known_seen else "survived", ""
 
 
 def run(args):
