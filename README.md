@@ -28,9 +28,11 @@ directed tests, but its random tests do not work yet (see the known issues).
   reads, stage kinds in every tag and merge key, guest-page faults with the faulting GPA
   and the implicit-access flag, and a guest-page fault found on a cached entry walked
   again to report its GPA. Passing full-build top tests: `two_stage_smoke`,
-  `two_stage_sizes`, `guest_faults`, `r1_merge`, `split_superpage`, `bcast_latency_addr`,
-  `bcast_latency_all`, `bcast_queue_full` and `fence_storm`, and for A/D updating
-  `svadu_r2_d_both`, `svadu_r2_gstage_wp`, `svadu_merged_load_store`,
+  `two_stage_sizes`, `guest_faults`, `r1_merge`, `split_superpage`, `ctx_many`, `smoke`,
+  `bcast_latency_addr`, `bcast_latency_all`, `bcast_queue_full`, `bcast_random`,
+  `bcast_during_gstage_read`, `fence_storm`, `fence_stream_unrelated`,
+  `fence_stream_covering` and `campaign`, and for A/D updating `svadu_r2_d_both`,
+  `svadu_r2_gstage_wp`, `svadu_merged_load_store`, `svadu_compare_fail`,
   `svadu_atomic_slverr`, `svadu_atomic_decerr`, `svadu_no_atomic_region` and `svadu_off`.
 - L1 ITLB and DTLB per core (fully associative, tree pseudo-LRU, SEC-DED check bits used
   for detection with one codeword check per lookup), hits answered two cycles after
@@ -85,8 +87,9 @@ which runs `make lint` (Verilator `-Wall` and slang on both builds, waivers in
 whole design of both builds at reduced sizes and fails on any latch, combinational loop,
 undriven or multiply driven net), `make test` (every unit testbench, the reference-model
 cross-check against QEMU, and the top-level tests of both builds), `make mutants` (the
-one-line RTL faults of `dv/mutants.tsv`, each applied to a copy of `rtl/` and run against
-its unit testbench) and `make model` (the Murphi models with rumur). `.ci/run` installs
+one-line RTL faults of `dv/mutants.tsv`, deliberate test bugs each applied to a copy of
+`rtl/` and run against its unit testbench until the first failing test; a failure that
+the unmutated suite shows too, listed in `dv/known_failures.txt`, kills nothing) and `make model` (the Murphi models with rumur). `.ci/run` installs
 what these use and calls `make ci`.
 
 Outside CI: `make campaign` runs the injection campaign of 20,000 injections,
@@ -106,14 +109,15 @@ QEMU's `qemu-system-riscv64` from Debian, stands in for it (`dv/xcheck/`).
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 miss that hits in its slice, no contention | at most 9 cycles | 9 cycles (met) | `make test` (top test `perf_latency`) |
-| Eight cores missing every cycle, 4 KiB pages | at least 5 per cycle | 5.48 per cycle (met) | `make test` (top test `perf_tput_4k`) |
-| Eight cores missing every cycle, 4 KiB and 2 MiB mix | at least 5 per cycle | 5.44 per cycle (met) | `make test` (top test `perf_tput_mix`) |
+| Eight cores missing every cycle, 4 KiB pages | at least 5 per cycle | 5.50 per cycle (met) | `make test` (top test `perf_tput_4k`) |
+| Eight cores missing every cycle, 4 KiB and 2 MiB mix | at least 5 per cycle | 5.43 per cycle (met) | `make test` (top test `perf_tput_mix`) |
 | Broadcast of one address, 16 walks in flight | at most 60 cycles | 18 cycles (met) | `make test` (top test `bcast_latency_addr`) |
-| Broadcast of every ASID, 16 walks in flight | at most 400 cycles | 271 cycles (met) | `make test` (top test `bcast_latency_all`) |
+| Broadcast of every ASID, 16 walks in flight | at most 400 cycles | 282 cycles (met) | `make test` (top test `bcast_latency_all`) |
 | The same two behind a local fence | none | 272 and 525 cycles | `make test` (same tests) |
 | Broadcast of one address, full build | at most 60 cycles | 22 cycles (met) | `make test` (full-build top test `bcast_latency_addr`) |
-| Broadcast of every ASID, full build | at most 400 cycles | 275 cycles (met) | `make test` (full-build top test `bcast_latency_all`) |
-| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.24 | `make test` (top test `campaign`, seeds 1 to 3) |
+| Broadcast of every ASID, full build | at most 400 cycles | 287 cycles (met) | `make test` (full-build top test `bcast_latency_all`) |
+| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.23 to 0.26 | `make test` (top test `campaign`, seeds 1 to 3) |
+| Walks per recovery, 2,000 injections, full build | at most 1 | 1 (met), mean 0.21 | `make test` (full-build top test `campaign`, seed 1) |
 | Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.23 | `make campaign` |
 
 The figures are from the native build unless the row names the full build. The walks in
@@ -154,8 +158,8 @@ Failing tests stay in the suites and are named in `dv/known_failures.txt`, so CI
 them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
 
 - `random` and `fence_race` (native, seeds 1 to 10) fail their coverage floor of more
-  than 5,000 answers. With fence merging and probes during slice fences they see about
-  1,300 to 3,600 and 620 to 1,060 answers. No request is lost and no wrong translation is
+  than 5,000 answers. With fence merging and probes during slice fences they see 1,366
+  to 3,283 and 673 to 1,201 answers in the clean-clone run. No request is lost and no wrong translation is
   seen. In `random` the walks are the limit: sixteen walkers with one read in flight each
   deliver about 2,900 reads on the test's slow memory, and a local fence compares no core,
   so it also clears other cores' slice entries and marks their walks no-fill (allowed
@@ -168,15 +172,20 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   times the fences that the sequencer can carry out, and cores have a blocking fence open
   for most of the run. Even without fences, first-touch nested walks keep the V=1 answers
   under the floor. Svadu has therefore not been checked under long random traffic.
-- `random` on the full build fails the 5,000-answer floor for the reasons given above,
-  and `bcast_random` on the full build fails its floor of 60 carried-out commands: guest
-  and ASID commands sweep while VMID slots are not built, and the test does not retry
-  refused commands.
-- `fence_stream_covering` (native and full build, seed 1) sees more walks than covering
-  broadcasts (6 walks for 3 commands on native seed 1). The likely cause, not confirmed,
-  is that one covering broadcast is counted twice: the walker restarts the walk in the
-  walk phase, and the port phase then drops the restarted, up-to-date result and reissues
-  the miss. Tagging each result with the broadcast count would fix it and is not built.
+- `random` on the full build fails the 5,000-answer floor (1,384) for the reasons given
+  above.
+- The walker unit test `answer_race` (native, seed 1, a broadcast every few dozen cycles
+  aimed at the busy pages) leaves one requester unanswered for 40,000 cycles, and the
+  testbench's reuse of that slot then trips the slot assertion. It passed on four seeds
+  before the walker's A/D updates and its rule for walks that a broadcast may cover were
+  merged. The cause is not traced; restarts outpacing walks under such dense covering
+  broadcasts, which the answer bound allows, would explain it.
+- `fence_stream_covering` runs seed 1 in each build, and both pass. Before the merge that
+  brought fence merging and probes during slice fences, native seeds 1 and 2 saw more
+  walks than covering broadcasts (6 walks for 3 commands), likely because one covering
+  broadcast was counted twice: the walker restarts the walk in the walk phase, and the
+  port phase then drops the restarted result and reissues the miss. Results carry no
+  broadcast count that would prevent this, and seeds 2 and 3 are not in the suite.
 - A walk that a broadcast may cover, because the command names another page in the region
   that the walk is reading, keeps running and is marked once its leaf shows that the
   command covers it. This rule has no unit test of its own that fails without it, and the
@@ -214,8 +223,9 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   updating to show that they fail there.
 - The C model checks the G-stage leaf of a VS table page with R only, while the interface
   specification also allows X under mstatus.MXR. No test builds an X-only G leaf.
-- `no_aw_native` checks its answer floor of 1,000 over 20,000 cycles; the floor was set
-  after its first runs, from the walkers' rate on its fault-heavy mix.
+- `no_aw_native` checks an answer floor of 1,000 over 20,000 cycles; the floor was set
+  after its first runs (591 answers in 5,000 cycles against a floor of 2,000), from the
+  walkers' rate on its fault-heavy mix.
 - Each walker answer takes one cycle more since the answer select was pipelined. The
   walker testbench's stale-answer limit and replay check read internal signals.
 - The nested-walk logic of the full build has not been synthesized, and no layout has
@@ -256,4 +266,10 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   fence is accepted, so a core model must not derive fence valid from request ready.
 - The rumur run `fence_queue` takes about 400 s on a loaded machine, and `make model`
   about 18 minutes there.
-CI_TIME_PLACEHOLDER
+- CI takes far longer than the ten-minute aim. A clean-clone `.ci/run` on the merged
+  design took 5.5 minutes for lint and elaboration, then about 40 minutes for `make test`
+  beside `make mutants` and `make model`; the mutants alone ran for more than 50 minutes
+  there, so the whole run took over an hour. The top-level suites now start first and a
+  mutant run stops at its first failing test; the total with these two changes has not
+  been measured. The native top-level build compiles a few very large generated C++
+  units, because several tests inline many testbench tasks into one function.
