@@ -241,6 +241,9 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
 - Mutant row 25 survives and is equivalent too. It changes the `default` branch of the
   PMP mode case, which the four values of the two-bit mode never reach. It is not waived,
   because at most two rows may be.
+- Mutant row 24 (the walker's PMP-check arbiter never advancing its round robin) now
+  survives the walker suite, which killed it before the answer select was pipelined. It
+  is not analyzed yet; with it the walker's `answer_race` seed 1 passes.
 - No mutant rows have been drawn for the logic added since the last draw: fence merging,
   probes during slice fences, the walker's A/D updates and its rule for walks that a
   broadcast may cover.
