@@ -7,23 +7,34 @@ TOP := ist_top
 export TMPDIR ?= /tmp
 
 .PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign synth mutants clean
+.PHONY: lint-verilator-native lint-verilator-full lint-slang-native lint-slang-full elab-native elab-fullbuild
 
 all: ci
 
-# After lint and elaboration, the three long checks run side by side; each one's output is
-# printed whole when it ends, and every one runs to its end even when another fails
-ci: lint elab
+# The six lint and elaboration runs go side by side, then the three long checks; each
+# one's output is printed whole when it ends, and every one runs to its end even when
+# another fails
+ci:
+	$(MAKE) --no-print-directory -k -j6 --output-sync=target lint elab
 	$(MAKE) --no-print-directory -k -j3 --output-sync=target test mutants model
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
+lint-verilator: lint-verilator-native lint-verilator-full
+
+lint-verilator-native:
 	verilator --lint-only -Wall lint/verilator.vlt -F $(NATIVE_F) --top-module $(TOP)
+
+lint-verilator-full:
 	verilator --lint-only -Wall lint/verilator.vlt -F $(FULL_F) --top-module $(TOP)
 
+lint-slang: lint-slang-native lint-slang-full
+
 # Width casts are written for the parameters and are the same type only at the default sizes
-lint-slang:
+lint-slang-native:
 	slang --top $(TOP) -F $(NATIVE_F) -Wextra -Wno-useless-cast -Werror
+
+lint-slang-full:
 	slang --top $(TOP) -F $(FULL_F) -Wextra -Wno-useless-cast -Werror
 
 # CI elaborates every unit at reduced sizes, because Yosys needs far over ten minutes
@@ -31,8 +42,12 @@ lint-slang:
 SMALL := -G NUM_CORES=2 -G NUM_SLICES=2 -G ITLB_ENTRIES=4 -G DTLB_ENTRIES=4 -G MISSQ_ENTRIES=4 \
   -G GIANT_ENTRIES=4 -G SLICE_SETS=16 -G NUM_WALKERS=4 -G WC_S1_ENTRIES=4 -G WC_G_ENTRIES=4 -G WC_GPA_ENTRIES=4
 
-elab:
+elab: elab-native elab-fullbuild
+
+elab-native:
 	scripts/elab.sh $(NATIVE_F) $(TOP) $(BUILD)/elab $(SMALL)
+
+elab-fullbuild:
 	scripts/elab.sh $(FULL_F) $(TOP) $(BUILD)/elab-fullbuild $(SMALL)
 
 elab-full:

@@ -94,6 +94,8 @@ run_one() {
   return 0
 }
 
+echo "build: $SECONDS s wall"
+tests_start=$SECONDS
 running=0
 for t in "${tests[@]}"; do
   run_one "$t" &
@@ -104,6 +106,7 @@ for t in "${tests[@]}"; do
   fi
 done
 wait
+echo "tests: $((SECONDS - tests_start)) s wall"
 
 for t in "${tests[@]}"; do
   log=$logs/${t%%:*}_${t##*:}.log

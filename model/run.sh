@@ -145,6 +145,7 @@ removal slice_no_credit ist_slice_pipe.m "outcome queue full at S3" \
   FIX_CREDIT=0
 
 wait
+echo "model: $SECONDS s wall"
 if [ -s "$failed" ]; then
   echo "$(wc -l <"$failed") model run(s) failed" >&2
   exit 1

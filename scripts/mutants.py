@@ -11,6 +11,7 @@ import signal
 import subprocess
 import sys
 import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -256,8 +257,17 @@ def run(args):
         print("mutants: no unit enabled")
         print("0 passed, 0 failed")
         return 0
+    started = time.monotonic()
+    seconds = {}
+
+    def timed(row):
+        begin = time.monotonic()
+        result = run_one(row, build)
+        seconds[row["id"]] = time.monotonic() - begin
+        return result
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda r: run_one(r, build), selected))
+        results = list(pool.map(timed, selected))
     # A survivor already recorded in the table is a known issue (listed in the README);
     # any other outcome that is not a kill fails the run
     by_id = {r["id"]: r for r in rows}
@@ -267,13 +277,17 @@ def run(args):
         row = by_id[ident]
         known = row["status"] in ("survived", "waived")
         print(f"mutant {ident} {row['unit']} {row['file']}:{row['line']}: {status}"
-              + (" (known survivor)" if known and status == "survived" else ""))
+              + (" (known survivor)" if known and status == "survived" else "")
+              + f", {seconds[ident]:.0f} s")
         if status == "killed":
             killed += 1
         elif not (status == "survived" and known):
             bad += 1
             if tail:
                 print(tail)
+    usage = os.times()
+    print(f"mutants: {time.monotonic() - started:.0f} s wall, "
+          f"{usage.children_user + usage.children_system:.0f} s CPU")
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0
 

@@ -30,7 +30,8 @@ printf '%s\n' "${suites[@]}" | xargs -P "$jobs" -I{} bash -c '
   name=$(basename "$(dirname "$s")")
   [[ $s == */run_top.sh ]] && name=top
   [[ $s == */run_top_full.sh ]] && name=top_full
-  "$s" > "'"$logs"'/$name.log" 2>&1
+  TIMEFORMAT="%R %U %S"
+  { time "$s" > "'"$logs"'/$name.log" 2>&1; } 2> "'"$logs"'/$name.time"
   echo $? > "'"$logs"'/$name.rc"
 '
 
@@ -78,11 +79,17 @@ for s in "${suites[@]}"; do
     unexpected=1
   fi
   echo "suite $name: $summary"
+  if read -r wall user sys < "$logs/$name.time" 2>/dev/null; then
+    echo "suite $name: ${wall%.*} s wall, $(awk -v u="$user" -v s="$sys" 'BEGIN {printf "%d", u + s}') s CPU"
+  fi
   total_pass=$((total_pass + pass))
   total_fail=$((total_fail + unexpected))
   (( unexpected > 0 )) && status=1
 done
 
+# Wall and CPU time of the whole target, children included
+cpu=$(times | tail -n 1 | awk '{t = 0; for (i = 1; i <= NF; i++) {split($i, p, "m"); t += p[1] * 60 + p[2]} printf "%d", t}')
+echo "test: $SECONDS s wall, $cpu s CPU"
 echo "known failures (listed in the README): $total_known"
 echo "$total_pass passed, $total_fail failed"
 exit $status
