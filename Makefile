@@ -6,6 +6,14 @@ FULL_F := rtl/ist_full.f
 TOP := ist_top
 export TMPDIR ?= /tmp
 
+# Verilator's generated makefiles compile through ccache where it is installed. A mutant
+# differs from the unmutated design in a few generated files, and many unit benches are
+# built again unchanged in the mutant runs, so most of their objects come from the cache.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 .PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign synth mutants clean
 .PHONY: lint-verilator-native lint-verilator-full lint-slang-native lint-slang-full elab-native elab-fullbuild
 

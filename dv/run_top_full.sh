@@ -81,8 +81,14 @@ run_one() {
 
 echo "build: $SECONDS s wall"
 tests_start=$SECONDS
+
+# The campaign runs take several times longer than any other test, so they start first
+order=()
+for t in "${tests[@]}"; do [[ $t == campaign:* ]] && order+=("$t"); done
+for t in "${tests[@]}"; do [[ $t == campaign:* ]] || order+=("$t"); done
+
 running=0
-for t in "${tests[@]}"; do
+for t in "${order[@]}"; do
   run_one "$t" &
   running=$((running + 1))
   if [ $running -ge "$jobs" ]; then

@@ -184,15 +184,18 @@ def run_one(row, build):
         return row["id"], "line-gone", ""
     suite, _, test = row["test"].partition(":")
     script = ROOT / "dv" / "unit" / suite / "run.sh" if suite != "top" else ROOT / "dv" / "run_top.sh"
-    env = dict(os.environ, RTL_DIR=str(rtl_copy), BUILD_DIR=str(work / "build"))
+    # The suite runs in the mutant's folder and names its RTL by a relative path, so the
+    # generated C++ of every mutant carries the same source names and ccache can share the
+    # objects that the mutation does not touch
+    env = dict(os.environ, RTL_DIR="rtl", BUILD_DIR=str(work / "build"))
     if test != "all":
         env["TESTS"] = test
     # The run stops at the first failing test, which already kills the mutant. A build
     # that fails is no kill, whatever the script prints for it.
     build_failed = re.compile(r"BUILD FAILED|^FAIL build|\(no build\)", re.M)
     test_failed = re.compile(r"^FAIL")
-    proc = subprocess.Popen([str(script)], env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, start_new_session=True)
+    proc = subprocess.Popen([str(script)], env=env, cwd=work, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
     def stop():
         try:
             os.killpg(proc.pid, signal.SIGKILL)

@@ -13,8 +13,16 @@ suites=()
 if [[ $which == all || $which == top ]]; then
   suites+=("$root/dv/run_top.sh" "$root/dv/run_top_full.sh")
 fi
+# Then the unit suites with the longest builds, then the rest
 if [[ $which == all || $which == unit ]]; then
-  for s in "$root"/dv/unit/*/run.sh; do suites+=("$s"); done
+  long_units=(walker walk_cache router slice)
+  for u in "${long_units[@]}"; do
+    [[ -x $root/dv/unit/$u/run.sh ]] && suites+=("$root/dv/unit/$u/run.sh")
+  done
+  for s in "$root"/dv/unit/*/run.sh; do
+    u=$(basename "$(dirname "$s")")
+    [[ " ${long_units[*]} " == *" $u "* ]] || suites+=("$s")
+  done
   suites+=("$root/dv/xcheck/run.sh")
 fi
 if [[ ${#suites[@]} -eq 0 ]]; then
