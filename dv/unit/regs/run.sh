@@ -22,7 +22,7 @@ passed=0
 failed=0
 for tb in "${benches[@]}"; do
   read -r -a sources <<<"${extra[$tb]}"
-  if ! verilator --binary --timing --assert -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --timing --assert -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$tb" -Mdir "$build/$tb" -o "$tb" "${common[@]}" "${sources[@]}" "$root/dv/unit/regs/$tb.sv" \
     >"$build/$tb.build.log" 2>&1; then
     cat "$build/$tb.build.log"

@@ -16,7 +16,7 @@ sources=(
   "$root/dv/unit/shoot/tb_shoot.sv"
 )
 
-if ! verilator --binary --timing --assert -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style \
+if ! verilator --binary --timing --assert -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_shoot -Mdir "$build/obj" -o tb_shoot "${sources[@]}" >"$build/build.log" 2>&1; then
   cat "$build/build.log"
   echo "BUILD FAILED"

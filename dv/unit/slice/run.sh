@@ -52,7 +52,7 @@ fail=0
 declare -A built
 build_one() {
   local sets=$1
-  verilator --binary -j 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" --timing --assert \
+  verilator --binary -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" --timing --assert \
     -Wno-fatal -Wno-lint -Wno-style \
     -GNUM_SETS="$sets" --top-module tb_slice -Mdir "$build/sets$sets" -o tb_slice \
     "${rtl[@]}" "$root/dv/unit/slice/tb_slice.sv" > "$build/build_sets$sets.log" 2>&1

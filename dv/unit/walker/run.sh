@@ -13,6 +13,8 @@ ports6_tests="random_sv39 merge fence_bcast full"
 ad_tests="s_load_a s_store_ad s_store_d s_store_denied svade compare_fail amo_error no_atomics merge_load_store
   merge_store_load nested_store nested_load nested_write_protected nested_vs_svade g_only"
 
+# Generated files are compiled one by one (no output groups), so a mutant build takes every
+# object that its mutation leaves unchanged from ccache
 passed=0
 failed=0
 for cfg in native full ports6; do
@@ -26,7 +28,7 @@ for cfg in native full ports6; do
     $rtl_dir/ist_fifo.sv $rtl_dir/ist_rr_arb.sv $rtl_dir/ist_walker_pte.sv $rtl_dir/ist_walker_next.sv \
     $rtl_dir/ist_walker_req.sv $rtl_dir/ist_walker_step.sv $rtl_dir/ist_walker.sv"
   obj=$build/obj_$cfg
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs 2 -CFLAGS -O1 \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs 2 --output-groups 0 -CFLAGS -O1 \
     --top-module tb_walker $params -Mdir "$obj" -o tb_walker \
     $rtl "$root/dv/unit/walker/tb_walker.sv" >"$build/build_$cfg.log" 2>&1; then
     tail -20 "$build/build_$cfg.log"
@@ -59,7 +61,7 @@ for cfg in native full ports6; do
 
   # Hardware A/D updating, directed; the native build checks that it stays Svade
   ad_obj=$build/obj_ad_$cfg
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs 2 -CFLAGS -O1 \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs 2 --output-groups 0 -CFLAGS -O1 \
     --top-module tb_walker_ad -Mdir "$ad_obj" -o tb_walker_ad \
     $rtl "$root/dv/unit/walker/tb_walker_ad.sv" >"$build/build_ad_$cfg.log" 2>&1; then
     tail -20 "$build/build_ad_$cfg.log"
