@@ -92,13 +92,22 @@ one-line RTL faults of `dv/mutants.tsv`, deliberate test bugs each applied to a 
 the unmutated suite shows too, listed in `dv/known_failures.txt`, kills nothing) and `make model` (the Murphi models with rumur). `.ci/run` installs
 what these use and calls `make ci`.
 
+`make ci` runs the six lint and elaboration jobs side by side, then `test`, `mutants` and
+`model` side by side. Every suite, top-level build, mutant and model run prints its wall
+time, and `make test` and `make mutants` also print their CPU time. Verilator's generated
+makefiles compile through ccache (cache in `build/ccache`) where it is installed. The unit
+benches compile each generated file on its own, and a mutant runs its suite from its own
+folder with the RTL named by a relative path, so the generated files that a mutation does
+not change are identical from one mutant to the next and come from the cache.
+
 Outside CI: `make campaign` runs the injection campaign of 20,000 injections,
 `make synth` synthesizes each unit on ASAP7 and times it at the slow corner (it needs the
 OpenROAD flow's platform files in `FLOW_HOME`), and `make elab-full` elaborates the
 default sizes.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, OpenSTA, gcc, Python 3, and from
-Debian gcc-riscv64-unknown-elf, picolibc-riscv64-unknown-elf, qemu-system-riscv and rumur.
+Debian ccache, gcc-riscv64-unknown-elf, picolibc-riscv64-unknown-elf, qemu-system-riscv
+and rumur.
 
 The requirements name Spike for the cross-check of the reference model. No package
 registry that these machines reach serves Spike, so the nearest served ISA simulator,
@@ -244,9 +253,21 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
 - Mutant row 24 (the walker's PMP-check arbiter never advancing its round robin) now
   survives the walker suite, which killed it before the answer select was pipelined. It
   is not analyzed yet; with it the walker's `answer_race` seed 1 passes.
-- No mutant rows have been drawn for the logic added since the last draw: fence merging,
-  probes during slice fences, the walker's A/D updates and its rule for walks that a
-  broadcast may cover.
+- Rows 41 to 50 of `dv/mutants.tsv` were drawn with seed 3 across the units after fence
+  merging, probes during slice fences, the walker's A/D updates and ist_mem's atomics had
+  landed, so the draw did not aim at those lines. None of the ten falls in ist_shoot or
+  ist_mem. Rows 41 to 43, 46, 47 and 50 are killed.
+- Mutant row 48 survives the slice suite. It makes a slice fence compare the VMID of a
+  word instead of its slot, and a slice word keeps only the slot (its VMID reads as 0), so
+  a guest fence with a VMID other than 0 leaves the guest's words in place. The slice
+  suite builds the native configuration only and runs no guest fence. A slice test that
+  fills a VS-stage word of VMID 5, runs an HFENCE.VVMA of that VMID and address and then
+  probes the address again would kill it.
+- Mutant row 49 survives the core port suite. It drops the first-stage mode from the L1
+  tag compare, so an entry filled under Sv39 also answers a Sv48 lookup with the same
+  VPN bits. No core port test changes satp.MODE under a live ASID. A test that fills a
+  page under Sv39, switches the same ASID to Sv48 and looks up the same address, which
+  must miss, would kill it.
 - `bcast_random` dates a completion by polling BCAST_COMPLETED, so responses between the
   true completion and the poll are checked without the broadcast rule, and it does not
   retry refused commands.
