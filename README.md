@@ -260,14 +260,13 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
 - Mutant row 48 survives the slice suite. It makes a slice fence compare the VMID of a
   word instead of its slot, and a slice word keeps only the slot (its VMID reads as 0), so
   a guest fence with a VMID other than 0 leaves the guest's words in place. The slice
-  suite builds the native configuration only and runs no guest fence. A slice test that
+  suite runs its guest fences with VMID 0 only, where the two compares agree. A slice test that
   fills a VS-stage word of VMID 5, runs an HFENCE.VVMA of that VMID and address and then
   probes the address again would kill it.
 - Mutant row 49 survives the core port suite. It drops the first-stage mode from the L1
   tag compare, so an entry filled under Sv39 also answers a Sv48 lookup with the same
-  VPN bits. No core port test changes satp.MODE under a live ASID. A test that fills a
-  page under Sv39, switches the same ASID to Sv48 and looks up the same address, which
-  must miss, would kill it.
+  VPN bits. A core port test that fills a page under Sv39, switches the same ASID to
+  Sv48 and looks up the same address, which must miss, would kill it.
 - `bcast_random` dates a completion by polling BCAST_COMPLETED, so responses between the
   true completion and the poll are checked without the broadcast rule, and it does not
   retry refused commands.
