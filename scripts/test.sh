@@ -96,7 +96,8 @@ for s in "${suites[@]}"; do
 done
 
 # Wall and CPU time of the whole target, children included
-cpu=$(times | tail -n 1 | awk '{t = 0; for (i = 1; i <= NF; i++) {split($i, p, "m"); t += p[1] * 60 + p[2]} printf "%d", t}')
+times > "$logs/times"
+cpu=$(tail -n 1 "$logs/times" | awk '{t = 0; for (i = 1; i <= NF; i++) {split($i, p, "m"); t += p[1] * 60 + p[2]} printf "%d", t}')
 echo "test: $SECONDS s wall, $cpu s CPU"
 echo "known failures (listed in the README): $total_known"
 echo "$total_pass passed, $total_fail failed"
