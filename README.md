@@ -113,6 +113,42 @@ The requirements name Spike for the cross-check of the reference model. No packa
 registry that these machines reach serves Spike, so the nearest served ISA simulator,
 QEMU's `qemu-system-riscv64` from Debian, stands in for it (`dv/xcheck/`).
 
+### CI time
+
+The stage times below come from a clean-clone `.ci/run` whose logs we kept (64 minutes
+in all), made before the changes above, with the top-level suites queued behind the unit
+suites, on a machine shared with other builds. A later clean-clone run took 53 minutes.
+
+| Stage | Wall time |
+|---|---:|
+| Lint and elaboration, six runs one after the other | 5.5 min |
+| `make test`, beside `make mutants` and `make model` | 40.5 min |
+| Native top-level build, inside `make test` | 23.7 min |
+| Full top-level build, inside `make test` | 19.4 min |
+| Walker unit suite, inside `make test` (its six builds about 18 min) | 23.7 min |
+| Top-level tests after their builds, native and full | 4 and 11 min |
+| `make mutants` alone, 40 rows (206 CPU min) | 30.3 min |
+
+The unit suites had two of the four slots of `make test`, because the two top-level
+suites held the others for their whole run, and the walker suite started last of them.
+The full build's campaign, about 10 minutes long, was the last test of its list.
+
+We then measured single builds while other builds kept the load average between 25 and
+55, so the CPU times below are more reliable than the wall times.
+
+| Build | CPU time |
+|---|---:|
+| Verilator's runtime library, compiled in every build | about 25 s |
+| pmp bench, built again unchanged through ccache | 12 s instead of 60 s |
+| pmp mutant built after another pmp mutant (12 of 16 objects from the cache) | 15 s |
+| Walker bench at `-O1` | 287 s |
+| Walker bench at `-O0` | 147 s |
+
+The walker bench stays at `-O1`, because at `-O0` its `random_sv39` test ran for more
+than 74 CPU seconds against 2 at `-O1`. Two walker mutants in different modules left 13
+of the 63 generated files unchanged, among them the testbench's 51,803 lines, so those
+come from the cache.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -289,10 +325,9 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   fence is accepted, so a core model must not derive fence valid from request ready.
 - The rumur run `fence_queue` takes about 400 s on a loaded machine, and `make model`
   about 18 minutes there.
-- CI takes far longer than the ten-minute aim. A clean-clone `.ci/run` on the merged
-  design took 5.5 minutes for lint and elaboration, then about 40 minutes for `make test`
-  beside `make mutants` and `make model`; the mutants alone ran for more than 50 minutes
-  there, so the whole run took over an hour. The top-level suites now start first and a
-  mutant run stops at its first failing test; the total with these two changes has not
-  been measured. The native top-level build compiles a few very large generated C++
-  units, because several tests inline many testbench tasks into one function.
+- CI takes far longer than the ten-minute aim, and the whole `.ci/run` has not been timed
+  since the changes described under CI time. Verilator refuses `-fno-inline-funcs` for a
+  task that uses module variables (the walker bench showed it), and the top-level
+  testbench tasks do, so the native top-level build still compiles each test as one
+  generated function with all its tasks inlined (up to 94,000 lines). Moving those tasks
+  into classes would fix this, but it touches every test and has not been done.
