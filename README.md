@@ -130,22 +130,23 @@ suites, on a machine shared with other builds. A later clean-clone run took 53 m
 | `make mutants` alone, 40 rows (206 CPU min) | 30.3 min |
 
 The unit suites had two of the four slots of `make test`, because the two top-level
-suites held the others for their whole run, and the walker suite started last of them.
+suites held the others for their whole run, and the walker suite, the longest of them,
+started more than five minutes into the stage.
 The full build's campaign, about 10 minutes long, was the last test of its list.
 
 We then measured single builds while other builds kept the load average between 25 and
-55, so the CPU times below are more reliable than the wall times.
+55. We compare user CPU time, because the system time grew with the load.
 
-| Build | CPU time |
+| Build | User CPU time |
 |---|---:|
-| Verilator's runtime library, compiled in every build | about 25 s |
-| pmp bench, built again unchanged through ccache | 12 s instead of 60 s |
-| pmp mutant built after another pmp mutant (12 of 16 objects from the cache) | 15 s |
-| Walker bench at `-O1` | 287 s |
+| Verilator's runtime library, compiled in every build | about 23 s |
+| pmp bench, built again unchanged through ccache | 10 s instead of 54 s |
+| pmp mutant built after another pmp mutant (12 of 16 compilations from the cache) | 12 s |
+| Walker bench at `-O1` | 280 s |
 | Walker bench at `-O0` | 147 s |
 
 The walker bench stays at `-O1`, because at `-O0` its `random_sv39` test ran for more
-than 74 CPU seconds against 2 at `-O1`. Two walker mutants in different modules left 13
+than 74 CPU seconds without finishing, against 2 at `-O1`. Two walker mutants in different modules left 13
 of the 63 generated files unchanged, among them the testbench's 51,803 lines, so those
 come from the cache.
 
