@@ -5,8 +5,8 @@ set -uo pipefail
 build=${1:-build}
 which=${2:-all}
 root=$(cd "$(dirname "$0")/.." && pwd)
-logs="$build/test-logs"
-mkdir -p "$logs"
+mkdir -p "$build/test-logs"
+logs=$(cd "$build/test-logs" && pwd)
 
 # The top-level suites take longest, so they start first
 suites=()
@@ -31,7 +31,9 @@ if [[ ${#suites[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# Top-level and unit builds need up to 5 GB each, so at most four run at once
+# Top-level and unit builds need up to 5 GB each, so at most four run at once. Each suite
+# runs from the top folder with the RTL named by a relative path, as a mutant run does, so
+# that the mutant builds get the unchanged objects of these builds from ccache.
 jobs=$(( $(nproc) < 4 ? $(nproc) : 4 ))
 printf '%s\n' "${suites[@]}" | xargs -P "$jobs" -I{} bash -c '
   s={}
@@ -39,7 +41,8 @@ printf '%s\n' "${suites[@]}" | xargs -P "$jobs" -I{} bash -c '
   [[ $s == */run_top.sh ]] && name=top
   [[ $s == */run_top_full.sh ]] && name=top_full
   TIMEFORMAT="%R %U %S"
-  { time "$s" > "'"$logs"'/$name.log" 2>&1; } 2> "'"$logs"'/$name.time"
+  cd "'"$root"'" || exit 1
+  { time RTL_DIR=rtl "$s" > "'"$logs"'/$name.log" 2>&1; } 2> "'"$logs"'/$name.time"
   echo $? > "'"$logs"'/$name.rc"
 '
 

@@ -96,9 +96,10 @@ what these use and calls `make ci`.
 `model` side by side. Every suite, top-level build, mutant and model run prints its wall
 time, and `make test` and `make mutants` also print their CPU time. Verilator's generated
 makefiles compile through ccache (cache in `build/ccache`) where it is installed. The unit
-benches compile each generated file on its own, and a mutant runs its suite from its own
-folder with the RTL named by a relative path, so the generated files that a mutation does
-not change are identical from one mutant to the next and come from the cache.
+benches compile each generated file on its own, and every suite, in `make test` and in a
+mutant run, names the RTL by the same relative path, so the generated files that a
+mutation does not change are identical to those of the unmutated build and come from the
+cache.
 
 Outside CI: `make campaign` runs the injection campaign of 20,000 injections,
 `make synth` synthesizes each unit on ASAP7 and times it at the slow corner (it needs the
