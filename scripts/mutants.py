@@ -288,9 +288,7 @@ def run(args):
             bad += 1
             if tail:
                 print(tail)
-    usage = os.times()
-    print(f"mutants: {time.monotonic() - started:.0f} s wall, "
-          f"{usage.children_user + usage.children_system:.0f} s CPU")
+    print(f"mutants: {time.monotonic() - started:.0f} s wall")
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0
 

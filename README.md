@@ -94,7 +94,7 @@ what these use and calls `make ci`.
 
 `make ci` runs the six lint and elaboration jobs side by side, then `test`, `mutants` and
 `model` side by side. Every suite, top-level build, mutant and model run prints its wall
-time, and `make test` and `make mutants` also print their CPU time. Verilator's generated
+time, and `make test` also prints its CPU time. Verilator's generated
 makefiles compile through ccache (cache in `build/ccache`) where it is installed. The unit
 benches compile each generated file on its own, and every suite, in `make test` and in a
 mutant run, names the RTL by the same relative path, so the generated files that a
@@ -295,6 +295,10 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   merging, probes during slice fences, the walker's A/D updates and ist_mem's atomics had
   landed, so the draw did not aim at those lines. None of the ten falls in ist_shoot or
   ist_mem. Rows 41 to 43, 46, 47 and 50 are killed.
+- Mutant rows 44 and 45 (the GPA-to-HPA cache's hit and the G-stage cache's fence done)
+  have no outcome yet. Both of their runs ended at the runner's 30-minute limit while the
+  first walk-cache bench was still being built, at a load average near 50 from other
+  builds. A limit reached is no kill, so CI fails on these rows until a run decides them.
 - Mutant row 48 survives the slice suite. It makes a slice fence compare the VMID of a
   word instead of its slot, and a slice word keeps only the slot (its VMID reads as 0), so
   a guest fence with a VMID other than 0 leaves the guest's words in place. The slice
