@@ -144,6 +144,12 @@ module tb_walker #(
   bit    stall_on;
   bit    full_check;
   int    wd_limit;
+  int    mem_lat_min;
+  int    mem_lat_span;
+  bit    mem_in_order;
+  int    decide_limit;  // cycles from a walk's start to its leaf or fault, 0 for none
+  bit    region_bcast;  // broadcasts name the neighbour page of hot page 0
+  int    answer_limit;  // cycles from acceptance to the answer of a request no broadcast covered
   bit    debug;
   int    stale_picks = 0;
 
@@ -1078,6 +1084,7 @@ module tb_walker #(
     longint          t_req;      // acceptance that bounds the answer from below
     longint          t_accept;   // latest acceptance
     bit              dropped;    // a broadcast covered it in flight: drop and reissue
+    bit              ever_covered;
     int              drop_fence;
     longint          t_ready;    // earliest reissue
     int              retries;
@@ -1201,6 +1208,7 @@ module tb_walker #(
     slot[s].t_first = -1;
     slot[s].t_req = -1;
     slot[s].dropped = 0;
+    slot[s].ever_covered = 0;
     slot[s].t_ready = cycle;
     slot[s].retries = 0;
     issued++;
@@ -1376,6 +1384,7 @@ module tb_walker #(
       guest_faults++;
       if (r.implicit_access) implicit_faults++;
     end
+    if ((slot[s].va & ~64'hfff) == hot_va[0] && slot[s].ctx_id == hot_ctx[0]) hot0_answers++;
     if (r.kind == RES_ENTRY) entries++;
     else if (r.cause == access_cause(slot[s].attr.access)) access_faults++;
     else page_faults++;
@@ -1499,6 +1508,10 @@ module tb_walker #(
   mem_req_t mem_pend[$];
   bit stall_released = 0;
   int wd_count[NW];
+  longint walk_t_start[NW];
+  int suspects = 0;
+  int hot0_answers = 0;
+  bit walk_late[NW];
 
   // Per-cycle input drive
   task automatic drive();
@@ -1529,7 +1542,7 @@ module tb_walker #(
       mem_rsp_valid <= 1'b0;
       if (due.size() > 0) begin
         int k;
-        k = due[$urandom%due.size()];
+        k = mem_in_order ? due[0] : due[$urandom%due.size()];
         mem_rsp_valid <= 1'b1;
         mem_rsp.walk  <= WALK_W'(mem_pend[k].walk);
         mem_rsp.amo   <= 1'b0;
@@ -1554,9 +1567,33 @@ module tb_walker #(
       watchdog_expire[w] <= wd_count[w] == wd_limit;
     end
 
-    // Fences, each after a change of one leaf PTE
+    // Broadcasts for the page next to hot page 0, in the region that its walk reads above
+    // the leaf. They cover no requested page, so they must never hold that walk back.
     fence_start <= 1'b0;
-    if (fences_on && !fence_active && cycle >= fence_t_next && leaf_addr.size() > 0) begin
+    if (region_bcast && !fence_active && cycle >= fence_t_next) begin
+      fence_rec_t f;
+      f.t = cycle;
+      f.va = hot_va[0] ^ 64'h1000;
+      f.op = '0;
+      f.op.kind = FK_VMA;
+      f.op.has_addr = 1;
+      f.op.has_asid = $urandom % 2;
+      f.op.vpn = f.va[49:12];
+      f.op.asid = ctxs[hot_ctx[0]].satp[59:44];
+      f.op.core = CORE_W'($urandom % NP);
+      f.op.broadcast = 1;
+      broadcasts++;
+      fence_log.push_back(f);
+      fence_start <= 1'b1;
+      fence_op <= f.op;
+      fence_active = 1;
+      fence_t_start = cycle;
+      fence_t_next = cycle + fence_gap + $urandom % fence_gap;
+      fences++;
+    end
+
+    // Fences, each after a change of one leaf PTE
+    if (fences_on && !region_bcast && !fence_active && cycle >= fence_t_next && leaf_addr.size() > 0) begin
       if (fence_pending_change < 0) begin
         int k;
         longint unsigned v;
@@ -1684,6 +1721,7 @@ module tb_walker #(
         if (slot[s].busy && slot[s].in_walker && fence_covers(fence_log[$], slot[s].va, slot[s].ctx_id))
         begin
           slot[s].dropped = 1;
+          slot[s].ever_covered = 1;
           slot[s].drop_fence = fence_log.size() - 1;
         end
       end
@@ -1766,11 +1804,28 @@ module tb_walker #(
     // Memory
     if (mem_rd_valid && mem_rd_ready) begin
       int lat;
-      lat = 20 + $urandom % 41;
+      lat = mem_lat_min + $urandom % mem_lat_span;
       foreach (mem_pend[i]) if (mem_pend[i].walk == int'(mem_rd.walk)) fail("second read of one walk");
       mem_pend.push_back('{walk: int'(mem_rd.walk), addr: longint'(mem_rd.addr), due: cycle + lat});
     end
     if (mem_amo_valid) fail("AtomicCompare in the native build");
+
+    // Walks left running by a broadcast that may cover them
+    for (int w = 0; w < NW; w++) begin
+      if (dut.u_step.walk_nxt[w].suspect && !dut.u_step.walk_r[w].suspect) suspects++;
+    end
+
+    // Time to decide, for the arbiter fairness test
+    for (int w = 0; w < NW; w++) begin
+      if (walk_restart[w]) begin
+        walk_t_start[w] = cycle;
+        walk_late[w] = 0;
+      end else if (decide_limit > 0 && walk_active[w] && !dut.u_step.walk_r[w].decided && !walk_late[w] &&
+                   cycle - walk_t_start[w] > decide_limit) begin
+        fail($sformatf("walk %0d undecided %0d cycles after its start", w, decide_limit));
+        walk_late[w] = 1;
+      end
+    end
 
     // Watchdog
     for (int w = 0; w < NW; w++) begin
@@ -1797,6 +1852,9 @@ module tb_walker #(
 
     // Requests that wait too long
     for (int s = 0; s < SLOTS; s++) begin
+      if (answer_limit > 0 && slot[s].busy && slot[s].t_first >= 0 && !slot[s].ever_covered &&
+          cycle - slot[s].t_first == answer_limit)
+        fail($sformatf("slot %0d va %h unanswered %0d cycles after acceptance", s, slot[s].va, answer_limit));
       if (slot[s].busy && slot[s].t_first >= 0 && cycle - slot[s].t_first > 40000) begin
         fail($sformatf("slot %0d unanswered for %0d cycles", s, cycle - slot[s].t_first));
         slot[s].busy = 0;
@@ -1827,6 +1885,12 @@ module tb_walker #(
     stall_on = 0;
     full_check = 0;
     wd_limit = 1 << 30;
+    mem_lat_min = 20;
+    mem_lat_span = 41;
+    mem_in_order = 0;
+    decide_limit = 0;
+    region_bcast = 0;
+    answer_limit = 0;
     global_mode = 1'b0;
     case (test_name)
       "random_sv39": sv48_pct = 0;
@@ -1897,6 +1961,39 @@ module tb_walker #(
         p_hot = 30;
         n_requests = 4000;
       end
+      // Sixteen Sv48 walks on a fast memory keep the PMP check busy in nearly every cycle.
+      // Each step waits at most one turn of the sixteen walks in its round robin, so
+      // four reads at 16 + 3 (PMP) + 16 + 2 (issue) + 16 + 3 (memory) cycles each and
+      // the walk-cache step fit in 300 cycles.
+      "pmp_fair": begin
+        wc_on = 0;
+        sv48_pct = 100;
+        p_hot = 0;
+        p_bad = 0;
+        p_issue = 100;
+        p_rd_ready = 100;
+        p_fill_ready = 100;
+        p_res_ready = 100;
+        mem_lat_min = 1;
+        mem_lat_span = 3;
+        mem_in_order = 1;
+        decide_limit = 300;
+        n_requests = 4000;
+      end
+      // A walk is 3 or 4 reads of at most 60 cycles, and at 30% issue the start queue stays
+      // short, so 3,000 cycles is far above the answer bound of an uncovered request
+      "bcast_region": begin
+        fences_on = 1;
+        region_bcast = 1;
+        global_mode = 1'b1;
+        wc_on = 0;
+        sv48_pct = 100;
+        p_bad = 0;
+        p_hot = 80;
+        n_requests = 1500;
+        fence_gap = 30;
+        answer_limit = 3000;
+      end
       "watchdog": begin
         stall_on = 1;
         wc_on = 0;
@@ -1925,6 +2022,8 @@ module tb_walker #(
     for (int w = 0; w < NW; w++) begin
       wd_count[w] = 0;
       walk_fill_due[w] = 0;
+      walk_t_start[w] = 0;
+      walk_late[w] = 0;
     end
     for (int q = 0; q < SLOTS; q++) retry_fill_due[q] = 0;
     for (int i = 0; i < 3; i++) begin
@@ -1967,8 +2066,20 @@ module tb_walker #(
       int k;
       if (fences_on) begin
         hot_leaf[h] = $urandom % leaf_addr.size();
+        // Hot page 0 of the region test is a good 4 KiB leaf whose neighbour is no hot page
+        if (region_bcast && h == 0) begin
+          for (int tries = 0; tries < 1000; tries++) begin
+            model_t m;
+            ist_req_attr_t attr;
+            attr = '0;
+            m = model_ctx(leaf_va[hot_leaf[h]], leaf_ctx[hot_leaf[h]], attr, 0, 0);
+            if (!m.walk_fault && m.entry.size == SZ_4K) break;
+            hot_leaf[h] = $urandom % leaf_addr.size();
+          end
+        end
         hot_va[h]   = leaf_va[hot_leaf[h]];
         hot_ctx[h]  = leaf_ctx[hot_leaf[h]];
+        if (region_bcast && h > 0 && (hot_va[h] & ~64'hfff) == ((hot_va[0] ^ 64'h1000) & ~64'hfff)) h--;
       end else begin
         k = $urandom % mapped_va.size();
         hot_va[h] = mapped_va[k] & ~64'hfff;
@@ -2029,6 +2140,7 @@ module tb_walker #(
     if (test_name == "watchdog" && (expiries == 0 || access_faults == 0)) fail("no watchdog expiry seen");
     if (fences_on && fences == 0) fail("no fence ran");
     if (p_broadcast > 0 && (broadcasts == 0 || drops == 0)) fail("no broadcast covered a miss in flight");
+    if (region_bcast && (suspects == 0 || hot0_answers == 0)) fail("no walk kept running under a neighbour broadcast");
     if (entries == 0 || page_faults == 0) fail("no entries or no page faults");
     if (nested && (guest_faults == 0 || implicit_faults == 0)) fail("no guest-page fault or none from an implicit access");
     if (nested && wc_on && (gpa_hits == 0 || wcg_hits == 0)) fail("no G-stage cache hit");
