@@ -124,7 +124,8 @@ Faults found in the plan
        each covering fence, so the walk finishes once covering fences stop.
      - ``top:fence_storm``, ``unit:walker:fence_storm``, ``model:fence_local_redo``,
        ``top:fence_stream_unrelated``, ``top:fence_stream_covering`` and their
-       ``top_full:`` runs, which add nested walks
+       ``top_full:`` runs, which add nested walks, and ``unit:walker:bcast_region``
+       (broadcasts for the next page of a walk's region)
 
 Changes to the requirements' microarchitecture
 ----------------------------------------------
