@@ -176,10 +176,17 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   above.
 - The walker unit test `answer_race` (native, seed 1, a broadcast every few dozen cycles
   aimed at the busy pages) leaves one requester unanswered for 40,000 cycles, and the
-  testbench's reuse of that slot then trips the slot assertion. It passed on four seeds
-  before the walker's A/D updates and its rule for walks that a broadcast may cover were
-  merged. The cause is not traced; restarts outpacing walks under such dense covering
-  broadcasts, which the answer bound allows, would explain it.
+  testbench's reuse of that slot then trips the slot assertion. The requester is not
+  lost. In those 40,000 cycles it is answered 49 times and sent back 4 times, and the
+  testbench drops every answer and sends the miss again, as a port must, because one of
+  the roughly 140 broadcasts that cover its page arrived while it was in flight. Each attempt
+  spends about 380 cycles waiting for a walker (all sixteen are busy with walks that the
+  same broadcasts restart) and about 350 in its walk, against a covering broadcast every
+  290 cycles. The interface bound allows this, since it adds one walk for each covering
+  broadcast. No walker rule can do better while ports drop every covered answer in
+  flight. Tagging each walker answer with the broadcasts that the walker had seen when it
+  chose the answer, and dropping only older answers at the port, would leave only the
+  walk itself exposed, not the wait for a walker.
 - `fence_stream_covering` runs seed 1 in each build, and both pass. Before the merge that
   brought fence merging and probes during slice fences, native seeds 1 and 2 saw more
   walks than covering broadcasts (6 walks for 3 commands), likely because one covering
