@@ -20,6 +20,9 @@ default_tests=(
   svadu_merged_load_store:1 svadu_compare_fail:1 svadu_atomic_slverr:1 svadu_atomic_decerr:1
   svadu_no_atomic_region:1 svadu_off:1
   campaign:1
+  vmid_many:1 vmid_many:2 vmid_late_fill:1 vmid_late_fill:2 vmid_late_fill:3
+  bcast_latency_gvma_addr:1 bcast_latency_vvma_addr:1 bcast_latency_vmid:1 bcast_latency_nested:1
+  local_fence_latency:1
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 

@@ -89,6 +89,9 @@ module ist_tb_axi
   int          extra_delay_max;
   bit          stall;
 
+  // Reads of these addresses are answered only once the test removes the address
+  bit          hold_addr       [longint unsigned];
+
   // Counters, by address for the recovery checks
   int unsigned reads;
   int unsigned read_count      [longint unsigned];
@@ -342,7 +345,8 @@ module ist_tb_axi
       if (!(o_rvalid && !i_rready)) begin
         int choices[$];
         choices.delete();
-        for (int i = 0; i < pending.size(); i++) if (pending[i].due <= now + 1) choices.push_back(i);
+        for (int i = 0; i < pending.size(); i++)
+        if (pending[i].due <= now + 1 && !hold_addr.exists(pending[i].addr)) choices.push_back(i);
         if (choices.size() > 0 && !stall) begin
           int pick;
           pick = choices[$urandom_range(choices.size()-1)];

@@ -581,6 +581,7 @@ endtask
 `include "ist_tb_tests_campaign.svh"
 `include "ist_tb_tests_review.svh"
 `include "ist_tb_tests_svadu.svh"
+`include "ist_tb_tests_vmid.svh"
 
 // Test selection. Every test has its own initial block, which keeps each generated
 // simulator function small enough for the C++ compiler.
@@ -684,6 +685,13 @@ end
 `IST_TEST("svadu_no_atomic_region", test_svadu_no_atomic_region())
 `IST_TEST("svadu_off", test_svadu_off())
 `IST_TEST("no_aw_native", test_no_aw_native())
+`IST_TEST("vmid_many", test_vmid_many())
+`IST_TEST("vmid_late_fill", test_vmid_late_fill())
+`IST_TEST("bcast_latency_gvma_addr", test_bcast_latency_nested(0))
+`IST_TEST("bcast_latency_vvma_addr", test_bcast_latency_nested(1))
+`IST_TEST("bcast_latency_vmid", test_bcast_latency_nested(2))
+`IST_TEST("bcast_latency_nested", test_bcast_latency_nested(3))
+`IST_TEST("local_fence_latency", test_local_fence_latency())
 
 `undef IST_TEST
 
