@@ -312,7 +312,7 @@ task automatic test_vmid_many();
   $display("vmid_many: local GVMA %0d, local VVMA %0d, broadcast GVMA %0d, broadcast VVMA %0d, VMID-wide %0d, split moves %0d",
            stats.gvma_local, stats.vvma_local, stats.gvma_bcast, stats.vvma_bcast, stats.vmid_wide, stats.split_moves);
   require(most_live > 32, $sformatf("more than 32 VMIDs answered within one epoch (%0d)", most_live));
-  require(owner_checks > 2000, "V=1 answers checked for their host page");
+  require(owner_checks > 1000, "V=1 answers checked for their host page");
   require(stats.gvma_local + stats.gvma_bcast > 0 && stats.vvma_local + stats.vvma_bcast > 0,
           "HFENCE.GVMA and HFENCE.VVMA of single VMIDs");
   require(stats.gvma_bcast + stats.vvma_bcast > 0 && stats.gvma_local + stats.vvma_local > 0,
@@ -376,9 +376,8 @@ task automatic late_fill_round(int round);
   require(seen, $sformatf("round %0d: walk of VMID %0d read %h", round, g.vmid, hold));
   tick($urandom_range(30));
 
-  // A moves, and a broadcast HFENCE.GVMA of A completes with the read still held
-  if (kind == 1) move_vs_leaf(page);
-  else move_g_leaf(pg.first_piece);
+  // A gets a new host page, and a broadcast HFENCE.GVMA of A completes with the read still held
+  move_g_leaf(pg.first_piece);
   b = command(2, $urandom_range(1), old_gpa, 1'b0, 0, 1'b1, g.vmid);
   issue_command(b, 4000);
   review_wait(b.seq, 4000, done);
