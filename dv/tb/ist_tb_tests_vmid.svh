@@ -401,10 +401,21 @@ task automatic late_fill_round(int round);
   end
   for (int c = 1; c < NUM_CORES; c++) wait_directed(c, target[c], 15000);
 
-  // Ask again, with the held read let go at a random point among the requests
+  // Ask again, and bring more new VMIDs, with the held read let go at a random point.
+  // A's slot can only be freed once A is answered, so the late VMIDs are the ones that
+  // may take it over.
   begin
     int release_at;
-    release_at = $urandom_range(fresh.size());
+    int late;
+    late = $urandom_range(16, 8);
+    for (int n = 0; n < late; n++) begin
+      int gi;
+      gi = vmid_guest(3, glevels, 1);
+      page = map_guest_page(gi, SZ_4K, SZ_4K, LEAF_RWX, G_LEAF, 0, 0, 4, va);
+      note_guest_page(page);
+      fresh.push_back(gi);
+    end
+    release_at = $urandom_range(fresh.size() - late, fresh.size() - late / 2);
     foreach (fresh[i]) begin
       if (i == release_at) u_axi.hold_addr.delete(hold);
       push_vreq(i % NUM_CORES, fresh[i], va + 64'(8 * $urandom_range(511)), $urandom_range(1) == 1 ? ACC_LOAD : ACC_STORE);
