@@ -130,10 +130,23 @@ must look private to each hart. So every entry and every merge key also carries 
 number of the core whose request caused the walk, and lookups compare it while the
 block is in hart-local mode, which is the reset state. Two cores that both run ASID 0
 with different page tables then never see each other's translations. Software that
-hands out ASIDs and VMIDs across the whole cluster can switch to global mode after a
-fence of every entry, and cores then share entries. Broadcast invalidation works the
-same way in both modes. In global mode a translation walked for one core is served to
-others, so the cores must agree on the PMP settings that cover page-table memory.
+hands out ASIDs and VMIDs across the whole cluster can switch to global mode, and cores
+then share entries. Broadcast invalidation works the same way in both modes. In global
+mode a translation walked for one core is served to others, so the cores must agree on
+the PMP settings that cover page-table memory.
+
+ist_shoot owns the mode that the arrays see. A local fence in hart-local mode removes
+only its own cores' entries (see Merging), so entries that another core walked from
+other tables can outlive every fence that software issues. When CTRL.GLOBAL is set in
+hart-local mode, the sequencer therefore runs one flush of kind ``FK_ALL`` (every stage,
+no address or ASID, no core compare) as its next operation, and only after that flush
+completes does ``global_mode`` rise for the ports, router, slices, walkers and walk
+caches. Until then they keep comparing the core, which is always safe. Clearing GLOBAL
+drops ``global_mode`` at once, because hart-local lookups never use another core's
+entry. For example, core 1 walks page 0x4000 of ASID 9 from its own tables, then
+software sets GLOBAL and core 0 asks for 0x4000 of ASID 9 from the shared tables. The
+flush has removed core 1's slice word before core 0 can match it without the core, so
+core 0 walks (top-level test ``global_switch``).
 
 Core port
 ---------
@@ -520,13 +533,26 @@ served next.
 
 Phases 1 and 2 run once with the chosen operation. Phase 3 runs on every port, and
 each port whose core has a fence in the operation sees it as its own local fence
-(``o_port_fence_op[c].core`` is set to the port's number). The walks, walk caches,
-giant array and slices never compare the core of a fence, so the chosen operation
-removes the entries of every member core in hart-local mode as well. Entries of other
-cores with the same ASID are removed too, which is allowed over-invalidation. When
-the operation completes, each member fence finishes as it would alone: a blocking
-fence pulses done and opens its core's request port, and an SFENCE.INVAL.IR waiting
-behind a member SINVAL finishes once the rest of its queue has run.
+(``o_port_fence_op[c].core`` is set to the port's number). When the operation
+completes, each member fence finishes as it would alone. A blocking fence pulses done
+and opens its core's request port, and an SFENCE.INVAL.IR waiting behind a member
+SINVAL finishes once the rest of its queue has run.
+
+The operation carries the set of its member cores in ``cores``. In hart-local mode a
+local operation also sets ``by_core``, and every covers test of phases 1 and 2 (walk
+marks, walk-cache and giant-array compares, slice address fences and ASID sweeps)
+then needs the entry's core to be in ``cores``. A core only ever uses entries that
+carry its own number in hart-local mode, so this removes everything the member fences
+must remove and nothing of the other cores. Without it, one core's fence marked every
+core's walks no-fill and cleared their slice words, and under random traffic most
+requests walked. A blind sweep (no address, no ASID) still writes every word invalid
+for every core, because a read-and-write sweep would cost twice the sequencer time of
+the blind write. Broadcasts, the mode flush and every local operation in global mode
+leave ``by_core`` clear and match entries of every core. The ports ignore ``by_core``,
+because an L1 and a miss queue hold only their own core's live entries.
+
+In the native build the H forms never reach the sequencer. There are no V = 1
+translations to remove, and each of them would otherwise cost a slice sweep.
 
 Only queue heads join, so the fences of one core still run in the order they were
 accepted. A fence joins only in the cycle its operation starts. A fence that arrives

@@ -270,3 +270,27 @@ Review of the native build as built
        treated as an error. Fixed.
      - ``unit:core_port:inject``, ``unit:core_port:inject_match``, ``top:inject_l1``,
        ``make synth``
+   * - N4
+     - Eight cores under random traffic in hart-local mode, each fencing its own pages.
+       No unit compared the core of a fence, so every local fence marked the walks of
+       all cores no-fill and removed their slice words, and most requests walked. In
+       the native build every H-form fence also swept the slices although no V = 1
+       entry exists there, and the sequencer was busy most of the time.
+     - missed target
+     - In hart-local mode a local operation carries its member cores, and walks, walk
+       caches, the giant array and slice address and ASID fences remove only entries
+       of those cores. A blind sweep still clears every core. Native H forms are
+       acknowledged without running.
+     - ``top:random``, ``top:fence_race``, ``unit:slice:core_fence``,
+       ``unit:shoot:merge_random``
+   * - N5
+     - With core-compared fences, core 1 walks pages of ASID 9 from its own tables,
+       and software sets global mode after one core's fence of every entry, as the
+       interface allowed. That fence no longer removes core 1's walk-cache and
+       giant-array entries or marks its walks, so in global mode core 0 can use a
+       translation built from core 1's tables.
+     - data corruption
+     - A CTRL write that sets GLOBAL runs a flush of every entry of every core before
+       global mode takes effect, and requests are served in hart-local mode until then.
+       Clearing GLOBAL takes effect at once.
+     - ``top:global_switch``, ``unit:shoot:mode_switch``

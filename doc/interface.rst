@@ -334,11 +334,31 @@ Hart-local and global modes
 ASIDs are local to a hart in the privileged specification. In hart-local mode, the
 reset state, a translation walked for one core is never used for another core, even
 when both run the same ASID with the same page tables. Software that gives out ASIDs
-across the whole cluster may set global mode (the control register) after a fence of
-every entry. In global mode, cores running the same ASID share translations, so they
-must use the same page tables and agree on the PMP settings that cover page-table
-memory. The mode changes what is shared, never whether a response is correct for the
-core that receives it.
+across the whole cluster may set global mode (CTRL.GLOBAL). In global mode, cores
+running the same ASID share translations, so they must use the same page tables and
+agree on the PMP settings that cover page-table memory. The mode changes what is
+shared, never whether a response is correct for the core that receives it.
+
+In hart-local mode a local fence only has to remove the translations of the core that
+issued it, and the block removes no more than that where it can (see Merging in the
+architecture). A translation that another core walked from other page tables may
+therefore still be cached when software sets global mode. So a CTRL write that sets
+GLOBAL while the block is in hart-local mode does not take effect at once. The fence
+sequencer first runs one operation that removes every translation of every core and
+every stage from the L1s, the slices, the giant-page array and the walk caches, and
+marks every walk in flight no-fill as a local fence would. Global mode takes effect in
+the cycle after that operation completes. The operation waits only for the operation
+that is running when the write arrives, and it goes ahead of every queued local fence
+and broadcast command. Until global mode takes effect the block serves every request in
+hart-local mode, which is always correct, so software needs no fence and no wait of
+its own. A translation that was walked for core B before the CTRL write is never used
+for another core.
+
+A CTRL write that clears GLOBAL takes effect for requests accepted after the write
+completes, with no flush. Entries walked in global mode keep the core whose request
+caused the walk, and each core then uses only its own. If GLOBAL is cleared while the
+flush of a switch to global mode runs, the flush no longer counts, and setting GLOBAL
+again starts a new one.
 
 Core fence channel
 ------------------
@@ -367,16 +387,20 @@ SFENCE.W.INVAL is acknowledged when queued. SFENCE.INVAL.IR is acknowledged once
 earlier operation of that core has been carried out, so it plays the role of the
 blocking fence for a batch of SINVAL operations. The core must hold SINVAL batches
 with an SFENCE.INVAL.IR before it relies on them. In the native build the H forms are
-accepted and acknowledged and affect nothing that is cached, because every translation
-is a V = 0 translation.
+accepted and affect nothing that is cached, because every translation is a V = 0
+translation. They are acknowledged in the cycle after they are accepted, HFENCE.VVMA
+and HFENCE.GVMA included, and never reach the sequencer.
 
 Fences from different cores are carried out one at a time, in an order that is free,
 or together when one covers the others (see Merging in the architecture). A fence that
 runs together with others is acknowledged exactly as it would be alone.
 A request that was accepted before a covering fence may be answered with the old or
-the new translation. A local fence orders only the issuing core's translations:
-another core may keep using a cached translation until it fences itself. A fence that
-covers more than the instruction requires is allowed.
+the new translation. A local fence orders only the issuing core's translations, so
+another core may keep using a cached translation until it fences itself. In hart-local
+mode the block keeps the translations of other cores wherever it compares the core of
+an entry (walks in flight, slice address and ASID fences, the giant-page array and the
+walk caches), while a fence with neither address nor ASID clears the slices for every
+core. A fence that covers more than the instruction requires is allowed.
 
 Broadcast invalidation
 ----------------------
@@ -509,7 +533,10 @@ command between two local fences. An ASID-wide local fence is the longest and
 spends up to 515 cycles in its slice sweep, or up to 589 cycles while probes reach
 its slices in every cycle. With T_L and T_B near 600 cycles, a command with three
 commands ahead of it therefore starts within about 4,200 cycles of its BCAST_CMD
-write, however many cores have fences queued.
+write, however many cores have fences queued. These bounds assume that CTRL.GLOBAL
+does not change. Each CTRL write that sets GLOBAL in hart-local mode adds one flush
+operation ahead of the waiting work, which takes as long as a local fence with no
+operands.
 
 Where a command meets other work
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -267,6 +267,16 @@ from the first start pulse until the last done.
    and issues its probe again only when the result answers for a page at least that
    large. Ports that are not targets pulse done at once.
 
+The operation's ``cores`` field holds the cores whose fences it carries, and
+``by_core`` is set for a local operation that started in hart-local mode. With
+``by_core`` set, ``ist_fence_covers`` and the walk caches' own compares also need the
+entry's ``core`` (the walk key's core, for a walk in flight) to be in ``cores``. The
+ports receive the operation with ``by_core`` clear. An operation of kind ``FK_ALL``
+comes only from a CTRL write that sets GLOBAL. It covers every entry of every stage in
+every unit, runs as a local operation with every port as a target, and has no member
+fence to acknowledge. ist_shoot drives ``o_global_mode`` to the other units, and it
+rises in the cycle after that operation completes.
+
 A walk could cover an address fence when the fence page agrees with the walk's page at
 the page size of the level that the walk is reading, and a miss-queue entry when they
 agree at the largest page size of the entry's translation mode. Both also need the

@@ -295,8 +295,11 @@ CTRL (``0x008``)
 
 In hart-local mode a cached translation is used only by the core whose request caused its
 walk. In global mode every core shares it, so software must hand out ASIDs across the
-whole cluster before it sets GLOBAL, and it must set GLOBAL only after a fence of every
-entry on every core, with no translation requests in flight.
+whole cluster before it sets GLOBAL. A write that sets GLOBAL while the block is in
+hart-local mode makes the fence sequencer remove every entry of every core before global
+mode takes effect, and a write that clears it takes effect at once. GLOBAL reads back
+the value written. The interface specification gives the rule in full (Hart-local and
+global modes).
 
 FENCE_COUNT (``0x00C``)
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -262,7 +262,8 @@ package ist_pkg;
   typedef enum logic [1:0] {
     FK_VMA  = 2'd0,  // first stage of V=0 (SFENCE.VMA, SINVAL.VMA)
     FK_VVMA = 2'd1,  // VS stage of one VMID (HFENCE.VVMA, HINVAL.VVMA)
-    FK_GVMA = 2'd2   // G stage (HFENCE.GVMA, HINVAL.GVMA)
+    FK_GVMA = 2'd2,  // G stage (HFENCE.GVMA, HINVAL.GVMA)
+    FK_ALL  = 2'd3   // every translation of every stage, run before global mode takes effect
   } ist_fence_kind_e;
 
   typedef struct packed {
@@ -274,6 +275,8 @@ package ist_pkg;
     logic              has_vmid;
     logic [VMID_W-1:0] vmid;
     logic [CORE_W-1:0] core;      // issuing core
+    logic [2**CORE_W-1:0] cores;  // cores whose fences the operation carries
+    logic              by_core;   // hart-local local fence, removes only entries of its cores
     logic              broadcast; // every L1, not only the issuing core's
   } ist_fence_op_t;
 
@@ -493,6 +496,7 @@ package ist_pkg;
     logic addr_ok;
     logic asid_ok;
     logic vmid_ok;
+    if (f.by_core && !f.cores[e.core]) return 1'b0;
     addr_ok = !f.has_addr || (((e.vpn ^ f.vpn) & ist_size_mask(e.leaf_size)) == '0);
     asid_ok = !f.has_asid || (!e.glob && (e.asid == f.asid));
     vmid_ok = !f.has_vmid || (by_slot ? (e.slot == f_slot) : (e.vmid == f.vmid));

@@ -6,14 +6,17 @@
 // sequencer runs a local fence or a broadcast at a time through the walk, shared-array
 // and port phases, and takes the two sources in turn when both wait. When it starts an
 // operation it also takes the queue head of every other core that the operation covers,
-// and each of those fences finishes with it.
+// and each of those fences finishes with it. The engine also owns the mode that the
+// arrays see: a CTRL write to global mode takes effect only after an operation that
+// removes every entry of every core.
 module ist_shoot
   import ist_pkg::*;
   import ist_regs_pkg::*;
 #(
     parameter int NUM_CORES   = 8,
     parameter int NUM_SLICES  = 8,
-    parameter int QUEUE_DEPTH = 4
+    parameter int QUEUE_DEPTH = 4,
+    parameter bit V_FORMS     = ist_cfg_pkg::FULL_BUILD
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -45,7 +48,11 @@ module ist_shoot
 
     // Register file
     input  ist_shoot_cfg_t  i_cfg,
-    output ist_shoot_stat_t o_stat
+    output ist_shoot_stat_t o_stat,
+
+    // Mode that software asks for and the mode that the arrays use
+    input  logic i_ctrl_global_mode,
+    output logic o_global_mode
 );
 
   localparam int CORE_IDX_W = NUM_CORES > 1 ? $clog2(NUM_CORES) : 1;
@@ -74,6 +81,8 @@ module ist_shoot
     op.has_vmid = fence.has_vmid || (op.kind == FK_VVMA);
     op.vmid = fence.vmid;
     op.core = core;
+    op.cores = '0;
+    op.cores[core] = 1'b1;
     op.broadcast = 1'b0;
     return op;
   endfunction
@@ -84,6 +93,8 @@ module ist_shoot
     logic asid_ok;
     logic vmid_ok;
     logic source_ok;
+    logic unused_members;
+    unused_members = ^{chosen.cores, chosen.by_core, other.cores, other.by_core};
     addr_ok = !chosen.has_addr || (other.has_addr && (other.vpn == chosen.vpn));
     asid_ok = !chosen.has_asid || (other.has_asid && (other.asid == chosen.asid));
     vmid_ok = !chosen.has_vmid || (other.has_vmid && (other.vmid == chosen.vmid));
@@ -103,7 +114,12 @@ module ist_shoot
   logic                          pick_valid;
   logic                          pick_local;
   logic                          pick_bcast;
+  logic                          pick_mode;
   logic                          seq_start;
+  logic                          seq_mode_r;
+  logic                          mode_r;
+  logic                          mode_kept_r;
+  logic                          mode_pending;
   logic         [ NUM_CORES-1:0] absorb;
   logic         [ NUM_CORES-1:0] bcast_absorb;
   logic         [ NUM_CORES-1:0] queue_blocking;
@@ -140,8 +156,18 @@ module ist_shoot
       accept_ir[c] = 1'b0;
       accept_early_done[c] = 1'b0;
       case (i_core_fence[c].insn)
-        FI_SFENCE_VMA, FI_HFENCE_VVMA, FI_HFENCE_GVMA: accept_blocking[c] = accept[c];
-        FI_SINVAL_VMA, FI_HINVAL_VVMA, FI_HINVAL_GVMA: accept_early_done[c] = accept[c];
+        FI_SFENCE_VMA: accept_blocking[c] = accept[c];
+        FI_SINVAL_VMA: accept_early_done[c] = accept[c];
+        // Without V = 1 translations the H forms remove nothing, so they finish at once
+        FI_HFENCE_VVMA, FI_HFENCE_GVMA: begin
+          runs_op = V_FORMS;
+          accept_blocking[c] = accept[c] && V_FORMS;
+          accept_early_done[c] = accept[c] && !V_FORMS;
+        end
+        FI_HINVAL_VVMA, FI_HINVAL_GVMA: begin
+          runs_op = V_FORMS;
+          accept_early_done[c] = accept[c];
+        end
         FI_SFENCE_W_INVAL: begin
           runs_op = 1'b0;
           accept_early_done[c] = accept[c];
@@ -268,11 +294,14 @@ module ist_shoot
       .o_valid(pick_valid)
   );
 
-  // Local fences and broadcasts take turns when both wait
+  // A pending switch to global mode goes first. Otherwise local fences and broadcasts
+  // take turns when both wait.
+  assign mode_pending = i_ctrl_global_mode && !mode_r;
   assign bcast_ready = bcast_valid && !i_cfg.bcast_hold;
-  assign pick_bcast  = seq_idle && bcast_ready && (!pick_valid || !last_bcast_r);
-  assign pick_local  = seq_idle && pick_valid && !pick_bcast;
-  assign seq_start   = pick_bcast || pick_local;
+  assign pick_mode = seq_idle && mode_pending;
+  assign pick_bcast = seq_idle && !mode_pending && bcast_ready && (!pick_valid || !last_bcast_r);
+  assign pick_local = seq_idle && !mode_pending && pick_valid && !pick_bcast;
+  assign seq_start = pick_mode || pick_bcast || pick_local;
 
   // Heads that the chosen operation covers join it. Each pair of heads is compared every
   // cycle, so only an AND-OR with the grant follows the arbiter.
@@ -350,6 +379,7 @@ module ist_shoot
       seq_cores_r <= '0;
       seq_blocking_r <= '0;
       seq_bcast_r <= 1'b0;
+      seq_mode_r <= 1'b0;
       last_bcast_r <= 1'b0;
       fences_done_r <= '0;
     end else begin
@@ -362,18 +392,49 @@ module ist_shoot
         seq_cores_r <= queue_pop;
         seq_blocking_r <= queue_pop & queue_blocking;
         seq_bcast_r <= pick_bcast;
-        last_bcast_r <= pick_bcast;
+        seq_mode_r <= pick_mode;
+        if (!pick_mode) last_bcast_r <= pick_bcast;
       end
       if (seq_finish) fences_done_r <= fences_done_r + COUNT_W'($countones(seq_cores_r));
     end
   end
 
-  // Operation held from the first start to the last done
+  // Operation held from the first start to the last done. A local operation in
+  // hart-local mode removes only the entries of the cores whose fences it carries.
+  ist_fence_op_t local_op;
+  ist_fence_op_t mode_op;
+
+  always_comb begin
+    local_op = queue_head[pick_idx].op;
+    local_op.cores = (2 ** CORE_W)'(queue_pop);
+    local_op.by_core = !o_global_mode;
+    mode_op = '0;
+    mode_op.kind = FK_ALL;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) op_r <= '0;
+    else if (pick_mode) op_r <= mode_op;
     else if (pick_bcast) op_r <= bcast_op;
-    else if (pick_local) op_r <= queue_head[pick_idx].op;
+    else if (pick_local) op_r <= local_op;
   end
+
+  // Global mode starts when the flush that the switch started finishes. A CTRL write
+  // back to hart-local mode during that flush voids it, so another one runs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r <= 1'b0;
+      mode_kept_r <= 1'b0;
+    end else begin
+      if (!i_ctrl_global_mode) mode_r <= 1'b0;
+      else if (seq_finish && seq_mode_r) mode_r <= mode_kept_r;
+
+      if (pick_mode) mode_kept_r <= 1'b1;
+      else if (!i_ctrl_global_mode) mode_kept_r <= 1'b0;
+    end
+  end
+
+  assign o_global_mode = mode_r && i_ctrl_global_mode;
 
   // Done collection, cleared as the phase is entered so that no done of the previous
   // fence counts in the cycle of the start pulse
@@ -411,11 +472,13 @@ module ist_shoot
   assign o_array_fence_start = array_start_r;
   assign o_port_fence_start = port_start_r;
 
-  // Each port reads a local operation as its own when its core is in the set
+  // Each port reads a local operation as its own when its core is in the set, and the
+  // mode flush as its own everywhere. A port holds only its own core's live entries.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       o_port_fence_op[c] = op_r;
-      if (seq_cores_r[c] && !seq_bcast_r) o_port_fence_op[c].core = CORE_W'(c);
+      o_port_fence_op[c].by_core = 1'b0;
+      if ((seq_cores_r[c] || seq_mode_r) && !seq_bcast_r) o_port_fence_op[c].core = CORE_W'(c);
     end
   end
 
@@ -463,14 +526,21 @@ module ist_shoot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_idle |-> op_r.broadcast == seq_bcast_r);
   a_chosen_core_runs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !seq_idle && !seq_bcast_r |-> seq_cores_r[seq_core_r] && (op_r.core == CORE_W'(seq_core_r)));
+      !seq_idle && !seq_bcast_r && !seq_mode_r |-> seq_cores_r[seq_core_r] && (op_r.core == CORE_W'(seq_core_r)));
+  a_members_compared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !seq_idle && op_r.by_core |-> !seq_bcast_r && !seq_mode_r && (op_r.cores == (2 ** CORE_W)'(seq_cores_r)));
+  a_mode_flush_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_mode |-> queue_pop == '0);
+  a_global_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(mode_r) |-> $past(seq_finish && seq_mode_r));
   a_absorb_with_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_pop & ~queue_valid) == '0);
   a_cores_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_idle |=> $stable(seq_cores_r));
   a_sources_alternate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seq_start && pick_valid && bcast_ready |-> pick_bcast != last_bcast_r);
+      seq_start && !pick_mode && pick_valid && bcast_ready |-> pick_bcast != last_bcast_r);
 
   a_start_on_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != S_IDLE && $past(

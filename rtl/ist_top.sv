@@ -106,6 +106,7 @@ module ist_top
 
   // Configuration from the register file
   logic global_mode;
+  logic ctrl_global_mode;
   ist_regs_pkg::ist_ras_cfg_t ras_cfg;
   ist_regs_pkg::ist_ras_stat_t ras_stat;
   ist_regs_pkg::ist_shoot_cfg_t shoot_cfg;
@@ -521,7 +522,9 @@ module ist_top
       .o_port_fence_op(port_fence_op),
       .i_port_fence_done(port_fence_done),
       .i_cfg(shoot_cfg),
-      .o_stat(shoot_stat)
+      .o_stat(shoot_stat),
+      .i_ctrl_global_mode(ctrl_global_mode),
+      .o_global_mode(global_mode)
   );
 
   // Error logs, injection and watchdog
@@ -579,7 +582,7 @@ module ist_top
       .o_apb_prdata(o_apb_prdata),
       .o_apb_pready(o_apb_pready),
       .o_apb_pslverr(o_apb_pslverr),
-      .o_global_mode(global_mode),
+      .o_global_mode(ctrl_global_mode),
       .o_ras_cfg(ras_cfg),
       .i_ras_stat(ras_stat),
       .o_shoot_cfg(shoot_cfg),

@@ -322,15 +322,17 @@ module ist_walk_cache
       logic asid_ok;
       logic vmid_ok;
       logic stage_ok;
+      logic core_ok;
       asid_ok = !i_fence_op.has_asid || (data_r[i].tag.asid == i_fence_op.asid);
       vmid_ok = !i_fence_op.has_vmid || (data_r[i].tag.vmid == i_fence_op.vmid);
+      core_ok = !i_fence_op.by_core || i_fence_op.cores[data_r[i].tag.core];
       case (i_fence_op.kind)
         FK_VMA:  stage_ok = data_r[i].tag.stage == STG_S;
         FK_VVMA: stage_ok = ((data_r[i].tag.stage == STG_VS) || (data_r[i].tag.stage == STG_VSG)) && vmid_ok;
         FK_GVMA: stage_ok = 1'b0;
-        default: stage_ok = 1'b0;
+        default: stage_ok = 1'b1;
       endcase
-      fence_cover[i] = i_fence_start && data_r[i].valid && !i_fence_op.has_addr && stage_ok && asid_ok;
+      fence_cover[i] = i_fence_start && data_r[i].valid && !i_fence_op.has_addr && stage_ok && asid_ok && core_ok;
     end
   end
 

@@ -291,7 +291,9 @@ module ist_walk_cache_g
     for (int i = 0; i < ENTRIES; i++) begin
       logic vmid_ok;
       vmid_ok = !i_fence_op.has_vmid || (data_r[i].tag.vmid == i_fence_op.vmid);
-      fence_cover[i] = i_fence_start && data_r[i].valid && (i_fence_op.kind == FK_GVMA) && vmid_ok;
+      fence_cover[i] = i_fence_start && data_r[i].valid && vmid_ok &&
+          ((i_fence_op.kind == FK_GVMA) || (i_fence_op.kind == FK_ALL)) &&
+          (!i_fence_op.by_core || i_fence_op.cores[data_r[i].tag.core]);
     end
   end
 

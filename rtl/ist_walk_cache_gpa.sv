@@ -287,7 +287,9 @@ module ist_walk_cache_gpa
       logic addr_ok;
       vmid_ok = !i_fence_op.has_vmid || (data_r[i].tag.vmid == i_fence_op.vmid);
       addr_ok = !i_fence_op.has_addr || (((data_r[i].tag.gvpn ^ i_fence_op.vpn) & ist_size_mask(data_r[i].size)) == '0);
-      fence_cover[i] = i_fence_start && data_r[i].valid && (i_fence_op.kind == FK_GVMA) && vmid_ok && addr_ok;
+      fence_cover[i] = i_fence_start && data_r[i].valid && vmid_ok && addr_ok &&
+          ((i_fence_op.kind == FK_GVMA) || (i_fence_op.kind == FK_ALL)) &&
+          (!i_fence_op.by_core || i_fence_op.cores[data_r[i].tag.core]);
     end
   end
 

@@ -198,6 +198,7 @@ module ist_walker_step
       probe.stage = walk_r[w].key.stage;
       probe.asid = walk_r[w].key.asid;
       probe.vmid = walk_r[w].key.vmid;
+      probe.core = walk_r[w].key.core;
       probe.leaf_size = (walk_r[w].decided && (walk_r[w].outcome == OUT_LEAF)) ? walk_r[w].leaf_size :
           ist_level_size(walk_r[w].level);
       probe.size = probe.leaf_size;

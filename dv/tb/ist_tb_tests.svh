@@ -643,6 +643,7 @@ end
 `IST_TEST("slice_evict", test_slice_evict())
 `IST_TEST("hart_local", test_hart_local())
 `IST_TEST("global_mode", test_global_mode())
+`IST_TEST("global_switch", test_global_switch())
 `IST_TEST("random", test_random(0))
 `IST_TEST("fence_race", test_random(1))
 `IST_TEST("fence_stale", test_fence_stale())

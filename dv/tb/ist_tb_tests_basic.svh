@@ -534,6 +534,48 @@ task automatic test_global_mode();
   for (int c = 0; c < NUM_CORES; c++) require(core_stats[c].responses > 500, $sformatf("core %0d answered", c));
 endtask
 
+// Core 1 walks its own tables in hart-local mode, then software sets global mode with no
+// fence and core 0 runs the same ASID on other tables. Core 1's entries must not reach
+// core 0, so the switch has to remove them before global mode takes effect.
+task automatic test_global_switch();
+  longint unsigned root_b;
+  page_t           p;
+  int unsigned     reads_before;
+  setup_tables();
+  root_b = ist_pt_alloc(cycle);
+  core_cfg[0].satp = satp_of(SV39, 9, root39);
+  core_cfg[1].satp = satp_of(SV39, 9, root_b);
+  core_cfg[2].satp = satp_of(SV39, 9, root39);
+  for (int i = 0; i < 24; i++) begin
+    ist_size_e size;
+    size = ist_size_e'(i % 4 == 3 ? SZ_2M : i % 4 == 2 ? SZ_64K : SZ_4K);
+    p = map_page(root39, 3, size, LEAF_RWX | (i % 2 == 0 ? PTE_G : 0), 0);
+    void'(map_at(root_b, 3, p.va, size, LEAF_RWX | (i % 3 == 0 ? PTE_G : 0), 0));
+    give_page(0, p);
+  end
+  start_block();
+
+  // Core 1 fills the slices from its own tables
+  foreach (pages[0][i]) push_req(1, pages[0][i], ACC_LOAD);
+  drain();
+  require(core_stats[1].responses == pages[0].size(), "core 1 answered");
+
+  // Global mode, and from now on every core of ASID 9 uses the first tables
+  reg_write(REG_CTRL, 32'h1);
+  foreach (pages[0][i]) push_req(0, pages[0][i], ACC_LOAD);
+  drain();
+  require(core_stats[0].responses == pages[0].size(), "core 0 answered after the switch");
+
+  // Once the switch is done, core 2 finds core 0's entries in the slices
+  tick(2000);
+  reads_before = u_axi.reads;
+  foreach (pages[0][i]) push_req(2, pages[0][i], ACC_LOAD);
+  drain();
+  require(core_stats[2].responses == pages[0].size(), "core 2 answered");
+  require(u_axi.reads == reads_before, $sformatf("core 2 shares core 0's entries (%0d reads)",
+                                                 u_axi.reads - reads_before));
+endtask
+
 task automatic test_regs();
   logic [31:0] data;
   bit          err;

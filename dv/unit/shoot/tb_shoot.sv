@@ -33,6 +33,8 @@ module tb_shoot;
   logic [NUM_CORES-1:0] port_done = '0;
   ist_shoot_cfg_t shoot_cfg = '0;
   ist_shoot_stat_t shoot_stat;
+  logic ctrl_global_mode = 1'b0;
+  logic global_mode;
 
   initial begin
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -43,7 +45,8 @@ module tb_shoot;
 
   ist_shoot #(
       .NUM_CORES (NUM_CORES),
-      .NUM_SLICES(NUM_SLICES)
+      .NUM_SLICES(NUM_SLICES),
+      .V_FORMS   (1'b1)
   ) u_shoot (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -63,7 +66,9 @@ module tb_shoot;
       .o_port_fence_op(port_fence_op),
       .i_port_fence_done(port_done),
       .i_cfg(shoot_cfg),
-      .o_stat(shoot_stat)
+      .o_stat(shoot_stat),
+      .i_ctrl_global_mode(ctrl_global_mode),
+      .o_global_mode(global_mode)
   );
 
   // Results
@@ -111,6 +116,13 @@ module tb_shoot;
     op.vmid = f.vmid;
     op.core = 3'(core);
     op.broadcast = 1'b0;
+    return op;
+  endfunction
+
+  // Member set and core compare of a local operation, checked on their own
+  function automatic ist_fence_op_t without_members(input ist_fence_op_t op);
+    op.cores = '0;
+    op.by_core = 1'b0;
     return op;
   endfunction
 
@@ -176,6 +188,15 @@ module tb_shoot;
   int merged_fences = 0;
   int bcast_merged_fences = 0;
 
+  // Mode as the design should show it, and the flushes that a switch to global runs
+  bit model_global = 1'b0;
+  bit flush_kept = 1'b0;
+  bit flush_due = 1'b0;
+  bit global_prev = 1'b0;
+  bit cur_mode = 1'b0;
+  int mode_flushes = 0;
+  int global_entries = 0;
+
   // Fairness: starts by each core while core d waits with work
   int starts_while_waiting[NUM_CORES][NUM_CORES];
   int wait_from[NUM_CORES];
@@ -224,6 +245,11 @@ module tb_shoot;
     both_waited = 1'b0;
     last_was_bcast = 1'b0;
     locals_while_head_waits = 0;
+    model_global = 1'b0;
+    flush_kept = 1'b0;
+    flush_due = 1'b0;
+    global_prev = 1'b0;
+    cur_mode = 1'b0;
   endfunction
 
   // Operation that a broadcast command must send, from the register map's scope rules
@@ -268,6 +294,10 @@ module tb_shoot;
       clear_model();
     end else begin
       bit bcast_waits;
+      bit mode_next;
+      check(global_mode == (model_global && ctrl_global_mode), $sformatf(
+            "global mode %b, expected %b", global_mode, model_global && ctrl_global_mode));
+      mode_next = model_global;
       check(shoot_stat.fences_done == count_expected, "completed fence count");
       check(shoot_stat.bcast_issued == issued_expected, $sformatf(
             "issued sequence %0d, expected %0d", shoot_stat.bcast_issued, issued_expected));
@@ -281,7 +311,9 @@ module tb_shoot;
       // A start shown now was decided in the previous cycle, whose waiting sources
       // were recorded at the previous edge before any update
       bcast_waits = bcast_queue.size() > 0 && !bcast_running && !shoot_cfg.bcast_hold;
-      if (walk_start) begin
+      if (walk_start) check((fence_op.kind == FK_ALL) == flush_due, $sformatf(
+            "operation of kind %s with a switch to global %0s", fence_op.kind.name(), flush_due ? "due" : "not due"));
+      if (walk_start && fence_op.kind != FK_ALL) begin
         if (both_waited) begin
           turn_checks++;
           check(fence_op.broadcast != last_was_bcast, "sources take turns when both wait");
@@ -306,7 +338,8 @@ module tb_shoot;
         for (int p = 0; p < NUM_CORES; p++) begin
           ist_fence_op_t want;
           want = cur_op;
-          if (!cur_bcast && cur_cores[p]) want.core = 3'(p);
+          if (!cur_bcast && (cur_cores[p] || cur_mode)) want.core = 3'(p);
+          want.by_core = 1'b0;
           check(port_fence_op[p] == want, $sformatf("port %0d operation", p));
         end
         if (walk_done) walk_seen = 1'b1;
@@ -325,6 +358,7 @@ module tb_shoot;
         cur_op = fence_op;
         cur_core = int'(fence_op.core);
         cur_bcast = fence_op.broadcast;
+        cur_mode = fence_op.kind == FK_ALL;
         cur_cores = '0;
         walk_seen = 1'b0;
         wc_seen = 1'b0;
@@ -333,7 +367,15 @@ module tb_shoot;
         port_seen = '0;
         walk_due = cycle + pick_delay();
         wc_due = cycle + pick_delay();
-        if (cur_bcast) begin
+        if (cur_mode) begin
+          ist_fence_op_t want;
+          want = '0;
+          want.kind = FK_ALL;
+          check(fence_op == want, "flush before global mode removes everything of every core");
+          cur_serial = -1;
+          flush_kept = 1'b1;
+          mode_flushes++;
+        end else if (cur_bcast) begin
           ist_fence_op_t got;
           got = fence_op;
           got.core = '0;
@@ -350,7 +392,8 @@ module tb_shoot;
           check(1'b0, $sformatf("start for core %0d with nothing queued", cur_core));
           cur_serial = -1;
         end else begin
-          check(fence_op == queued_ops[cur_core][0], $sformatf("operation of core %0d in order", cur_core));
+          check(without_members(fence_op) == queued_ops[cur_core][0], $sformatf(
+                "operation of core %0d in order", cur_core));
           cur_serial = queued_serial[cur_core][0];
           cur_serials[cur_core] = cur_serial;
           cur_cores[cur_core] = 1'b1;
@@ -358,11 +401,13 @@ module tb_shoot;
           void'(queued_serial[cur_core].pop_front());
           void'(queued_accept[cur_core].pop_front());
           take_covered_heads(cur_core);
+          check(fence_op.by_core == !global_prev && fence_op.cores == cur_cores, $sformatf(
+                "member cores %b of the operation, expected %b", fence_op.cores, cur_cores));
         end
         ops_started++;
 
         // round robin: no core starts twice while another one waits
-        if (!cur_bcast) for (int d = 0; d < NUM_CORES; d++) begin
+        if (!cur_bcast && !cur_mode) for (int d = 0; d < NUM_CORES; d++) begin
           if (d != cur_core && wait_from[d] >= 0) begin
             starts_while_waiting[d][cur_core]++;
             check(starts_while_waiting[d][cur_core] <= 1, $sformatf(
@@ -396,6 +441,7 @@ module tb_shoot;
         in_fence = 1'b0;
         phase = 0;
         ops_completed++;
+        if (cur_mode) mode_next = flush_kept;
         if (cur_bcast) begin
           bcasts_completed++;
           completed_expected++;
@@ -484,6 +530,16 @@ module tb_shoot;
         bcast_queue.push_back(shoot_cfg.bcast_cmd);
         issued_expected++;
       end
+
+      // A write back to hart-local mode takes effect at once and voids a running flush
+      if (!ctrl_global_mode) begin
+        mode_next  = 1'b0;
+        flush_kept = 1'b0;
+      end
+      if (mode_next && !model_global) global_entries++;
+      model_global = mode_next;
+      global_prev = global_mode;
+      flush_due = ctrl_global_mode && !model_global && !in_fence;
     end
     cycle <= cycle + 1;
   end
@@ -893,6 +949,36 @@ module tb_shoot;
           "fences joined a command (%0d)", bcast_merged_fences - bcast_merged_before));
   endtask
 
+  // CTRL writes between the two modes under fence and broadcast traffic. Each switch to
+  // global mode must run one flush of everything first, and a switch back voids it.
+  task automatic t_mode_switch();
+    int flushes_before;
+    int entries_before;
+    flushes_before = mode_flushes;
+    entries_before = global_entries;
+    enable_cores(NUM_CORES);
+    set_weights(3, 2, 2, 3, 2, 2, 1, 2);
+    max_delay = 6;
+    issue_percent = 15;
+    bcast_percent = 2;
+    for (int n = 0; n < 60; n++) begin
+      idle($urandom_range(n % 4 == 0 ? 12 : 400, 1));
+      @(negedge clk);
+      ctrl_global_mode = !ctrl_global_mode;
+    end
+    @(negedge clk);
+    ctrl_global_mode = 1'b1;
+    drain();
+    check(global_mode, "global mode after the last flush");
+    @(negedge clk);
+    ctrl_global_mode = 1'b0;
+    idle(2);
+    check(!global_mode, "hart-local mode at once");
+    check(mode_flushes - flushes_before >= 25, $sformatf("flushes run (%0d)", mode_flushes - flushes_before));
+    check(global_entries - entries_before >= 10, $sformatf("global mode entered (%0d)",
+                                                            global_entries - entries_before));
+  endtask
+
   task automatic run(input string name);
     test_errors = 0;
     case (name)
@@ -909,6 +995,7 @@ module tb_shoot;
       "bcast_reset": t_bcast_reset();
       "merge_directed": t_merge_directed();
       "merge_random": t_merge_random();
+      "mode_switch": t_mode_switch();
       default: check(1'b0, {"unknown test ", name});
     endcase
     if (ops_started == 0) check(1'b0, "no fence ran");
@@ -942,6 +1029,7 @@ module tb_shoot;
     run("bcast_mixed");
     run("bcast_reset");
     run("merge_directed");
+    run("mode_switch");
     run("merge_random");
     $display("RESULT %0d passed, %0d failed", passed, failed);
     $finish;

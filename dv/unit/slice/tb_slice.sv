@@ -1497,6 +1497,70 @@ module tb_slice
     do_fence(op, cycles);
   endtask
 
+  // A hart-local local fence removes the entries of the cores it carries and no others.
+  // Two cores hold the same page, and each fence names one of them, then both.
+  task automatic test_core_fence();
+    int init_cycles;
+    int cycles;
+    ist_entry_t first[2];
+    ist_entry_t second[2];
+    ist_fence_op_t op;
+    do_reset(init_cycles);
+    for (int c = 0; c < 2; c++) begin
+      first[c] = m.plain_entry(38'h21_0000_0310, SZ_4K);
+      first[c].core = 3'(c + 1);
+      second[c] = m.plain_entry(38'h21_0000_0520, SZ_4K);
+      second[c].core = 3'(c + 1);
+      do_fill(first[c]);
+      do_fill(second[c]);
+    end
+
+    // Address fence of core 1
+    op = '0;
+    op.kind = FK_VMA;
+    op.has_addr = 1'b1;
+    op.vpn = first[0].vpn;
+    op.by_core = 1'b1;
+    op.cores = 8'b0000_0010;
+    do_fence(op, cycles);
+    expect_miss(m.key_of(first[0]), "address fence, own entry");
+    expect_hit(first[1], "address fence, entry of another core");
+    expect_hit(second[0], "address fence, another page");
+
+    // ASID sweep of core 2
+    op = '0;
+    op.kind = FK_VMA;
+    op.has_asid = 1'b1;
+    op.asid = first[1].asid;
+    op.by_core = 1'b1;
+    op.cores = 8'b0000_0100;
+    do_fence(op, cycles);
+    expect_miss(m.key_of(first[1]), "ASID fence, own entry");
+    expect_miss(m.key_of(second[1]), "ASID fence, own entry on another page");
+    expect_hit(second[0], "ASID fence, entry of another core");
+
+    // Two members, as a merged operation carries them
+    do_fill(first[0]);
+    do_fill(first[1]);
+    op = '0;
+    op.kind = FK_VMA;
+    op.has_addr = 1'b1;
+    op.vpn = first[0].vpn;
+    op.by_core = 1'b1;
+    op.cores = 8'b0000_0110;
+    do_fence(op, cycles);
+    expect_miss(m.key_of(first[0]), "merged fence, first member");
+    expect_miss(m.key_of(first[1]), "merged fence, second member");
+    expect_hit(second[0], "merged fence, another page");
+
+    // Without the core compare every core's entry goes
+    do_fill(first[1]);
+    op.by_core = 1'b0;
+    op.cores = 8'b0000_0010;
+    do_fence(op, cycles);
+    expect_miss(m.key_of(first[1]), "fence without core compare");
+  endtask
+
   // Slice word of an entry in the documented layout, with its check bits
   function automatic logic [SLICE_CODE_W-1:0] code_of(input ist_entry_t e, input bit valid);
     logic [SLICE_WORD_W-1:0] w;
@@ -2085,6 +2149,7 @@ module tb_slice
       "overlap": test_overlap();
       "evict": test_evict();
       "global_mode": test_global_mode();
+      "core_fence": test_core_fence();
       "reset_mid": test_reset_mid();
       "stuck_retire": test_stuck_retire();
       "slice_fence_behind_fill": test_slice_fence_behind_fill();
