@@ -141,7 +141,11 @@ other tables can outlive every fence that software issues. When CTRL.GLOBAL is s
 hart-local mode, the sequencer therefore runs one flush of kind ``FK_ALL`` (every stage,
 no address or ASID, no core compare) as its next operation, and only after that flush
 completes does ``global_mode`` rise for the ports, router, slices, walkers and walk
-caches. Until then they keep comparing the core, which is always safe. Clearing GLOBAL
+caches. Until then they keep comparing the core, which is always safe. The flush works
+like any local operation, so a walk in flight is marked no-fill and answers only the
+requests it holds, and phase 3 keeps their answers out of the L1s. A walk that starts
+after phase 1 reads the tables after the CTRL write, when software already promises one
+set of tables per ASID, so its fill may be shared once global mode starts. Clearing GLOBAL
 drops ``global_mode`` at once, because hart-local lookups never use another core's
 entry. For example, core 1 walks page 0x4000 of ASID 9 from its own tables, then
 software sets GLOBAL and core 0 asks for 0x4000 of ASID 9 from the shared tables. The

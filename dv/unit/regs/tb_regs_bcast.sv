@@ -56,6 +56,7 @@ module tb_regs_bcast;
   logic core_fence_done[NUM_CORES];
   logic [NUM_CORES-1:0] core_fence_busy;
   ist_fence_op_t fence_op;
+  logic global_mode_unused;
   logic walk_start;
   logic array_start;
   logic port_start;
@@ -113,7 +114,9 @@ module tb_regs_bcast;
       .o_port_fence_start(port_start),
       .i_port_fence_done({NUM_CORES{port_done}}),
       .i_cfg(shoot_cfg),
-      .o_stat(shoot_stat)
+      .o_stat(shoot_stat),
+      .i_ctrl_global_mode(1'b0),
+      .o_global_mode(global_mode_unused)
   );
 
   // Results
