@@ -280,7 +280,8 @@ Review of the native build as built
      - In hart-local mode a local operation carries its member cores, and walks, walk
        caches, the giant array and slice address and ASID fences remove only entries
        of those cores. A blind sweep still clears every core. Native H forms are
-       acknowledged without running.
+       acknowledged without running. Built, and the unit tests of the shoot engine
+       and the slice pass, but the top-level tests have not been run on it yet.
      - ``top:random``, ``top:fence_race``, ``unit:slice:core_fence``,
        ``unit:shoot:merge_random``
    * - N5
@@ -292,5 +293,6 @@ Review of the native build as built
      - data corruption
      - A CTRL write that sets GLOBAL runs a flush of every entry of every core before
        global mode takes effect, and requests are served in hart-local mode until then.
-       Clearing GLOBAL takes effect at once.
+       Clearing GLOBAL takes effect at once. The shoot unit test passes, and the
+       top-level test has not been run yet.
      - ``top:global_switch``, ``unit:shoot:mode_switch``
