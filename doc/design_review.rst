@@ -280,8 +280,8 @@ Review of the native build as built
      - In hart-local mode a local operation carries its member cores, and walks, walk
        caches, the giant array and slice address and ASID fences remove only entries
        of those cores. A blind sweep still clears every core. Native H forms are
-       acknowledged without running. Built, and the unit tests of the shoot engine
-       and the slice pass, but the top-level tests have not been run on it yet.
+       acknowledged without running. The shoot unit tests pass. The slice test
+       ``core_fence`` and the top-level tests have not been run on it yet.
      - ``top:random``, ``top:fence_race``, ``unit:slice:core_fence``,
        ``unit:shoot:merge_random``
    * - N5
