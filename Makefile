@@ -50,9 +50,21 @@ test-top:
 model:
 	model/run.sh $(BUILD)/model
 
-# The injection campaign of the fourth target, outside CI (a shorter run is in test-top)
+# The injection campaign of the fourth target in both builds, outside CI (shorter runs
+# are in test-top). The full-build script takes no simulator arguments, so we build with
+# it and run the campaign binary directly.
+FULL_CAMPAIGN_LOG := build/top_full/logs/campaign_20000_1.log
+
 campaign:
-	PLUSARGS=+injections=20000 TIMEOUT=36000 dv/run_top.sh campaign:1
+	@status=0; \
+	PLUSARGS=+injections=20000 TIMEOUT=36000 dv/run_top.sh campaign:1 || status=1; \
+	BUILD_ONLY=1 dv/run_top_full.sh >/dev/null || status=1; \
+	timeout 36000 build/top_full/Vist_tb_top +test=campaign +seed=1 +verilator+seed+1 +verilator+rand+reset+2 \
+	  +injections=20000 >$(FULL_CAMPAIGN_LOG) 2>&1; \
+	grep -h '^FIGURE' $(FULL_CAMPAIGN_LOG); \
+	if grep -q '^RESULT campaign seed 1 PASS' $(FULL_CAMPAIGN_LOG); then echo "PASS campaign:1 (full build)"; \
+	else echo "FAIL campaign:1 (full build), see $(FULL_CAMPAIGN_LOG)"; status=1; fi; \
+	exit $$status
 
 # Outside CI: each unit at its default sizes on ASAP7, timed at the slow corner
 synth:

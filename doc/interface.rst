@@ -677,7 +677,8 @@ bits.
      - Codeword bits
    * - ITLB, DTLB
      - SEC-DED check bits, used for detection only
-     - given by the port's entry format
+     - 0 to 142 ``ist_entry_t``, 143 to 151 check bits (the valid flop is outside the
+       codeword)
    * - giant array
      - SEC-DED
      - 0 to 142 ``ist_entry_t``, 143 valid, 144 to 152 check bits
@@ -685,9 +686,18 @@ bits.
      - SEC-DED
      - 0 to 128 the word fields of ``ist_slice_word_t`` below ``scrubbed``, 129
        ``scrubbed``, 130 valid, 131 to 139 check bits
-   * - first-stage walk cache, G-stage walk cache, GPA-to-HPA cache
+   * - first-stage walk cache
      - SEC-DED
-     - given by each cache's entry format, ``valid`` as the top data bit
+     - 0 to 110 the stored entry, 111 valid, 112 to 119 check bits
+   * - G-stage walk cache
+     - SEC-DED
+     - 0 to 92 the stored entry, 93 valid, 94 to 101 check bits
+   * - GPA-to-HPA cache
+     - SEC-DED
+     - 0 to 109 the stored entry, 110 valid, 111 to 118 check bits
+
+The fields of the walk-cache words are listed in the microarchitecture description
+(walk caches). A bit number above the top of the codeword inverts nothing.
 
 Recovery rules
 ~~~~~~~~~~~~~~

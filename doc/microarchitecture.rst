@@ -169,39 +169,59 @@ bits (seven Hamming bits and the overall parity) above the data.
    :header-rows: 1
 
    * - Field
+     - first-stage table entry
      - G-stage table entry
      - GPA-to-HPA entry
    * - ``ppn``
      - 43:0
      - 43:0
+     - 43:0
    * - ``pbmt``
+     -
      -
      - 45:44
    * - G-stage D, X, W, R
      -
+     -
      - 46, 47, 48, 49
    * - ``napot``
+     -
      -
      - 50
    * - ``level`` or ``size``
      - 45:44
+     - 45:44
      - 53:51
    * - ``core``
+     - 48:46
      - 48:46
      - 56:54
    * - ``vmid``
      - 62:49
+     - 62:49
      - 70:57
-   * - ``g_mode``
+   * - ``asid``
+     - 78:63
+     -
+     -
+   * - ``s_mode`` or ``g_mode``
+     - 79
      - 63
      - 71
-   * - GPA bits
+   * - ``stage``
+     - 81:80
+     -
+     -
+   * - input or GPA bits
+     - 110:82 (bits 49:21, cleared below the table)
      - 92:64 (bits 49:21, cleared below the table)
      - 109:72 (bits 49:12, cleared below the size)
    * - valid
+     - 111
      - 93
      - 110
    * - check bits
+     - 119:112
      - 101:94
      - 118:111
 

@@ -95,6 +95,10 @@ module ist_tb_axi
   longint unsigned last_read   [longint unsigned];
   int unsigned in_flight_max;
 
+  // Reads of an address held back until a given cycle, and when each address last got its beat
+  longint unsigned hold_until  [longint unsigned];
+  longint unsigned last_beat   [longint unsigned];
+
   read_t       pending         [ $];
   bit          id_busy         [16];
 
@@ -331,6 +335,7 @@ module ist_tb_axi
         r.data = data;
         r.resp = 2'(resp);
         r.due = now + MEM_LATENCY + (extra_delay_max > 0 ? $urandom_range(extra_delay_max) : 0);
+        if (hold_until.exists(r.addr) && r.due < hold_until[r.addr]) r.due = hold_until[r.addr];
         pending.push_back(r);
         reads++;
         read_count[r.addr]++;
@@ -351,6 +356,7 @@ module ist_tb_axi
           o_rdata <= pending[pick].data;
           o_rresp <= pending[pick].resp;
           o_rlast <= 1'b1;
+          last_beat[pending[pick].addr] = now + 1;
           pending.delete(pick);
         end else begin
           o_rvalid <= 1'b0;

@@ -580,6 +580,8 @@ endtask
 `include "ist_tb_tests_full.svh"
 `include "ist_tb_tests_campaign.svh"
 `include "ist_tb_tests_review.svh"
+`include "ist_tb_tests_stuck.svh"
+`include "ist_tb_tests_errors.svh"
 `include "ist_tb_tests_svadu.svh"
 
 // Test selection. Every test has its own initial block, which keeps each generated
@@ -684,6 +686,12 @@ end
 `IST_TEST("svadu_no_atomic_region", test_svadu_no_atomic_region())
 `IST_TEST("svadu_off", test_svadu_off())
 `IST_TEST("no_aw_native", test_no_aw_native())
+`IST_TEST("stuck_slice_word", test_stuck_slice_word())
+`IST_TEST("stuck_giant_word", test_stuck_giant_word())
+`IST_TEST("error_log", test_error_log())
+`IST_TEST("ce_threshold", test_ce_threshold())
+`IST_TEST("bus_error_levels", test_bus_error_levels())
+`IST_TEST("watchdog_late", test_watchdog_late())
 
 `undef IST_TEST
 

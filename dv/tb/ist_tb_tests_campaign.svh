@@ -16,14 +16,23 @@ typedef struct {
 localparam int CAMPAIGN_ARRAYS = ist_cfg_pkg::FULL_BUILD ? 7 : ARR_COUNT;
 localparam string ARRAY_NAMES[7] = '{"itlb", "dtlb", "giant", "slice", "walk_cache", "g_walk_cache", "gpa_cache"};
 
-// The registers give the codeword layout of the giant array only. We take the slice
-// and the L1s to use the same word, and the walk cache ist_wc_fill_t (121 bits) with
-// 9 check bits, so every flip lands inside a codeword whichever way the valid bit sits.
-localparam int WC_CODEWORD_BITS = 130;
-localparam int WCG_DATA_BITS = $bits(ist_wcg_fill_t) + 1;
-localparam int WCG_CODEWORD_BITS = WCG_DATA_BITS + ist_ecc_check_w(WCG_DATA_BITS);
-localparam int GPA_DATA_BITS = $bits(ist_gpa_fill_t) + 1;
-localparam int GPA_CODEWORD_BITS = GPA_DATA_BITS + ist_ecc_check_w(GPA_DATA_BITS);
+// Codeword widths, as the interface specification gives them
+localparam int GIANT_CODEWORD_BITS = 153;
+localparam int SLICE_CODEWORD_BITS = 140;
+localparam int WC_CODEWORD_BITS = 120;
+localparam int WCG_CODEWORD_BITS = 102;
+localparam int GPA_CODEWORD_BITS = 119;
+
+function automatic int codeword_bits(int array);
+  case (array)
+    ARR_GIANT: return GIANT_CODEWORD_BITS;
+    ARR_SLICE: return SLICE_CODEWORD_BITS;
+    ARR_WC_S1: return WC_CODEWORD_BITS;
+    ARR_WC_G: return WCG_CODEWORD_BITS;
+    ARR_WC_GPA: return GPA_CODEWORD_BITS;
+    default: return L1_CODEWORD_BITS;
+  endcase
+endfunction
 
 localparam int POOL_PAGES = 96;
 localparam int PROBE_TURN = 100;
@@ -214,7 +223,7 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
   inst = array <= ARR_DTLB ? c : array == ARR_SLICE ? $urandom_range(7) : 0;
   if (array == ARR_SLICE) slice_target = inst;
   two = $urandom_range(1) == 1;
-  width = array == ARR_WC_S1 ? WC_CODEWORD_BITS : L1_CODEWORD_BITS;
+  width = codeword_bits(array);
   bit0 = $urandom_range(width - 1);
   bit1 = (bit0 + $urandom_range(width - 1, 1)) % width;
   fill_access = array == ARR_ITLB ? ACC_FETCH : ACC_LOAD;
@@ -316,18 +325,25 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
 endtask
 
 // One injection into the G-stage walk cache or the GPA-to-HPA cache. Only this thread
-// makes two-stage walks, so the injection is armed before the walk. The walk of a new
-// guest page fills pointers and table translations that the walk of its sibling, one
-// page over and inside the same G-stage leaf, uses again.
+// makes two-stage walks. Each attempt walks a new guest page whose last G-stage fill is
+// the target: the pointer to a new G-stage level-0 table (a 4 KiB G leaf at a new 2 MiB
+// GPA), or the 2 MiB G leaf of a new GPA range. We arm once that read has been issued,
+// and the sibling one page over then reads the same word. Other cores' fences can keep
+// a walk from filling, so an attempt that leaves the injection pending is followed by
+// another, and the pending injection then goes to that walk's first fill of the array.
 task automatic campaign_guest_episode(int array, inout campaign_stats_t stats);
   int              c;
   int              pi;
   bit              two;
+  bit              armed;
   int              bit0;
   int              bit1;
   int              width;
   guest_page_t     pg;
   longint unsigned sibling_va;
+  longint unsigned slot;
+  int unsigned     slot_reads;
+  bit              seen;
   page_t           readback;
   int unsigned     ce_before;
   int unsigned     ue_before;
@@ -343,25 +359,47 @@ task automatic campaign_guest_episode(int array, inout campaign_stats_t stats);
   saved_fence_rate = core_cfg[c].fence_rate;
   core_cfg[c].fence_rate = 0;
   two = $urandom_range(1) == 1;
-  width = array == ARR_WC_G ? WCG_CODEWORD_BITS : GPA_CODEWORD_BITS;
+  width = codeword_bits(array);
   bit0 = $urandom_range(width - 1);
   bit1 = (bit0 + $urandom_range(width - 1, 1)) % width;
+  armed = 1'b0;
+  pending = 32'h1 << array;
+  target = directed_answered[c];
 
-  pi = map_guest_page(campaign_guest, SZ_4K, SZ_2M, LEAF_RWX, G_LEAF);
-  pg = guest_pages[pi];
-  sibling_va = pg.va ^ 64'h1000;
-  if (!va_free(sibling_va, 4096)) sibling_va = pg.va ^ 64'h3000;
-  va_used[sibling_va>>12] = 1'b1;
-  vs_write(campaign_guest, sibling_va, SZ_4K, vs_pte_of(pg.gpa + 64'h1000, SZ_4K, LEAF_RWX, 0));
-  readback = '{va: sibling_va, span: 4096, size: SZ_4K, levels: 3, root: guests[campaign_guest].vroot, pte: 0,
-               slot: ist_vpt_slot(guests[campaign_guest].vroot, 3, guests[campaign_guest].groot, 3, sibling_va, 0,
-                                  cycle)};
+  for (int attempt = 0; attempt < 8 && pending[array]; attempt++) begin
+    if (array == ARR_WC_G) begin
+      guests[campaign_guest].next_gpa = (guests[campaign_guest].next_gpa + 64'h1f_ffff) & ~64'h1f_ffff;
+      pi = map_guest_page(campaign_guest, SZ_4K, SZ_4K, LEAF_RWX, G_LEAF);
+    end else begin
+      pi = map_guest_page(campaign_guest, SZ_4K, SZ_2M, LEAF_RWX, G_LEAF);
+    end
+    pg = guest_pages[pi];
+    sibling_va = pg.va ^ 64'h1000;
+    if (!va_free(sibling_va, 4096)) sibling_va = pg.va ^ 64'h3000;
+    va_used[sibling_va>>12] = 1'b1;
+    vs_write(campaign_guest, sibling_va, SZ_4K, vs_pte_of(pg.gpa + 64'h1000, SZ_4K, LEAF_RWX, 0));
+    if (array == ARR_WC_G) begin
+      g_write(campaign_guest, pg.gpa + 64'h1000, SZ_4K, g_pte_of(SZ_4K, G_LEAF, 0));
+      guests[campaign_guest].next_gpa = pg.gpa + 64'h2000;
+    end
+    readback = '{va: sibling_va, span: 4096, size: SZ_4K, levels: 3, root: guests[campaign_guest].vroot, pte: 0,
+                 slot: ist_vpt_slot(guests[campaign_guest].vroot, 3, guests[campaign_guest].groot, 3, sibling_va, 0,
+                                    cycle)};
 
-  target = directed_answered[c] + 1;
-  arm_injection(array, 0, two, bit0, bit1);
-  push_vreq(c, campaign_guest, pg.va, ACC_LOAD);
-  wait_directed(c, target, 40000);
-  reg_read(REG_INJ_PENDING, pending);
+    // The G-stage level-1 PTE of the page's GPA: a table pointer or the 2 MiB leaf
+    slot = ist_gpt_slot(guests[campaign_guest].groot, 3, pg.gpa, 1, cycle);
+    slot_reads = leaf_reads_of(slot);
+    push_vreq(c, campaign_guest, pg.va, ACC_LOAD);
+    target++;
+    if (!armed) begin
+      wait_leaf_read(slot, slot_reads, 8000, seen);
+      if (!seen) tb_error($sformatf("%s episode: no read of %h", ARRAY_NAMES[array], slot));
+      arm_injection(array, 0, two, bit0, bit1);
+      armed = 1'b1;
+    end
+    wait_directed(c, target, 40000);
+    reg_read(REG_INJ_PENDING, pending);
+  end
   stats.injections++;
   if (two) stats.doubles++;
   if (!pending[array]) stats.taken++;
@@ -373,8 +411,8 @@ task automatic campaign_guest_episode(int array, inout campaign_stats_t stats);
   tick(4);
   error_counts(array, ce_after, ue_after);
 
-  // An injection that no fill took would land in the next episode's walk, so walks of
-  // fresh pages take it here
+  // An injection that no attempt took would land in the next episode's walk, so walks
+  // of fresh pages take it here
   for (int n = 0; n < 8 && pending[array]; n++) begin
     pi = map_guest_page(campaign_guest, SZ_4K, SZ_2M, LEAF_RWX, G_LEAF);
     push_vreq(c, campaign_guest, guest_pages[pi].va, ACC_LOAD);

@@ -200,11 +200,10 @@ task automatic test_inject_random();
   require(detected > 0, "injected errors detected under traffic");
 endtask
 
-// L1 codeword bits, assuming the word layout that the registers give for the giant
-// array: ist_entry_t from bit 0 with the valid bit above it, then the check bits
+// L1 codeword bits: ist_entry_t from bit 0, then the check bits
 localparam int L1_PPN_BIT = 61;
 localparam int L1_VPN_BIT = 105;
-localparam int L1_CODEWORD_BITS = 153;
+localparam int L1_CODEWORD_BITS = 152;
 
 function automatic int unsigned leaf_reads_of(longint unsigned slot);
   return u_axi.read_count.exists(slot) ? u_axi.read_count[slot] : 0;
