@@ -19,7 +19,7 @@ default_tests=(
   svadu_two_stage_random:1 svadu_two_stage_random:2 svadu_r2_gstage_wp:1 svadu_r2_d_both:1
   svadu_merged_load_store:1 svadu_compare_fail:1 svadu_atomic_slverr:1 svadu_atomic_decerr:1
   svadu_no_atomic_region:1 svadu_off:1
-  campaign:1
+  campaign:1 stuck_slice_word:1 stuck_giant_word:1 bus_error_levels:1
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 
