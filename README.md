@@ -92,7 +92,7 @@ one-line RTL faults of `dv/mutants.tsv`, deliberate test bugs each applied to a 
 the unmutated suite shows too, listed in `dv/known_failures.txt`, kills nothing) and `make model` (the Murphi models with rumur). `.ci/run` installs
 what these use and calls `make ci`.
 
-Outside CI: `make campaign` runs the injection campaign of 20,000 injections,
+Outside CI: `make campaign` runs the injection campaign of 20,000 injections in each build,
 `make synth` synthesizes each unit on ASAP7 and times it at the slow corner (it needs the
 OpenROAD flow's platform files in `FLOW_HOME`), and `make elab-full` elaborates the
 default sizes.
@@ -204,16 +204,23 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   first walk to merges. The second readback of a giant or slice episode usually hits the
   L1 that the first one filled, so it rarely reads the repaired shared word again.
 - The full-build campaign (`campaign:1` of the full suite, which adds the G-stage and
-  GPA-to-HPA caches) runs 2,000 injections on one seed; 20,000 have not been run there.
-  Most injections into those two caches are not taken by their own episode (184 of 285),
-  and the testbench takes their codeword width from their fill structures.
+  GPA-to-HPA caches) has run 2,000 injections on one seed, before its episodes were
+  changed. Each G-stage or GPA-to-HPA episode now walks a guest page whose last fill of
+  that cache is known, arms the injection once that read is issued and tries a new page
+  when a fence kept the walk from filling. The testbench takes every codeword width from
+  the interface specification. Neither change has been run, and `make campaign` (20,000
+  injections in each build) has not been run on the present testbench.
 - The campaign counts an injection that another core's fill takes, or that makes a word
   unmatchable, as not detected, and cannot tell the two apart.
-- No top-level test makes a stuck word in a slice or the giant array, because injection
-  cannot make one there (an injected word is removed by its scrub or drop).
-  `stuck_bit_retire` puts L1 entries on the retire lists and checks that slice and giant
-  injections are corrected and never listed; the unit tests cover stuck slice and giant
-  words.
+- `stuck_slice_word` and `stuck_giant_word` model a stuck cell by a testbench force on
+  one bit of one stored slice or giant word, with five such words in each array to fill
+  its retire list and overflow it. `error_log`, `ce_threshold`, `bus_error_levels` and
+  `watchdog_late` check the error log, the thresholds and their interrupt, AXI errors on
+  the page-table read of every walk level (both stages in the full build) and a watchdog
+  expiry with a late AXI response. These six tests are in the default lists but have not
+  been built or run yet. Verilator accepts a force on one bit of a variable, which the
+  language standard does not allow (slang rejects it), so the testbench builds with
+  Verilator only.
 - Svadu: a store merged into a load's walk gets the entry back with D clear and walks
   again, and can be sent back more than once if it keeps merging into loads' walks. A
   compare that fails restarts the walk with no limit other than the watchdog. Updating a
