@@ -23,6 +23,7 @@ default_tests=(
   vmid_many:1 vmid_many:2 vmid_late_fill:1 vmid_late_fill:2 vmid_late_fill:3
   bcast_latency_gvma_addr:1 bcast_latency_vvma_addr:1 bcast_latency_vmid:1 bcast_latency_nested:1
   local_fence_latency:1
+  stuck_slice_word:1 stuck_giant_word:1 bus_error_levels:1
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 

@@ -580,6 +580,8 @@ endtask
 `include "ist_tb_tests_full.svh"
 `include "ist_tb_tests_campaign.svh"
 `include "ist_tb_tests_review.svh"
+`include "ist_tb_tests_stuck.svh"
+`include "ist_tb_tests_errors.svh"
 `include "ist_tb_tests_svadu.svh"
 `include "ist_tb_tests_vmid.svh"
 
@@ -693,6 +695,12 @@ end
 `IST_TEST("bcast_latency_vmid", test_bcast_latency_nested(2))
 `IST_TEST("bcast_latency_nested", test_bcast_latency_nested(3))
 `IST_TEST("local_fence_latency", test_local_fence_latency())
+`IST_TEST("stuck_slice_word", test_stuck_slice_word())
+`IST_TEST("stuck_giant_word", test_stuck_giant_word())
+`IST_TEST("error_log", test_error_log())
+`IST_TEST("ce_threshold", test_ce_threshold())
+`IST_TEST("bus_error_levels", test_bus_error_levels())
+`IST_TEST("watchdog_late", test_watchdog_late())
 
 `undef IST_TEST
 

@@ -61,6 +61,12 @@ directed tests, but its random tests do not work yet (see the known issues).
   misses at every port. A walk or miss is restarted or reissued only when the command
   covers its page, judged at the page size once the walk has found it. Broadcasts take
   turns with local fences and also take the queued local fences that they cover.
+- Full build: VMID slots. Slice words carry one of 32 slots in place of the VMID, and
+  a fence or command limited to one VMID (guest address fences included) retires the
+  VMID's slot in two cycles instead of sweeping the slices. The slices sweep retired
+  slots in the background, drop fills of a retired slot, and a slot is reused only once
+  every slice has swept it and no miss-queue entry or walk carries it. With every slot
+  live, the least recently used slot that no port runs is evicted.
 - Hart-local mode (the reset state) and global mode.
 - RAS: error logs with first-error capture and overflow, correctable-error counters with
   thresholds, per-array error injection, a walk watchdog, and a four-entry retire list per
@@ -101,7 +107,7 @@ mutant run, names the RTL by the same relative path, so the generated files that
 mutation does not change are identical to those of the unmutated build and come from the
 cache.
 
-Outside CI: `make campaign` runs the injection campaign of 20,000 injections,
+Outside CI: `make campaign` runs the injection campaign of 20,000 injections in each build,
 `make synth` synthesizes each unit on ASAP7 and times it at the slow corner (it needs the
 OpenROAD flow's platform files in `FLOW_HOME`), and `make elab-full` elaborates the
 default sizes.
@@ -245,12 +251,17 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   command covers it. This rule has no unit test of its own that fails without it, and the
   rumur fence model does not include it. A walk is still restarted for an ASID command when
   its leaf turns out to be global.
-- VMID slots are not built. A VMID-wide fence or broadcast sweeps every slice set, and a
-  guest address fence sweeps too, because a VS superpage over smaller G-stage pages is kept
-  as pieces in other sets. A single-address HFENCE.VVMA or HFENCE.GVMA broadcast therefore
-  takes a sweep (up to 589 cycles under full probe load) against the 60-cycle target, which
-  is measured only for first-stage broadcasts. The VMID-slot tests of review rows S1 and
-  S2 are not written.
+- VMID slots: a guest address fence of one VMID retires the VMID's slot, so it removes
+  every slice entry of that guest and its next misses walk. The L1s still remove only the
+  covered entries.
+- VMID slots: a slice's background sweep pauses while an ordered fence (first-stage ASID
+  or all-VMID G-stage) runs in that slice, so a stream of such fences delays the reuse
+  of retired slots and a port waiting on slot exhaustion. The exhaustion wait is stated
+  in the interface specification but is not measured at the top level.
+- VMID slots: the slot unit tests (`dv/unit/slots`) cover the table and the slice side
+  (retired probes, dropped fills, sweeps) directly; no top-level test in this design
+  branch makes a late fill meet a reused slot. The area of the slot table (a 32 by 32 age
+  matrix) and of four slot mappings per port has not been synthesized.
 - The campaign bounds the walks of each readback request, as the interface specification
   states the bound, and sends a page's two readbacks one after the other. Two misses of
   one page that meet one error can each walk once: the second waits in the walker's start
@@ -258,16 +269,23 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   first walk to merges. The second readback of a giant or slice episode usually hits the
   L1 that the first one filled, so it rarely reads the repaired shared word again.
 - The full-build campaign (`campaign:1` of the full suite, which adds the G-stage and
-  GPA-to-HPA caches) runs 2,000 injections on one seed; 20,000 have not been run there.
-  Most injections into those two caches are not taken by their own episode (184 of 285),
-  and the testbench takes their codeword width from their fill structures.
+  GPA-to-HPA caches) has run 2,000 injections on one seed, before its episodes were
+  changed. Each G-stage or GPA-to-HPA episode now walks a guest page whose last fill of
+  that cache is known, arms the injection once that read is issued and tries a new page
+  when a fence kept the walk from filling. The testbench takes every codeword width from
+  the interface specification. Neither change has been run, and `make campaign` (20,000
+  injections in each build) has not been run on the present testbench.
 - The campaign counts an injection that another core's fill takes, or that makes a word
   unmatchable, as not detected, and cannot tell the two apart.
-- No top-level test makes a stuck word in a slice or the giant array, because injection
-  cannot make one there (an injected word is removed by its scrub or drop).
-  `stuck_bit_retire` puts L1 entries on the retire lists and checks that slice and giant
-  injections are corrected and never listed; the unit tests cover stuck slice and giant
-  words.
+- `stuck_slice_word` and `stuck_giant_word` model a stuck cell by a testbench force on
+  one bit of one stored slice or giant word, with five such words in each array to fill
+  its retire list and overflow it. `error_log`, `ce_threshold`, `bus_error_levels` and
+  `watchdog_late` check the error log, the thresholds and their interrupt, AXI errors on
+  the page-table read of every walk level (both stages in the full build) and a watchdog
+  expiry with a late AXI response. These six tests are in the default lists but have not
+  been built or run yet. Verilator accepts a force on one bit of a variable, which the
+  language standard does not allow (slang rejects it), so the testbench builds with
+  Verilator only.
 - Svadu: a store merged into a load's walk gets the entry back with D clear and walks
   again, and can be sent back more than once if it keeps merging into loads' walks. A
   compare that fails restarts the walk with no limit other than the watchdog. Updating a
