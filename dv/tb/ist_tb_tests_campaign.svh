@@ -572,11 +572,11 @@ task automatic test_campaign_fence();
     wait_leaf_read(p.slot, reads_before, 2000, seen);
     require(seen, "first request walks");
 
-    // Fence of everything from core 2 while that walk waits for memory, then the
+    // Fence of everything from the requesting core while that walk waits for memory, then the
     // second request, which must not merge into the closed walk
     record = fence_records.size();
     if (round == 1) begin
-      directed_fence[2].push_back(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0));
+      directed_fence[1].push_back(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0));
       for (int n = 0; n < 200 && !u_dut.walk_fence_start; n++) @(posedge clk);
       require(u_dut.walk_fence_start, "fence reached the walkers");
       tick(2);
