@@ -237,6 +237,11 @@ module ist_core_port_missq
     // Local fences stop the fill, broadcasts drop the result
     covered_drop = i_fence_op.broadcast ? covered : '0;
     covered_no_fill = i_fence_op.broadcast ? '0 : covered;
+  end
+
+  // Kept apart from the fence marks, which the head result's drop reads, because the
+  // done index comes from that result and one block would form a false loop
+  always_comb begin
     done_onehot = '0;
     done_onehot[i_done_mq] = i_done_valid;
   end
