@@ -7,7 +7,8 @@ injection and recovery, and an APB4 register file. It is written in SystemVerilo
 builds share the RTL and the ports: the native build (`rtl/ist_native.f`, one stage of
 translation, Svade) and the full build (`rtl/ist_full.f`, two-stage translation with
 VMIDs and hardware A/D updating). The full build's two-stage walks and A/D updates work in
-directed tests, but its random tests do not work yet (see the known issues).
+directed tests, but its random tests do not work yet, and a test with many guests sees
+one guest given another guest's translation (see the known issues).
 
 ```
  core[0..7] --> ist_core_port[0..7] --probe--> ist_router --------> ist_slice[0..7] --miss--> ist_walker <--> ist_walk_cache
@@ -29,9 +30,10 @@ directed tests, but its random tests do not work yet (see the known issues).
   and the implicit-access flag, and a guest-page fault found on a cached entry walked
   again to report its GPA. Passing full-build top tests: `two_stage_smoke`,
   `two_stage_sizes`, `guest_faults`, `r1_merge`, `split_superpage`, `ctx_many`, `smoke`,
-  `bcast_latency_addr`, `bcast_latency_all`, `bcast_queue_full`, `bcast_random`,
-  `bcast_during_gstage_read`, `fence_storm`, `fence_stream_unrelated`,
-  `fence_stream_covering` and `campaign`, and for A/D updating `svadu_r2_d_both`,
+  `bcast_latency_addr`, `bcast_latency_all`, `bcast_latency_nested`, `bcast_latency_vmid`,
+  `bcast_queue_full`, `bcast_during_gstage_read`, `fence_storm`, `fence_stream_unrelated`,
+  `local_fence_latency`, `stuck_slice_word`, `stuck_giant_word`, `bus_error_levels` and
+  `campaign`, and for A/D updating `svadu_r2_d_both`,
   `svadu_r2_gstage_wp`, `svadu_merged_load_store`, `svadu_compare_fail`,
   `svadu_atomic_slverr`, `svadu_atomic_decerr`, `svadu_no_atomic_region` and `svadu_off`.
 - L1 ITLB and DTLB per core (fully associative, tree pseudo-LRU, SEC-DED check bits used
@@ -54,20 +56,20 @@ directed tests, but its random tests do not work yet (see the known issues).
   walks it covers no-fill and the covered misses in flight no-L1-fill, and never restarts
   or reissues anything. When the sequencer starts a fence it also takes the queued fence
   of every other core that the chosen one covers, and runs the port phase on all of their
-  ports. Slices keep answering probes and taking fills while they run a fence.
+  ports. Slices keep answering probes and taking fills while they run a fence. In
+  hart-local mode a local fence removes only the slice, giant, walk-cache and walk state
+  of the cores whose fences it carries (a fence of every entry still writes every slice
+  word, which is allowed over-invalidation), and in global mode it removes every core's.
+  In the native build the H forms finish in the cycle after they are accepted.
 - Broadcast invalidation: an eight-command queue behind APB with sequence numbers, a
   completion interrupt, a refusal count and a hold bit. A broadcast restarts the covered
   walks, invalidates every L1, slice, giant entry and walk cache, and reissues the covered
   misses at every port. A walk or miss is restarted or reissued only when the command
   covers its page, judged at the page size once the walk has found it. Broadcasts take
   turns with local fences and also take the queued local fences that they cover.
-- Full build: VMID slots. Slice words carry one of 32 slots in place of the VMID, and
-  a fence or command limited to one VMID (guest address fences included) retires the
-  VMID's slot in two cycles instead of sweeping the slices. The slices sweep retired
-  slots in the background, drop fills of a retired slot, and a slot is reused only once
-  every slice has swept it and no miss-queue entry or walk carries it. With every slot
-  live, the least recently used slot that no port runs is evicted.
-- Hart-local mode (the reset state) and global mode.
+- Hart-local mode (the reset state) and global mode. A CTRL write that sets global mode
+  first runs a flush of every entry of every core and stage, and global mode takes effect
+  when that flush completes.
 - RAS: error logs with first-error capture and overflow, correctable-error counters with
   thresholds, per-array error injection, a walk watchdog, and a four-entry retire list per
   array kind. Every array (L1s, slices, giant array and the three walk caches) reports a
@@ -122,24 +124,21 @@ QEMU's `qemu-system-riscv64` from Debian, stands in for it (`dv/xcheck/`).
 
 ### CI time
 
-The stage times below come from a clean-clone `.ci/run` whose logs we kept (64 minutes
-in all), made before the changes above, with the top-level suites queued behind the unit
-suites, on a machine shared with other builds. A later clean-clone run took 53 minutes.
+The last clean-clone `.ci/run` with an empty HOME, on a machine running nothing else,
+took 50 minutes. Installing packages, lint and elaboration took about 6 minutes, then
+`make test` 48 minutes beside `make mutants` (45 rows, 37.5 minutes) and `make model`
+(20 minutes).
 
-| Stage | Wall time |
+| Stage inside `make test` | Wall time |
 |---|---:|
-| Lint and elaboration, six runs one after the other | 5.5 min |
-| `make test`, beside `make mutants` and `make model` | 40.5 min |
-| Native top-level build, inside `make test` | 23.7 min |
-| Full top-level build, inside `make test` | 19.4 min |
-| Walker unit suite, inside `make test` (its six builds about 18 min) | 23.7 min |
-| Top-level tests after their builds, native and full | 4 and 11 min |
-| `make mutants` alone, 40 rows (206 CPU min) | 30.3 min |
+| Native top-level suite, build and 70 tests | 44.5 min |
+| Full top-level suite, build and 47 tests | 48.3 min |
+| Walker unit suite | 37.3 min |
+| Walk-cache unit suite | 20.0 min |
+| Other unit suites and the QEMU cross-check | 0.5 to 9.2 min each |
 
-The unit suites had two of the four slots of `make test`, because the two top-level
-suites held the others for their whole run, and the walker suite, the longest of them,
-started more than five minutes into the stage.
-The full build's campaign, about 10 minutes long, was the last test of its list.
+The two top-level builds took about 37 minutes each, most of it in a few generated C++
+files of the testbench, each compiled alone for more than ten minutes.
 
 We then measured single builds while other builds kept the load average between 25 and
 55. We compare user CPU time, because the system time grew with the load.
@@ -169,13 +168,31 @@ come from the cache.
 | The same two behind a local fence | none | 272 and 525 cycles | `make test` (same tests) |
 | Broadcast of one address, full build | at most 60 cycles | 22 cycles (met) | `make test` (full-build top test `bcast_latency_addr`) |
 | Broadcast of every ASID, full build | at most 400 cycles | 287 cycles (met) | `make test` (full-build top test `bcast_latency_all`) |
-| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.23 to 0.26 | `make test` (top test `campaign`, seeds 1 to 3) |
-| Walks per recovery, 2,000 injections, full build | at most 1 | 1 (met), mean 0.21 | `make test` (full-build top test `campaign`, seed 1) |
-| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.23 | `make campaign` |
+| Broadcast of one address, full build, nested walks in flight | at most 60 cycles | 22 cycles (met) | `make test` (full-build top test `bcast_latency_nested`) |
+| Broadcast of every ASID, full build, nested walks in flight | at most 400 cycles | 275 cycles (met) | `make test` (full-build top test `bcast_latency_nested`) |
+| HFENCE.GVMA broadcast of one guest physical address, nested walks in flight | at most 60 cycles | 277 cycles (missed) | `make test` (full-build top test `bcast_latency_gvma_addr`) |
+| HFENCE.VVMA broadcast of one guest address, nested walks in flight | at most 60 cycles | 277 cycles (missed) | `make test` (full-build top test `bcast_latency_vvma_addr`) |
+| Broadcast of one VMID, nested walks in flight | at most 400 cycles | 275 cycles (met) | `make test` (full-build top test `bcast_latency_vmid`) |
+| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.26 to 0.28 | `make test` (top test `campaign`, seeds 1 to 3) |
+| Walks per recovery, 2,000 injections, full build | at most 1 | 1 (met), mean 0.17 | `make test` (full-build top test `campaign`, seed 1) |
+| Walks per recovery, 20,000 injections, native build | at most 1 | 1 (met), mean 0.23 | `make campaign` |
 
-The figures are from the native build unless the row names the full build. The walks in
-flight of the full-build broadcast tests are first-stage walks, so the target with
-nested walks in flight is not measured yet. The campaign counts the walks of each readback
+Local fences, from acceptance to done with sixteen walks in flight, worst of the samples
+(reported, no target, `make test`, top test `local_fence_latency` of each build):
+
+| Fence | Native build | Full build |
+|---|---:|---:|
+| SFENCE.VMA, no operands | 278 | 274 |
+| SFENCE.VMA, address | 17 | 21 |
+| SFENCE.VMA, ASID | 283 | 276 |
+| SFENCE.VMA, address and ASID | 17 | 21 |
+| HFENCE.VVMA, every form | none | 274 to 277 |
+| HFENCE.GVMA, no operands or VMID only | none | 274 |
+| HFENCE.GVMA, address with or without VMID | none | 277 |
+
+The figures are from the native build unless the row names the full build. In the rows
+without "nested", the walks in flight are first-stage walks. The VMID row is counted
+against the every-ASID target, because a VMID is a scope of that command. The campaign counts the walks of each readback
 request on its own, as the interface bounds them, and sends a page's readbacks one after
 the other.
 
@@ -210,23 +227,52 @@ old port is missing because the mapper crashed on it).
 Failing tests stay in the suites and are named in `dv/known_failures.txt`, so CI reports
 them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
 
+- The full build can give one guest another guest's translation. `vmid_many` (48 guests
+  that map the same guest addresses to different host pages, seeds 1 and 2) and
+  `vmid_late_fill` (seeds 1 to 3) see V=1 answers 9 to 30 cycles after acceptance, so
+  from the L1s or the slices, with the host page of another guest. The likely cause is
+  that slice words carry a VMID slot in place of the VMID and, without VMID slots, every
+  slot is 0, so a slice lookup does not tell guests with the same guest address and ASID
+  apart. This has not been traced in the RTL yet.
 - `random` and `fence_race` (native, seeds 1 to 10) fail their coverage floor of more
-  than 5,000 answers. With fence merging and probes during slice fences they see 1,366
-  to 3,283 and 673 to 1,201 answers in the clean-clone run. No request is lost and no wrong translation is
-  seen. In `random` the walks are the limit: sixteen walkers with one read in flight each
-  deliver about 2,900 reads on the test's slow memory, and a local fence compares no core,
-  so it also clears other cores' slice entries and marks their walks no-fill (allowed
-  over-invalidation) and most requests walk. Without fences the same test answers 16,287.
-  In `fence_race` the sequencer is about 94 % busy, mostly with fences of every entry
-  (about 260 cycles each) that do not merge, because only queue heads merge.
+  than 5,000 answers, with 1,522 to 1,992 and 1,241 to 1,380 answers in the last
+  clean-clone run. No request is lost and no wrong translation is seen. Local fences in
+  hart-local mode now leave other cores' entries and walks alone and the native H forms
+  no longer reach the sequencer, which raised `fence_race` (673 to 1,201 before) but not
+  `random`. Both stay limited by walks. In `random` seed 1 the sequencer was busy in only
+  4,451 of 22,730 cycles, 3,084 page-table reads served 1,522 answers, about one request
+  in six hit, and each core was refused in most cycles with a mean latency near 1,600
+  cycles. Why so few requests hit has not been traced.
 - `two_stage_random` (full build, seeds 1 to 3) and `svadu_two_stage_random` (seeds 1
   and 2) fail their answer floors. This is not a hang: every guest fence sweeps the
   slices (about 275 cycles) because VMID slots are not built, the test offers about five
   times the fences that the sequencer can carry out, and cores have a blocking fence open
   for most of the run. Even without fences, first-touch nested walks keep the V=1 answers
   under the floor. Svadu has therefore not been checked under long random traffic.
-- `random` on the full build fails the 5,000-answer floor (1,384) for the reasons given
+- `random` on the full build fails the 5,000-answer floor (2,635) for the reasons given
   above.
+- `bcast_random` of the full build (seed 1) fails its coverage floor of broadcast
+  commands carried out again, after passing in the previous release. Its cause is not
+  traced.
+- `fence_stream_covering` of the full build (seed 1) fails its walk count again (5 leaf
+  reads for 3 covering commands), after passing in the previous release. The likely cause
+  is the double count described below.
+- `error_log` (native) fails: after RAS_CLEAR.LOG, LOG_STATUS still reads CORRECTED (4),
+  while the register map says that the write clears the log.
+- A single-address HFENCE.GVMA or HFENCE.VVMA broadcast takes 277 cycles with nested
+  walks in flight against the 60-cycle target (`bcast_latency_gvma_addr` and
+  `bcast_latency_vvma_addr` fail), because without VMID slots a guest address command
+  sweeps the slices.
+- In hart-local mode a fence of every entry still writes every slice word, so it removes
+  the slice entries of every core, which is allowed over-invalidation. Whether a sweep that
+  compares the core would pay for its longer run has not been measured. The rumur fence
+  model treats every entry as shared by all cores, so it checks neither the core compare
+  of local fences nor the flush that runs before global mode takes effect. The native
+  build's shortcut for the H forms (done in the next cycle) has no unit test, because the
+  sequencer testbench runs with the H forms enabled.
+- The interface specification says that a broadcast of form 2 covers every two-stage
+  translation of the VMID. The C model applies it to G-stage items only, so a change of a
+  VS leaf followed by a form 2 command is not checked.
 - The walker unit test `answer_race` (native, seed 1, a broadcast every few dozen cycles
   aimed at the busy pages) leaves one requester unanswered for 40,000 cycles, and the
   testbench's reuse of that slot then trips the slot assertion. The requester is not
@@ -248,20 +294,19 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   broadcast count that would prevent this, and seeds 2 and 3 are not in the suite.
 - A walk that a broadcast may cover, because the command names another page in the region
   that the walk is reading, keeps running and is marked once its leaf shows that the
-  command covers it. This rule has no unit test of its own that fails without it, and the
-  rumur fence model does not include it. A walk is still restarted for an ASID command when
-  its leaf turns out to be global.
-- VMID slots: a guest address fence of one VMID retires the VMID's slot, so it removes
-  every slice entry of that guest and its next misses walk. The L1s still remove only the
-  covered entries.
-- VMID slots: a slice's background sweep pauses while an ordered fence (first-stage ASID
-  or all-VMID G-stage) runs in that slice, so a stream of such fences delays the reuse
-  of retired slots and a port waiting on slot exhaustion. The exhaustion wait is stated
-  in the interface specification but is not measured at the top level.
-- VMID slots: the slot unit tests (`dv/unit/slots`) cover the table and the slice side
-  (retired probes, dropped fills, sweeps) directly; no top-level test in this design
-  branch makes a late fill meet a reused slot. The area of the slot table (a 32 by 32 age
-  matrix) and of four slot mappings per port has not been synthesized.
+  command covers it. The walker test `bcast_region` (broadcasts for the page next to a hot
+  page, seeds 1 and 2 pass) checks that such walks are not held back, but it has not been
+  run on a copy without the rule to show that it fails there, no test covers the marking
+  at the leaf, and the rumur fence model does not include the rule. A walk is still
+  restarted for an ASID command when its leaf turns out to be global.
+- VMID slots are not built. A VMID-wide fence or broadcast sweeps every slice set, and a
+  guest address fence sweeps too, because a VS superpage over smaller G-stage pages is kept
+  as pieces in other sets. A single-address HFENCE.VVMA or HFENCE.GVMA broadcast therefore
+  takes a sweep (up to 589 cycles under full probe load) against the 60-cycle target, which
+  is measured in `bcast_latency_gvma_addr` and `bcast_latency_vvma_addr` (277 cycles).
+  `vmid_many` (more live VMIDs than slots) and `vmid_late_fill` (a late fill meeting a
+  reused slot) are written for review rows S1 and S2 and fail on this design, as
+  described above.
 - The campaign bounds the walks of each readback request, as the interface specification
   states the bound, and sends a page's two readbacks one after the other. Two misses of
   one page that meet one error can each walk once: the second waits in the walker's start
@@ -269,23 +314,20 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   first walk to merges. The second readback of a giant or slice episode usually hits the
   L1 that the first one filled, so it rarely reads the repaired shared word again.
 - The full-build campaign (`campaign:1` of the full suite, which adds the G-stage and
-  GPA-to-HPA caches) has run 2,000 injections on one seed, before its episodes were
-  changed. Each G-stage or GPA-to-HPA episode now walks a guest page whose last fill of
-  that cache is known, arms the injection once that read is issued and tries a new page
-  when a fence kept the walk from filling. The testbench takes every codeword width from
-  the interface specification. Neither change has been run, and `make campaign` (20,000
-  injections in each build) has not been run on the present testbench.
+  GPA-to-HPA caches) runs 2,000 injections on one seed in CI. Each G-stage or GPA-to-HPA
+  episode walks a guest page whose last fill of that cache is known, arms the injection
+  once that read is issued and tries a new page when a fence kept the walk from filling,
+  and every codeword width is taken from the interface specification. `make campaign`
+  now runs 20,000 injections in each build, but has not been run since these changes, so
+  the full build's 20,000 have never run and the native row above dates from the
+  earlier testbench.
 - The campaign counts an injection that another core's fill takes, or that makes a word
   unmatchable, as not detected, and cannot tell the two apart.
 - `stuck_slice_word` and `stuck_giant_word` model a stuck cell by a testbench force on
   one bit of one stored slice or giant word, with five such words in each array to fill
-  its retire list and overflow it. `error_log`, `ce_threshold`, `bus_error_levels` and
-  `watchdog_late` check the error log, the thresholds and their interrupt, AXI errors on
-  the page-table read of every walk level (both stages in the full build) and a watchdog
-  expiry with a late AXI response. These six tests are in the default lists but have not
-  been built or run yet. Verilator accepts a force on one bit of a variable, which the
-  language standard does not allow (slang rejects it), so the testbench builds with
-  Verilator only.
+  its retire list and overflow it; they pass in both builds on seed 1. Verilator accepts
+  a force on one bit of a variable, which the language standard does not allow (slang
+  rejects it), so the testbench builds with Verilator only.
 - Svadu: a store merged into a load's walk gets the entry back with D clear and walks
   again, and can be sent back more than once if it keeps merging into loads' walks. A
   compare that fails restarts the walk with no limit other than the watchdog. Updating a
@@ -313,17 +355,13 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
 - Mutant row 25 survives and is equivalent too. It changes the `default` branch of the
   PMP mode case, which the four values of the two-bit mode never reach. It is not waived,
   because at most two rows may be.
-- Mutant row 24 (the walker's PMP-check arbiter never advancing its round robin) now
-  survives the walker suite, which killed it before the answer select was pipelined. It
-  is not analyzed yet; with it the walker's `answer_race` seed 1 passes.
+- Mutant row 24 (the walker's PMP-check arbiter never advancing its round robin) is
+  killed by the walker test `pmp_fair`, which keeps the PMP check busy with sixteen walks
+  on a fast in-order memory and bounds the time each walk takes to reach its leaf.
 - Rows 41 to 50 of `dv/mutants.tsv` were drawn with seed 3 across the units after fence
   merging, probes during slice fences, the walker's A/D updates and ist_mem's atomics had
   landed, so the draw did not aim at those lines. None of the ten falls in ist_shoot or
-  ist_mem. Rows 41 to 43, 46, 47 and 50 are killed.
-- Mutant rows 44 and 45 (the GPA-to-HPA cache's hit and the G-stage cache's fence done)
-  have no outcome yet. Both of their runs ended at the runner's 30-minute limit while the
-  first walk-cache bench was still being built, at a load average near 50 from other
-  builds. A limit reached is no kill, so CI fails on these rows until a run decides them.
+  ist_mem. Rows 41 to 47 and 50 are killed.
 - Mutant row 48 survives the slice suite. It makes a slice fence compare the VMID of a
   word instead of its slot, and a slice word keeps only the slot (its VMID reads as 0), so
   a guest fence with a VMID other than 0 leaves the guest's words in place. The slice
@@ -356,8 +394,8 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   fence is accepted, so a core model must not derive fence valid from request ready.
 - The rumur run `fence_queue` takes about 400 s on a loaded machine, and `make model`
   about 18 minutes there.
-- CI takes far longer than the ten-minute aim, and the whole `.ci/run` has not been timed
-  since the changes described under CI time. Verilator refuses `-fno-inline-funcs` for a
+- CI takes 50 minutes, far longer than the ten-minute aim and not well within an hour.
+  The top-level builds are the limit. Verilator refuses `-fno-inline-funcs` for a
   task that uses module variables (the walker bench showed it), and the top-level
   testbench tasks do, so the native top-level build still compiles each test as one
   generated function with all its tasks inlined (up to 94,000 lines). Moving those tasks
