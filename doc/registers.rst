@@ -426,7 +426,8 @@ RAS_CLEAR (``0x028``)
    * - 24
      - LOG
      - WO
-     - clear the error log, with its VALID and OVERFLOW
+     - empty the error log, so that every field of LOG_STATUS, LOG_LOCATION and
+       LOG_SYNDROME reads zero
    * - 25
      - WATCHDOG
      - WO
@@ -488,8 +489,9 @@ When the log is empty, the first error reported fills it. When several errors ar
 in one cycle, the error from the lowest-numbered source fills it (the ITLBs of cores 0 to
 7, then the DTLBs, then the giant array, the slices 0 to 7 and the walk cache) and
 OVERFLOW is set as well, because the others are not logged. Every error reported while
-VALID is set sets OVERFLOW. The log fields stay unchanged until RAS_CLEAR.LOG is written.
-An error reported in cycle ``t`` is in the log from cycle ``t + 2``.
+VALID is set sets OVERFLOW. The log fields stay unchanged until RAS_CLEAR.LOG is written, and the clear sets every
+field to zero, as at reset, so an empty log never shows CORRECTED or a location. An
+error reported in cycle ``t`` is in the log from cycle ``t + 2``.
 
 INJ_CTRL (``0x040``), INJ_BITS (``0x044``) and INJ_PENDING (``0x048``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -127,6 +127,7 @@ module ist_ras
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) log_r <= '0;
     else if (any_err && log_empty) log_r <= first_err;
+    else if (i_cfg.log_clear) log_r <= '0;
   end
 
   // Error counters

@@ -278,7 +278,9 @@ module tb_ras
 
     wr(RAS_CLEAR, 32'h0100_0000);
     idle(1);
-    rd_masked(LOG_STATUS, 32'h3, 32'h0, "log cleared: VALID and OVERFLOW");
+    rd_expect(LOG_STATUS, 32'h0, "log cleared: VALID, OVERFLOW and CORRECTED");
+    rd_expect(LOG_LOCATION, 32'h0, "log cleared: location");
+    rd_expect(LOG_SYNDROME, 32'h0, "log cleared: syndrome");
 
     // Two errors in one cycle: the lower-numbered source is logged, with OVERFLOW
     c = mk(1, ARR_ITLB, 1, 8'h11, 0, 1'b0, 1'b0);

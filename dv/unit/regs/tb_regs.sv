@@ -286,6 +286,7 @@ module tb_regs;
         if (data[24]) begin
           model_log_valid = 1'b0;
           model_log_overflow = 1'b0;
+          model_log = '0;
         end
         if (data[25]) model_wd_count = '0;
       end
@@ -936,6 +937,8 @@ module tb_regs;
     check(model_log_overflow, "second error overflows");
     wr(RAS_CLEAR, 32'h0100_0000);
     rd(LOG_STATUS);
+    rd(LOG_LOCATION);
+    rd(LOG_SYNDROME);
 
     // several in one cycle: the lowest source is logged and the rest overflow
     report('{'{2 * NUM_CORES + 5, random_err(2 * NUM_CORES + 5, 1'b1)},
