@@ -104,8 +104,10 @@ An entry maps one page of the input address to a PPN. The input address is the V
 a single-stage translation, the guest VA for a two-stage one, and the GPA when only
 the G-stage is active. Besides the page number and PPN, an entry carries V, the ASID,
 G, its effective page size, the first-stage leaf size, its stage kind (S, VS only,
-G only, or VS and G), the modes of its stages, and in the full build the VMID (the
-14-bit VMID in flop arrays, a 5-bit VMID slot in slice words). A two-stage entry keeps
+G only, or VS and G), the modes of its stages, and in the full build the 14-bit VMID.
+Slice words also carry a 5-bit VMID slot, which lets a guest fence invalidate a VMID
+without a sweep. The slot is never the only record of the VMID, because two guests
+that once held the same slot must never share a word. A two-stage entry keeps
 the VS-stage permissions apart from the G-stage R, W, X and D, so a fault can report
 the right cause. The tag is the whole page number above the page offset, so a match
 never depends on where the entry was found.

@@ -711,8 +711,8 @@ bits.
      - 0 to 142 ``ist_entry_t``, 143 valid, 144 to 152 check bits
    * - slice
      - SEC-DED
-     - 0 to 128 the word fields of ``ist_slice_word_t`` below ``scrubbed``, 129
-       ``scrubbed``, 130 valid, 131 to 139 check bits
+     - 0 to 142 the word fields of ``ist_slice_word_t`` below ``scrubbed``, 143
+       ``scrubbed``, 144 valid, 145 to 153 check bits
    * - first-stage walk cache
      - SEC-DED
      - 0 to 110 the stored entry, 111 valid, 112 to 119 check bits

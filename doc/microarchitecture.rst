@@ -32,7 +32,7 @@ piece (``size = SZ_4K``, ``napot`` set) in a slice.
 
 ``ist_key_match`` decides whether an entry answers a key. The page number is compared
 above the entry size, the ASID unless the entry is global or G-only, the stage kind,
-the modes of the stages that the entry has, the VMID (or its slot in slice words), and
+the modes of the stages that the entry has, the VMID (and in slice words its slot), and
 the core number unless global mode is set. ``ist_fence_covers`` decides whether a fence
 covers an entry.
 

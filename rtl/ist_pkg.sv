@@ -280,6 +280,17 @@ package ist_pkg;
     logic              broadcast; // every L1, not only the issuing core's
   } ist_fence_op_t;
 
+  // VMID slots. A live slot maps one VMID, and a slice word of a guest translation is
+  // alive only while its slot is live and still maps the word's VMID. A guest fence
+  // retires slots, the slices sweep retired slots in the background, and a slot is free
+  // again once every slice has swept it.
+  localparam int NUM_VMID_SLOTS = 2 ** SLOT_W;
+
+  typedef struct packed {
+    logic [NUM_VMID_SLOTS-1:0]             live;
+    logic [NUM_VMID_SLOTS-1:0][VMID_W-1:0] vmid;
+  } ist_slot_view_t;
+
   // Walker to memory
   typedef struct packed {
     logic [WALK_W-1:0] walk;
@@ -482,8 +493,7 @@ package ist_pkg;
     vpn_ok = ((e.vpn ^ k.vpn) & ist_size_mask(e.size)) == '0;
     asid_ok = e.glob || (e.stage == STG_G) || (e.asid == k.asid);
     if (e.stage == STG_S) vmid_ok = 1'b1;
-    else if (by_slot) vmid_ok = e.slot == k.slot;
-    else vmid_ok = e.vmid == k.vmid;
+    else vmid_ok = (e.vmid == k.vmid) && (!by_slot || (e.slot == k.slot));
     core_ok = global_mode || (e.core == k.core);
     return vpn_ok && asid_ok && vmid_ok && core_ok && (e.stage == k.stage) &&
         ((e.stage == STG_G) || (e.s_mode == k.s_mode)) && ((e.stage == STG_S) || (e.stage == STG_VS) ||
@@ -499,7 +509,7 @@ package ist_pkg;
     if (f.by_core && !f.cores[e.core]) return 1'b0;
     addr_ok = !f.has_addr || (((e.vpn ^ f.vpn) & ist_size_mask(e.leaf_size)) == '0);
     asid_ok = !f.has_asid || (!e.glob && (e.asid == f.asid));
-    vmid_ok = !f.has_vmid || (by_slot ? (e.slot == f_slot) : (e.vmid == f.vmid));
+    vmid_ok = !f.has_vmid || (e.vmid == f.vmid) || (by_slot && (e.slot == f_slot));
     case (f.kind)
       FK_VMA:  return (e.stage == STG_S) && addr_ok && asid_ok;
       FK_VVMA: return ((e.stage == STG_VS) || (e.stage == STG_VSG)) && vmid_ok && addr_ok && asid_ok;

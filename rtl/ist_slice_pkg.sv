@@ -6,7 +6,7 @@ package ist_slice_pkg;
   localparam int GROUP_WAYS = 4;
   localparam int WAY_W = 3;
 
-  // One way of one set. The VMID is held as its slot. size is SZ_4K or SZ_2M, and a
+  // One way of one set. size is SZ_4K or SZ_2M, and a
   // NAPOT piece is kept at SZ_4K with napot set. A scrub writes scrubbed set and a fill
   // writes it clear, so a corrected error in a scrubbed word marks a stuck bit.
   typedef struct packed {
@@ -23,6 +23,7 @@ package ist_slice_pkg;
     logic [ASID_W-1:0] asid;
     logic              glob;
     logic [SLOT_W-1:0] slot;
+    logic [VMID_W-1:0] vmid;
     logic [CORE_W-1:0] core;
     ist_perm_t         perm;
     ist_gperm_t        gperm;
@@ -47,8 +48,7 @@ package ist_slice_pkg;
     FM_SWEEP = 2'd2
   } ist_slice_fence_e;
 
-  // The helpers take whole words and entries and read only the fields they need, and
-  // a slice word drops the 14-bit VMID.
+  // The helpers take whole words and entries and read only the fields they need
   // verilator lint_off UNUSEDSIGNAL
 
   // Word that a fill writes
@@ -67,6 +67,7 @@ package ist_slice_pkg;
     w.asid = e.asid;
     w.glob = e.glob;
     w.slot = e.slot;
+    w.vmid = e.vmid;
     w.core = e.core;
     w.perm = e.perm;
     w.gperm = e.gperm;
@@ -87,7 +88,7 @@ package ist_slice_pkg;
     e.g_mode = w.g_mode;
     e.asid = w.asid;
     e.glob = w.glob;
-    e.vmid = '0;
+    e.vmid = w.vmid;
     e.slot = w.slot;
     e.core = w.core;
     e.perm = w.perm;
@@ -110,14 +111,14 @@ package ist_slice_pkg;
                                              input logic global_mode);
     logic [VPN_W-1:0] mask;
     logic             asid_ok;
-    logic             slot_ok;
+    logic             vmid_ok;
     logic             mode_ok;
     mask = ist_size_mask(a.size) & ist_size_mask(b.size);
     asid_ok = a.glob || b.glob || (a.stage == STG_G) || (a.asid == b.asid);
-    slot_ok = (a.stage == STG_S) || (a.slot == b.slot);
+    vmid_ok = (a.stage == STG_S) || (a.vmid == b.vmid);
     mode_ok = ((a.stage == STG_G) || (a.s_mode == b.s_mode)) &&
         ((a.stage == STG_S) || (a.stage == STG_VS) || (a.g_mode == b.g_mode));
-    return (((a.vpn ^ b.vpn) & mask) == '0) && (a.stage == b.stage) && asid_ok && slot_ok &&
+    return (((a.vpn ^ b.vpn) & mask) == '0) && (a.stage == b.stage) && asid_ok && vmid_ok &&
         mode_ok && (global_mode || (a.core == b.core));
   endfunction
 

@@ -18,7 +18,7 @@ localparam string ARRAY_NAMES[7] = '{"itlb", "dtlb", "giant", "slice", "walk_cac
 
 // Codeword widths, as the interface specification gives them
 localparam int GIANT_CODEWORD_BITS = 153;
-localparam int SLICE_CODEWORD_BITS = 140;
+localparam int SLICE_CODEWORD_BITS = 154;
 localparam int WC_CODEWORD_BITS = 120;
 localparam int WCG_CODEWORD_BITS = 102;
 localparam int GPA_CODEWORD_BITS = 119;

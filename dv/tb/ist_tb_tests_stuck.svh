@@ -8,9 +8,9 @@ localparam int STUCK_SLICE_PPN_BIT = 5;
 localparam int STUCK_GIANT_PPN_BIT = 20;
 
 // Codeword position of the PPN in a slice word and in ist_entry_t
-localparam int SLICE_PPN_LSB = 2 * $bits(ist_size_e) + 1 + $bits(ist_stage_e) + 2 + ASID_W + 1 + SLOT_W + CORE_W +
+localparam int SLICE_PPN_LSB = 2 * $bits(ist_size_e) + 1 + $bits(ist_stage_e) + 2 + ASID_W + 1 + SLOT_W + VMID_W + CORE_W +
     $bits(ist_perm_t) + $bits(ist_gperm_t) + 2;
-localparam int ENTRY_PPN_LSB = SLICE_PPN_LSB + VMID_W;
+localparam int ENTRY_PPN_LSB = SLICE_PPN_LSB;
 
 bit stuck_slice_way[ist_cfg_pkg::NUM_SLICES][ist_slice_pkg::WAYS];
 bit stuck_giant_entry[ist_cfg_pkg::GIANT_ENTRIES];

@@ -12,9 +12,9 @@ module tb_slice
   localparam int PROBE_LIMIT = 4000;
 
   // Codeword layout of a slice word, from the word fields: valid, scrubbed, vpn, ppn, size,
-  // leaf_size, napot, stage, s_mode, g_mode, asid, glob, slot, core, perm, gperm, pbmt
+  // leaf_size, napot, stage, s_mode, g_mode, asid, glob, slot, vmid, core, perm, gperm, pbmt
   localparam int SLICE_WORD_W = 1 + 1 + VPN_W + PPN_W + 3 + 3 + 1 + 2 + 1 + 1 + ASID_W + 1 + SLOT_W +
-      CORE_W + 5 + 4 + 2;
+      VMID_W + CORE_W + 5 + 4 + 2;
   localparam int SLICE_CODE_W = SLICE_WORD_W + ist_ecc_check_w(SLICE_WORD_W);
 
   // DUT connections
@@ -187,12 +187,11 @@ module tb_slice
       return int'(s) % NUM_SETS;
     endfunction
 
-    // Entry as the slice compares it: a NAPOT piece at 4 KiB, no VMID
+    // Entry as the slice compares it: a NAPOT piece at 4 KiB
     function ist_entry_t stored_form(input ist_entry_t e);
       ist_entry_t s;
       s = e;
       if (e.napot) s.size = SZ_4K;
-      s.vmid = '0;
       return s;
     endfunction
 
@@ -203,7 +202,7 @@ module tb_slice
       k.s_mode = e.s_mode;
       k.g_mode = e.g_mode;
       k.asid = e.asid;
-      k.vmid = '0;
+      k.vmid = e.vmid;
       k.slot = e.slot;
       k.core = e.core;
       return k;
@@ -227,7 +226,7 @@ module tb_slice
       if (x.stage != y.stage) return 0;
       if (x.stage != STG_G && x.s_mode != y.s_mode) return 0;
       if ((x.stage == STG_G || x.stage == STG_VSG) && x.g_mode != y.g_mode) return 0;
-      if (x.stage != STG_S && x.slot != y.slot) return 0;
+      if (x.stage != STG_S && x.vmid != y.vmid) return 0;
       if (!gm && x.core != y.core) return 0;
       if (!(x.glob || y.glob || x.stage == STG_G || x.asid == y.asid)) return 0;
       return 1;
@@ -244,7 +243,6 @@ module tb_slice
       int   others;
       int   i;
       r.e = e;
-      r.e.vmid = '0;
       r.group = place_group(e);
       r.set = place_set(e);
       r.t_accept = cyc;
@@ -313,7 +311,7 @@ module tb_slice
 
     // A fence with neither address nor ASID clears every word, whatever its kind
     function bit fence_clears(input int i, input ist_fence_op_t op);
-      return ist_fence_covers(stored_form(recs[i].e), op, 1'b1, '0) || (!op.has_addr && !op.has_asid);
+      return ist_fence_covers(stored_form(recs[i].e), op, 1'b0, '0) || (!op.has_addr && !op.has_asid);
     endfunction
 
     function void model_fence_start(input ist_fence_op_t op);
@@ -326,7 +324,7 @@ module tb_slice
       bit covered;
       for (int i = 0; i < recs.size(); i++) begin
         if (!rec_alive(i) || recs[i].t_accept >= cyc) continue;
-        covered = ist_fence_covers(stored_form(recs[i].e), op, 1'b1, '0);
+        covered = ist_fence_covers(stored_form(recs[i].e), op, 1'b0, '0);
         if (covered && fence_reaches(i, op) && recs[i].t_accept <= t_start) recs[i].t_dead = cyc;
         else if (covered || (!op.has_addr && !op.has_asid)) recs[i].uncertain = 1;
       end
@@ -511,6 +509,7 @@ module tb_slice
       e.asid   = ASID_W'(rnd_below(k.asids));
       e.glob   = chance(10);
       e.slot   = (e.stage == STG_S) ? '0 : SLOT_W'(rnd_below(2));
+      e.vmid   = (e.stage == STG_S) ? '0 : VMID_W'(rnd_below(2) * 'h155);
       e.core   = CORE_W'(rnd_below(2));
       e.perm   = ist_perm_t'(rnd());
       e.perm.r = 1'b1;
@@ -522,7 +521,6 @@ module tb_slice
     function ist_key_t key_for(input ist_entry_t e);
       ist_key_t key;
       key = key_of(e);
-      key.vmid = '0;
       if (e.size == SZ_2M) key.vpn[8:0] = 9'(rnd());
       if (e.napot && chance(25)) key.vpn[3:0] = 4'(rnd());
       if (e.glob || chance(10)) key.asid = ASID_W'(rnd_below(k.asids + 1));
@@ -562,6 +560,7 @@ module tb_slice
         g.g_mode = p.probe.key.g_mode;
         g.asid = p.probe.key.asid;
         g.slot = p.probe.key.slot;
+        g.vmid = p.probe.key.vmid;
         g.core = p.probe.key.core;
         g.perm = ist_perm_t'(rnd());
         gdata = {1'b1, g};
@@ -1565,7 +1564,7 @@ module tb_slice
   function automatic logic [SLICE_CODE_W-1:0] code_of(input ist_entry_t e, input bit valid);
     logic [SLICE_WORD_W-1:0] w;
     w = {valid, 1'b0, e.vpn, e.ppn, e.size, e.leaf_size, e.napot, e.stage, e.s_mode, e.g_mode, e.asid,
-         e.glob, e.slot, e.core, e.perm, e.gperm, e.pbmt};
+         e.glob, e.slot, e.vmid, e.core, e.perm, e.gperm, e.pbmt};
     return {SLICE_CODE_W'(m.ecc_check(256'(w), SLICE_WORD_W)) << SLICE_WORD_W} | SLICE_CODE_W'(w);
   endfunction
 
@@ -1770,12 +1769,14 @@ module tb_slice
         op.kind = FK_VVMA;
         op.has_addr = 1'b1;
         op.has_vmid = 1'b1;
+        op.vmid = target.vmid;
         op.vpn = target.vpn;
       end
       default: begin
         op.kind = FK_GVMA;
         op.has_addr = 1'b1;
         op.has_vmid = 1'b1;
+        op.vmid = target.vmid;
         op.vpn = target.vpn;
       end
     endcase
@@ -2069,6 +2070,7 @@ module tb_slice
     op.kind = FK_VVMA;
     op.has_addr = 1'b1;
     op.has_vmid = 1'b1;
+    op.vmid = pieces[0].vmid;
     op.vpn = pieces[0].vpn + VPN_W'(300);
     m.k.p_probe = 90;
     m.k.p_fill = 0;

@@ -7,8 +7,7 @@ injection and recovery, and an APB4 register file. It is written in SystemVerilo
 builds share the RTL and the ports: the native build (`rtl/ist_native.f`, one stage of
 translation, Svade) and the full build (`rtl/ist_full.f`, two-stage translation with
 VMIDs and hardware A/D updating). The full build's two-stage walks and A/D updates work in
-directed tests, but its random tests do not work yet, and a test with many guests sees
-one guest given another guest's translation (see the known issues).
+directed tests, but its random tests do not work yet (see the known issues).
 
 ```
  core[0..7] --> ist_core_port[0..7] --probe--> ist_router --------> ist_slice[0..7] --miss--> ist_walker <--> ist_walk_cache
@@ -227,13 +226,18 @@ old port is missing because the mapper crashed on it).
 Failing tests stay in the suites and are named in `dv/known_failures.txt`, so CI reports
 them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
 
-- The full build can give one guest another guest's translation. `vmid_many` (48 guests
-  that map the same guest addresses to different host pages, seeds 1 and 2) and
-  `vmid_late_fill` (seeds 1 to 3) see V=1 answers 9 to 30 cycles after acceptance, so
-  from the L1s or the slices, with the host page of another guest. The likely cause is
-  that slice words carry a VMID slot in place of the VMID and, without VMID slots, every
-  slot is 0, so a slice lookup does not tell guests with the same guest address and ASID
-  apart. This has not been traced in the RTL yet.
+- In the previous release `vmid_many` (48 guests that map the same guest addresses to
+  different host pages, seeds 1 and 2) and `vmid_late_fill` (seeds 1 to 3) saw V=1
+  answers from the L1s or the slices with the host page of another guest. Slice words
+  carried a VMID slot in place of the VMID and, with VMID slots not built, every slot was
+  0, so a slice lookup did not tell guests with the same guest address and ASID apart.
+  Slice words now hold the whole 14-bit VMID beside the slot, and slice lookups, fill
+  overlaps and fences compare it (the slice unit suite passes, with guest words of two
+  VMIDs). Since that change `vmid_late_fill` seed 1 passes, and `vmid_many` seed 1 sees
+  no wrong translation but fails two coverage checks: it answers 14 VMIDs within one
+  epoch where it wants more than 32, and too few V=1 answers are checked for their host
+  page, because without VMID slots every guest fence sweeps the slices. The other seeds
+  have not been run, so all five runs stay listed.
 - `random` and `fence_race` (native, seeds 1 to 10) fail their coverage floor of more
   than 5,000 answers, with 1,522 to 1,992 and 1,241 to 1,380 answers in the last
   clean-clone run. No request is lost and no wrong translation is seen. Local fences in
@@ -257,8 +261,12 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
 - `fence_stream_covering` of the full build (seed 1) fails its walk count again (5 leaf
   reads for 3 covering commands), after passing in the previous release. The likely cause
   is the double count described below.
-- `error_log` (native) fails: after RAS_CLEAR.LOG, LOG_STATUS still reads CORRECTED (4),
-  while the register map says that the write clears the log.
+- `error_log` (native) failed in the previous release: after RAS_CLEAR.LOG, LOG_STATUS
+  still read CORRECTED (4), while the register map says that the write clears the log.
+  The RAS unit now clears every log field on that write, and the RAS and register unit
+  suites check all three log registers after a clear, and the top-level test now passes
+  (seed 1). Its line stays in the known-failures list, which excuses a listed test that
+  passes, until a clean-clone run confirms it.
 - A single-address HFENCE.GVMA or HFENCE.VVMA broadcast takes 277 cycles with nested
   walks in flight against the 60-cycle target (`bcast_latency_gvma_addr` and
   `bcast_latency_vvma_addr` fail), because without VMID slots a guest address command
@@ -362,12 +370,8 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   merging, probes during slice fences, the walker's A/D updates and ist_mem's atomics had
   landed, so the draw did not aim at those lines. None of the ten falls in ist_shoot or
   ist_mem. Rows 41 to 47 and 50 are killed.
-- Mutant row 48 survives the slice suite. It makes a slice fence compare the VMID of a
-  word instead of its slot, and a slice word keeps only the slot (its VMID reads as 0), so
-  a guest fence with a VMID other than 0 leaves the guest's words in place. The slice
-  suite runs its guest fences with VMID 0 only, where the two compares agree. A slice test that
-  fills a VS-stage word of VMID 5, runs an HFENCE.VVMA of that VMID and address and then
-  probes the address again would kill it.
+- Mutant row 48 has left `dv/mutants.tsv` because its line is gone: slice words now hold
+  the whole VMID and slice fences compare it, which was the row's mutation.
 - Mutant row 49 survives the core port suite. It drops the first-stage mode from the L1
   tag compare, so an entry filled under Sv39 also answers a Sv48 lookup with the same
   VPN bits. A core port test that fills a page under Sv39, switches the same ASID to
@@ -399,4 +403,8 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   task that uses module variables (the walker bench showed it), and the top-level
   testbench tasks do, so the native top-level build still compiles each test as one
   generated function with all its tasks inlined (up to 94,000 lines). Moving those tasks
-  into classes would fix this, but it touches every test and has not been done.
+  into classes would fix this, but it touches every test and has not been done. Note
+  also that Verilator's generated makes join the job server of `make ci`, so the `-j3`
+  of its second line bounds every C++ compilation of the tests and mutants together.
+  Compiling the top-level benches one generated file at a time (`--output-groups 0`)
+  under that bound was far slower in a clean-clone run, so they keep four groups.
