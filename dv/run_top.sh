@@ -2,7 +2,8 @@
 # Build the top-level testbench once and run the top-level tests on fixed seeds.
 # Usage: dv/run_top.sh [TEST:SEED ...]   (default: the full list below)
 # PLUSARGS adds simulator arguments to every test, TIMEOUT limits each run in seconds,
-# RTL_DIR and BUILD_DIR build another copy of the RTL in another folder.
+# RTL_DIR and BUILD_DIR build another copy of the RTL in another folder, and BUILD_ONLY=1
+# stops after the build.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -96,6 +97,11 @@ run_one() {
 }
 
 echo "build: $SECONDS s wall"
+if [ "${BUILD_ONLY:-0}" = 1 ]; then
+  echo "$passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+  exit
+fi
 tests_start=$SECONDS
 
 # The campaign runs take several times longer than any other test, so they start first

@@ -2,10 +2,13 @@
 # Build the full-build testbench once and run the two-stage tests on fixed seeds.
 # Usage: dv/run_top_full.sh [TEST:SEED ...]   (default: the full list below)
 # BUILD_ONLY=1 stops after the build, so that a build slot is not held while tests run.
+# PLUSARGS adds simulator arguments to every test, TIMEOUT limits each run in seconds,
+# RTL_DIR and BUILD_DIR build another copy of the RTL in another folder.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=$root/build/top_full
+build=${BUILD_DIR:-$root/build/top_full}
+rtl=${RTL_DIR:-$root/rtl}
 logs=$build/logs
 jobs=${JOBS:-4}
 mkdir -p "$logs"
@@ -55,7 +58,7 @@ vflags=(--binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno
 if [ "${SKIP_BUILD:-0}" = 1 ] && [ -x "$build/Vist_tb_top" ]; then
   :
 elif ! verilator "${vflags[@]}" --top-module ist_tb_top -Mdir "$build" -o Vist_tb_top \
-  -F "$root/rtl/ist_full.f" "${tb_files[@]}" "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" \
+  -F "$rtl/ist_full.f" "${tb_files[@]}" "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" \
   >"$logs/build.log" 2>&1; then
   echo "full-build testbench failed to build, see $logs/build.log"
   for t in "${tests[@]}"; do record "$t" fail; done
@@ -72,8 +75,9 @@ run_one() {
   local name=${1%%:*}
   local seed=${1##*:}
   local log=$logs/${name}_$seed.log
-  timeout 1800 "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 >"$log" 2>&1
+  # shellcheck disable=SC2086
+  timeout "${TIMEOUT:-1800}" "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 ${PLUSARGS:-} >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^RESULT $name seed $seed PASS" "$log"; then
     echo pass >"$log.status"
