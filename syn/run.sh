@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesize and time each unit at its default sizes: syn/run.sh BUILD_DIR [UNIT...]
+# Synthesize and time each unit at its default sizes: [SYN_BUILD=full] syn/run.sh BUILD_DIR [UNIT...]
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(dirname "$here")
@@ -8,6 +8,14 @@ shift
 all_units="ist_core_port ist_router ist_slice ist_walker ist_walk_cache ist_mem ist_pmp ist_shoot ist_ras ist_regs"
 units=${*:-$all_units}
 jobs_max=${SYNTH_JOBS:-2}
+build=${SYN_BUILD:-native}
+case $build in
+  native | full) ;;
+  *)
+    echo "SYN_BUILD must be native or full" >&2
+    exit 2
+    ;;
+esac
 
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 export TMPDIR=/tmp
@@ -29,7 +37,7 @@ if [ ! -f "$LIB_DIR/.done" ]; then
   touch "$LIB_DIR/.done"
 fi
 
-# Native file list with the macro view of the RAM wrapper
+# File list of the chosen build, with the macro view of the RAM wrapper
 rtl=${RTL_DIR:-$root/rtl}
 sources=""
 while read -r file; do
@@ -39,7 +47,7 @@ while read -r file; do
   else
     sources+=" $rtl/$file"
   fi
-done < "$rtl/ist_native.f"
+done < "$rtl/ist_$build.f"
 export SOURCES=$sources
 
 run_unit() {
