@@ -2,8 +2,9 @@
 // A lookup compares the stored bits of every entry in its first cycle. In the second it
 // takes the one matching word and checks its SEC-DED codeword with a single syndrome check,
 // and a codeword error or more than one match drops every matching entry, is reported and
-// makes the lookup miss. Fills use a second search port that clears every entry overlapping
-// the new page, so clean entries never match one address twice. An entry dropped for an
+// makes the lookup miss. A fill takes two cycles: the first searches for every entry that
+// overlaps the new page and picks the slot, and the second clears those entries and writes
+// the slot, so clean entries never match one address twice. An entry dropped for an
 // error stays suspect until a lookup checks it clean, and a second error in a suspect entry
 // is reported stuck so that ist_ras retires it. Retired entries never match and are never filled.
 module ist_core_port_l1
@@ -24,7 +25,7 @@ module ist_core_port_l1
     output logic       o_hit,
     output ist_entry_t o_hit_entry,
 
-    // Fill, written in the cycle after it is presented
+    // Fill, written two cycles after it is presented
     input logic       i_fill_valid,
     input ist_entry_t i_fill,
 
@@ -34,9 +35,9 @@ module ist_core_port_l1
 
     // Errors, retire list and injection
     input  ist_retire_list_t i_retire,
-    output ist_err_t o_err,
-    input  ist_inj_t i_inj,
-    output logic     o_inj_taken
+    output ist_err_t         o_err,
+    input  ist_inj_t         i_inj,
+    output logic             o_inj_taken
 );
 
   localparam int CHECK_W = ist_ecc_check_w(ENTRY_W);
@@ -64,8 +65,8 @@ module ist_core_port_l1
   // Storage
   logic       [ENTRIES-1:0] valid_r;
   logic       [ENTRIES-1:0] valid_nxt;
-  ist_entry_t               data_r       [ENTRIES];
-  logic       [CHECK_W-1:0] check_r      [ENTRIES];
+  ist_entry_t               data_r         [ENTRIES];
+  logic       [CHECK_W-1:0] check_r        [ENTRIES];
   logic       [ENTRIES-1:0] suspect_r;
   logic       [ENTRIES-1:0] suspect_nxt;
   logic       [ENTRIES-1:0] retired;
@@ -84,17 +85,29 @@ module ist_core_port_l1
   logic                     failed;
   logic       [ENTRIES-1:0] drop;
 
-  // Fill stage
+  // Fill search stage
   logic                     fill_valid_r;
   ist_entry_t               fill_r;
-  logic                     fill_go;
   logic       [ENTRIES-1:0] overlap;
+  logic                     near_write;
+  logic       [ENTRIES-1:0] write_onehot;
+  logic       [ENTRIES-1:0] clear;
+  logic       [ENTRIES-1:0] blocked;
+  logic       [ENTRIES-1:0] unusable;
   logic       [ENTRIES-1:0] avail;
-  logic       [  IDX_W-1:0] fill_slot;
+  logic       [  IDX_W-1:0] pick_slot;
   logic       [  IDX_W-1:0] victim;
   logic       [  IDX_W-1:0] spare;
   logic                     fill_room;
   logic       [CHECK_W-1:0] fill_check;
+
+  // Fill write stage
+  logic                     write_valid_r;
+  ist_entry_t               write_r;
+  logic       [CHECK_W-1:0] write_check_r;
+  logic       [  IDX_W-1:0] write_slot_r;
+  logic       [ENTRIES-1:0] write_clear_r;
+  logic                     fill_go;
   logic       [ CODE_W-1:0] inj_mask;
   logic                     inj_hit;
   logic                     inj_done_r;
@@ -156,7 +169,7 @@ module ist_core_port_l1
   assign o_hit = lookup_r && (match_r != '0) && !failed;
   assign o_hit_entry = chosen;
 
-  // Fill: clear overlapping pages, then take a free slot or the victim
+  // Fill search: find overlapping pages, then take a free slot or the victim
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       overlap[i]   = valid_r[i] && pages_overlap(data_r[i], fill_r);
@@ -164,30 +177,39 @@ module ist_core_port_l1
     end
   end
 
-  assign avail = (overlap | ~valid_r) & ~retired;
-  assign fill_room = retired != '1;
+  // The fill ahead of this one is written at the end of this cycle, so the search cannot see
+  // it. An overlapping one is cleared like any stored page, and any other keeps its slot.
+  assign near_write = write_valid_r && pages_overlap(write_r, fill_r);
+
+  always_comb begin
+    write_onehot = '0;
+    write_onehot[write_slot_r] = write_valid_r;
+  end
+
+  assign clear = overlap | (near_write ? write_onehot : '0);
+  assign blocked = near_write ? '0 : write_onehot;
+  assign unusable = retired | blocked;
+  assign avail = (clear | ~valid_r) & ~unusable;
+  assign fill_room = unusable != '1;
 
   // A retired victim gives way to its sibling in the tree, because touching the sibling
   // turns the tree away from both, while touching some far entry could leave the victim
   // stuck on the retired one. With the sibling retired too, the lowest live entry goes.
+  // A slot still being written is passed over the same way.
   always_comb begin
     spare = '0;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (!retired[i]) spare = IDX_W'(i);
+      if (!unusable[i]) spare = IDX_W'(i);
     end
-    if (32'(victim ^ IDX_W'(1)) < ENTRIES && !retired[victim^IDX_W'(1)]) spare = victim ^ IDX_W'(1);
+    if (32'(victim ^ IDX_W'(1)) < ENTRIES && !unusable[victim^IDX_W'(1)]) spare = victim ^ IDX_W'(1);
   end
 
   always_comb begin
-    fill_slot = retired[victim] ? spare : victim;
+    pick_slot = unusable[victim] ? spare : victim;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (avail[i]) fill_slot = IDX_W'(i);
+      if (avail[i]) pick_slot = IDX_W'(i);
     end
   end
-
-  // A fill that meets a fence may hold a translation that the fence covers, so drop it.
-  // With every entry retired the fill is taken and not written.
-  assign fill_go = fill_valid_r && !i_fence_start && fill_room;
 
   ist_ecc_enc #(
       .DATA_W (ENTRY_W),
@@ -196,6 +218,25 @@ module ist_core_port_l1
       .i_data (fill_r),
       .o_check(fill_check)
   );
+
+  // A fill that meets a fence in either cycle may hold a translation that the fence covers,
+  // so drop it. With every entry unusable the fill is taken and not written.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) write_valid_r <= 1'b0;
+    else write_valid_r <= fill_valid_r && !i_fence_start && fill_room;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_valid_r) begin
+      write_r <= fill_r;
+      write_check_r <= fill_check;
+      write_slot_r <= pick_slot;
+      write_clear_r <= clear;
+    end
+  end
+
+  // Fill write
+  assign fill_go = write_valid_r && !i_fence_start && !retired[write_slot_r];
 
   // Injection into the next written word
   assign inj_hit = i_inj.armed && (i_inj.inst == 4'(PORT_ID)) && !inj_done_r;
@@ -211,15 +252,15 @@ module ist_core_port_l1
   always_comb begin
     valid_nxt = valid_r & ~drop & ~fence_hit & ~retired;
     if (fill_go) begin
-      valid_nxt = valid_nxt & ~overlap;
-      valid_nxt[fill_slot] = 1'b1;
+      valid_nxt = valid_nxt & ~write_clear_r;
+      valid_nxt[write_slot_r] = 1'b1;
     end
   end
 
   // Entries that change at the end of this cycle must not hit in cycle 2
   always_comb begin
     changed = valid_r & ~valid_nxt;
-    if (fill_go) changed[fill_slot] = 1'b1;
+    if (fill_go) changed[write_slot_r] = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -244,8 +285,8 @@ module ist_core_port_l1
   always_ff @(posedge i_clk) begin
     if (i_fill_valid) fill_r <= i_fill;
     if (fill_go) begin
-      data_r[fill_slot]  <= fill_r ^ inj_mask[ENTRY_W-1:0];
-      check_r[fill_slot] <= fill_check ^ inj_mask[CODE_W-1:ENTRY_W];
+      data_r[write_slot_r]  <= write_r ^ inj_mask[ENTRY_W-1:0];
+      check_r[write_slot_r] <= write_check_r ^ inj_mask[CODE_W-1:ENTRY_W];
     end
   end
 
@@ -265,7 +306,7 @@ module ist_core_port_l1
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_touch(fill_go || o_hit),
-      .i_touch_idx(fill_go ? fill_slot : chosen_idx),
+      .i_touch_idx(fill_go ? write_slot_r : chosen_idx),
       .o_victim(victim)
   );
 
@@ -318,11 +359,11 @@ module ist_core_port_l1
   a_match_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (match_r & ~valid_r) == '0);
   a_fill_slot_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go |-> 32'(fill_slot) < ENTRIES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go |-> 32'(write_slot_r) < ENTRIES);
   a_inj_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj_taken |=> !o_inj_taken);
   a_retired_unused :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go |-> !retired[fill_slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go |-> !retired[write_slot_r]);
   a_err_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_err.valid |-> (o_err.array == ARRAY) && (32'(o_err.index) < ENTRIES));

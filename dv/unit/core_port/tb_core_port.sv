@@ -485,13 +485,13 @@ module tb_core_port;
   always @(posedge clk) begin
     if (rst_n && watch_index >= 0) begin
       if (watch_itlb) begin
-        if (dut.u_itlb.fill_go && int'(dut.u_itlb.fill_slot) == watch_index) watch_fills++;
+        if (dut.u_itlb.fill_go && int'(dut.u_itlb.write_slot_r) == watch_index) watch_fills++;
         if (dut.u_itlb.o_hit && int'(dut.u_itlb.chosen_idx) == watch_index) watch_hits++;
-        if (dut.u_itlb.fill_go && dut.u_itlb.avail == '0 && int'(dut.u_itlb.victim) == watch_index) watch_victim++;
+        if (dut.u_itlb.fill_valid_r && dut.u_itlb.avail == '0 && int'(dut.u_itlb.victim) == watch_index) watch_victim++;
       end else begin
-        if (dut.u_dtlb.fill_go && int'(dut.u_dtlb.fill_slot) == watch_index) watch_fills++;
+        if (dut.u_dtlb.fill_go && int'(dut.u_dtlb.write_slot_r) == watch_index) watch_fills++;
         if (dut.u_dtlb.o_hit && int'(dut.u_dtlb.chosen_idx) == watch_index) watch_hits++;
-        if (dut.u_dtlb.fill_go && dut.u_dtlb.avail == '0 && int'(dut.u_dtlb.victim) == watch_index) watch_victim++;
+        if (dut.u_dtlb.fill_valid_r && dut.u_dtlb.avail == '0 && int'(dut.u_dtlb.victim) == watch_index) watch_victim++;
       end
     end
   end
