@@ -4,7 +4,9 @@
 // and result, and every result is checked against the requester before it answers the core
 // and fills the L1. Router results wait in a two-entry buffer and take any answer slot
 // that the lookup path leaves free. A result that has waited two cycles, or sits in a full
-// buffer, makes the port refuse one request, which frees a slot two cycles later.
+// buffer, makes the port refuse one request, which frees a slot two cycles later. A request
+// that needs translation takes a use of its root context in the miss queue's context table
+// when it is accepted, and a request with a new context is refused while the table is full.
 module ist_core_port
   import ist_pkg::*;
 #(
@@ -12,7 +14,8 @@ module ist_core_port
     parameter int NUM_SLICES = ist_cfg_pkg::NUM_SLICES,
     parameter int ITLB_ENTRIES = ist_cfg_pkg::ITLB_ENTRIES,
     parameter int DTLB_ENTRIES = ist_cfg_pkg::DTLB_ENTRIES,
-    parameter int MISSQ_ENTRIES = ist_cfg_pkg::MISSQ_ENTRIES
+    parameter int MISSQ_ENTRIES = ist_cfg_pkg::MISSQ_ENTRIES,
+    parameter int CTX_ENTRIES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -50,21 +53,19 @@ module ist_core_port
     output logic          o_fence_done,
 
     // Errors, retire lists and injection
-    output ist_err_t o_itlb_err,
-    output ist_err_t o_dtlb_err,
+    output ist_err_t         o_itlb_err,
+    output ist_err_t         o_dtlb_err,
     input  ist_retire_list_t i_itlb_retire,
     input  ist_retire_list_t i_dtlb_retire,
-    input  ist_inj_t i_itlb_inj,
-    input  ist_inj_t i_dtlb_inj,
-    output logic     o_itlb_inj_taken,
-    output logic     o_dtlb_inj_taken
+    input  ist_inj_t         i_itlb_inj,
+    input  ist_inj_t         i_dtlb_inj,
+    output logic             o_itlb_inj_taken,
+    output logic             o_dtlb_inj_taken
 );
 
   localparam bit FULL = ist_cfg_pkg::FULL_BUILD;
-  // One context slot per miss-queue entry, so only a full miss queue ever refuses a request
-  localparam int CTX_ENTRIES = MISSQ_ENTRIES;
   localparam int MQ_CNT_W = $clog2(MISSQ_ENTRIES + 1);
-  localparam int CTX_CNT_W = $clog2(CTX_ENTRIES + 1);
+  localparam int CTX_W = CTX_ENTRIES > 1 ? $clog2(CTX_ENTRIES) : 1;
   localparam int BUF_DEPTH = 2;
   localparam int BUF_CNT_W = $clog2(BUF_DEPTH + 1);
   localparam int SUM_W = MQ_CNT_W + 2;
@@ -87,8 +88,18 @@ module ist_core_port
   logic                          init_r;
   logic                          pmp_pending_r;
 
+  // Context of the offered request
+  logic                          req_virt;
+  logic                          req_translate;
+  logic                          ctx_room;
+  logic          [    CTX_W-1:0] ctx_take_idx;
+  logic                          ctx_take;
+  logic                          ctx_release;
+
   // Cycle 1 (compare)
   logic                          accept;
+  logic                          s1_ctx_held_r;
+  logic          [    CTX_W-1:0] s1_ctx_idx_r;
   logic                          s1_valid_r;
   ist_core_req_t                 s1_req_r;
   logic                          s1_virt;
@@ -99,7 +110,6 @@ module ist_core_port
   ist_key_t                      s1_key;
   ist_req_attr_t                 s1_attr;
   ist_core_rsp_t                 s1_direct;
-  ist_ctx_t                      s1_ctx;
 
   // Cycle 2 (check and answer)
   logic                          s2_valid_r;
@@ -108,7 +118,9 @@ module ist_core_port
   logic          [    TAG_W-1:0] s2_tag_r;
   ist_req_attr_t                 s2_attr_r;
   ist_key_t                      s2_key_r;
-  ist_ctx_t                      s2_ctx_r;
+  logic          [     XLEN-1:0] s2_va_r;
+  logic                          s2_ctx_held_r;
+  logic          [    CTX_W-1:0] s2_ctx_idx_r;
   ist_core_rsp_t                 s2_direct_r;
   logic                          l1_hit;
   ist_entry_t                    l1_entry;
@@ -141,8 +153,8 @@ module ist_core_port
   logic          [BUF_DEPTH-1:0] asked_r;
   logic          [BUF_DEPTH-1:0] asked_now;
   logic          [BUF_DEPTH-1:0] asked_nxt;
-  logic          [   WAIT_W-1:0] wait_r        [BUF_DEPTH];
-  logic          [   WAIT_W-1:0] wait_nxt      [BUF_DEPTH];
+  logic          [   WAIT_W-1:0] wait_r         [BUF_DEPTH];
+  logic          [   WAIT_W-1:0] wait_nxt       [BUF_DEPTH];
   logic                          hold_slot;
   logic          [     XLEN-1:0] head_va;
   logic          [    TAG_W-1:0] head_tag;
@@ -161,10 +173,8 @@ module ist_core_port
 
   // Miss queue room
   logic          [ MQ_CNT_W-1:0] mq_used;
-  logic          [CTX_CNT_W-1:0] ctx_used;
   logic          [    SUM_W-1:0] pending;
   logic                          mq_room;
-  logic                          ctx_room;
   logic                          fence_done_r;
 
   // Start-up: wait for the slices and for the core to resend its PMP entries
@@ -181,21 +191,38 @@ module ist_core_port
   assign o_init = init_r || !i_rst_n;
   assign o_pmp_resync = pmp_pending_r || !i_rst_n;
 
+  // Requests that translate hold a context from acceptance until they hit or their miss is freed
+  always_comb begin
+    req_virt = FULL && i_req.virt;
+    if (i_req.priv == PRIV_M) req_translate = 1'b0;
+    else if (req_virt) req_translate = mode_on(i_req.vsatp[63:60]) || mode_on(i_req.hgatp[63:60]);
+    else req_translate = mode_on(i_req.satp[63:60]);
+  end
+
   // Request channel
+  // Ready looks at the offered request's context, which the core holds stable while it waits.
   assign pending = SUM_W'(s1_valid_r && s1_lookup) + SUM_W'(s2_valid_r && s2_lookup_r);
   assign mq_room = SUM_W'(mq_used) + pending < SUM_W'(MISSQ_ENTRIES);
-  assign ctx_room = SUM_W'(ctx_used) + pending < SUM_W'(CTX_ENTRIES);
   assign hold_slot = wants_slot != '0;
-  assign o_req_ready = i_rst_n && !init_r && !i_fence_busy && mq_room && !hold_slot;
+  assign o_req_ready = i_rst_n && !init_r && !i_fence_busy && mq_room && !hold_slot && (ctx_room || !req_translate);
   assign accept = i_req_valid && o_req_ready;
+  assign ctx_take = accept && req_translate;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) s1_valid_r <= 1'b0;
-    else s1_valid_r <= accept;
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_ctx_held_r <= 1'b0;
+    end else begin
+      s1_valid_r <= accept;
+      s1_ctx_held_r <= ctx_take;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) s1_req_r <= i_req;
+    if (accept) begin
+      s1_req_r <= i_req;
+      s1_ctx_idx_r <= ctx_take_idx;
+    end
   end
 
   // Cycle 1: classify the request and build its key
@@ -229,11 +256,6 @@ module ist_core_port
     s1_attr.virt = s1_virt;
     s1_attr.status = s1_req_r.status;
 
-    s1_ctx.va = s1_req_r.va;
-    s1_ctx.satp = s1_req_r.satp;
-    s1_ctx.vsatp = FULL ? s1_req_r.vsatp : '0;
-    s1_ctx.hgatp = FULL ? s1_req_r.hgatp : '0;
-
     // Answers that need no lookup
     s1_direct = '0;
     s1_direct.tag = s1_req_r.tag;
@@ -258,11 +280,13 @@ module ist_core_port
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s2_valid_r  <= 1'b0;
+      s2_valid_r <= 1'b0;
       s2_lookup_r <= 1'b0;
+      s2_ctx_held_r <= 1'b0;
     end else begin
-      s2_valid_r  <= s1_valid_r;
+      s2_valid_r <= s1_valid_r;
       s2_lookup_r <= s1_valid_r && s1_lookup;
+      s2_ctx_held_r <= s1_valid_r && s1_ctx_held_r;
     end
   end
 
@@ -272,7 +296,8 @@ module ist_core_port
       s2_tag_r <= s1_req_r.tag;
       s2_attr_r <= s1_attr;
       s2_key_r <= s1_key;
-      s2_ctx_r <= s1_ctx;
+      s2_va_r <= s1_req_r.va;
+      s2_ctx_idx_r <= s1_ctx_idx_r;
       s2_direct_r <= s1_direct;
     end
   end
@@ -331,6 +356,7 @@ module ist_core_port
   assign hit_ok = l1_hit && (hit_pc.verdict != PC_WALK);
   assign answer_lookup = s2_valid_r && (!s2_lookup_r || hit_ok);
   assign alloc = s2_valid_r && s2_lookup_r && !hit_ok;
+  assign ctx_release = s2_valid_r && s2_ctx_held_r && !alloc;
 
   always_comb begin
     hit_rsp = '0;
@@ -340,7 +366,7 @@ module ist_core_port
       hit_rsp.fault = 1'b1;
       hit_rsp.cause = hit_pc.cause;
     end else begin
-      hit_rsp.pa   = ist_entry_pa(l1_entry, s2_ctx_r.va);
+      hit_rsp.pa   = ist_entry_pa(l1_entry, s2_va_r);
       hit_rsp.size = l1_entry.size;
       hit_rsp.pbmt = l1_entry.pbmt;
     end
@@ -384,19 +410,19 @@ module ist_core_port
   // Ages move up with the buffer
   always_comb begin
     for (int p = 0; p < BUF_DEPTH; p++) begin
-      wait_nxt[p] = wait_r[p];
+      wait_nxt[p]  = wait_r[p];
       asked_nxt[p] = asked_now[p];
       if (consume && (p < BUF_DEPTH - 1)) begin
-        wait_nxt[p] = wait_r[p+1];
+        wait_nxt[p]  = wait_r[p+1];
         asked_nxt[p] = asked_now[p+1];
       end
       if (wait_nxt[p] != '1) wait_nxt[p] = wait_nxt[p] + 1'b1;
       if (buf_push && (buf_count - BUF_CNT_W'(consume) == BUF_CNT_W'(p))) begin
-        wait_nxt[p] = '0;
+        wait_nxt[p]  = '0;
         asked_nxt[p] = 1'b0;
       end
       if (32'(buf_count_nxt) <= p) begin
-        wait_nxt[p] = '0;
+        wait_nxt[p]  = '0;
         asked_nxt[p] = 1'b0;
       end
     end
@@ -460,9 +486,17 @@ module ist_core_port
       .i_alloc_attr(s2_attr_r),
       .i_alloc_key(s2_key_r),
       .i_alloc_force_walk(l1_hit),
-      .i_alloc_ctx(s2_ctx_r),
+      .i_alloc_va(s2_va_r),
+      .i_alloc_ctx(s2_ctx_idx_r),
       .o_used(mq_used),
-      .o_ctx_used(ctx_used),
+      .i_ctx_take(ctx_take),
+      .i_ctx_satp(i_req.satp),
+      .i_ctx_vsatp(FULL ? i_req.vsatp : '0),
+      .i_ctx_hgatp(FULL ? i_req.hgatp : '0),
+      .o_ctx_room(ctx_room),
+      .o_ctx_take_idx(ctx_take_idx),
+      .i_ctx_release(ctx_release),
+      .i_ctx_release_idx(s2_ctx_idx_r),
       .o_probe_req(o_probe_req),
       .o_probe(o_probe),
       .i_probe_accept(i_probe_accept),
@@ -512,8 +546,8 @@ module ist_core_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid |-> head_issued);
   a_alloc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> 32'(mq_used) < MISSQ_ENTRIES);
-  a_ctx_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mq_room |-> ctx_room);
+  a_alloc_holds_ctx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> s2_ctx_held_r);
   for (genvar p = 0; p < BUF_DEPTH; p++) begin : g_buf_check
     a_wait_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) in_buf[p] |-> 32'(wait_r[p]) <= WAIT_BOUND);

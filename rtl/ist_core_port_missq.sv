@@ -2,7 +2,8 @@
 // Every L1 miss takes an entry that waits until the router accepts its probe and then
 // until its result is consumed. Each slice is offered the oldest waiting entry for it,
 // found with an age matrix. Root pointers are kept once per distinct context in a small
-// reference-counted table. A fence marks every issued entry that it could cover: a local
+// table that counts the uses of each entry, taken when the port accepts a request and given
+// back when it hits or its miss is freed. A fence marks every issued entry that it could cover: a local
 // fence lets its result answer without filling the L1, and a broadcast drops its result
 // and sends the probe again. A broadcast also notes the smallest page that it covers, and
 // only a result at least that large is dropped, so an address in the same region but
@@ -16,7 +17,7 @@ module ist_core_port_missq
     parameter int CTX_ENTRIES = 4,
     parameter int IDX_W = MISSQ_ENTRIES > 1 ? $clog2(MISSQ_ENTRIES) : 1,
     parameter int CNT_W = $clog2(MISSQ_ENTRIES + 1),
-    parameter int CTX_CNT_W = $clog2(CTX_ENTRIES + 1)
+    parameter int CTX_W = CTX_ENTRIES > 1 ? $clog2(CTX_ENTRIES) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,10 +28,20 @@ module ist_core_port_missq
     input ist_req_attr_t             i_alloc_attr,
     input ist_key_t                  i_alloc_key,
     input logic                      i_alloc_force_walk,
-    input ist_ctx_t                  i_alloc_ctx,
+    input logic          [ XLEN-1:0] i_alloc_va,
+    input logic          [CTX_W-1:0] i_alloc_ctx,
 
-    output logic [    CNT_W-1:0] o_used,
-    output logic [CTX_CNT_W-1:0] o_ctx_used,
+    output logic [CNT_W-1:0] o_used,
+
+    // Context uses, taken at acceptance and given back by a request that allocates nothing
+    input  logic             i_ctx_take,
+    input  logic [ XLEN-1:0] i_ctx_satp,
+    input  logic [ XLEN-1:0] i_ctx_vsatp,
+    input  logic [ XLEN-1:0] i_ctx_hgatp,
+    output logic             o_ctx_room,
+    output logic [CTX_W-1:0] o_ctx_take_idx,
+    input  logic             i_ctx_release,
+    input  logic [CTX_W-1:0] i_ctx_release_idx,
 
     // Probes toward the router
     output logic       [NUM_SLICES-1:0] o_probe_req,
@@ -63,8 +74,8 @@ module ist_core_port_missq
 );
 
   localparam int SLICE_W = NUM_SLICES > 1 ? $clog2(NUM_SLICES) : 1;
-  localparam int CTX_W = CTX_ENTRIES > 1 ? $clog2(CTX_ENTRIES) : 1;
-  localparam int REF_W = $clog2(MISSQ_ENTRIES + 1);
+  // Every miss-queue entry and the two lookup cycles can hold a use
+  localparam int REF_W = $clog2(MISSQ_ENTRIES + 3);
 
   // Root pointers that one context holds
   typedef struct packed {
@@ -100,7 +111,7 @@ module ist_core_port_missq
       e.leaf_size = ist_size_e'(z);
       e.size = e.leaf_size;
       if ((wide || (z != int'(SZ_512G))) && ist_fence_covers(e, f, 1'b0, '0)) begin
-        c.hit = 1'b1;
+        c.hit  = 1'b1;
         c.size = ist_size_e'(z);
       end
     end
@@ -114,26 +125,26 @@ module ist_core_port_missq
   logic          [MISSQ_ENTRIES-1:0] issued_nxt;
   logic          [MISSQ_ENTRIES-1:0] drop_r;
   logic          [MISSQ_ENTRIES-1:0] drop_nxt;
-  ist_size_e                         drop_size_r   [MISSQ_ENTRIES];
-  ist_size_e                         drop_size_nxt [MISSQ_ENTRIES];
+  ist_size_e                         drop_size_r     [MISSQ_ENTRIES];
+  ist_size_e                         drop_size_nxt   [MISSQ_ENTRIES];
   logic          [MISSQ_ENTRIES-1:0] no_fill_r;
   logic          [MISSQ_ENTRIES-1:0] no_fill_nxt;
   logic          [MISSQ_ENTRIES-1:0] force_r;
   logic          [MISSQ_ENTRIES-1:0] force_nxt;
-  logic          [MISSQ_ENTRIES-1:0] older_r       [MISSQ_ENTRIES];
-  logic          [MISSQ_ENTRIES-1:0] older_nxt     [MISSQ_ENTRIES];
-  logic          [         XLEN-1:0] va_r          [MISSQ_ENTRIES];
-  logic          [        TAG_W-1:0] tag_r         [MISSQ_ENTRIES];
-  ist_req_attr_t                     attr_r        [MISSQ_ENTRIES];
-  ist_key_t                          key_r         [MISSQ_ENTRIES];
-  logic          [      SLICE_W-1:0] slice_r       [MISSQ_ENTRIES];
-  logic          [        CTX_W-1:0] ctx_r         [MISSQ_ENTRIES];
+  logic          [MISSQ_ENTRIES-1:0] older_r         [MISSQ_ENTRIES];
+  logic          [MISSQ_ENTRIES-1:0] older_nxt       [MISSQ_ENTRIES];
+  logic          [         XLEN-1:0] va_r            [MISSQ_ENTRIES];
+  logic          [        TAG_W-1:0] tag_r           [MISSQ_ENTRIES];
+  ist_req_attr_t                     attr_r          [MISSQ_ENTRIES];
+  ist_key_t                          key_r           [MISSQ_ENTRIES];
+  logic          [      SLICE_W-1:0] slice_r         [MISSQ_ENTRIES];
+  logic          [        CTX_W-1:0] ctx_r           [MISSQ_ENTRIES];
   logic          [        CNT_W-1:0] used_r;
 
   // Context table
-  logic          [        REF_W-1:0] ref_r         [  CTX_ENTRIES];
-  logic          [        REF_W-1:0] ref_nxt       [  CTX_ENTRIES];
-  roots_t                            roots_r       [  CTX_ENTRIES];
+  logic          [        REF_W-1:0] ref_r           [  CTX_ENTRIES];
+  logic          [        REF_W-1:0] ref_nxt         [  CTX_ENTRIES];
+  roots_t                            roots_r         [  CTX_ENTRIES];
   roots_t                            alloc_roots;
   logic          [  CTX_ENTRIES-1:0] ctx_same;
   logic          [  CTX_ENTRIES-1:0] ctx_free;
@@ -148,12 +159,12 @@ module ist_core_port_missq
 
   // Probe selection
   logic          [MISSQ_ENTRIES-1:0] waiting;
-  logic          [MISSQ_ENTRIES-1:0] cand          [   NUM_SLICES];
-  logic          [MISSQ_ENTRIES-1:0] oldest        [   NUM_SLICES];
+  logic          [MISSQ_ENTRIES-1:0] cand            [   NUM_SLICES];
+  logic          [MISSQ_ENTRIES-1:0] oldest          [   NUM_SLICES];
   logic          [MISSQ_ENTRIES-1:0] accepted;
 
   // Fence marks
-  cover_t                            fence_cover   [MISSQ_ENTRIES];
+  cover_t                            fence_cover     [MISSQ_ENTRIES];
   logic          [MISSQ_ENTRIES-1:0] covered;
   logic          [MISSQ_ENTRIES-1:0] covered_drop;
   logic          [MISSQ_ENTRIES-1:0] covered_no_fill;
@@ -169,9 +180,9 @@ module ist_core_port_missq
     alloc_onehot[alloc_idx] = i_alloc_valid;
   end
 
-  assign alloc_roots.satp  = i_alloc_ctx.satp;
-  assign alloc_roots.vsatp = i_alloc_ctx.vsatp;
-  assign alloc_roots.hgatp = i_alloc_ctx.hgatp;
+  assign alloc_roots.satp  = i_ctx_satp;
+  assign alloc_roots.vsatp = i_ctx_vsatp;
+  assign alloc_roots.hgatp = i_ctx_hgatp;
 
   always_comb begin
     for (int c = 0; c < CTX_ENTRIES; c++) begin
@@ -187,6 +198,9 @@ module ist_core_port_missq
     end
     alloc_ctx_new = ctx_same == '0;
   end
+
+  assign o_ctx_room = (ctx_same != '0) || (ctx_free != '0);
+  assign o_ctx_take_idx = alloc_ctx;
 
   assign alloc_hash = ist_slice_hash(i_alloc_key.vpn);
   assign alloc_slice = SLICE_W'(alloc_hash);
@@ -248,11 +262,11 @@ module ist_core_port_missq
 
   // Entry state updates
   always_comb begin
-    valid_nxt  = (valid_r | alloc_onehot) & ~(done_onehot &{MISSQ_ENTRIES{i_done_free}});
+    valid_nxt = (valid_r | alloc_onehot) & ~(done_onehot &{MISSQ_ENTRIES{i_done_free}});
     issued_nxt = (issued_r | accepted) & ~done_onehot & ~alloc_onehot;
     drop_nxt = (drop_r | covered_drop) & ~done_onehot & ~alloc_onehot;
     no_fill_nxt = (no_fill_r | covered_no_fill) & ~done_onehot & ~alloc_onehot;
-    force_nxt  = force_r;
+    force_nxt = force_r;
     for (int i = 0; i < MISSQ_ENTRIES; i++) begin
       drop_size_nxt[i] = drop_size_r[i];
       if (covered_drop[i] && (!drop_r[i] || (fence_cover[i].size < drop_size_r[i]))) begin
@@ -270,23 +284,24 @@ module ist_core_port_missq
     end
   end
 
-  // Context references
+  // Context uses
   always_comb begin
     for (int c = 0; c < CTX_ENTRIES; c++) begin
       ref_nxt[c] = ref_r[c];
-      if (i_alloc_valid && (alloc_ctx == CTX_W'(c))) ref_nxt[c] = ref_nxt[c] + 1'b1;
+      if (i_ctx_take && (alloc_ctx == CTX_W'(c))) ref_nxt[c] = ref_nxt[c] + 1'b1;
+      if (i_ctx_release && (i_ctx_release_idx == CTX_W'(c))) ref_nxt[c] = ref_nxt[c] - 1'b1;
       if (i_done_valid && i_done_free && (ctx_r[i_done_mq] == CTX_W'(c))) ref_nxt[c] = ref_nxt[c] - 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r  <= '0;
+      valid_r <= '0;
       issued_r <= '0;
-      drop_r   <= '0;
+      drop_r <= '0;
       no_fill_r <= '0;
-      force_r  <= '0;
-      used_r   <= '0;
+      force_r <= '0;
+      used_r <= '0;
       for (int i = 0; i < MISSQ_ENTRIES; i++) drop_size_r[i] <= SZ_4K;
       for (int i = 0; i < MISSQ_ENTRIES; i++) older_r[i] <= '0;
       for (int c = 0; c < CTX_ENTRIES; c++) ref_r[c] <= '0;
@@ -305,19 +320,17 @@ module ist_core_port_missq
 
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
-      va_r[alloc_idx] <= i_alloc_ctx.va;
+      va_r[alloc_idx] <= i_alloc_va;
       tag_r[alloc_idx] <= i_alloc_tag;
       attr_r[alloc_idx] <= i_alloc_attr;
       key_r[alloc_idx] <= i_alloc_key;
       slice_r[alloc_idx] <= alloc_slice;
-      ctx_r[alloc_idx] <= alloc_ctx;
-      if (alloc_ctx_new) roots_r[alloc_ctx] <= alloc_roots;
+      ctx_r[alloc_idx] <= i_alloc_ctx;
     end
   end
 
-  always_comb begin
-    o_ctx_used = '0;
-    for (int c = 0; c < CTX_ENTRIES; c++) o_ctx_used = o_ctx_used + CTX_CNT_W'(!ctx_free[c]);
+  always_ff @(posedge i_clk) begin
+    if (i_ctx_take && alloc_ctx_new) roots_r[alloc_ctx] <= alloc_roots;
   end
 
   assign o_used = used_r;
@@ -355,8 +368,12 @@ module ist_core_port_missq
   // Assertions
   a_alloc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !valid_r[alloc_idx]);
-  a_alloc_ctx_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> (ctx_same != '0) || (ctx_free != '0));
+  a_ctx_take_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctx_take |-> o_ctx_room);
+  a_alloc_ctx_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> ref_r[i_alloc_ctx] != '0);
+  a_release_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctx_release |-> ref_r[i_ctx_release_idx] != '0);
   a_used_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) == $countones(valid_r));
   a_never_over :
@@ -369,6 +386,31 @@ module ist_core_port_missq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((drop_r | no_fill_r) & ~issued_r) == '0);
   a_issued_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issued_r & ~valid_r) == '0);
+
+`ifndef SYNTHESIS
+  // Uses of a context: its miss-queue entries plus at most the two requests in lookup
+  logic [REF_W-1:0] entry_uses[CTX_ENTRIES];
+
+  always_comb begin
+    for (int c = 0; c < CTX_ENTRIES; c++) begin
+      entry_uses[c] = '0;
+      for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+        if (valid_r[i] && (ctx_r[i] == CTX_W'(c))) entry_uses[c] = entry_uses[c] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CTX_ENTRIES; c++) begin : g_ctx_check
+    a_uses_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (ref_r[c] >= entry_uses[c]) && (32'(ref_r[c]) <= 32'(entry_uses[c]) + 2));
+    for (genvar d = c + 1; d < CTX_ENTRIES; d++) begin : g_pair
+      a_ctx_unique :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (ref_r[c] != '0) && (ref_r[d] != '0) |-> roots_r[c] != roots_r[d]);
+    end
+  end
+`endif
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_check
     a_one_oldest :

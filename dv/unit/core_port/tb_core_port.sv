@@ -9,6 +9,7 @@ module tb_core_port;
   localparam int DTLB_ENTRIES = 48;
   localparam int L1_TEST_BIT = 70;
   localparam int MISSQ_ENTRIES = 16;
+  localparam int CTX_ENTRIES = 4;
   localparam int SLICE_W = $clog2(NUM_SLICES);
   localparam int NUM_TAGS = 1 << TAG_W;
   localparam int REQ_BOUND = 5000;
@@ -55,7 +56,8 @@ module tb_core_port;
       .NUM_SLICES(NUM_SLICES),
       .ITLB_ENTRIES(ITLB_ENTRIES),
       .DTLB_ENTRIES(DTLB_ENTRIES),
-      .MISSQ_ENTRIES(MISSQ_ENTRIES)
+      .MISSQ_ENTRIES(MISSQ_ENTRIES),
+      .CTX_ENTRIES(CTX_ENTRIES)
   ) dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -196,6 +198,26 @@ module tb_core_port;
     return n;
   endfunction
 
+  // Contexts held by open requests, which are exactly the live entries of the context table
+  function automatic bit ctx_open(input logic [63:0] satp);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (score[t].open && translated(score[t].item.req) && (score[t].item.req.satp == satp)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int open_ctx_count();
+    logic [63:0] seen[$];
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (score[t].open && translated(score[t].item.req)) begin
+        bit known = 0;
+        foreach (seen[k]) if (seen[k] == score[t].item.req.satp) known = 1;
+        if (!known) seen.push_back(score[t].item.req.satp);
+      end
+    end
+    return seen.size();
+  endfunction
+
   // Core driver, changes inputs on the falling edge
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -218,6 +240,17 @@ module tb_core_port;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && !init && req_valid && !req_ready) refused++;
+    // Only a new context with the table full is refused for its context
+    if (rst_n && !init && req_valid && translated(req)) begin
+      bit known;
+      int count;
+      known = ctx_open(req.satp);
+      count = open_ctx_count();
+      if (req_ready && !known && count >= CTX_ENTRIES)
+        fail($sformatf("request with satp %h accepted while %0d other contexts are open", req.satp, count));
+      if (!req_ready && !fence_busy && dut.mq_room && !dut.hold_slot && (known || count < CTX_ENTRIES))
+        fail($sformatf("request with satp %h refused with %0d contexts open", req.satp, count));
+    end
     if (rst_n && req_valid && req_ready) begin
       int t;
       t = int'(req.tag);
@@ -747,7 +780,7 @@ module tb_core_port;
     drain();
     if (answered != MISSQ_ENTRIES + 6) fail("not every miss answered");
 
-    // Misses from twelve address spaces: only a full miss queue may refuse them
+    // Misses from twelve address spaces: four fill the context table and the fifth waits
     accept_pct = 0;
     first = accepted;
     for (int i = 0; i < 12; i++) begin
@@ -756,8 +789,9 @@ module tb_core_port;
       push(make_req(va39(1, 7, i) + 8, ACC_LOAD, PRIV_S, satp), 0, 1);
     end
     step(100);
-    if (accepted - first != 12) fail($sformatf("%0d of 12 misses with their own contexts accepted", accepted - first));
-    if (!req_ready) fail("not ready with four miss-queue entries free");
+    if (accepted - first != CTX_ENTRIES)
+      fail($sformatf("%0d of 12 misses with their own contexts accepted", accepted - first));
+    if (req_ready) fail("ready for a fifth context");
     accept_pct = 60;
     drain();
     if (answered != MISSQ_ENTRIES + 18) fail("not every miss answered");
@@ -824,6 +858,156 @@ module tb_core_port;
     drain();
     push(make_req(page4k[1], ACC_LOAD, PRIV_S, satp_a), 0, 1, 1);
     drain();
+  endtask
+
+  // Twelve misses of one context share one table entry, and three other contexts fit beside it
+  task automatic test_ctx_one();
+    int used;
+    logic [63:0] others[3];
+    retry_pct = 0;
+    accept_pct = 0;
+    others[0] = satp_b;
+    others[1] = satp_c;
+    others[2] = make_satp(1, 16'h0066, new_table());
+    for (int i = 0; i < 12; i++) begin
+      map(satp_a, va39(4, 1, i), 0, rw_leaf(rand_ppn(0)));
+      push(make_req(va39(4, 1, i), i % 3 == 0 ? ACC_FETCH : ACC_LOAD, PRIV_S, satp_a), 0, 1);
+    end
+    for (int k = 0; k < 3; k++) begin
+      map(others[k], va39(4, 1, 0), 0, rw_leaf(rand_ppn(0)));
+      push(make_req(va39(4, 1, 0), ACC_LOAD, PRIV_S, others[k]), 0, 1);
+    end
+    step(60);
+    if (accepted != 15) fail($sformatf("%0d of 15 misses accepted", accepted));
+    used = 0;
+    for (int c = 0; c < CTX_ENTRIES; c++) if (dut.u_missq.ref_r[c] != 0) used++;
+    if (used != 4) fail($sformatf("four contexts hold %0d table entries", used));
+    accept_pct = 60;
+    drain();
+
+    for (int i = 0; i < 12; i++) push(make_req(va39(4, 1, i) + 8, i % 3 == 0 ? ACC_FETCH : ACC_LOAD, PRIV_S, satp_a), 1);
+    for (int k = 0; k < 3; k++) push(make_req(va39(4, 1, 0) + 8, ACC_LOAD, PRIV_S, others[k]), 1);
+    drain();
+  endtask
+
+  // The core switches address spaces while misses of the old ones are still open. One VA
+  // maps to another page in each space, so a miss that walked the wrong root would show.
+  task automatic test_ctx_switch();
+    logic [63:0] spaces_here[6];
+    logic [63:0] shared_va = va39(5, 2, 7);
+    retry_pct = 0;
+    gap_pct = 0;
+    spaces_here[0] = satp_a;
+    spaces_here[1] = satp_b;
+    spaces_here[2] = satp_c;
+    for (int k = 3; k < 6; k++) spaces_here[k] = make_satp(k % 2, 16'h0070 + 16'(k), new_table());
+    for (int k = 0; k < 6; k++) begin
+      map(spaces_here[k], shared_va, 0, rw_leaf(rand_ppn(0)));
+      for (int i = 0; i < 6; i++) map(spaces_here[k], va39(5, 3, i), 0, rw_leaf(rand_ppn(0)));
+    end
+    for (int round = 0; round < 12; round++) begin
+      delay_min = $urandom_range(40, 5);
+      delay_max = delay_min + $urandom_range(60);
+      for (int k = 0; k < 6; k++) begin
+        logic [63:0] satp = spaces_here[(k + round) % 6];
+        push(make_req(shared_va + 64'(8 * round), ACC_LOAD, PRIV_S, satp), 0, 0, 1);
+        for (int i = 0; i < 3; i++) push(make_req(va39(5, 3, (i + round) % 6), ACC_LOAD, PRIV_S, satp), 0, 0, 1);
+        if (round % 3 == 2) push(make_req(shared_va, ACC_FETCH, PRIV_U, satp), 0, 0, 1);
+      end
+      while (items.size() > 4) step();
+    end
+    drain();
+    if (misses < 42) fail($sformatf("only %0d misses across the switches", misses));
+  endtask
+
+  // A full table refuses only a request with a new context, and takes it once a context drains
+  task automatic test_ctx_full();
+    logic [63:0] spaces_here[5];
+    logic [63:0] va = va39(6, 1, 0);
+    int first;
+    int drained_cycle;
+    int new_accepted;
+    retry_pct = 0;
+    gap_pct = 0;
+    for (int k = 0; k < 5; k++) begin
+      spaces_here[k] = make_satp(0, 16'h0080 + 16'(k), new_table());
+      for (int i = 0; i < 4; i++) map(spaces_here[k], va39(6, 1, i), 0, rw_leaf(rand_ppn(0)));
+    end
+
+    // One page per context in the L1 first
+    for (int k = 0; k < 4; k++) push(make_req(va, ACC_LOAD, PRIV_S, spaces_here[k]), 0, 1);
+    drain();
+
+    // Four contexts with misses out, then hits and M-mode requests beside them
+    accept_pct = 0;
+    first = accepted;
+    for (int k = 0; k < 4; k++) push(make_req(va39(6, 1, 1 + k % 3), ACC_LOAD, PRIV_S, spaces_here[k]), 0, 1);
+    for (int k = 0; k < 4; k++) push(make_req(va + 64'(8 * k), ACC_STORE, PRIV_S, spaces_here[k]), 1);
+    push(make_req(va39(6, 1, 3), ACC_LOAD, PRIV_U, spaces_here[2]), 0, 1);
+    push(make_req(va, ACC_LOAD, PRIV_M, spaces_here[4]), 1);
+    push(make_req(va39(6, 1, 2), ACC_LOAD, PRIV_S, spaces_here[4]), 0, 1);
+    push(make_req(va, ACC_LOAD, PRIV_S, spaces_here[0]), 1);
+    step(80);
+    #1;
+    if (accepted - first != 10) fail($sformatf("%0d of 10 requests accepted beside a full table", accepted - first));
+    if (!cur_valid || cur_item.req.satp != spaces_here[4] || req_ready)
+      fail("request with a fifth context not held at the port");
+
+    // Release the router, and the fifth context is taken once another one drains
+    drained_cycle = -1;
+    new_accepted = -1;
+    accept_pct = 100;
+    delay_min = 1;
+    delay_max = 3;
+    first = cycle;
+    while (new_accepted < 0 && cycle < first + 2000) begin
+      @(posedge clk);
+      #1;
+      if (drained_cycle < 0 && open_ctx_count() < CTX_ENTRIES) drained_cycle = cycle;
+      if (!cur_valid) new_accepted = cycle;
+    end
+    if (new_accepted < 0) fail("fifth context never accepted");
+    else if (drained_cycle < 0 || new_accepted > drained_cycle + 4)
+      fail($sformatf("fifth context accepted in cycle %0d, a context drained in cycle %0d", new_accepted, drained_cycle));
+    drain();
+  endtask
+
+  // A reset abandons every live context, and the first request after it takes a new one
+  task automatic test_ctx_reset();
+    logic [63:0] spaces_here[9];
+    for (int k = 0; k < 9; k++) begin
+      spaces_here[k] = make_satp(k % 2, 16'h0090 + 16'(k), new_table());
+      for (int i = 0; i < 4; i++) map(spaces_here[k], va39(7, 1, i), 0, rw_leaf(rand_ppn(0)));
+    end
+    for (int round = 0; round < 3; round++) begin
+      int probes;
+      accept_pct = round == 0 ? 0 : 50;
+      delay_min = 150;
+      delay_max = 300;
+      for (int k = 0; k < 5; k++) begin
+        for (int i = 0; i < 3; i++) push(make_req(va39(7, 1, i), ACC_LOAD, PRIV_S, spaces_here[(k + round) % 9]));
+      end
+      step($urandom_range(120, 30));
+      if (open_ctx_count() == 0) fail("no context live at the reset");
+      reset_port($urandom_range(6, 2));
+      accept_pct = 70;
+      delay_min = 1;
+      delay_max = 12;
+      push(make_req(va39(7, 1, 3), ACC_LOAD, PRIV_S, spaces_here[5 + round]), 0, 1, 1);
+      fork
+        finish_init($urandom_range(30, 3), $urandom_range(20, 1));
+        begin
+          while (!req_valid) @(posedge clk);
+          while (init) @(posedge clk);
+          if (!req_valid || !req_ready) fail("request not accepted in the first cycle after initialization");
+        end
+      join
+      probes = total_probes;
+      for (int k = 0; k < 4; k++) push(make_req(va39(7, 1, k), ACC_STORE, PRIV_S, spaces_here[(k + 2 * round) % 9]), 0, 0, 1);
+      drain();
+      if (total_probes == probes) fail("first request after reset did not miss");
+      for (int c = 0; c < CTX_ENTRIES; c++) if (dut.u_missq.ref_r[c] != 0) fail("context still in use after drain");
+    end
   endtask
 
   // Replace a 2 MiB leaf with a new, empty table of 4 KiB pages
@@ -1682,6 +1866,10 @@ module tb_core_port;
       "retire": test_retire();
       "reset": test_reset();
       "random": test_random(6000);
+      "ctx_one": test_ctx_one();
+      "ctx_switch": test_ctx_switch();
+      "ctx_full": test_ctx_full();
+      "ctx_reset": test_ctx_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (accepted == 0) fail("no request was accepted");
