@@ -173,16 +173,30 @@ about eighty encoders per port, more logic than the L1 flops themselves.
 
 A fill searches the L1 through a second search port and invalidates every entry that
 overlaps the new one. Without that, an L1 could hold a 4 KiB entry and a new 2 MiB
-entry that both match one address after software promoted the page.
+entry that both match one address after software promoted the page. The fill takes two
+cycles. The first finds the overlapping entries and picks the slot (a free or
+overlapping entry, else the pseudo-LRU victim), and the second clears them and writes
+the slot from registers, so the victim search never drives the write enables in the
+same cycle. A fill in its first cycle cannot see the one being written, so it compares
+itself with that one too, clears its slot if the two overlap and otherwise passes over it.
 
 A miss takes a miss-queue entry and is offered to the router in the next cycle. We
 have sixteen entries per port where the requirements name four. By Little's law, five
 translations per cycle across eight ports at an eight-cycle miss latency need more
 than five misses in flight per port, and four entries would cap the block at
 32 / 8 = 4 per cycle. The extra entries also give the allocator a choice of slices.
-The full context of each request (root pointers and status bits) is held once per
-entry and read by the walker when a walk starts, so probes carry only what a slice
-compares.
+Probes carry only what a slice compares, and the walker reads the rest of a miss
+when its walk starts. The status bits stay with each miss-queue entry. The root
+pointers (satp, vsatp and hgatp) are nearly always the same few values, so each port
+keeps every distinct set once, in a four-entry context table with a use count per
+entry, and each miss-queue entry holds an index into it. This saves about 3,000 flops
+per port over a copy per entry. A request that needs translation takes a use when it
+is accepted, either of the entry with the same roots or of a free entry, and gives it
+back when it is answered from the lookup or when its miss-queue entry is freed. Only a
+request with new roots is refused, and only while all four entries are in use. For
+example, a core that runs one process keeps sixteen misses open under one entry, and
+a core that switches among five processes waits, at the switch to the fifth, until
+every open request of one of the other four has been answered.
 
 Every response, from a slice or a walk, is checked at the port against the
 requester's access type and privilege, with the same permission function the walker

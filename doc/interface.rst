@@ -58,11 +58,16 @@ privilege (MPRV and the like are its business). A tag must not be reused until i
 response has been given. Every accepted request is answered exactly once, with its tag,
 in any order relative to other requests.
 
-``o_core_req_ready`` does not depend on ``i_core_req_valid``. It is low during reset and
-initialization, while the core's blocking fence is outstanding (see fences), while the
-port's miss queue (16 entries) could not take a request that misses, and for one cycle
-when a miss response has waited two cycles for the answer slot or the port's response
-buffer is full. The core must keep a request stable while it waits for ready.
+``o_core_req_ready`` does not depend on ``i_core_req_valid``, but it can depend on the
+offered request. It is low during reset and initialization, while the core's blocking
+fence is outstanding (see fences), while the port's miss queue (16 entries) could not
+take a request that misses, while the offered request needs translation and its satp,
+vsatp and hgatp differ from those of every open request while four distinct sets of
+them are open, and for one cycle when a miss response has waited two cycles for the
+answer slot or the port's response buffer is full. An open request is one that was
+accepted and not yet answered. In the native build only satp counts, and a request in
+M-mode or with translation off needs none. The core must keep a request stable while
+it waits for ready.
 
 A request that hits in the core's L1 TLB is answered exactly two cycles after it was
 accepted. ACC_FETCH requests use the ITLB and every other access type uses the DTLB.
@@ -879,6 +884,9 @@ Where requests meet
        response is answered within four cycles.
    * - A full miss queue
      - The request channel is not ready until an entry frees.
+   * - A request with a fifth set of root pointers while four are open
+     - The request channel is not ready for it until every open request of one of
+       the four sets has been answered.
    * - A load and a store of one core miss on one clean page (full build, ADUE set)
      - They may share one walk. A walk started by the load sets A only, and the store
        is walked again and sets D. A walk started by the store sets A and D in one
