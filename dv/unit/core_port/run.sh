@@ -8,7 +8,7 @@ mkdir -p "$build"
 rtl_dir=${RTL_DIR:-$root/rtl}
 all_tests="hit_latency hits_under_miss answer_slot answer_wait miss_stream full_missq evict overlap napot perm bare noncanonical"
 all_tests+=" fence fence_marks fence_giant fence_near_page fence_storm fence_race inject inject_match retire reset random"
-all_tests+=" ctx_one ctx_switch ctx_full ctx_reset"
+all_tests+=" ctx_one ctx_switch ctx_full ctx_reset mode_switch"
 read -r -a tests <<<"${TESTS:-$all_tests}"
 read -r -a seeds <<<"${SEEDS:-1 2 3}"
 

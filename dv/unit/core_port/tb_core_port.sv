@@ -1010,6 +1010,28 @@ module tb_core_port;
     end
   endtask
 
+  // Entries of two first-stage modes under one ASID never answer each other's lookups, and
+  // a fill in one mode leaves the other mode's entry for the same address in place
+  task automatic test_mode_switch();
+    logic [63:0] satp39 = make_satp(0, 16'h00A5, new_table());
+    logic [63:0] satp48 = make_satp(1, 16'h00A5, new_table());
+    logic [63:0] va = va39(9, 4, 2);
+    ist_access_e kinds[2] = '{ACC_LOAD, ACC_FETCH};
+    map(satp39, va, 0, rw_leaf(rand_ppn(0)));
+    map(satp48, va, 0, rw_leaf(rand_ppn(0)));
+    foreach (kinds[k]) begin
+      push(make_req(va, kinds[k], PRIV_S, satp39), 0, 1, 1);
+      drain();
+      push(make_req(va + 8, kinds[k], PRIV_S, satp39), 1, 0, 1);
+      drain();
+      push(make_req(va + 16, kinds[k], PRIV_S, satp48), 0, 1, 1);
+      drain();
+      push(make_req(va + 24, kinds[k], PRIV_S, satp48), 1, 0, 1);
+      push(make_req(va + 32, kinds[k], PRIV_S, satp39), 1, 0, 1);
+      drain();
+    end
+  endtask
+
   // Replace a 2 MiB leaf with a new, empty table of 4 KiB pages
   task automatic remap_4k(input logic [63:0] va);
     logic [63:0] top = mem_read({8'b0, satp_a[43:0], 12'b0} + 64'(vpn_part(va, 2)) * 8);
@@ -1870,6 +1892,7 @@ module tb_core_port;
       "ctx_switch": test_ctx_switch();
       "ctx_full": test_ctx_full();
       "ctx_reset": test_ctx_reset();
+      "mode_switch": test_mode_switch();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (accepted == 0) fail("no request was accepted");

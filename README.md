@@ -369,13 +369,13 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
 - Rows 41 to 50 of `dv/mutants.tsv` were drawn with seed 3 across the units after fence
   merging, probes during slice fences, the walker's A/D updates and ist_mem's atomics had
   landed, so the draw did not aim at those lines. None of the ten falls in ist_shoot or
-  ist_mem. Rows 41 to 47 and 50 are killed.
+  ist_mem. Rows 41 to 47, 49 and 50 are killed.
 - Mutant row 48 has left `dv/mutants.tsv` because its line is gone: slice words now hold
   the whole VMID and slice fences compare it, which was the row's mutation.
-- Mutant row 49 survives the core port suite. It drops the first-stage mode from the L1
-  tag compare, so an entry filled under Sv39 also answers a Sv48 lookup with the same
-  VPN bits. A core port test that fills a page under Sv39, switches the same ASID to
-  Sv48 and looks up the same address, which must miss, would kill it.
+- Mutant row 49 sits in the L1 fill's overlap test, not in the lookup compare. It drops
+  the first-stage mode there, so a fill under Sv48 also clears the Sv39 entry of the same
+  address and ASID. The port test `mode_switch` kills it: it fills a page under Sv39,
+  looks it up under Sv48 (a miss), and then expects the Sv39 entry to hit again.
 - `bcast_random` dates a completion by polling BCAST_COMPLETED, so responses between the
   true completion and the poll are checked without the broadcast rule, and it does not
   retry refused commands.
