@@ -61,13 +61,16 @@ in any order relative to other requests.
 ``o_core_req_ready`` does not depend on ``i_core_req_valid``, but it can depend on the
 offered request. It is low during reset and initialization, while the core's blocking
 fence is outstanding (see fences), while the port's miss queue (16 entries) could not
-take a request that misses, while the offered request needs translation and its satp,
-vsatp and hgatp differ from those of every open request while four distinct sets of
-them are open, and for one cycle when a miss response has waited two cycles for the
-answer slot or the port's response buffer is full. An open request is one that was
-accepted and not yet answered. In the native build only satp counts, and a request in
-M-mode or with translation off needs none. The core must keep a request stable while
-it waits for ready.
+take a request that misses, while the offered request would need a fifth set of root
+pointers (below), and for one cycle when a miss response has waited two cycles for the
+answer slot or the port's response buffer is full. The core must keep a request stable
+while it waits for ready.
+
+The port holds the satp, vsatp and hgatp of its open requests that need translation,
+at most four distinct sets of them. An open request is one that was accepted and not
+yet answered. A request that needs translation and matches none of the held sets is
+refused while four sets are held. In the native build only satp counts, and a request
+in M-mode or with translation off needs no set.
 
 A request that hits in the core's L1 TLB is answered exactly two cycles after it was
 accepted. ACC_FETCH requests use the ITLB and every other access type uses the DTLB.
