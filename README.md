@@ -109,9 +109,10 @@ mutation does not change are identical to those of the unmutated build and come 
 cache.
 
 Outside CI: `make campaign` runs the injection campaign of 20,000 injections in each build,
-`make synth` synthesizes each unit on ASAP7 and times it at the slow corner (it needs the
-OpenROAD flow's platform files in `FLOW_HOME`), and `make elab-full` elaborates the
-default sizes.
+`make synth` synthesizes each unit of the native build on ASAP7 and times it at the slow
+corner (it needs the OpenROAD flow's platform files in `FLOW_HOME`, and
+`SYN_BUILD=full make synth` takes the full build's file list and configuration package
+instead), and `make elab-full` elaborates the default sizes.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, OpenSTA, gcc, Python 3, and from
 Debian ccache, gcc-riscv64-unknown-elf, picolibc-riscv64-unknown-elf, qemu-system-riscv
