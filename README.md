@@ -353,9 +353,17 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   walker testbench's stale-answer limit and replay check read internal signals.
 - The nested-walk logic of the full build has not been synthesized, and no layout has
   been run. The synthesis rows other than the walker's date from before the library order
-  was fixed, and the core port's row is from before each port kept sixteen root contexts
-  (one per miss-queue entry, instead of four) and before the miss queue kept a drop size.
-- ist_core_port has 190 ps of slack before placement, on the DTLB pseudo-LRU to data path.
+  was fixed, and the core port's row is from before the four-entry context table, the
+  two-cycle L1 fill and the miss queue's drop size. `SYN_BUILD=full make synth` has not
+  been run.
+- ist_core_port had 190 ps of slack before placement, on the DTLB pseudo-LRU to data path,
+  where we keep at least 375 ps on every unit. The L1 fill now takes two cycles, so the
+  victim search no longer drives the entry write enables in the same cycle, but the port
+  has not been synthesized since, and its slack and its next worst path are not known.
+- The four-entry context table refuses a request with a fifth set of root pointers until
+  one of the four has no open request. The port suite passes with it, but the top-level
+  tests (among them `perf_latency`, `perf_tput_4k`, `random` and the full build's
+  `ctx_many`) have not been run on it, nor on the two-cycle L1 fill.
 - Mutant rows 39 and 40 of `dv/mutants.tsv` are waived as equivalent. Row 39 sets the
   reset value of the port's `s2_lookup_r`, which is read only together with `s2_valid_r`
   (reset to 0) and is rewritten in every cycle after reset. Row 40 sets the reset value of
