@@ -63,7 +63,7 @@ module ist_tb_apb
       @(posedge i_clk);
       waited++;
     end while (!i_pready && waited < WAIT_LIMIT);
-    if (!i_pready) tb_error($sformatf("APB: no pready for offset %h", addr));
+    if (!i_pready) tb_error($sformatf("APB: no pready for offset %h", addr), "apb_no_pready");
     rdata = i_prdata;
     err   = i_pslverr;
     o_psel <= 1'b0;

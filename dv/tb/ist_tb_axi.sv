@@ -148,10 +148,11 @@ module ist_tb_axi
     int              resp;
     int              channels;
     if (compare_beat.strb != 8'hff || swap_beat.strb != 8'hff)
-      tb_error($sformatf("AXI: AtomicCompare at %h with wstrb %h and %h", aw.addr, compare_beat.strb, swap_beat.strb));
+      tb_error($sformatf("AXI: AtomicCompare at %h with wstrb %h and %h", aw.addr, compare_beat.strb, swap_beat.strb),
+               "axi_atomic_wstrb");
     if (compare_beat.last || !swap_beat.last)
       tb_error($sformatf("AXI: AtomicCompare at %h with wlast %0d then %0d", aw.addr, compare_beat.last,
-                         swap_beat.last));
+                         swap_beat.last), "axi_atomic_wlast");
     if (store_before_atomic.exists(aw.addr)) begin
       ist_mem_write(aw.addr, store_before_atomic[aw.addr], now);
       store_before_atomic.delete(aw.addr);
@@ -236,9 +237,10 @@ module ist_tb_axi
       if (now == ready_low_cycle && now != 0) begin
         if (i_rready || i_bready)
           tb_error($sformatf("AXI: rready %0d bready %0d in the cycle after an AtomicCompare ended on B", i_rready,
-                             i_bready));
+                             i_bready), "axi_ready_after_atomic");
       end else if (!i_rready || !i_bready) begin
-        tb_error($sformatf("AXI: rready %0d bready %0d outside the cycle after an AtomicCompare", i_rready, i_bready));
+        tb_error($sformatf("AXI: rready %0d bready %0d outside the cycle after an AtomicCompare", i_rready, i_bready),
+                 "axi_ready_low");
       end
 
       // Read data beat
@@ -270,7 +272,7 @@ module ist_tb_axi
       if (i_awvalid && o_awready) begin
         write_addr_t aw;
         aw_beats++;
-        if (NATIVE) tb_error("AXI: AW transfer in the native build");
+        if (NATIVE) tb_error("AXI: AW transfer in the native build", "axi_aw_native");
         if (i_awatop != ATOP_COMPARE || i_awlen != 1 || i_awsize != 3 || i_awlock != 0 || i_awprot != 3'b011 ||
             i_awcache != 4'b1111 || i_awburst != (i_awaddr[3] ? 2'b10 : 2'b01))
           tb_error($sformatf(
@@ -283,9 +285,9 @@ module ist_tb_axi
                    i_awlock,
                    i_awprot,
                    i_awcache
-                   ));
-        if (i_awaddr[2:0] != 0) tb_error($sformatf("AXI: unaligned AtomicCompare %h", i_awaddr));
-        if (id_busy[i_awid]) tb_error($sformatf("AXI: AW ID %0d reused while outstanding", i_awid));
+                   ), "axi_aw_attributes");
+        if (i_awaddr[2:0] != 0) tb_error($sformatf("AXI: unaligned AtomicCompare %h", i_awaddr), "axi_aw_unaligned");
+        if (id_busy[i_awid]) tb_error($sformatf("AXI: AW ID %0d reused while outstanding", i_awid), "axi_aw_id_reuse");
         id_busy[i_awid] = 1'b1;
         b_busy[i_awid] = 1'b1;
         atomic_r_busy[i_awid] = 1'b1;
@@ -300,7 +302,7 @@ module ist_tb_axi
       if (i_wvalid && o_wready) begin
         write_beat_t beat;
         w_beats++;
-        if (NATIVE) tb_error("AXI: W transfer in the native build");
+        if (NATIVE) tb_error("AXI: W transfer in the native build", "axi_w_native");
         beat.data = i_wdata;
         beat.strb = i_wstrb;
         beat.last = i_wlast;
@@ -328,9 +330,9 @@ module ist_tb_axi
                    i_arlock,
                    i_arprot,
                    i_arcache
-                   ));
-        if (i_araddr[2:0] != 0) tb_error($sformatf("AXI: unaligned read %h", i_araddr));
-        if (id_busy[i_arid]) tb_error($sformatf("AXI: ID %0d reused while outstanding", i_arid));
+                   ), "axi_ar_attributes");
+        if (i_araddr[2:0] != 0) tb_error($sformatf("AXI: unaligned read %h", i_araddr), "axi_ar_unaligned");
+        if (id_busy[i_arid]) tb_error($sformatf("AXI: ID %0d reused while outstanding", i_arid), "axi_ar_id_reuse");
         id_busy[i_arid] = 1'b1;
         resp = ist_mem_read(64'(i_araddr), data);
         r.id = i_arid;
@@ -389,7 +391,8 @@ module ist_tb_axi
       o_wready  <= ready_pct >= 100 || $urandom_range(99) < ready_pct;
 
       // Write channels stay idle in the native build
-      if (NATIVE && (i_awvalid || i_wvalid)) tb_error("AXI: write channel active in the native build");
+      if (NATIVE && (i_awvalid || i_wvalid)) tb_error("AXI: write channel active in the native build",
+                                                      "axi_write_native");
     end
   end
 

@@ -216,7 +216,7 @@ module ist_tb_core
         blocking_open = 1'b0;
         in_reset = 1'b1;
       end
-      if (o_req_valid && i_req_ready) tb_error($sformatf("core %0d: request accepted in reset", CORE));
+      if (o_req_valid && i_req_ready) tb_error($sformatf("core %0d: request accepted in reset", CORE), "req_in_reset");
       o_fence_valid <= 1'b0;
       o_pmp_wr_valid <= 1'b0;
       o_pmp_done <= 1'b0;
@@ -230,7 +230,7 @@ module ist_tb_core
         int t;
         t = int'(i_rsp.tag);
         if (!busy[t]) begin
-          tb_error($sformatf("core %0d: response for tag %0d that is not outstanding", CORE, t));
+          tb_error($sformatf("core %0d: response for tag %0d that is not outstanding", CORE, t), "rsp_not_outstanding");
         end else begin
           ist_core_req_t req;
           int unsigned   latency;
@@ -269,10 +269,12 @@ module ist_tb_core
             tb_error(
                 $sformatf(
                 "core %0d tag %0d accepted %0d latency %0d: %s", CORE, t, accepted_at[t], latency, ist_model_message()
-                ));
+                ), "scoreboard");
           if (!req.virt && (i_rsp.gpa != '0 || i_rsp.implicit_access || i_rsp.implicit_write))
-            tb_error($sformatf("core %0d tag %0d: guest fields not zero for a V=0 request", CORE, t));
-          if (latency < 2) tb_error($sformatf("core %0d tag %0d: answered after %0d cycles", CORE, t, latency));
+            tb_error($sformatf("core %0d tag %0d: guest fields not zero for a V=0 request", CORE, t),
+                     "guest_fields_nonzero");
+          if (latency < 2) tb_error($sformatf("core %0d tag %0d: answered after %0d cycles", CORE, t, latency),
+                                    "rsp_too_early");
           core_stats[CORE].responses++;
           core_stats[CORE].latency_sum += latency;
           if (latency == 2) core_stats[CORE].hits++;
@@ -297,10 +299,11 @@ module ist_tb_core
       end
 
       // Ready rules
-      if (i_init && i_req_ready) tb_error($sformatf("core %0d: ready while initializing", CORE));
+      if (i_init && i_req_ready) tb_error($sformatf("core %0d: ready while initializing", CORE), "ready_in_init");
       if (init_q && !i_init && o_req_valid) begin
         if (i_req_ready) core_stats[CORE].first_cycle_accepts++;
-        else tb_error($sformatf("core %0d: request in the first cycle after initialization refused", CORE));
+        else tb_error($sformatf("core %0d: request in the first cycle after initialization refused", CORE),
+                      "first_cycle_refused");
       end
       init_q = i_init;
 
@@ -329,7 +332,7 @@ module ist_tb_core
       end
       if (i_fence_done) begin
         if (fence_inflight.size() == 0) begin
-          tb_error($sformatf("core %0d: fence done with no fence outstanding", CORE));
+          tb_error($sformatf("core %0d: fence done with no fence outstanding", CORE), "fence_done_unexpected");
         end else begin
           ist_core_fence_t f;
           int unsigned     latency;
@@ -348,7 +351,7 @@ module ist_tb_core
 
       // Ready stays low from the cycle after a blocking fence is accepted until its done
       if (blocking_open && now > blocking_since && i_req_ready)
-        tb_error($sformatf("core %0d: ready while a blocking fence is outstanding", CORE));
+        tb_error($sformatf("core %0d: ready while a blocking fence is outstanding", CORE), "ready_during_fence");
 
       // Storm fences, back to back
       if (core_cfg[CORE].fence_storm && directed_fence[CORE].size() == 0) directed_fence[CORE].push_back(storm_fence());
@@ -405,7 +408,8 @@ module ist_tb_core
         default: begin
           pmp_wait++;
           if (!i_pmp_resync) pmp_state = PMP_IDLE;
-          else if (pmp_wait == 9) tb_error($sformatf("core %0d: PMP resync still requested after done", CORE));
+          else if (pmp_wait == 9) tb_error($sformatf("core %0d: PMP resync still requested after done", CORE),
+                                           "pmp_resync_stuck");
         end
       endcase
 
@@ -420,7 +424,7 @@ module ist_tb_core
                      held[t].va,
                      accepted_at[t],
                      answer_bound
-                     ));
+                     ), "answer_bound");
             busy[t] = 1'b0;
           end
         end

@@ -400,13 +400,14 @@ package ist_tb_pkg;
     ist_model_expect(core, va, access, priv, satp, status, time_now, r.fault, r.cause, r.pa, r.size, r.pbmt);
   endfunction
 
-  // Errors printed in full, +error_limit=N to raise it
+  // Messages printed in full up to +error_limit=N. Every error still prints its tag line,
+  // because the known-failure check counts them against the total.
   int unsigned error_limit = 40;
 
-  function automatic void tb_error(string msg);
+  function automatic void tb_error(string msg, string tag);
     errors++;
-    if (errors <= error_limit) $display("ERROR cycle %0d: %s", cycle_now, msg);
-    if (errors == error_limit + 1) $display("ERROR further errors not printed");
+    if (errors <= error_limit) $display("CHECK-FAIL %s: cycle %0d: %s", tag, cycle_now, msg);
+    else $display("CHECK-FAIL %s: cycle %0d", tag, cycle_now);
   endfunction
 
   function automatic longint unsigned pte_of(longint unsigned ppn, longint unsigned flags);

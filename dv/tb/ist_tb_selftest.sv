@@ -154,7 +154,7 @@ module ist_tb_selftest
     end else begin
       if (rvalid) begin
         if (!axi_busy[rid]) begin
-          tb_error($sformatf("selftest AXI: data for idle ID %0d", rid));
+          tb_error($sformatf("selftest AXI: data for idle ID %0d", rid), "selftest_axi_idle_id");
         end else begin
           expect_t e;
           e = axi_expect[rid];
@@ -167,9 +167,10 @@ module ist_tb_selftest
                      rresp,
                      e.data,
                      e.resp
-                     ));
+                     ), "selftest_axi_data");
           if (cycle - e.issued < MEM_LATENCY)
-            tb_error($sformatf("selftest AXI: ID %0d answered after %0d cycles", rid, cycle - e.issued));
+            tb_error($sformatf("selftest AXI: ID %0d answered after %0d cycles", rid, cycle - e.issued),
+                     "selftest_axi_latency");
           if (e.issued < last_issue_of_rid) axi_reordered++;
           last_issue_of_rid = e.issued;
           axi_busy[rid] = 1'b0;
@@ -387,9 +388,10 @@ module ist_tb_selftest
     $display(
         "selftest: %0d AXI reads returned, %0d out of issue order, %0d responses checked, %0d reissued, %0d fences",
         axi_returned, axi_reordered, core_stats[0].responses, core_stats[0].reissued, core_stats[0].fences_done);
-    if (axi_returned < 500 || axi_reordered == 0) tb_error("selftest: AXI model not exercised");
-    if (core_stats[0].responses < 1000 || core_stats[0].reissued == 0) tb_error("selftest: core model not exercised");
-    if (outstanding[0] != 0) tb_error("selftest: requests left unanswered");
+    if (axi_returned < 500 || axi_reordered == 0) tb_error("selftest: AXI model not exercised", "selftest_axi_unused");
+    if (core_stats[0].responses < 1000 || core_stats[0].reissued == 0) tb_error("selftest: core model not exercised",
+                                                                                "selftest_core_unused");
+    if (outstanding[0] != 0) tb_error("selftest: requests left unanswered", "selftest_unanswered");
     if (drop_every != 0) begin
       // Every dropped answer must trip the answer bound
       $display("selftest: %0d answers dropped, %0d errors reported", dropped, errors);

@@ -81,7 +81,7 @@ task automatic wait_init();
     @(posedge clk);
     n++;
   end
-  if (any_init()) tb_error("initialization did not end within 5000 cycles");
+  if (any_init()) tb_error("initialization did not end within 5000 cycles", "init_timeout");
 endtask
 
 task automatic reset_block(int unsigned cycles);
@@ -265,7 +265,7 @@ task automatic drain(int unsigned limit = 40000);
     n++;
   end
   if (!all_idle()) begin
-    tb_error($sformatf("requests or fences still outstanding after %0d cycles", limit));
+    tb_error($sformatf("requests or fences still outstanding after %0d cycles", limit), "drain_timeout");
     dump_stuck();
   end
   tick(4);
@@ -276,21 +276,21 @@ endtask
 task automatic reg_write(int unsigned addr, logic [31:0] data);
   bit err;
   u_apb.write(addr, data, err);
-  if (err) tb_error($sformatf("APB write to %h raised pslverr", addr));
+  if (err) tb_error($sformatf("APB write to %h raised pslverr", addr), "apb_write_error");
 endtask
 
 task automatic reg_read(int unsigned addr, output logic [31:0] data);
   bit err;
   u_apb.read(addr, data, err);
-  if (err) tb_error($sformatf("APB read of %h raised pslverr", addr));
+  if (err) tb_error($sformatf("APB read of %h raised pslverr", addr), "apb_read_error");
 endtask
 
-task automatic reg_expect(int unsigned addr, logic [31:0] mask, logic [31:0] value, string what);
+task automatic reg_expect(int unsigned addr, logic [31:0] mask, logic [31:0] value, string what, string tag);
   logic [31:0] data;
   reg_read(addr, data);
   checked++;
   if ((data & mask) !== (value & mask))
-    tb_error($sformatf("%s: register %h reads %h, expected %h under mask %h", what, addr, data, value, mask));
+    tb_error($sformatf("%s: register %h reads %h, expected %h under mask %h", what, addr, data, value, mask), tag);
 endtask
 
 // Cores, PMP and page tables
@@ -375,7 +375,7 @@ function automatic longint unsigned pick_va(int levels, ist_size_e size);
       return va;
     end
   end
-  tb_error("no free virtual address left");
+  tb_error("no free virtual address left", "va_exhausted");
   return 0;
 endfunction
 
@@ -540,9 +540,9 @@ function automatic int unsigned total_size(ist_size_e size);
   return n;
 endfunction
 
-function automatic void require(bit condition, string what);
+function automatic void require(bit condition, string what, string tag);
   checked++;
-  if (!condition) tb_error($sformatf("coverage: %s", what));
+  if (!condition) tb_error($sformatf("coverage: %s", what), tag);
 endfunction
 
 function automatic void figure(string name, real value, real target, bit at_least, string unit);
@@ -553,7 +553,7 @@ function automatic void figure(string name, real value, real target, bit at_leas
   checked++;
   if (!ok) begin
     figures_failed++;
-    tb_error($sformatf("%s missed its target", name));
+    tb_error($sformatf("%s missed its target", name), name);
   end
 endfunction
 
@@ -595,7 +595,7 @@ task automatic end_test();
   int unsigned total;
   total = total_responses();
   $display("responses %0d, checks %0d, AXI reads %0d, APB transfers %0d", total, checked, u_axi.reads, u_apb.transfers);
-  if (checked == 0) tb_error("the test checked nothing");
+  if (checked == 0) tb_error("the test checked nothing", "checked_nothing");
   if (errors == 0) $display("RESULT %s seed %0d PASS", test_name, seed);
   else $display("RESULT %s seed %0d FAIL (%0d errors)", test_name, seed, errors);
   $finish;
@@ -620,7 +620,7 @@ initial begin
   test_go = 1'b1;
   #1;
   if (!test_known) begin
-    tb_error($sformatf("unknown test %s", name));
+    tb_error($sformatf("unknown test %s", name), "unknown_test");
     end_test();
   end
 end
@@ -712,7 +712,7 @@ initial begin
     cycle_limit_fixed = 1'b1;
   end
   wait (cycle >= cycle_limit);
-  tb_error($sformatf("test did not finish within %0d cycles", cycle_limit));
+  tb_error($sformatf("test did not finish within %0d cycles", cycle_limit), "test_watchdog");
   $display("RESULT %s seed %0d FAIL (%0d errors)", test_name, seed, errors);
   $finish;
 end

@@ -12,13 +12,14 @@ task automatic test_smoke();
   push_req(0, pages[0][0], ACC_LOAD);
   start_block();
   tick(2);
-  require(core_stats[0].first_cycle_accepts == 1, "request in the first cycle after initialization");
+  require(core_stats[0].first_cycle_accepts == 1, "request in the first cycle after initialization",
+          "first_cycle_accept");
   core_cfg[0].traffic = 1'b1;
   core_cfg[0].rate = 30;
   tick(3000);
   drain();
-  require(core_stats[0].responses > 200, "smoke traffic answered");
-  require(core_stats[0].hits > 0, "L1 hits seen");
+  require(core_stats[0].responses > 200, "smoke traffic answered", "smoke_answers");
+  require(core_stats[0].hits > 0, "L1 hits seen", "smoke_l1_hits");
 endtask
 
 task automatic test_sizes();
@@ -52,12 +53,13 @@ task automatic test_sizes();
   traffic(1'b1);
   tick(6000);
   drain();
-  require(total_size(SZ_4K) > 0, "4 KiB translations");
-  require(total_size(SZ_64K) > 0, "64 KiB translations");
-  require(total_size(SZ_2M) > 0, "2 MiB translations");
-  require(total_size(SZ_1G) > 0, "1 GiB translations");
-  require(total_size(SZ_512G) > 0, "512 GiB translations");
-  for (int c = 0; c < NUM_CORES; c++) require(core_stats[c].responses > 100, $sformatf("core %0d answered", c));
+  require(total_size(SZ_4K) > 0, "4 KiB translations", "size_4k");
+  require(total_size(SZ_64K) > 0, "64 KiB translations", "size_64k");
+  require(total_size(SZ_2M) > 0, "2 MiB translations", "size_2m");
+  require(total_size(SZ_1G) > 0, "1 GiB translations", "size_1g");
+  require(total_size(SZ_512G) > 0, "512 GiB translations", "size_512g");
+  for (int c = 0; c < NUM_CORES; c++) require(core_stats[c].responses > 100, $sformatf("core %0d answered", c),
+                                              "sizes_core_answers");
 endtask
 
 // One crafted leaf or pointer per cause, each with every access type and privilege
@@ -176,14 +178,14 @@ task automatic test_faults();
   start_block();
   tick(100);
   drain(100000);
-  require(total_cause(12) > 0, "fetch page faults");
-  require(total_cause(13) > 0, "load page faults");
-  require(total_cause(15) > 0, "store page faults");
-  require(total_cause(1) > 0, "fetch access faults");
-  require(total_cause(5) > 0, "load access faults");
-  require(total_cause(7) > 0, "store access faults");
+  require(total_cause(12) > 0, "fetch page faults", "fetch_page_faults");
+  require(total_cause(13) > 0, "load page faults", "load_page_faults");
+  require(total_cause(15) > 0, "store page faults", "store_page_faults");
+  require(total_cause(1) > 0, "fetch access faults", "fetch_access_faults");
+  require(total_cause(5) > 0, "load access faults", "load_access_faults");
+  require(total_cause(7) > 0, "store access faults", "store_access_faults");
   require(total_size(SZ_4K) > 0 && total_size(SZ_2M) > 0 && total_size(SZ_1G) > 0 && total_size(SZ_64K) > 0,
-          "successful translations between the faults");
+          "successful translations between the faults", "faults_translations");
 endtask
 
 // Bus errors, PMP and PMA on page-table reads
@@ -235,9 +237,10 @@ task automatic test_access_faults();
   tick(2000);
   drain();
   require(core_stats[0].causes[1] + core_stats[0].causes[5] + core_stats[0].causes[7] >= 24,
-          "bus errors became access faults");
-  require(core_stats[2].causes[5] > 0 && core_stats[3].causes[5] > 0, "PMP and PMA denials");
-  require(core_stats[5].faults == 0 && core_stats[5].responses > 100, "tables in the second memory region");
+          "bus errors became access faults", "bus_error_faults");
+  require(core_stats[2].causes[5] > 0 && core_stats[3].causes[5] > 0, "PMP and PMA denials", "pmp_pma_denials");
+  require(core_stats[5].faults == 0 && core_stats[5].responses > 100, "tables in the second memory region",
+          "second_region_tables");
 
   // Clear the errors and open the PMP, then fence without address or ASID
   foreach (err_slots[i]) ist_mem_set_err(err_slots[i], 0, cycle);
@@ -253,8 +256,9 @@ task automatic test_access_faults();
     foreach (err_pages[i]) push_req(0, err_pages[i].va + 64'h10, ACC_LOAD);
     push_req(2, err_pages[0].va, ACC_LOAD);
     drain();
-    require(core_stats[0].faults == faults_before0, "translations succeed once the bus errors are gone");
-    require(core_stats[2].faults == faults_before2, "translations succeed once PMP allows the tables");
+    require(core_stats[0].faults == faults_before0, "translations succeed once the bus errors are gone",
+            "bus_error_recovered");
+    require(core_stats[2].faults == faults_before2, "translations succeed once PMP allows the tables", "pmp_recovered");
   end
 
   // Entry 0 now matches the root without R, which the lowest entry decides
@@ -267,7 +271,7 @@ task automatic test_access_faults();
     faults_before = core_stats[2].causes[7];
     push_req(2, err_pages[1].va, ACC_STORE);
     drain();
-    require(core_stats[2].causes[7] == faults_before + 1, "lowest PMP entry without R denies");
+    require(core_stats[2].causes[7] == faults_before + 1, "lowest PMP entry without R denies", "pmp_lowest_entry");
   end
 endtask
 
@@ -303,7 +307,7 @@ task automatic test_merge();
       if (rsp_log[0][i].rsp.fault) bad++;
       else ok++;
     end
-    require(ok == 16 && bad == 16, "merged requesters each checked on their own rights");
+    require(ok == 16 && bad == 16, "merged requesters each checked on their own rights", "merge_own_rights");
   end
 
   // Global mode: all cores share one walk if they like
@@ -315,7 +319,7 @@ task automatic test_merge();
     for (int c = 0; c < NUM_CORES; c++) push_req(c, p.va + 64'(c * 8), ACC_LOAD);
     drain();
   end
-  require(total_responses() == 8 * 8 * 2 + 32, "every merged request answered once");
+  require(total_responses() == 8 * 8 * 2 + 32, "every merged request answered once", "merge_answered_once");
 endtask
 
 // Hits keep their two-cycle answer while misses are outstanding and return
@@ -360,8 +364,8 @@ task automatic test_hit_under_miss();
       end
     end
   end
-  require(late_hits == 0, $sformatf("%0d L1 hits not answered two cycles after acceptance", late_hits));
-  require(under > 100, $sformatf("hits under misses (%0d seen)", under));
+  require(late_hits == 0, $sformatf("%0d L1 hits not answered two cycles after acceptance", late_hits), "hit_latency");
+  require(under > 100, $sformatf("hits under misses (%0d seen)", under), "hits_under_misses");
 endtask
 
 // Misses under many root contexts at once. Each request names its own ASID, so each
@@ -389,9 +393,9 @@ task automatic test_ctx_many();
   foreach (rsp_log[0][i]) if (rsp_log[0][i].answer < first_answer) first_answer = rsp_log[0][i].answer;
   late = 0;
   foreach (rsp_log[0][i]) if (rsp_log[0][i].accept >= first_answer) late++;
-  require(rsp_log[0].size() == p.size(), "every request answered");
+  require(rsp_log[0].size() == p.size(), "every request answered", "ctx_answered");
   require(late == 0, $sformatf("%0d of %0d requests with their own contexts taken only after the first answer", late,
-                               p.size()));
+                               p.size()), "ctx_taken_late");
 endtask
 
 task automatic test_l1_evict();
@@ -412,9 +416,10 @@ task automatic test_l1_evict();
   traffic(1'b1);
   tick(8000);
   drain();
-  require(core_stats[0].responses > 1000 && core_stats[1].responses > 1000, "evicting traffic answered");
-  require(core_stats[0].hits * 2 < core_stats[0].responses, "DTLB evictions (few hits)");
-  require(core_stats[1].hits * 2 < core_stats[1].responses, "ITLB evictions (few hits)");
+  require(core_stats[0].responses > 1000 && core_stats[1].responses > 1000, "evicting traffic answered",
+          "evict_answers");
+  require(core_stats[0].hits * 2 < core_stats[0].responses, "DTLB evictions (few hits)", "dtlb_evictions");
+  require(core_stats[1].hits * 2 < core_stats[1].responses, "ITLB evictions (few hits)", "itlb_evictions");
 endtask
 
 // Many pages of one core in one slice set, so the ways must be replaced
@@ -459,7 +464,7 @@ task automatic test_slice_evict();
     else found4k++;
   end
   require(found4k == 60 && found2m == 30, $sformatf("pages that share a slice set (%0d and %0d found)", found4k, found2m
-          ));
+          ), "slice_set_pages");
   core_cfg[0].cyclic = 1'b1;
   core_cfg[0].rate = 100;
   core_cfg[0].access_mix = MIX_LOAD;
@@ -471,7 +476,7 @@ task automatic test_slice_evict();
   leaf_reads = 0;
   foreach (slots[i]) if (u_axi.read_count.exists(slots[i])) leaf_reads += u_axi.read_count[slots[i]];
   $display("slice set pressure: %0d pages, %0d leaf reads", slots.size(), leaf_reads);
-  require(leaf_reads > 2 * slots.size(), "slice evictions forced walks again");
+  require(leaf_reads > 2 * slots.size(), "slice evictions forced walks again", "slice_evict_walks");
 endtask
 
 // Two cores, one ASID, two roots: each must get its own translation
@@ -499,14 +504,15 @@ task automatic test_hart_local();
     ist_model_translate(1, pages[0][i], ACC_LOAD, PRIV_S, core_cfg[1].satp, ST_PBMTE, cycle + 4, b);
     if (a.pa != b.pa) differ++;
   end
-  require(differ == pages[0].size(), "the two roots map every page differently");
+  require(differ == pages[0].size(), "the two roots map every page differently", "hart_local_roots");
   core_cfg[0].rate = 60;
   core_cfg[1].rate = 60;
   start_block();
   traffic(1'b1);
   tick(5000);
   drain();
-  require(core_stats[0].responses > 1000 && core_stats[1].responses > 1000, "both cores answered");
+  require(core_stats[0].responses > 1000 && core_stats[1].responses > 1000, "both cores answered",
+          "hart_local_answers");
 endtask
 
 // Global mode: every core shares one table and one ASID
@@ -527,11 +533,12 @@ task automatic test_global_mode();
   start_block();
   fence_all_cores();
   reg_write(REG_CTRL, 32'h1);
-  reg_expect(REG_CTRL, 32'h1, 32'h1, "global mode set");
+  reg_expect(REG_CTRL, 32'h1, 32'h1, "global mode set", "global_mode_set");
   traffic(1'b1);
   tick(8000);
   drain();
-  for (int c = 0; c < NUM_CORES; c++) require(core_stats[c].responses > 500, $sformatf("core %0d answered", c));
+  for (int c = 0; c < NUM_CORES; c++) require(core_stats[c].responses > 500, $sformatf("core %0d answered", c),
+                                              "global_mode_answers");
 endtask
 
 // Core 1 walks its own tables in hart-local mode, then software sets global mode with no
@@ -559,67 +566,67 @@ task automatic test_global_switch();
   // Core 1 fills the slices from its own tables
   foreach (pages[0][i]) push_req(1, pages[0][i], ACC_LOAD);
   drain();
-  require(core_stats[1].responses == pages[0].size(), "core 1 answered");
+  require(core_stats[1].responses == pages[0].size(), "core 1 answered", "switch_core1_answers");
 
   // Global mode, and from now on every core of ASID 9 uses the first tables
   reg_write(REG_CTRL, 32'h1);
   foreach (pages[0][i]) push_req(0, pages[0][i], ACC_LOAD);
   drain();
-  require(core_stats[0].responses == pages[0].size(), "core 0 answered after the switch");
+  require(core_stats[0].responses == pages[0].size(), "core 0 answered after the switch", "switch_core0_answers");
 
   // Once the switch is done, entries are shared. Fills that the flush removed are
   // walked again by core 2, and core 3 then finds every page in the slices.
   tick(2000);
   foreach (pages[0][i]) push_req(2, pages[0][i], ACC_LOAD);
   drain();
-  require(core_stats[2].responses == pages[0].size(), "core 2 answered");
+  require(core_stats[2].responses == pages[0].size(), "core 2 answered", "switch_core2_answers");
   reads_before = u_axi.reads;
   foreach (pages[0][i]) push_req(3, pages[0][i], ACC_LOAD);
   drain();
-  require(core_stats[3].responses == pages[0].size(), "core 3 answered");
+  require(core_stats[3].responses == pages[0].size(), "core 3 answered", "switch_core3_answers");
   require(u_axi.reads == reads_before, $sformatf("core 3 shares the entries of cores 0 and 2 (%0d reads)",
-                                                 u_axi.reads - reads_before));
+                                                 u_axi.reads - reads_before), "switch_shared_entries");
 endtask
 
 task automatic test_regs();
   logic [31:0] data;
   bit          err;
   start_block();
-  reg_expect(REG_ID, 32'hffff_ffff, 32'h4953_0100, "ID");
-  reg_expect(REG_BUILD, 32'hffff_ffff, 32'h1008_0800, "BUILD");
-  reg_expect(REG_CTRL, 32'hffff_ffff, 32'h0, "CTRL reset");
-  reg_expect(REG_WD_LIMIT, 32'hffff_ffff, 32'h1000, "WD_LIMIT reset");
-  reg_expect(REG_IRQ_STATUS, 32'hffff_ffff, 32'h0, "IRQ_STATUS reset");
-  reg_expect(REG_LOG_STATUS, 32'hffff_ffff, 32'h0, "LOG_STATUS reset");
+  reg_expect(REG_ID, 32'hffff_ffff, 32'h4953_0100, "ID", "reg_id");
+  reg_expect(REG_BUILD, 32'hffff_ffff, 32'h1008_0800, "BUILD", "reg_build");
+  reg_expect(REG_CTRL, 32'hffff_ffff, 32'h0, "CTRL reset", "reg_ctrl_reset");
+  reg_expect(REG_WD_LIMIT, 32'hffff_ffff, 32'h1000, "WD_LIMIT reset", "reg_wd_limit_reset");
+  reg_expect(REG_IRQ_STATUS, 32'hffff_ffff, 32'h0, "IRQ_STATUS reset", "reg_irq_status_reset");
+  reg_expect(REG_LOG_STATUS, 32'hffff_ffff, 32'h0, "LOG_STATUS reset", "reg_log_status_reset");
 
   // RW registers keep only their fields
   reg_write(REG_WD_LIMIT, 32'hfff1_2345);
-  reg_expect(REG_WD_LIMIT, 32'hffff_ffff, 32'h0001_2345, "WD_LIMIT field");
+  reg_expect(REG_WD_LIMIT, 32'hffff_ffff, 32'h0001_2345, "WD_LIMIT field", "reg_wd_limit_field");
   reg_write(REG_IRQ_ENABLE, 32'hffff_ffff);
-  reg_expect(REG_IRQ_ENABLE, 32'hffff_ffff, 32'h0001_017f, "IRQ_ENABLE fields");
+  reg_expect(REG_IRQ_ENABLE, 32'hffff_ffff, 32'h0001_017f, "IRQ_ENABLE fields", "reg_irq_enable_fields");
   reg_write(REG_THRESHOLD + 4 * 3, 32'h1234_5678);
-  reg_expect(REG_THRESHOLD + 4 * 3, 32'hffff_ffff, 32'h0000_5678, "THRESHOLD field");
+  reg_expect(REG_THRESHOLD + 4 * 3, 32'hffff_ffff, 32'h0000_5678, "THRESHOLD field", "reg_threshold_field");
   reg_write(REG_INJ_BITS, 32'hffff_ffff);
-  reg_expect(REG_INJ_BITS, 32'hffff_ffff, 32'h01ff_01ff, "INJ_BITS fields");
+  reg_expect(REG_INJ_BITS, 32'hffff_ffff, 32'h01ff_01ff, "INJ_BITS fields", "reg_inj_bits_fields");
   reg_write(REG_INJ_CTRL, 32'h0000_0713);
-  reg_expect(REG_INJ_CTRL, 32'hffff_ffff, 32'h0000_0713, "INJ_CTRL fields without ARM");
+  reg_expect(REG_INJ_CTRL, 32'hffff_ffff, 32'h0000_0713, "INJ_CTRL fields without ARM", "reg_inj_ctrl_fields");
 
   // Faulted accesses
   u_apb.write(REG_ID, 32'h0, err);
-  require(err, "write to RO raises pslverr");
-  reg_expect(REG_ID, 32'hffff_ffff, 32'h4953_0100, "ID unchanged");
+  require(err, "write to RO raises pslverr", "reg_ro_write");
+  reg_expect(REG_ID, 32'hffff_ffff, 32'h4953_0100, "ID unchanged", "reg_id_unchanged");
   u_apb.read('h01c, data, err);
-  require(err && data == 0, "unmapped offset raises pslverr and reads zero");
+  require(err && data == 0, "unmapped offset raises pslverr and reads zero", "reg_unmapped");
   u_apb.read('h009, data, err);
-  require(err, "unaligned offset raises pslverr");
+  require(err, "unaligned offset raises pslverr", "reg_unaligned");
   u_apb.read('h09c, data, err);
-  require(err, "eighth word of a bank is unmapped");
+  require(err, "eighth word of a bank is unmapped", "reg_bank_eighth_word");
   u_apb.read('h124, data, err);
-  require(err, "reserved range raises pslverr");
+  require(err, "reserved range raises pslverr", "reg_reserved_range");
   u_apb.transfer(1'b1, REG_CTRL, 32'h1, 4'h3, data, err);
-  require(err, "partial strobe raises pslverr");
-  reg_expect(REG_CTRL, 32'hffff_ffff, 32'h0, "CTRL unchanged by a faulted write");
-  reg_expect(REG_INJ_PENDING, 32'hffff_ffff, 32'h0, "nothing pending");
+  require(err, "partial strobe raises pslverr", "reg_partial_strobe");
+  reg_expect(REG_CTRL, 32'hffff_ffff, 32'h0, "CTRL unchanged by a faulted write", "reg_ctrl_unchanged");
+  reg_expect(REG_INJ_PENDING, 32'hffff_ffff, 32'h0, "nothing pending", "reg_nothing_pending");
 endtask
 
 // L1 miss that hits in its slice, one request at a time
@@ -665,14 +672,15 @@ task automatic test_perf_latency();
   foreach (rsp_log[0][i]) begin
     int unsigned latency;
     latency = int'(rsp_log[0][i].answer - rsp_log[0][i].accept);
-    if (rsp_log[0][i].rsp.fault) tb_error("measured request faulted");
+    if (rsp_log[0][i].rsp.fault) tb_error("measured request faulted", "latency_sample_fault");
     if (latency == 2) continue;
     if (latency > worst) worst = latency;
     sum += latency;
     count++;
   end
-  require(rsp_log[0].size() == 2 * measured.size(), "every latency sample answered");
-  require(count >= 3 * measured.size() / 2, $sformatf("L1 misses among the samples (%0d)", count));
+  require(rsp_log[0].size() == 2 * measured.size(), "every latency sample answered", "latency_samples_answered");
+  require(count >= 3 * measured.size() / 2, $sformatf("L1 misses among the samples (%0d)", count),
+          "latency_samples_missed");
   $display("L1 miss, slice hit: %0d samples, mean %0.2f cycles", count, count ? real'(sum) / real'(count) : 0.0);
   figure("l1_miss_slice_hit_latency_max", real'(worst), 9.0, 1'b0, "cycles");
 endtask

@@ -58,11 +58,11 @@ task automatic bcast_issue(inout bcast_t b, output bit refused);
   bit          err;
   logic [31:0] data;
   u_apb.write(REG_BCAST_ADDR_LO, 32'(b.addr) & 32'hffff_f000, err);
-  if (err) tb_error("BCAST_ADDR_LO write raised pslverr");
+  if (err) tb_error("BCAST_ADDR_LO write raised pslverr", "bcast_addr_lo_error");
   u_apb.write(REG_BCAST_ADDR_HI, 32'(b.addr >> 32) & 32'h3_ffff, err);
-  if (err) tb_error("BCAST_ADDR_HI write raised pslverr");
+  if (err) tb_error("BCAST_ADDR_HI write raised pslverr", "bcast_addr_hi_error");
   u_apb.write(REG_BCAST_ID, {2'b00, 14'(b.vmid), 16'(b.asid)}, err);
-  if (err) tb_error("BCAST_ID write raised pslverr");
+  if (err) tb_error("BCAST_ID write raised pslverr", "bcast_id_error");
   u_apb.write(REG_BCAST_CMD, {23'h0, b.irq, 1'b0, b.has_vmid, b.has_asid, b.has_addr, 2'b00, 2'(b.form)}, refused);
   b.issued = cycle;
   if (refused) return;
@@ -70,7 +70,7 @@ task automatic bcast_issue(inout bcast_t b, output bit refused);
   b.seq = data;
   checked++;
   if (bcast_queue.size() > 0 && data != bcast_queue[$].seq + 1)
-    tb_error($sformatf("BCAST_ISSUED reads %0d after command %0d", data, bcast_queue[$].seq));
+    tb_error($sformatf("BCAST_ISSUED reads %0d after command %0d", data, bcast_queue[$].seq), "bcast_issued_count");
   bcast_queue.push_back(b);
   if (b.irq) bcast_irq_expected++;
 endtask
@@ -82,14 +82,16 @@ task automatic bcast_poll(output int unsigned completed);
   completed = data;
   checked++;
   if (int'(data - bcast_completed_seen) < 0)
-    tb_error($sformatf("BCAST_COMPLETED went back from %0d to %0d", bcast_completed_seen, data));
+    tb_error($sformatf("BCAST_COMPLETED went back from %0d to %0d", bcast_completed_seen, data),
+             "bcast_completed_backward");
   while (bcast_queue.size() > 0 && int'(data - bcast_queue[0].seq) >= 0) begin
     bcast_t b;
     b = bcast_queue.pop_front();
     ist_model_broadcast(b.form, b.has_addr, b.addr, b.has_asid, b.asid, b.issued, cycle);
   end
   if (bcast_queue.size() > 0 && int'(data - bcast_queue[0].seq) < -1)
-    tb_error($sformatf("BCAST_COMPLETED reads %0d with command %0d still queued", data, bcast_queue[0].seq));
+    tb_error($sformatf("BCAST_COMPLETED reads %0d with command %0d still queued", data, bcast_queue[0].seq),
+             "bcast_completed_early");
   bcast_completed_seen = data;
 endtask
 
@@ -101,7 +103,8 @@ task automatic bcast_wait(int unsigned seq, int unsigned limit, output longint u
     bcast_poll(completed);
   end while (int'(completed - seq) < 0 && cycle - start < limit);
   seen_at = cycle;
-  if (int'(completed - seq) < 0) tb_error($sformatf("broadcast %0d not complete after %0d cycles", seq, limit));
+  if (int'(completed - seq) < 0) tb_error($sformatf("broadcast %0d not complete after %0d cycles", seq, limit),
+                                          "bcast_timeout");
 endtask
 
 task automatic bcast_run(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid);
@@ -110,7 +113,7 @@ task automatic bcast_run(int form, bit has_addr, longint unsigned addr, bit has_
   longint unsigned seen_at;
   b = make_bcast(form, has_addr, addr, has_asid, asid, 1'b0);
   bcast_issue(b, refused);
-  if (refused) tb_error("broadcast refused with an empty queue");
+  if (refused) tb_error("broadcast refused with an empty queue", "bcast_refused_empty");
   else bcast_wait(b.seq, 5000, seen_at);
 endtask
 
@@ -147,7 +150,7 @@ task automatic bcast_latency_sample(bit all, bit with_fences, output int unsigne
   in_flight = total_responses() == answered_before ? total_outstanding() : 0;
   require(in_flight >= 16 && u_axi.reads - reads_before >= 16, $sformatf(
           "sixteen walks in flight at the command (%0d misses out, %0d reads made)", in_flight,
-          u_axi.reads - reads_before));
+          u_axi.reads - reads_before), "latency_walks_in_flight");
   if (with_fences)
     for (int c = 0; c < NUM_CORES; c++) directed_fence[c].push_back(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0));
 
@@ -156,16 +159,16 @@ task automatic bcast_latency_sample(bit all, bit with_fences, output int unsigne
   b = make_bcast(0, !all, walked[$urandom_range(walked.size() - 1)].va, 1'b0, 0, 1'b1);
   bcast_issue(b, refused);
   if (refused) begin
-    tb_error("latency command refused");
+    tb_error("latency command refused", "latency_command_refused");
     latency = 0;
     return;
   end
   bcast_wait(b.seq, 5000, seen_at);
   for (int n = 0; n < 10 && irq_shoot_armed; n++) tick(1);
-  require(!irq_shoot_armed, "o_irq_shoot raised by a command with IRQ");
+  require(!irq_shoot_armed, "o_irq_shoot raised by a command with IRQ", "latency_irq_raised");
   latency = int'(irq_shoot_cycle - 1 - b.issued);
   require(seen_at >= irq_shoot_cycle - 1, $sformatf(
-          "BCAST_COMPLETED read %0d before the interrupt at %0d", seen_at, irq_shoot_cycle));
+          "BCAST_COMPLETED read %0d before the interrupt at %0d", seen_at, irq_shoot_cycle), "latency_irq_order");
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
   bcast_irq_expected--;
   drain();
@@ -216,47 +219,48 @@ task automatic test_bcast_queue_full();
     p = page_list[$urandom_range(page_list.size() - 1)];
     b = make_bcast(0, 1'b1, p.va, 1'b0, 0, n == BCAST_DEPTH - 1);
     bcast_issue(b, refused);
-    require(!refused, $sformatf("command %0d of %0d accepted", n + 1, BCAST_DEPTH));
+    require(!refused, $sformatf("command %0d of %0d accepted", n + 1, BCAST_DEPTH), "queue_command_accepted");
   end
-  reg_expect(REG_BCAST_STATUS, 32'h10f, 32'h108, "BCAST_STATUS full with eight commands");
-  reg_expect(REG_BCAST_ISSUED, 32'hffff_ffff, BCAST_DEPTH, "BCAST_ISSUED after eight commands");
-  reg_expect(REG_BCAST_COMPLETED, 32'hffff_ffff, 0, "nothing completes while HOLD is set");
+  reg_expect(REG_BCAST_STATUS, 32'h10f, 32'h108, "BCAST_STATUS full with eight commands", "queue_status_full");
+  reg_expect(REG_BCAST_ISSUED, 32'hffff_ffff, BCAST_DEPTH, "BCAST_ISSUED after eight commands", "queue_issued_eight");
+  reg_expect(REG_BCAST_COMPLETED, 32'hffff_ffff, 0, "nothing completes while HOLD is set", "queue_hold_first");
   tick(600);
-  reg_expect(REG_BCAST_COMPLETED, 32'hffff_ffff, 0, "still nothing completes while HOLD is set");
+  reg_expect(REG_BCAST_COMPLETED, 32'hffff_ffff, 0, "still nothing completes while HOLD is set", "queue_hold_later");
 
   // A ninth command and a FORM 3 command are refused and change nothing
   b = make_bcast(0, 1'b0, 0, 1'b0, 0, 1'b0);
   bcast_issue(b, refused);
-  require(refused, "ninth command refused with PSLVERR");
-  reg_expect(REG_BCAST_REFUSED, 32'hffff, 1, "BCAST_REFUSED counts the refusal");
-  reg_expect(REG_BCAST_ISSUED, 32'hffff_ffff, BCAST_DEPTH, "BCAST_ISSUED unchanged by the refusal");
+  require(refused, "ninth command refused with PSLVERR", "queue_ninth_refused");
+  reg_expect(REG_BCAST_REFUSED, 32'hffff, 1, "BCAST_REFUSED counts the refusal", "queue_refusal_counted");
+  reg_expect(REG_BCAST_ISSUED, 32'hffff_ffff, BCAST_DEPTH, "BCAST_ISSUED unchanged by the refusal",
+             "queue_issued_after_refusal");
   b = make_bcast(3, 1'b0, 0, 1'b0, 0, 1'b0);
   bcast_issue(b, refused);
-  require(refused, "FORM 3 refused with PSLVERR");
-  reg_expect(REG_BCAST_REFUSED, 32'hffff, 1, "FORM 3 not counted in BCAST_REFUSED");
-  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, 0, "no interrupt before completion");
-  require(irq_shoot === 1'b0, "o_irq_shoot low before completion");
+  require(refused, "FORM 3 refused with PSLVERR", "queue_form3_refused");
+  reg_expect(REG_BCAST_REFUSED, 32'hffff, 1, "FORM 3 not counted in BCAST_REFUSED", "queue_form3_not_counted");
+  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, 0, "no interrupt before completion", "queue_no_early_irq_status");
+  require(irq_shoot === 1'b0, "o_irq_shoot low before completion", "queue_no_early_irq");
 
   // Release the queue: commands complete in order and the last raises the interrupt
   reg_write(REG_BCAST_CTRL, 32'h0);
   bcast_wait(BCAST_DEPTH, 5000, seen_at);
   tick(2);
-  reg_expect(REG_BCAST_STATUS, 32'h10f, 32'h0, "BCAST_STATUS empty after the queue ran");
-  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, IRQ_BCAST, "IRQ_STATUS.BCAST set");
-  require(irq_shoot === 1'b1, "o_irq_shoot raised");
+  reg_expect(REG_BCAST_STATUS, 32'h10f, 32'h0, "BCAST_STATUS empty after the queue ran", "queue_status_empty");
+  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, IRQ_BCAST, "IRQ_STATUS.BCAST set", "queue_irq_status_set");
+  require(irq_shoot === 1'b1, "o_irq_shoot raised", "queue_irq_raised");
   reg_write(REG_IRQ_ENABLE, 32'h0);
   tick(1);
-  require(irq_shoot === 1'b0, "o_irq_shoot follows IRQ_ENABLE");
+  require(irq_shoot === 1'b0, "o_irq_shoot follows IRQ_ENABLE", "queue_irq_enable");
   reg_write(REG_IRQ_ENABLE, IRQ_BCAST);
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
-  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, 0, "IRQ_STATUS.BCAST cleared");
+  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, 0, "IRQ_STATUS.BCAST cleared", "queue_irq_status_cleared");
   tick(1);
-  require(irq_shoot === 1'b0, "o_irq_shoot lowered");
+  require(irq_shoot === 1'b0, "o_irq_shoot lowered", "queue_irq_lowered");
 
   // A command without IRQ leaves the interrupt alone
   bcast_run(0, 1'b0, 0, 1'b1, 1);
   tick(2);
-  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, 0, "no interrupt for a command without IRQ");
+  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, 0, "no interrupt for a command without IRQ", "queue_no_irq_without_flag");
 
   // Reset with commands queued and traffic running
   reg_write(REG_BCAST_CTRL, 32'h1);
@@ -266,17 +270,18 @@ task automatic test_bcast_queue_full();
   end
   reset_block(4);
   bcast_reset_state();
-  reg_expect(REG_BCAST_ISSUED, 32'hffff_ffff, 0, "BCAST_ISSUED after reset");
-  reg_expect(REG_BCAST_COMPLETED, 32'hffff_ffff, 0, "BCAST_COMPLETED after reset");
-  reg_expect(REG_BCAST_STATUS, 32'h10f, 0, "BCAST_STATUS after reset");
-  reg_expect(REG_BCAST_CTRL, 32'h1, 0, "BCAST_CTRL.HOLD after reset");
-  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, 0, "no interrupt from abandoned commands");
-  require(irq_shoot === 1'b0, "o_irq_shoot low after reset");
+  reg_expect(REG_BCAST_ISSUED, 32'hffff_ffff, 0, "BCAST_ISSUED after reset", "queue_issued_reset");
+  reg_expect(REG_BCAST_COMPLETED, 32'hffff_ffff, 0, "BCAST_COMPLETED after reset", "queue_completed_reset");
+  reg_expect(REG_BCAST_STATUS, 32'h10f, 0, "BCAST_STATUS after reset", "queue_status_reset");
+  reg_expect(REG_BCAST_CTRL, 32'h1, 0, "BCAST_CTRL.HOLD after reset", "queue_hold_reset");
+  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, 0, "no interrupt from abandoned commands", "queue_abandoned_irq_status");
+  require(irq_shoot === 1'b0, "o_irq_shoot low after reset", "queue_irq_low_reset");
   wait_init();
   traffic(1'b1);
   b = make_bcast(0, 1'b0, 0, 1'b0, 0, 1'b0);
   bcast_issue(b, refused);
-  require(!refused && b.seq == 1, $sformatf("first command after reset is number 1 (%0d)", b.seq));
+  require(!refused && b.seq == 1, $sformatf("first command after reset is number 1 (%0d)", b.seq),
+          "queue_first_sequence");
   bcast_wait(1, 5000, seen_at);
   tick(1000);
   drain();
@@ -369,7 +374,8 @@ task automatic test_bcast_random();
         refusals++;
         checked++;
         if (bcast_queue.size() < BCAST_DEPTH)
-          tb_error($sformatf("command refused with %0d commands outstanding", bcast_queue.size()));
+          tb_error($sformatf("command refused with %0d commands outstanding", bcast_queue.size()),
+                   "bcast_random_refused");
       end else begin
         commands++;
       end
@@ -382,8 +388,9 @@ task automatic test_bcast_random();
       outstanding_irq = 0;
       foreach (bcast_queue[i]) if (bcast_queue[i].irq) outstanding_irq++;
       if (outstanding_irq < bcast_irq_expected) begin
-        reg_expect(REG_IRQ_STATUS, IRQ_BCAST, IRQ_BCAST, "IRQ_STATUS.BCAST after a command with IRQ");
-        require(irq_shoot === 1'b1, "o_irq_shoot after a command with IRQ");
+        reg_expect(REG_IRQ_STATUS, IRQ_BCAST, IRQ_BCAST, "IRQ_STATUS.BCAST after a command with IRQ",
+                   "bcast_random_irq_status");
+        require(irq_shoot === 1'b1, "o_irq_shoot after a command with IRQ", "bcast_random_irq");
         irq_checks++;
 
         // Clear, then count again, so a completion during the clear is never expected
@@ -401,7 +408,7 @@ task automatic test_bcast_random();
   drain(80000);
   $display("broadcast commands %0d, refused %0d, interrupts checked %0d", commands, refusals, irq_checks);
   print_sequencer_stats();
-  require(commands > 60, "broadcast commands carried out");
-  require(refusals > 0, "full queue met under traffic");
-  require(total_responses() > 5000, "random traffic answered");
+  require(commands > 60, "broadcast commands carried out", "bcast_random_commands");
+  require(refusals > 0, "full queue met under traffic", "bcast_random_queue_full");
+  require(total_responses() > 5000, "random traffic answered", "bcast_random_answers");
 endtask

@@ -59,7 +59,7 @@ task automatic wait_core_idle(int c, int unsigned limit);
     @(posedge clk);
     n++;
   end
-  if (n >= limit) tb_error($sformatf("core %0d not idle after %0d cycles", c, limit));
+  if (n >= limit) tb_error($sformatf("core %0d not idle after %0d cycles", c, limit), "core_idle_timeout");
 endtask
 
 // Requests of the directed queue answered, while the core's own traffic goes on
@@ -70,7 +70,8 @@ task automatic wait_directed(int c, int unsigned target, int unsigned limit);
     @(posedge clk);
     n++;
   end
-  if (n >= limit) tb_error($sformatf("core %0d: directed requests not answered after %0d cycles", c, limit));
+  if (n >= limit) tb_error($sformatf("core %0d: directed requests not answered after %0d cycles", c, limit),
+                           "directed_timeout");
 endtask
 
 task automatic take_core(int first, int step, output int c);
@@ -182,7 +183,7 @@ task automatic campaign_verdict(int array, int c, int bit0, int bit1, bit two, l
   checked++;
   if (walks > 1) begin
     tb_error($sformatf("%s core %0d bits %0d %0d two %0d va %h: one readback cost %0d walks", ARRAY_NAMES[array], c,
-                       bit0, bit1, two, va, walks));
+                       bit0, bit1, two, va, walks), "campaign_walks");
     void'(fences_between(readback_start - 2000, cycle, 1'b1));
   end
 endtask
@@ -269,7 +270,7 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
     slot_reads = leaf_reads_of(slot);
     push_req(c, p.va, fill_access);
     wait_leaf_read(slot, slot_reads, 8000, seen);
-    if (!seen) tb_error($sformatf("%s episode: no read of %h", ARRAY_NAMES[array], slot));
+    if (!seen) tb_error($sformatf("%s episode: no read of %h", ARRAY_NAMES[array], slot), "campaign_no_read");
     arm_injection(array, inst, two, bit0, bit1);
   end
   wait_directed(c, target, 40000);
@@ -393,7 +394,7 @@ task automatic campaign_guest_episode(int array, inout campaign_stats_t stats);
     target++;
     if (!armed) begin
       wait_leaf_read(slot, slot_reads, 8000, seen);
-      if (!seen) tb_error($sformatf("%s episode: no read of %h", ARRAY_NAMES[array], slot));
+      if (!seen) tb_error($sformatf("%s episode: no read of %h", ARRAY_NAMES[array], slot), "campaign_guest_no_read");
       arm_injection(array, 0, two, bit0, bit1);
       armed = 1'b1;
     end
@@ -529,12 +530,13 @@ task automatic test_campaign();
     total_walks += stats[a].walks;
     recoveries += stats[a].corrected + stats[a].dropped;
     if (stats[a].walks_max > worst) worst = stats[a].walks_max;
-    require(stats[a].corrected + stats[a].dropped > 0, $sformatf("errors detected in array %s", ARRAY_NAMES[a]));
+    require(stats[a].corrected + stats[a].dropped > 0, $sformatf("errors detected in array %s", ARRAY_NAMES[a]),
+            "campaign_array_errors");
   end
   figure("campaign_walks_per_recovery_max", real'(worst), 1.0, 1'b0, "walks");
   report_figure("campaign_walks_per_recovery_mean", recoveries ? real'(total_walks) / real'(recoveries) : 0.0,
                 "walks");
-  require(injections >= CAMPAIGN_ARRAYS, "injections into every array");
+  require(injections >= CAMPAIGN_ARRAYS, "injections into every array", "campaign_every_array");
 endtask
 
 // An uncorrectable giant word found by one readback, with a second request for the page
@@ -561,7 +563,7 @@ task automatic test_campaign_fence();
     arm_injection(ARR_GIANT, 0, 1'b1, 0, 1);
     push_req(1, p.va, ACC_LOAD);
     drain();
-    reg_expect(REG_INJ_PENDING, 32'h1 << ARR_GIANT, 32'h0, "giant injection taken");
+    reg_expect(REG_INJ_PENDING, 32'h1 << ARR_GIANT, 32'h0, "giant injection taken", "campaign_fence_injection");
     error_counts(ARR_GIANT, ce, ue_before);
 
     // First request finds the error and walks
@@ -570,7 +572,7 @@ task automatic test_campaign_fence();
     push_req(1, p.va + 8, ACC_FETCH);
     target++;
     wait_leaf_read(p.slot, reads_before, 2000, seen);
-    require(seen, "first request walks");
+    require(seen, "first request walks", "campaign_fence_first_walk");
 
     // Fence of everything from the requesting core while that walk waits for memory, then the
     // second request, which must not merge into the closed walk
@@ -578,7 +580,7 @@ task automatic test_campaign_fence();
     if (round == 1) begin
       directed_fence[1].push_back(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0));
       for (int n = 0; n < 200 && !u_dut.walk_fence_start; n++) @(posedge clk);
-      require(u_dut.walk_fence_start, "fence reached the walkers");
+      require(u_dut.walk_fence_start, "fence reached the walkers", "campaign_fence_reached");
       tick(2);
     end
     push_req(1, p.va + 16, ACC_FETCH);
@@ -588,9 +590,11 @@ task automatic test_campaign_fence();
     error_counts(ARR_GIANT, ce, ue_after);
     page_walks = leaf_reads_of(p.slot) - reads_before;
     $display("round %0d: %0d walks for two requests, %0d detections", round, page_walks, ue_after - ue_before);
-    require(ue_after == ue_before + 1, "uncorrectable giant word detected once");
-    if (round == 0) require(page_walks == 1, $sformatf("two requests shared the recovery walk (%0d)", page_walks));
-    else require(page_walks == 2, $sformatf("request after the fence walked on its own (%0d)", page_walks));
+    require(ue_after == ue_before + 1, "uncorrectable giant word detected once", "campaign_fence_detected");
+    if (round == 0) require(page_walks == 1, $sformatf("two requests shared the recovery walk (%0d)", page_walks),
+                            "campaign_fence_shared_walk");
+    else require(page_walks == 2, $sformatf("request after the fence walked on its own (%0d)", page_walks),
+                 "campaign_fence_own_walk");
 
     // A third request finds the page refilled, or walks once if the fence kept the fill out
     drain();
@@ -598,7 +602,9 @@ task automatic test_campaign_fence();
     push_req(1, p.va + 24, ACC_FETCH);
     drain();
     later_walks = leaf_reads_of(p.slot) - reads_before;
-    require(later_walks <= 1, $sformatf("later request walks at most once (%0d)", later_walks));
-    if (round == 1) require(fence_records.size() == record + 1 && fence_records[record].done != 0, "fence done");
+    require(later_walks <= 1, $sformatf("later request walks at most once (%0d)", later_walks),
+            "campaign_fence_later_walk");
+    if (round == 1) require(fence_records.size() == record + 1 && fence_records[record].done != 0, "fence done",
+                            "campaign_fence_done");
   end
 endtask

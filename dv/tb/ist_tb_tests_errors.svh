@@ -10,7 +10,7 @@ task automatic slice_error(int slice, bit two);
   arm_injection(ARR_SLICE, slice, two, bit0, bit0 + 1);
   push_req(0, p.va, ACC_LOAD);
   drain();
-  reg_expect(REG_INJ_PENDING, 32'h1 << ARR_SLICE, 32'h0, "slice injection taken");
+  reg_expect(REG_INJ_PENDING, 32'h1 << ARR_SLICE, 32'h0, "slice injection taken", "slice_injection_taken");
   push_req(0, p.va + 8, ACC_FETCH);
   drain();
   tick(8);
@@ -24,7 +24,7 @@ task automatic giant_error(bit two);
   arm_injection(ARR_GIANT, 0, two, bit0, bit0 + 1);
   push_req(0, p.va, ACC_LOAD);
   drain();
-  reg_expect(REG_INJ_PENDING, 32'h1 << ARR_GIANT, 32'h0, "giant injection taken");
+  reg_expect(REG_INJ_PENDING, 32'h1 << ARR_GIANT, 32'h0, "giant injection taken", "giant_injection_taken");
   push_req(0, p.va + 8, ACC_FETCH);
   drain();
   tick(8);
@@ -39,7 +39,7 @@ task automatic dtlb_error(int c);
   arm_injection(ARR_DTLB, c, 1'b1, bit0, bit0 + 1);
   push_req(c, p.va, ACC_LOAD);
   drain();
-  reg_expect(REG_INJ_PENDING, 32'h1 << ARR_DTLB, 32'h0, "DTLB injection taken");
+  reg_expect(REG_INJ_PENDING, 32'h1 << ARR_DTLB, 32'h0, "DTLB injection taken", "dtlb_injection_taken");
   push_req(c, p.va + 8, ACC_LOAD);
   drain();
   tick(8);
@@ -52,45 +52,48 @@ task automatic test_error_log();
   logic [31:0] syndrome;
   setup_tables();
   start_block();
-  reg_expect(REG_LOG_STATUS, 32'h7, 32'h0, "log empty after reset");
+  reg_expect(REG_LOG_STATUS, 32'h7, 32'h0, "log empty after reset", "log_empty_reset");
 
   // First error: a corrected slice word
   slice = $urandom_range(7);
   slice_error(slice, 1'b0);
-  error_count_is(ARR_SLICE, 1, 0, "one corrected slice error");
-  reg_expect(REG_LOG_STATUS, 32'h7, 32'h5, "first error logged as corrected, no overflow");
+  error_count_is(ARR_SLICE, 1, 0, "one corrected slice error", "log_slice_count");
+  reg_expect(REG_LOG_STATUS, 32'h7, 32'h5, "first error logged as corrected, no overflow", "log_first_corrected");
   reg_read(REG_LOG_LOCATION, location);
   reg_read(REG_LOG_SYNDROME, syndrome);
   require(location[2:0] == 3'(ARR_SLICE) && location[7:4] == 4'(slice), $sformatf(
-          "log location %h names slice %0d", location, slice));
-  require(syndrome[9:0] != 0, "syndrome of a corrected error is not zero");
+          "log location %h names slice %0d", location, slice), "log_slice_location");
+  require(syndrome[9:0] != 0, "syndrome of a corrected error is not zero", "log_syndrome_nonzero");
 
   // Later errors, in another array and uncorrectable, only set OVERFLOW
   c = $urandom_range(NUM_CORES - 1);
   dtlb_error(c);
-  error_count_is(ARR_DTLB, 0, 1, "one DTLB error");
-  reg_expect(REG_LOG_STATUS, 32'h7, 32'h7, "second error sets OVERFLOW and keeps the first");
-  reg_expect(REG_LOG_LOCATION, 32'hffff_ffff, location, "location of the first error kept");
-  reg_expect(REG_LOG_SYNDROME, 32'hffff_ffff, syndrome, "syndrome of the first error kept");
+  error_count_is(ARR_DTLB, 0, 1, "one DTLB error", "log_dtlb_count");
+  reg_expect(REG_LOG_STATUS, 32'h7, 32'h7, "second error sets OVERFLOW and keeps the first", "log_overflow_set");
+  reg_expect(REG_LOG_LOCATION, 32'hffff_ffff, location, "location of the first error kept", "log_location_kept");
+  reg_expect(REG_LOG_SYNDROME, 32'hffff_ffff, syndrome, "syndrome of the first error kept", "log_syndrome_kept");
   slice_error((slice + 1) % 8, 1'b1);
-  reg_expect(REG_LOG_STATUS, 32'h7, 32'h7, "third error changes nothing");
-  reg_expect(REG_LOG_LOCATION, 32'hffff_ffff, location, "location of the first error still kept");
+  reg_expect(REG_LOG_STATUS, 32'h7, 32'h7, "third error changes nothing", "log_third_error");
+  reg_expect(REG_LOG_LOCATION, 32'hffff_ffff, location, "location of the first error still kept",
+             "log_location_still_kept");
 
   // Clearing empties the log, and the next error fills it afresh
   reg_write(REG_RAS_CLEAR, 32'h0100_0000);
-  reg_expect(REG_LOG_STATUS, 32'h7, 32'h0, "log cleared with VALID and OVERFLOW");
+  reg_expect(REG_LOG_STATUS, 32'h7, 32'h0, "log cleared with VALID and OVERFLOW", "log_cleared");
   giant_error(1'b1);
-  error_count_is(ARR_GIANT, 0, 1, "one uncorrectable giant error");
-  reg_expect(REG_LOG_STATUS, 32'h7, 32'h1, "error after the clear logged, not corrected, no overflow");
-  reg_expect(REG_LOG_LOCATION, 32'h7f7, location_of(ARR_GIANT, 0, 0, 0), "giant error logged with instance and way 0");
+  error_count_is(ARR_GIANT, 0, 1, "one uncorrectable giant error", "log_giant_count");
+  reg_expect(REG_LOG_STATUS, 32'h7, 32'h1, "error after the clear logged, not corrected, no overflow",
+             "log_after_clear");
+  reg_expect(REG_LOG_LOCATION, 32'h7f7, location_of(ARR_GIANT, 0, 0, 0), "giant error logged with instance and way 0",
+             "log_giant_location");
   giant_error(1'b0);
-  reg_expect(REG_LOG_STATUS, 32'h7, 32'h3, "corrected error after it sets OVERFLOW only");
-  reg_expect(REG_LOG_LOCATION, 32'h7, ARR_GIANT, "first giant error kept");
+  reg_expect(REG_LOG_STATUS, 32'h7, 32'h3, "corrected error after it sets OVERFLOW only", "log_overflow_only");
+  reg_expect(REG_LOG_LOCATION, 32'h7, ARR_GIANT, "first giant error kept", "log_giant_kept");
   drain();
 endtask
 
-task automatic threshold_expect(int array, bit status, string what);
-  reg_expect(REG_IRQ_STATUS, 32'h1 << array, status ? 32'h1 << array : 32'h0, what);
+task automatic threshold_expect(int array, bit status, string what, string tag);
+  reg_expect(REG_IRQ_STATUS, 32'h1 << array, status ? 32'h1 << array : 32'h0, what, tag);
 endtask
 
 task automatic test_ce_threshold();
@@ -102,61 +105,62 @@ task automatic test_ce_threshold();
   // The count reaching the threshold raises the status and the interrupt
   for (int n = 1; n <= 2; n++) begin
     slice_error($urandom_range(7), 1'b0);
-    threshold_expect(ARR_SLICE, 1'b0, $sformatf("below the threshold after %0d corrected errors", n));
-    require(irq_ras === 1'b0, "o_irq_ras low below the threshold");
+    threshold_expect(ARR_SLICE, 1'b0, $sformatf("below the threshold after %0d corrected errors", n),
+                     "threshold_below");
+    require(irq_ras === 1'b0, "o_irq_ras low below the threshold", "threshold_irq_below");
   end
   slice_error($urandom_range(7), 1'b0);
-  error_count_is(ARR_SLICE, 3, 0, "three corrected slice errors");
-  threshold_expect(ARR_SLICE, 1'b1, "IRQ_STATUS.THRESHOLD[slice] at the threshold");
-  require(irq_ras === 1'b1, "o_irq_ras raised at the threshold");
-  reg_expect(REG_IRQ_STATUS, ~(32'h1 << ARR_SLICE), 32'h0, "no other status bit");
+  error_count_is(ARR_SLICE, 3, 0, "three corrected slice errors", "threshold_count_three");
+  threshold_expect(ARR_SLICE, 1'b1, "IRQ_STATUS.THRESHOLD[slice] at the threshold", "threshold_reached");
+  require(irq_ras === 1'b1, "o_irq_ras raised at the threshold", "threshold_irq_raised");
+  reg_expect(REG_IRQ_STATUS, ~(32'h1 << ARR_SLICE), 32'h0, "no other status bit", "threshold_other_bits");
 
   // Cleared, it stays clear while the count stays above the threshold
   reg_write(REG_IRQ_STATUS, 32'h1 << ARR_SLICE);
-  threshold_expect(ARR_SLICE, 1'b0, "THRESHOLD[slice] cleared");
+  threshold_expect(ARR_SLICE, 1'b0, "THRESHOLD[slice] cleared", "threshold_cleared");
   tick(1);
-  require(irq_ras === 1'b0, "o_irq_ras lowered");
+  require(irq_ras === 1'b0, "o_irq_ras lowered", "threshold_irq_lowered");
   slice_error($urandom_range(7), 1'b0);
-  threshold_expect(ARR_SLICE, 1'b0, "a count already past the threshold raises nothing");
+  threshold_expect(ARR_SLICE, 1'b0, "a count already past the threshold raises nothing", "threshold_past_count");
 
   // Uncorrectable errors do not count toward it
   slice_error($urandom_range(7), 1'b1);
-  error_count_is(ARR_SLICE, 4, 1, "four corrected and one uncorrectable slice error");
+  error_count_is(ARR_SLICE, 4, 1, "four corrected and one uncorrectable slice error", "threshold_count_five");
 
   // A threshold raised above the count arms it again
   reg_write(REG_THRESHOLD + 4 * ARR_SLICE, 6);
   slice_error($urandom_range(7), 1'b0);
-  threshold_expect(ARR_SLICE, 1'b0, "count 5 below the new threshold");
+  threshold_expect(ARR_SLICE, 1'b0, "count 5 below the new threshold", "threshold_raised_below");
   slice_error($urandom_range(7), 1'b0);
-  threshold_expect(ARR_SLICE, 1'b1, "count 6 at the new threshold");
+  threshold_expect(ARR_SLICE, 1'b1, "count 6 at the new threshold", "threshold_raised_at");
   reg_write(REG_IRQ_STATUS, 32'h1 << ARR_SLICE);
 
   // Clearing the count arms it again too, and the enable only gates the pin
   reg_write(REG_RAS_CLEAR, 32'h1 << ARR_SLICE);
-  error_count_is(ARR_SLICE, 0, 1, "corrected count cleared, uncorrectable count kept");
+  error_count_is(ARR_SLICE, 0, 1, "corrected count cleared, uncorrectable count kept", "threshold_count_cleared");
   reg_write(REG_IRQ_ENABLE, 32'h0);
   reg_write(REG_THRESHOLD + 4 * ARR_SLICE, 1);
   slice_error($urandom_range(7), 1'b0);
-  threshold_expect(ARR_SLICE, 1'b1, "threshold 1 reached with the interrupt disabled");
-  require(irq_ras === 1'b0, "o_irq_ras low while disabled");
+  threshold_expect(ARR_SLICE, 1'b1, "threshold 1 reached with the interrupt disabled", "threshold_irq_disabled_status");
+  require(irq_ras === 1'b0, "o_irq_ras low while disabled", "threshold_irq_disabled");
   reg_write(REG_IRQ_ENABLE, 32'h1 << ARR_SLICE);
   tick(1);
-  require(irq_ras === 1'b1, "o_irq_ras high once enabled");
+  require(irq_ras === 1'b1, "o_irq_ras high once enabled", "threshold_irq_enabled");
   reg_write(REG_IRQ_STATUS, 32'h1 << ARR_SLICE);
 
   // Threshold 0 turns it off
   reg_write(REG_RAS_CLEAR, 32'h1 << ARR_SLICE);
   reg_write(REG_THRESHOLD + 4 * ARR_SLICE, 0);
   slice_error($urandom_range(7), 1'b0);
-  threshold_expect(ARR_SLICE, 1'b0, "threshold 0 raises nothing");
+  threshold_expect(ARR_SLICE, 1'b0, "threshold 0 raises nothing", "threshold_zero");
 
   // Each array has its own threshold
   reg_write(REG_THRESHOLD + 4 * ARR_GIANT, 1);
   reg_write(REG_IRQ_ENABLE, 32'h1 << ARR_GIANT);
   giant_error(1'b0);
-  error_count_is(ARR_GIANT, 1, 0, "one corrected giant error");
-  reg_expect(REG_IRQ_STATUS, 32'h7f, 32'h1 << ARR_GIANT, "only THRESHOLD[giant] set");
-  require(irq_ras === 1'b1, "o_irq_ras raised by the giant threshold");
+  error_count_is(ARR_GIANT, 1, 0, "one corrected giant error", "threshold_giant_count");
+  reg_expect(REG_IRQ_STATUS, 32'h7f, 32'h1 << ARR_GIANT, "only THRESHOLD[giant] set", "threshold_giant_only");
+  require(irq_ras === 1'b1, "o_irq_ras raised by the giant threshold", "threshold_giant_irq");
   drain();
 endtask
 
@@ -188,16 +192,18 @@ task automatic bus_error_case(int c, int guest, longint unsigned va, longint uns
   if (guest >= 0) push_vreq(c, guest, va, access);
   else push_req(c, va, access);
   drain();
-  require(leaf_reads_of(slot) > reads_before, $sformatf("%s: the walk read the PTE", what));
+  require(leaf_reads_of(slot) > reads_before, $sformatf("%s: the walk read the PTE", what), "bus_error_read");
   require(core_stats[c].causes[cause] == seen_before + 1, $sformatf("%s %s: access fault, cause %0d", what,
-                                                                     resp == 2 ? "SLVERR" : "DECERR", cause));
+                                                                     resp == 2 ? "SLVERR" : "DECERR", cause),
+                                                                     "bus_error_cause");
   ist_mem_set_err(slot, 0, cycle);
   fence_everything(c);
   faults_before = core_stats[c].faults;
   if (guest >= 0) push_vreq(c, guest, va + 8, ACC_LOAD);
   else push_req(c, va + 8, ACC_LOAD);
   drain();
-  require(core_stats[c].faults == faults_before, $sformatf("%s: translates once the error is gone", what));
+  require(core_stats[c].faults == faults_before, $sformatf("%s: translates once the error is gone", what),
+          "bus_error_cleared");
 endtask
 
 task automatic test_bus_error_levels();
@@ -281,13 +287,13 @@ task automatic test_watchdog_late();
     answered = core_stats[0].watchdog_faults != watchdog_before;
   end
   expiry_answer = cycle;
-  require(answered, "expired walk answered with an access fault");
+  require(answered, "expired walk answered with an access fault", "watchdog_late_fault");
   require(!u_axi.last_beat.exists(late.slot) || u_axi.last_beat[late.slot] > expiry_answer,
-          "answer given before the held read returned");
+          "answer given before the held read returned", "watchdog_late_order");
   tick(4);
-  reg_expect(REG_WD_STATUS, 32'hffff, 32'h1, "one watchdog expiry");
-  reg_expect(REG_IRQ_STATUS, 32'h100, 32'h100, "IRQ_STATUS.WATCHDOG");
-  require(irq_ras === 1'b1, "o_irq_ras raised by the expiry");
+  reg_expect(REG_WD_STATUS, 32'hffff, 32'h1, "one watchdog expiry", "watchdog_late_count");
+  reg_expect(REG_IRQ_STATUS, 32'h100, 32'h100, "IRQ_STATUS.WATCHDOG", "watchdog_late_status");
+  require(irq_ras === 1'b1, "o_irq_ras raised by the expiry", "watchdog_late_irq");
   allow_watchdog = 1'b0;
 
   // Software changes the leaf and fences while the stale read is still out, so a late
@@ -297,7 +303,8 @@ task automatic test_watchdog_late();
   new_pa = ((late.pte >> 10) & ((64'd1 << 44) - 1)) << 12;
   directed_fence[0].push_back(make_fence(FI_SFENCE_VMA, 1'b1, late.va, 1'b0, 0));
   while (cycle < held_until + 200) @(posedge clk);
-  require(u_axi.last_beat.exists(late.slot) && u_axi.last_beat[late.slot] >= held_until, "late response returned");
+  require(u_axi.last_beat.exists(late.slot) && u_axi.last_beat[late.slot] >= held_until, "late response returned",
+          "watchdog_late_returned");
   u_axi.hold_until.delete(late.slot);
 
   // The page after the late response: exactly the new leaf, with one more walk
@@ -305,9 +312,11 @@ task automatic test_watchdog_late();
   push_req(0, late.va + 16, ACC_LOAD);
   drain();
   require(rsp_log[0].size() == 1 && !rsp_log[0][0].rsp.fault && rsp_log[0][0].rsp.pa == 56'(new_pa | 16), $sformatf(
-          "request after the late response gets the new leaf (%0d answers)", rsp_log[0].size()));
+          "request after the late response gets the new leaf (%0d answers)", rsp_log[0].size()),
+          "watchdog_late_new_leaf");
   reg_read(REG_WD_STATUS, data);
-  require(data[15:0] == 1, $sformatf("no further expiry (%0d)", data[15:0]));
-  require(core_stats[0].watchdog_faults == watchdog_before + 1, "one request answered by the watchdog");
+  require(data[15:0] == 1, $sformatf("no further expiry (%0d)", data[15:0]), "watchdog_late_no_expiry");
+  require(core_stats[0].watchdog_faults == watchdog_before + 1, "one request answered by the watchdog",
+          "watchdog_late_answers");
   reg_write(REG_IRQ_STATUS, 32'h100);
 endtask

@@ -57,7 +57,7 @@ task automatic test_fence_stale();
     push_req(c, p.va, first);
     wait_leaf_read(p.slot, reads_before, 2000, seen);
     if (!seen) begin
-      tb_error($sformatf("round %0d: no leaf read for va %h", n, p.va));
+      tb_error($sformatf("round %0d: no leaf read for va %h", n, p.va), "stale_leaf_read");
       drain();
       continue;
     end
@@ -71,7 +71,7 @@ task automatic test_fence_stale();
     f = make_fence(FI_SFENCE_VMA, form[0], p.va, form[1], int'(core_cfg[c].satp[59:44]));
     directed_fence[c].push_back(f);
     wait_fences(c, 1000, done);
-    require(done, $sformatf("round %0d: local fence done while a covered walk waits on memory", n));
+    require(done, $sformatf("round %0d: local fence done while a covered walk waits on memory", n), "stale_fence_done");
     u_axi.stall = 1'b0;
     drain();
 
@@ -115,7 +115,7 @@ task automatic storm_phase(int first_core, int last_core, int unsigned length);
     tick(1);
   end
   for (int c = first_core; c <= last_core; c++) begin
-    require(outstanding[c] >= 16, $sformatf("core %0d: sixteen misses out before the storm", c));
+    require(outstanding[c] >= 16, $sformatf("core %0d: sixteen misses out before the storm", c), "storm_misses_out");
     core_cfg[c].fence_storm = 1'b1;
     core_cfg[c].traffic = 1'b1;
   end
@@ -142,9 +142,10 @@ task automatic storm_phase(int first_core, int last_core, int unsigned length);
     $display("core %0d: %0d fences, %0d answers during the storm, mean fence %0.1f cycles", c,
              core_stats[c].fences_done - fences_before[c], core_stats[c].responses - answered_before[c],
              real'(core_stats[c].fence_latency_sum) / real'(core_stats[c].fences_done));
-    require(core_stats[c].fences_done - fences_before[c] >= 10, $sformatf("core %0d: fences back to back", c));
+    require(core_stats[c].fences_done - fences_before[c] >= 10, $sformatf("core %0d: fences back to back", c),
+            "storm_back_to_back");
     require(core_stats[c].responses - answered_before[c] > 16, $sformatf("core %0d: misses answered in the storm", c
-            ));
+            ), "storm_misses_answered");
   end
   $display("storm on cores %0d to %0d: %0d leaf changes, longest answer %0d cycles (bound %0d)", first_core, last_core,
            rewrites, worst, answer_bound);

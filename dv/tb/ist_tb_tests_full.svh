@@ -51,7 +51,7 @@ bit ad_write_seen;
 always @(posedge clk) begin
   if (rst_n && (axi_awvalid || axi_wvalid) && !ad_writes_allowed && !ad_write_seen) begin
     ad_write_seen = 1'b1;
-    tb_error($sformatf("AXI write (awaddr %h) while ADUE is clear", axi_awaddr));
+    tb_error($sformatf("AXI write (awaddr %h) while ADUE is clear", axi_awaddr), "axi_write_without_adue");
   end
 end
 
@@ -97,7 +97,7 @@ function automatic longint unsigned alloc_gpa(int gi, longint unsigned span);
   longint unsigned gpa;
   gpa = (guests[gi].next_gpa + span - 1) & ~(span - 1);
   if (gpa + span > guests[gi].gpa_limit) begin
-    tb_error($sformatf("guest %0d: guest physical space exhausted", gi));
+    tb_error($sformatf("guest %0d: guest physical space exhausted", gi), "gpa_exhausted");
     return gpa;
   end
   guests[gi].next_gpa = gpa + span;
@@ -308,7 +308,8 @@ task automatic settle(int unsigned limit = 40000);
   if (n > limit || !all_idle())
     $display("settling took %0d cycles, %0d fences carried out meanwhile", n, total_fences_done() - fences_before.sum());
   if (!all_idle()) begin
-    tb_error($sformatf("requests or fences still outstanding and nothing completed for %0d cycles", limit));
+    tb_error($sformatf("requests or fences still outstanding and nothing completed for %0d cycles", limit),
+             "settle_timeout");
     for (int c = 0; c < NUM_CORES; c++) begin
       $write("core %0d: %0d requests outstanding, %0d fences pending, %0d directed requests waiting, ", c,
              outstanding[c], fences_pending[c], directed_req[c].size());
@@ -322,7 +323,7 @@ task automatic settle(int unsigned limit = 40000);
 endtask
 
 task automatic full_setup();
-  if (!ist_cfg_pkg::FULL_BUILD) tb_error("this test needs the full build (rtl/ist_full.f)");
+  if (!ist_cfg_pkg::FULL_BUILD) tb_error("this test needs the full build (rtl/ist_full.f)", "needs_full_build");
   guests.delete();
   guest_pages.delete();
   pieces.delete();
@@ -414,14 +415,15 @@ task automatic test_two_stage_smoke();
   push_vreq(0, gi, guest_pieces[0][0].va, ACC_LOAD);
   start_block();
   tick(2);
-  require(core_stats[0].first_cycle_accepts == 1, "V=1 request in the first cycle after initialization");
+  require(core_stats[0].first_cycle_accepts == 1, "V=1 request in the first cycle after initialization",
+          "v1_first_cycle_accept");
   core_cfg[0].rate = 30;
   traffic_full(1'b1);
   tick(3000);
   settle();
-  require(core_stats[0].responses > 200, "V=1 smoke traffic answered");
-  require(core_stats[0].hits > 0, "V=1 L1 hits seen");
-  require(core_stats[0].faults == 0, "no faults on fully mapped guest pages");
+  require(core_stats[0].responses > 200, "V=1 smoke traffic answered", "v1_smoke_answers");
+  require(core_stats[0].hits > 0, "V=1 L1 hits seen", "v1_smoke_l1_hits");
+  require(core_stats[0].faults == 0, "no faults on fully mapped guest pages", "v1_smoke_no_faults");
 endtask
 
 // Every pair of VS-stage and G-stage page sizes, and each stage alone
@@ -475,9 +477,11 @@ task automatic test_two_stage_sizes();
     guest_page_t pg;
     pg = guest_pages[p];
     require(page_successes(p) > 0, $sformatf(
-            "guest %0d VS size %0d over G size %0d translated", pg.guest, pg.vs_size, pg.g_size));
+            "guest %0d VS size %0d over G size %0d translated", pg.guest, pg.vs_size, pg.g_size),
+            "two_stage_size_pair");
   end
-  for (int s = 0; s <= 4; s++) require(total_size(ist_size_e'(s)) > 0, $sformatf("effective size %0d seen", s));
+  for (int s = 0; s <= 4; s++) require(total_size(ist_size_e'(s)) > 0, $sformatf("effective size %0d seen", s),
+                                       "two_stage_size_seen");
 endtask
 
 // One request with the outcome that its setup intends (cause 0 for a translation)
@@ -663,7 +667,7 @@ task automatic test_guest_faults();
     require(cases[i].cause == 0 ? !m.fault : (m.fault && m.cause == cases[i].cause &&
                                              m.implicit_access == cases[i].implicit_access),
             $sformatf("setup of case '%s': model gives fault %0d cause %0d implicit %0d", cases[i].what, m.fault,
-                      m.cause, m.implicit_access));
+                      m.cause, m.implicit_access), "guest_fault_setup");
     directed_req[0].push_back(cases[i].req);
   end
   start_block();
@@ -703,13 +707,14 @@ task automatic test_guest_faults();
       int c;
       c = i % 2 == 0 ? 1 : 2;
       m = model_now(c, second[i]);
-      require(m.fault && m.cause >= 20 && m.implicit_access == 0, "R7 setup: the second access takes a guest-page fault");
+      require(m.fault && m.cause >= 20 && m.implicit_access == 0, "R7 setup: the second access takes a guest-page fault",
+              "r7_setup");
       directed_req[c].push_back(first[i]);
       settle();
       rsp_log[c].delete();
       directed_req[c].push_back(second[i]);
       settle();
-      require(rsp_log[c].size() == 1, "R7: one response to the second access");
+      require(rsp_log[c].size() == 1, "R7: one response to the second access", "r7_one_response");
       if (rsp_log[c].size() == 1) begin
         ist_core_rsp_t rsp;
         rsp = rsp_log[c][0].rsp;
@@ -724,7 +729,7 @@ task automatic test_guest_faults();
                    rsp.gpa,
                    m.cause,
                    m.gpa
-                   ));
+                   ), "r7_fault");
       end
     end
   end
@@ -732,7 +737,8 @@ task automatic test_guest_faults();
   for (int cause = 20; cause <= 23; cause++) begin
     if (cause == 22) continue;
     for (int imp = 0; imp < 2; imp++)
-    require(guest_faults_seen(cause, imp) > 0, $sformatf("guest-page fault cause %0d implicit %0d seen", cause, imp));
+    require(guest_faults_seen(cause, imp) > 0, $sformatf("guest-page fault cause %0d implicit %0d seen", cause, imp),
+            "guest_fault_causes");
   end
 endtask
 
@@ -837,15 +843,16 @@ task automatic test_two_stage_random();
   print_core_stats();
   print_sequencer_stats();
 
-  require(virt_responses(1) > 2000, "V=1 responses");
-  require(virt_responses(0) > 1000, "V=0 responses");
+  require(virt_responses(1) > 2000, "V=1 responses", "two_stage_v1_answers");
+  require(virt_responses(0) > 1000, "V=0 responses", "two_stage_v0_answers");
   for (int k = 0; k < 8; k++) begin
     int unsigned n;
     n = 0;
     for (int c = 0; c < NUM_CORES; c++) n += core_stats[c].fence_kinds[k];
-    require(n > 0, $sformatf("fence kind %0d done", k));
+    require(n > 0, $sformatf("fence kind %0d done", k), "two_stage_fence_kinds");
   end
-  require(guest_faults_seen(21, 0) + guest_faults_seen(23, 0) + guest_faults_seen(20, 0) > 0, "guest-page faults seen");
+  require(guest_faults_seen(21, 0) + guest_faults_seen(23, 0) + guest_faults_seen(20, 0) > 0, "guest-page faults seen",
+          "two_stage_guest_faults");
 endtask
 
 // R1: V=1 requests under vsatp Bare, under Sv39, under hgatp Bare and a V=0 request, all to one
@@ -902,7 +909,7 @@ task automatic test_r1_merge();
         m[0].pa != m[3].pa && m[1].pa != m[2].pa && m[1].pa != m[3].pa && m[2].pa != m[3].pa)
       differ++;
   end
-  require(differ == vas.size(), "the four contexts map every page differently");
+  require(differ == vas.size(), "the four contexts map every page differently", "r1_contexts_differ");
 
   start_block();
   r1_round(ctx, vas, 1'b0);
@@ -916,10 +923,10 @@ task automatic test_r1_merge();
   end
   settle();
   reg_write(REG_CTRL, 32'h1);
-  reg_expect(REG_CTRL, 32'h1, 32'h1, "global mode set");
+  reg_expect(REG_CTRL, 32'h1, 32'h1, "global mode set", "r1_global_mode_set");
   r1_round(ctx, vas, 1'b0);
   r1_round(ctx, vas, 1'b1);
-  require(core_stats[0].responses >= 8 * vas.size(), "R1 requests answered");
+  require(core_stats[0].responses >= 8 * vas.size(), "R1 requests answered", "r1_answers");
 endtask
 
 // A VS 2 MiB leaf over 4 KiB G pages: after HFENCE.VVMA of any address in it, no piece survives
@@ -932,7 +939,7 @@ function automatic longint unsigned va_for_slice(int slice);
       return va;
     end
   end
-  tb_error("no VA found for a slice");
+  tb_error("no VA found for a slice", "slice_va_missing");
   return 0;
 endfunction
 
@@ -960,7 +967,7 @@ task automatic split_round(int gi, int split_pages[$], longint unsigned old_gpa[
     int unsigned hits_after;
     hits_after = 0;
     for (int c = 0; c < NUM_CORES; c++) hits_after += core_stats[c].hits;
-    require(hits_after > hits_before, "split pieces cached before the fence");
+    require(hits_after > hits_before, "split pieces cached before the fence", "split_pieces_cached");
   end
 
   // Move every VS leaf, then core 0 fences one piece's address per page
@@ -1034,6 +1041,6 @@ task automatic test_split_superpage();
   end
   settle();
   reg_write(REG_CTRL, 32'h1);
-  reg_expect(REG_CTRL, 32'h1, 32'h1, "global mode set");
+  reg_expect(REG_CTRL, 32'h1, 32'h1, "global mode set", "split_global_mode_set");
   split_round(gi, split_pages, old_gpa, new_gpa, 1'b0);
 endtask

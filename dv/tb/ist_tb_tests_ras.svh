@@ -27,19 +27,19 @@ task automatic test_watchdog();
   $display(
       "watchdog expiries %0d, access faults from them %0d", data[15:0],
       core_stats[0].watchdog_faults + core_stats[1].watchdog_faults + core_stats[2].watchdog_faults + core_stats[3].watchdog_faults);
-  require(data[15:0] > 0, "watchdog expired while memory stalled");
+  require(data[15:0] > 0, "watchdog expired while memory stalled", "watchdog_expired");
   require(
       core_stats[0].watchdog_faults + core_stats[1].watchdog_faults + core_stats[2].watchdog_faults +
             core_stats[3].watchdog_faults > 0,
-      "expired walks answered with access faults");
-  reg_expect(REG_IRQ_STATUS, 32'h100, 32'h100, "IRQ_STATUS.WATCHDOG");
-  require(irq_ras === 1'b1, "o_irq_ras raised");
+      "expired walks answered with access faults", "watchdog_faults");
+  reg_expect(REG_IRQ_STATUS, 32'h100, 32'h100, "IRQ_STATUS.WATCHDOG", "watchdog_status");
+  require(irq_ras === 1'b1, "o_irq_ras raised", "watchdog_irq_raised");
   reg_write(REG_IRQ_STATUS, 32'h100);
-  reg_expect(REG_IRQ_STATUS, 32'h100, 32'h0, "IRQ_STATUS.WATCHDOG cleared");
+  reg_expect(REG_IRQ_STATUS, 32'h100, 32'h0, "IRQ_STATUS.WATCHDOG cleared", "watchdog_status_cleared");
   tick(1);
-  require(irq_ras === 1'b0, "o_irq_ras lowered");
+  require(irq_ras === 1'b0, "o_irq_ras lowered", "watchdog_irq_lowered");
   reg_write(REG_RAS_CLEAR, 32'h0200_0000);
-  reg_expect(REG_WD_STATUS, 32'hffff, 32'h0, "WD_STATUS.COUNT cleared");
+  reg_expect(REG_WD_STATUS, 32'hffff, 32'h0, "WD_STATUS.COUNT cleared", "watchdog_count_cleared");
 
   // Memory answers again and every answer must be exact
   for (int c = 0; c < 4; c++) core_cfg[c].traffic = 1'b1;
@@ -55,7 +55,7 @@ function automatic longint unsigned va_in_slice(int slice);
     if (ist_slice_hash(va[49:12]) == 3'(slice)) return va;
     va_used.delete(va >> 12);
   end
-  tb_error("no page found for the slice");
+  tb_error("no page found for the slice", "slice_page_missing");
   return 0;
 endfunction
 
@@ -106,13 +106,14 @@ task automatic inject_once(int array, int inst, bit two);
 
   reg_write(REG_RAS_CLEAR, 32'h037f_7f7f);
   arm_injection(array, inst, two, bit0, bit1);
-  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h1 << array, "injection pending");
+  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h1 << array, "injection pending", "inject_pending");
 
   // The fill writes the word with the flipped bits
   push_req(core, va, array == ARR_ITLB ? ACC_FETCH : ACC_LOAD);
   drain();
-  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("injection into array %0d taken", array));
-  reg_expect(REG_INJ_COUNT + 4 * array, 32'hffff, 32'h1, "INJ_COUNT");
+  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("injection into array %0d taken", array),
+             "inject_taken");
+  reg_expect(REG_INJ_COUNT + 4 * array, 32'hffff, 32'h1, "INJ_COUNT", "inject_count");
 
   // Read it back: L1 hits for the L1s, ITLB misses for the shared arrays
   case (array)
@@ -134,17 +135,18 @@ task automatic inject_once(int array, int inst, bit two);
   reg_read(REG_LOG_STATUS, data);
   if (two)
     require(count[31:16] >= 1 && count[15:0] == 0, $sformatf(
-            "array %0d inst %0d: double error counted as uncorrectable (%h)", array, inst, count));
+            "array %0d inst %0d: double error counted as uncorrectable (%h)", array, inst, count),
+            "inject_double_counted");
   else
     require(count[31:16] + count[15:0] >= 1, $sformatf(
-            "array %0d inst %0d: single error counted (%h)", array, inst, count));
+            "array %0d inst %0d: single error counted (%h)", array, inst, count), "inject_single_counted");
   if (array != ARR_ITLB && array != ARR_DTLB && !two)
     require(count[15:0] >= 1 && count[31:16] == 0, $sformatf("array %0d inst %0d: single error corrected", array, inst
-            ));
-  require(data[0] == 1'b1, "error logged");
+            ), "inject_single_corrected");
+  require(data[0] == 1'b1, "error logged", "inject_logged");
   reg_read(REG_LOG_LOCATION, data);
   require(data[2:0] == 3'(array) && data[7:4] == 4'(inst), $sformatf(
-          "log location %h for array %0d inst %0d", data, array, inst));
+          "log location %h for array %0d inst %0d", data, array, inst), "inject_log_location");
 
   // At most one walk for the recovery
   leaf_reads = 0;
@@ -152,7 +154,8 @@ task automatic inject_once(int array, int inst, bit two);
   if (array == ARR_WC_S1 && u_axi.read_count.exists(sibling.slot)) leaf_reads += u_axi.read_count[sibling.slot];
   if (array == ARR_WC_S1 && u_axi.read_count.exists(far.slot)) leaf_reads += u_axi.read_count[far.slot];
   require(leaf_reads <= (array == ARR_WC_S1 ? 4 : 2), $sformatf(
-          "array %0d inst %0d: %0d leaf reads, at most one walk per recovery", array, inst, leaf_reads));
+          "array %0d inst %0d: %0d leaf reads, at most one walk per recovery", array, inst, leaf_reads),
+          "inject_recovery_walks");
 endtask
 
 task automatic test_inject();
@@ -196,8 +199,8 @@ task automatic test_inject_random();
     detected += data[15:0] + data[31:16];
   end
   $display("injections taken %0d, errors detected %0d", injected, detected);
-  require(injected > 50, "injections taken under traffic");
-  require(detected > 0, "injected errors detected under traffic");
+  require(injected > 50, "injections taken under traffic", "inject_random_taken");
+  require(detected > 0, "injected errors detected under traffic", "inject_random_detected");
 endtask
 
 // L1 codeword bits: ist_entry_t from bit 0, then the check bits
@@ -271,7 +274,7 @@ task automatic inject_l1_case(int array, int core, int kind);
   push_req(core, target.va, access);
   drain();
   reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("L1 injection into array %0d core %0d taken", array,
-                                                                core));
+                                                                core), "inject_l1_taken");
   error_total(array, errors_before);
   target_reads = leaf_reads_of(target.slot);
   neighbour_reads = leaf_reads_of(neighbour.slot);
@@ -291,10 +294,10 @@ task automatic inject_l1_case(int array, int core, int kind);
   $display("L1 injection array %0d core %0d kind %0d bits %0d %0d: %0d errors, walks %0d target %0d neighbour",
            array, core, kind, bit0, bit1, errors_after - errors_before, target_reads, neighbour_reads);
   require(errors_after > errors_before, $sformatf(
-          "array %0d core %0d kind %0d: injected error detected", array, core, kind));
+          "array %0d core %0d kind %0d: injected error detected", array, core, kind), "inject_l1_detected");
   require(target_reads <= 1 && neighbour_reads <= 1, $sformatf(
           "array %0d core %0d kind %0d: at most one walk per page for the recovery (%0d, %0d)", array, core, kind,
-          target_reads, neighbour_reads));
+          target_reads, neighbour_reads), "inject_l1_walks");
 endtask
 
 task automatic test_inject_l1();

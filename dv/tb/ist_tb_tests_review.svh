@@ -17,7 +17,8 @@ task automatic review_poll(output int unsigned completed);
   completed = data;
   checked++;
   if (int'(data - bcast_completed_seen) < 0)
-    tb_error($sformatf("BCAST_COMPLETED went back from %0d to %0d", bcast_completed_seen, data));
+    tb_error($sformatf("BCAST_COMPLETED went back from %0d to %0d", bcast_completed_seen, data),
+             "review_completed_backward");
   while (bcast_queue.size() > 0 && int'(data - bcast_queue[0].seq) >= 0) begin
     bcast_t b;
     b = bcast_queue.pop_front();
@@ -40,7 +41,8 @@ task automatic review_wait_all(int unsigned limit);
   bit done;
   if (bcast_queue.size() == 0) return;
   review_wait(bcast_queue[$].seq, limit, done);
-  if (!done) tb_error($sformatf("broadcast %0d not complete after %0d cycles", bcast_queue[$].seq, limit));
+  if (!done) tb_error($sformatf("broadcast %0d not complete after %0d cycles", bcast_queue[$].seq, limit),
+                      "review_bcast_timeout");
 endtask
 
 function automatic bcast_t command(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid,
@@ -68,7 +70,7 @@ task automatic issue_command(inout bcast_t b, input int unsigned limit);
     if (!refused) return;
     review_poll(completed);
     if (cycle - start > limit) begin
-      tb_error($sformatf("broadcast queue still full after %0d cycles", limit));
+      tb_error($sformatf("broadcast queue still full after %0d cycles", limit), "review_queue_full");
       return;
     end
   end
@@ -334,13 +336,15 @@ task automatic unrelated_round(victim_t v, inout stream_stats_t stats);
            v.core, v.virt ? "nested" : "single-stage", v.req.va, latency, stats.commands - commands_before,
            stats.locals - locals_before, leaf, all);
   require(directed_answered[v.core] > answered_before, $sformatf(
-          "core %0d va %h: faulting walk answered while unrelated fences kept coming", v.core, v.req.va));
+          "core %0d va %h: faulting walk answered while unrelated fences kept coming", v.core, v.req.va),
+          "unrelated_walk_answered");
   require(core_stats[v.core].faults > faults_before, $sformatf("core %0d va %h: answered with its page fault", v.core,
-                                                                v.req.va));
+                                                                v.req.va), "unrelated_page_fault");
   require(stats.commands - commands_before + stats.locals - locals_before >= 2, $sformatf(
-          "core %0d va %h: fences arrived while the walk was in flight", v.core, v.req.va));
+          "core %0d va %h: fences arrived while the walk was in flight", v.core, v.req.va), "unrelated_fences_arrived");
   require(leaf == 1 && all <= v.levels, $sformatf(
-          "core %0d va %h: one walk without restart (%0d leaf reads, %0d PTE reads)", v.core, v.req.va, leaf, all));
+          "core %0d va %h: one walk without restart (%0d leaf reads, %0d PTE reads)", v.core, v.req.va, leaf, all),
+          "unrelated_no_restart");
   if (leaf != 1 || all > v.levels) begin
     $display("round from cycle %0d, leaf read last at cycle %0d:", start, u_axi.last_read[v.slot[0]]);
     print_notes();
@@ -391,7 +395,7 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
     if (slot_reads(v, 1'b0) > all_before) seen = 1'b1;
     else tick(1);
   end
-  require(seen, $sformatf("core %0d va %h: walk started", v.core, v.req.va));
+  require(seen, $sformatf("core %0d va %h: walk started", v.core, v.req.va), "covering_walk_started");
 
   for (int k = 0; k < count; k++) begin
     bcast_t          b;
@@ -455,10 +459,11 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
            v.core, v.virt ? "nested" : "single-stage", v.req.va, count, covering_before_answer, answered_at - start,
            leaf, all, remapped ? ", leaf made valid" : "");
   require(directed_answered[v.core] > answered_before, $sformatf(
-          "core %0d va %h: walk answered once the covering commands stopped", v.core, v.req.va));
+          "core %0d va %h: walk answered once the covering commands stopped", v.core, v.req.va),
+          "covering_walk_answered");
   require(leaf <= 1 + covering_before_answer && all <= v.levels * (1 + covering_before_answer), $sformatf(
           "core %0d va %h: at most one restart per covering command (%0d leaf reads, %0d PTE reads, %0d commands)",
-          v.core, v.req.va, leaf, all, covering_before_answer));
+          v.core, v.req.va, leaf, all, covering_before_answer), "covering_restarts");
   if (leaf > 1 + covering_before_answer || all > v.levels * (1 + covering_before_answer)) begin
     $display("round from cycle %0d, answered at cycle %0d:", start, answered_at);
     print_notes();
@@ -469,7 +474,7 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
   if (remapped && remap_seen != 0 && answered_at > remap_seen + 1) begin
     require(answer.answer > remap_seen && !answer.rsp.fault, $sformatf(
             "core %0d va %h: answered after the covering command %0d completed with the new translation (fault %0d cause %0d)",
-            v.core, v.req.va, remap_seq, answer.rsp.fault, answer.rsp.cause));
+            v.core, v.req.va, remap_seq, answer.rsp.fault, answer.rsp.cause), "covering_new_translation");
   end
 endtask
 
@@ -509,8 +514,8 @@ task automatic test_fence_stream(bit covering);
   drain();
   $display("fence stream: %0d rounds, %0d commands (%0d covering), %0d local fences, %0d restarts, longest answer %0d cycles",
            stats.rounds, stats.commands, stats.covering, stats.locals, stats.restarts, stats.latency_max);
-  require(stats.commands > 8 * kinds, "broadcast commands in the stream");
-  require(stats.locals > 8 * kinds, "local fences in the stream");
+  require(stats.commands > 8 * kinds, "broadcast commands in the stream", "stream_commands");
+  require(stats.locals > 8 * kinds, "local fences in the stream", "stream_local_fences");
 endtask
 
 // Stuck words and retire lists
@@ -524,15 +529,15 @@ task automatic fresh_lookup(page_t p);
   n = lookup_turn.exists(p.va) ? lookup_turn[p.va] : 0;
   lookup_turn[p.va] = n + 1;
   if (n >= 2 * NUM_CORES) begin
-    tb_error($sformatf("no fresh L1 left for va %h", p.va));
+    tb_error($sformatf("no fresh L1 left for va %h", p.va), "fresh_l1_missing");
     return;
   end
   push_req(n % NUM_CORES, p.va + 64'(8 * (n + 1)), n < NUM_CORES ? ACC_LOAD : ACC_FETCH);
   drain();
 endtask
 
-task automatic error_count_is(int array, int unsigned ce, int unsigned ue, string what);
-  reg_expect(REG_ERR_COUNT + 4 * array, 32'hffff_ffff, {16'(ue), 16'(ce)}, what);
+task automatic error_count_is(int array, int unsigned ce, int unsigned ue, string what, string tag);
+  reg_expect(REG_ERR_COUNT + 4 * array, 32'hffff_ffff, {16'(ue), 16'(ce)}, what, tag);
 endtask
 
 task automatic retire_snapshot(int array, output logic [31:0] entries[4], output logic [31:0] status);
@@ -551,16 +556,19 @@ task automatic expect_listed(int array, int entry, logic [31:0] location, logic 
     if (i == entry) begin
       if ((data & (RETIRE_VALID | RETIRE_FIELDS)) != (RETIRE_VALID | (location & RETIRE_FIELDS & ~32'h700)))
         tb_error($sformatf("array %0d: RETIRE[%0d] reads %h, expected the logged entry %h with way 0", array, i, data,
-                           location));
+                           location), "retire_logged_entry");
     end else if (data[31] != previous[i][31] || (data[31] && data != previous[i])) begin
-      tb_error($sformatf("array %0d: RETIRE[%0d] changed from %h to %h", array, i, previous[i], data));
+      tb_error($sformatf("array %0d: RETIRE[%0d] changed from %h to %h", array, i, previous[i], data),
+               "retire_entry_changed");
     end
   end
   reg_read(REG_RETIRE_STATUS, data);
   checked++;
-  if (entry < 0 && !data[array]) tb_error($sformatf("array %0d: OVERFLOW not set by a stuck entry with a full list", array));
+  if (entry < 0 && !data[array]) tb_error($sformatf("array %0d: OVERFLOW not set by a stuck entry with a full list", array),
+                                          "retire_overflow_missing");
   if (entry >= 0 && data[array] != status_before[array])
-    tb_error($sformatf("array %0d: OVERFLOW changed by a stuck entry with room in the list", array));
+    tb_error($sformatf("array %0d: OVERFLOW changed by a stuck entry with room in the list", array),
+             "retire_overflow_changed");
 endtask
 
 // An L1 only detects errors, so a stuck flop is modelled by two injected words in a
@@ -581,26 +589,29 @@ task automatic l1_stuck(int array, int c, page_t p, int entry, output logic [31:
   arm_injection(array, c, 1'b0, codeword_bit, codeword_bit);
   push_req(c, p.va, access);
   drain();
-  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("array %0d core %0d: fill took the injection", array, c));
+  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("array %0d core %0d: fill took the injection", array, c),
+             "l1_stuck_fill");
 
   // The lookup drops the entry, and the refill takes the second injection
   arm_injection(array, c, 1'b0, codeword_bit, codeword_bit);
   push_req(c, p.va + 8, access);
   drain();
   reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("array %0d core %0d: refill took the injection", array,
-                                                                c));
+                                                                c), "l1_stuck_refill");
   tick(8);
-  error_count_is(array, 0, 1, $sformatf("array %0d core %0d: first error counted as UE", array, c));
-  reg_expect(REG_LOG_STATUS, 32'h5, 32'h1, "L1 error logged, not corrected");
+  error_count_is(array, 0, 1, $sformatf("array %0d core %0d: first error counted as UE", array, c),
+                 "l1_stuck_first_count");
+  reg_expect(REG_LOG_STATUS, 32'h5, 32'h1, "L1 error logged, not corrected", "l1_stuck_log");
   reg_read(REG_LOG_LOCATION, location);
   require(location[2:0] == 3'(array) && location[7:4] == 4'(c) && location[10:8] == 3'h0, $sformatf(
-          "array %0d core %0d: log location %h", array, c, location));
+          "array %0d core %0d: log location %h", array, c, location), "l1_stuck_location");
 
   // Found again before any clean lookup: stuck, dropped and listed
   push_req(c, p.va + 16, access);
   drain();
   tick(8);
-  error_count_is(array, 0, 2, $sformatf("array %0d core %0d: stuck report counted as UE", array, c));
+  error_count_is(array, 0, 2, $sformatf("array %0d core %0d: stuck report counted as UE", array, c),
+                 "l1_stuck_report_count");
   expect_listed(array, entry, location, previous, status_before);
 
   // The page is refilled elsewhere and hits cleanly
@@ -608,8 +619,10 @@ task automatic l1_stuck(int array, int c, page_t p, int entry, output logic [31:
   push_req(c, p.va + 24, access);
   drain();
   tick(8);
-  require(core_stats[c].hits == hits_before + 1, $sformatf("array %0d core %0d: refilled page hits", array, c));
-  error_count_is(array, 0, 2, $sformatf("array %0d core %0d: no error after the entry left use", array, c));
+  require(core_stats[c].hits == hits_before + 1, $sformatf("array %0d core %0d: refilled page hits", array, c),
+          "l1_stuck_refilled_hits");
+  error_count_is(array, 0, 2, $sformatf("array %0d core %0d: no error after the entry left use", array, c),
+                 "l1_stuck_quiet");
 endtask
 
 // In a slice and the giant array an injection only changes a word as it is filled,
@@ -626,18 +639,21 @@ task automatic shared_no_stuck(int array, int inst, page_t p);
   arm_injection(array, inst, 1'b0, codeword_bit, codeword_bit);
   fresh_lookup(p);
   reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("array %0d inst %0d: fill took the injection", array,
-                                                                inst));
+                                                                inst), "shared_stuck_fill");
   arm_injection(array, inst, 1'b0, codeword_bit, codeword_bit);
   fresh_lookup(p);
   fresh_lookup(p);
   fresh_lookup(p);
   tick(8);
-  error_count_is(array, 1, 0, $sformatf("array %0d inst %0d: one correction, then clean", array, inst));
+  error_count_is(array, 1, 0, $sformatf("array %0d inst %0d: one correction, then clean", array, inst),
+                 "shared_stuck_count");
   require(leaf_reads_of(p.slot) == reads_before + 1, $sformatf(
-          "array %0d inst %0d: the corrected word keeps answering without a walk", array, inst));
+          "array %0d inst %0d: the corrected word keeps answering without a walk", array, inst),
+          "shared_stuck_no_walk");
   for (int i = 0; i < 4; i++)
-  reg_expect(REG_RETIRE + 16 * array + 4 * i, 32'hffff_ffff, previous[i], "retire list unchanged by an injection");
-  reg_expect(REG_RETIRE_STATUS, 32'h7f, status_before, "OVERFLOW unchanged by an injection");
+  reg_expect(REG_RETIRE + 16 * array + 4 * i, 32'hffff_ffff, previous[i], "retire list unchanged by an injection",
+             "shared_stuck_list");
+  reg_expect(REG_RETIRE_STATUS, 32'h7f, status_before, "OVERFLOW unchanged by an injection", "shared_stuck_overflow");
 endtask
 
 task automatic test_stuck_bit_retire();
@@ -652,7 +668,7 @@ task automatic test_stuck_bit_retire();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 1, root39);
   lookup_turn.delete();
   start_block();
-  reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "RETIRE_STATUS after reset");
+  reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "RETIRE_STATUS after reset", "retire_status_reset");
 
   // DTLB entries of four cores fill the list, and a fifth only sets OVERFLOW
   first_core = $urandom_range(NUM_CORES - 1);
@@ -660,7 +676,7 @@ task automatic test_stuck_bit_retire();
     target = map_page(root39, 3, SZ_4K, LEAF_RWX, 0);
     l1_stuck(ARR_DTLB, (first_core + k) % NUM_CORES, target, k < 4 ? k : -1, location);
   end
-  reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h1 << ARR_DTLB, "OVERFLOW of the DTLBs set");
+  reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h1 << ARR_DTLB, "OVERFLOW of the DTLBs set", "retire_dtlb_overflow");
 
   // The overflowed entry is filled again and, failing again, only dropped
   target = map_page(root39, 3, SZ_4K, LEAF_RWX, 0);
@@ -676,22 +692,24 @@ task automatic test_stuck_bit_retire();
   drain();
   hits = core_stats[first_core].hits - hits_before;
   $display("48 pages over the 47 usable DTLB entries of core %0d: %0d of 48 reread as hits", first_core, hits);
-  require(hits < 48, "a retired DTLB entry is never filled");
-  error_count_is(ARR_DTLB, 0, 2, "no error reported from a retired entry");
+  require(hits < 48, "a retired DTLB entry is never filled", "retire_entry_unused");
+  error_count_is(ARR_DTLB, 0, 2, "no error reported from a retired entry", "retire_entry_quiet");
 
   // Software clears OVERFLOW and frees entry 0, whose fields stay readable
   reg_read(REG_RETIRE + 16 * ARR_DTLB, freed);
   reg_write(REG_RETIRE_STATUS, 32'h1 << ARR_DTLB);
-  reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "OVERFLOW cleared");
+  reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "OVERFLOW cleared", "retire_overflow_cleared");
   reg_write(REG_RETIRE + 16 * ARR_DTLB, RETIRE_VALID);
-  reg_expect(REG_RETIRE + 16 * ARR_DTLB, RETIRE_VALID | RETIRE_FIELDS, freed & RETIRE_FIELDS, "entry 0 freed");
+  reg_expect(REG_RETIRE + 16 * ARR_DTLB, RETIRE_VALID | RETIRE_FIELDS, freed & RETIRE_FIELDS, "entry 0 freed",
+             "retire_entry_freed");
   for (int i = 1; i < 4; i++)
-  reg_expect(REG_RETIRE + 16 * ARR_DTLB + 4 * i, RETIRE_VALID, RETIRE_VALID, "other entries still listed");
+  reg_expect(REG_RETIRE + 16 * ARR_DTLB + 4 * i, RETIRE_VALID, RETIRE_VALID, "other entries still listed",
+             "retire_others_listed");
 
   // The next stuck entry takes the freed list entry, and an ITLB has a list of its own
   target = map_page(root39, 3, SZ_4K, LEAF_RWX, 0);
   l1_stuck(ARR_DTLB, (first_core + 5) % NUM_CORES, target, 0, location);
-  reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "no OVERFLOW with a free entry");
+  reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "no OVERFLOW with a free entry", "retire_no_overflow");
   target = map_page(root39, 3, SZ_4K, LEAF_RWX, 0);
   l1_stuck(ARR_ITLB, (first_core + 6) % NUM_CORES, target, 0, location);
 
@@ -708,8 +726,8 @@ task automatic test_stuck_bit_retire();
   end
   target = map_page(root39, 3, SZ_1G, LEAF_RWX, 0);
   shared_no_stuck(ARR_GIANT, 0, target);
-  reg_expect(REG_RETIRE + 16 * ARR_SLICE, RETIRE_VALID, 32'h0, "slice list empty");
-  reg_expect(REG_RETIRE + 16 * ARR_GIANT, RETIRE_VALID, 32'h0, "giant list empty");
+  reg_expect(REG_RETIRE + 16 * ARR_SLICE, RETIRE_VALID, 32'h0, "slice list empty", "retire_slice_empty");
+  reg_expect(REG_RETIRE + 16 * ARR_GIANT, RETIRE_VALID, 32'h0, "giant list empty", "retire_giant_empty");
   drain();
 endtask
 
@@ -789,7 +807,7 @@ task automatic test_napot_fence_every_region();
           for (int c = first_core; c < first_core + 4; c++)
           push_req(c, p.va + 64'($urandom_range(15)) * 4096, $urandom_range(1) ? ACC_LOAD : ACC_FETCH);
           review_wait(b.seq, 4000, done);
-          require(done, "region command completed");
+          require(done, "region command completed", "napot_command_done");
         end
         drain();
       end
@@ -811,11 +829,12 @@ task automatic test_napot_fence_every_region();
           tb_error($sformatf("core %0d va %h after %s: pa %h size %0d fault %0d, expected the new page %h", c,
                              e.req.va, how == 0 ? "local fences of every region" :
                              how == 1 ? "a fence without address" : "commands for every region", e.rsp.pa,
-                             e.rsp.size, e.rsp.fault, new_base));
+                             e.rsp.size, e.rsp.fault, new_base), "napot_new_page");
         end
       end
     end
-    require(seen == 128, $sformatf("NAPOT page %0d: every region answered on every core (%0d)", n, seen));
+    require(seen == 128, $sformatf("NAPOT page %0d: every region answered on every core (%0d)", n, seen),
+            "napot_regions_answered");
     $display("NAPOT page %0d (%s): %0d answers after the fences, %0d with the old leaf", n,
              how == 0 ? "local fence per region" : how == 1 ? "fence without address" : "command per region", seen,
              wrong);
@@ -888,8 +907,10 @@ task automatic test_bcast_during_gstage_read();
       else tick(1);
     end
     u_axi.stall = 1'b1;
-    require(seen, $sformatf("round %0d: nested walk for va %h read the G-stage PTE at %h", n, va, hold_slot));
-    require(directed_answered[c] == answered_before, $sformatf("round %0d: walk still waiting on the read", n));
+    require(seen, $sformatf("round %0d: nested walk for va %h read the G-stage PTE at %h", n, va, hold_slot),
+            "gstage_read_seen");
+    require(directed_answered[c] == answered_before, $sformatf("round %0d: walk still waiting on the read", n),
+            "gstage_read_waiting");
 
     // New mapping and its covering command, which must complete with the read held
     if (kind == 0) begin
@@ -901,8 +922,10 @@ task automatic test_bcast_during_gstage_read();
     end
     issue_command(b, 2000);
     review_wait(b.seq, 3000, done);
-    require(done, $sformatf("round %0d: command %0d completed without waiting for the walk", n, b.seq));
-    require(directed_answered[c] == answered_before, $sformatf("round %0d: no answer while the read is held", n));
+    require(done, $sformatf("round %0d: command %0d completed without waiting for the walk", n, b.seq),
+            "gstage_command_done");
+    require(directed_answered[c] == answered_before, $sformatf("round %0d: no answer while the read is held", n),
+            "gstage_no_answer");
     expected = model_now(c, req);
     u_axi.stall = 1'b0;
     settle();
@@ -911,13 +934,13 @@ task automatic test_bcast_during_gstage_read();
     answer = last_answer(c, va);
     require(answer.answer > 0 && !answer.rsp.fault && expected.fault == 0 && 64'(answer.rsp.pa) == expected.pa,
             $sformatf("round %0d kind %0d: answer pa %h fault %0d, expected the new pa %h", n, kind, answer.rsp.pa,
-                      answer.rsp.fault, expected.pa));
+                      answer.rsp.fault, expected.pa), "gstage_new_pa");
     if (kind == 0)
       require(leaf_reads_of(hold_slot) >= hold_before + 2, $sformatf(
-              "round %0d: restarted walk read the changed G leaf again", n));
+              "round %0d: restarted walk read the changed G leaf again", n), "gstage_g_leaf_read");
     if (kind == 1)
       require(leaf_reads_of(vs_leaf) >= leaf_before + 2, $sformatf(
-              "round %0d: restarted walk read the changed VS leaf again", n));
+              "round %0d: restarted walk read the changed VS leaf again", n), "gstage_vs_leaf_read");
 
     // Nothing old was filled: the other L1 of the core and a store both see the new page
     push_vreq(c, gi, va ^ 64'h40, ACC_FETCH);
@@ -931,7 +954,7 @@ task automatic test_bcast_during_gstage_read();
       checked++;
       if (e.rsp.fault || (64'(e.rsp.pa) >> 12) != (expected.pa >> 12))
         tb_error($sformatf("round %0d: later access %0d to va %h got pa %h fault %0d, expected page %h", n,
-                           e.req.access, e.req.va, e.rsp.pa, e.rsp.fault, expected.pa >> 12));
+                           e.req.access, e.req.va, e.rsp.pa, e.rsp.fault, expected.pa >> 12), "gstage_later_access");
     end
   end
 endtask
@@ -981,12 +1004,12 @@ task automatic test_bcast_irq_reset();
         checked++;
         if (!data[16])
           tb_error($sformatf("command %0d with IRQ completed after the handler read %0d, IRQ_STATUS.BCAST clear",
-                             irq_seqs[i], handled_upto));
+                             irq_seqs[i], handled_upto), "irq_reset_status");
         break;
       end
     end
     if (irq_shoot === 1'b1) begin
-      require(data[16], "o_irq_shoot high only with IRQ_STATUS.BCAST");
+      require(data[16], "o_irq_shoot high only with IRQ_STATUS.BCAST", "irq_reset_level");
       reg_write(REG_IRQ_STATUS, IRQ_BCAST);
       review_poll(completed);
       handled_upto = completed;
@@ -1000,15 +1023,16 @@ task automatic test_bcast_irq_reset();
     pending = 1'b0;
     foreach (irq_seqs[i]) if (int'(irq_seqs[i] - handled_upto) > 0) pending = 1'b1;
     if (pending) begin
-      reg_expect(REG_IRQ_STATUS, IRQ_BCAST, IRQ_BCAST, "last command with IRQ left the status set");
-      require(irq_shoot === 1'b1, "o_irq_shoot high for the last command with IRQ");
+      reg_expect(REG_IRQ_STATUS, IRQ_BCAST, IRQ_BCAST, "last command with IRQ left the status set",
+                 "irq_reset_last_status");
+      require(irq_shoot === 1'b1, "o_irq_shoot high for the last command with IRQ", "irq_reset_last_level");
     end
   end
   $display("handler ran %0d times for %0d commands with IRQ", handler_runs, irq_seqs.size());
-  require(handler_runs >= 5, "interrupt handler ran");
+  require(handler_runs >= 5, "interrupt handler ran", "irq_reset_handler");
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
   tick(1);
-  require(irq_shoot === 1'b0, "o_irq_shoot low once cleared");
+  require(irq_shoot === 1'b0, "o_irq_shoot low once cleared", "irq_reset_cleared");
 
   // Reset while an every-ASID command runs, with more commands queued behind it
   b = command(0, 1'b0, 0, 1'b0, 0, 1'b0, 0);
@@ -1022,29 +1046,31 @@ task automatic test_bcast_irq_reset();
   end
   tick($urandom_range(80, 10));
   reg_read(REG_BCAST_STATUS, data);
-  require(data[3:0] >= 4, $sformatf("commands running and queued at the reset (%h)", data));
+  require(data[3:0] >= 4, $sformatf("commands running and queued at the reset (%h)", data), "irq_reset_queued");
   reset_block(4);
   bcast_reset_state();
-  reg_expect(REG_BCAST_ISSUED, 32'hffff_ffff, 0, "BCAST_ISSUED after reset");
-  reg_expect(REG_BCAST_COMPLETED, 32'hffff_ffff, 0, "BCAST_COMPLETED after reset");
-  reg_expect(REG_BCAST_STATUS, 32'h10f, 0, "BCAST_STATUS after reset");
-  reg_expect(REG_IRQ_STATUS, 32'hffff_ffff, 0, "IRQ_STATUS after reset");
-  reg_expect(REG_IRQ_ENABLE, 32'hffff_ffff, 0, "IRQ_ENABLE after reset");
+  reg_expect(REG_BCAST_ISSUED, 32'hffff_ffff, 0, "BCAST_ISSUED after reset", "irq_reset_issued");
+  reg_expect(REG_BCAST_COMPLETED, 32'hffff_ffff, 0, "BCAST_COMPLETED after reset", "irq_reset_completed");
+  reg_expect(REG_BCAST_STATUS, 32'h10f, 0, "BCAST_STATUS after reset", "irq_reset_bcast_status");
+  reg_expect(REG_IRQ_STATUS, 32'hffff_ffff, 0, "IRQ_STATUS after reset", "irq_reset_irq_status");
+  reg_expect(REG_IRQ_ENABLE, 32'hffff_ffff, 0, "IRQ_ENABLE after reset", "irq_reset_irq_enable");
   reg_write(REG_IRQ_ENABLE, IRQ_BCAST);
   tick(1000);
-  reg_expect(REG_BCAST_COMPLETED, 32'hffff_ffff, 0, "abandoned commands never complete");
-  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, 0, "abandoned commands raise no interrupt");
-  require(irq_shoot === 1'b0, "o_irq_shoot low after the reset");
+  reg_expect(REG_BCAST_COMPLETED, 32'hffff_ffff, 0, "abandoned commands never complete", "irq_reset_abandoned");
+  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, 0, "abandoned commands raise no interrupt", "irq_reset_abandoned_status");
+  require(irq_shoot === 1'b0, "o_irq_shoot low after the reset", "irq_reset_low");
   wait_init();
   traffic(1'b1);
   b = command(0, 1'b0, 0, 1'b1, 1, 1'b0, 0);
   b.irq = 1'b1;
   bcast_issue(b, refused);
-  require(!refused && b.seq == 1, $sformatf("first command after reset is number 1 (%0d)", b.seq));
+  require(!refused && b.seq == 1, $sformatf("first command after reset is number 1 (%0d)", b.seq),
+          "irq_reset_first_sequence");
   review_wait_all(5000);
   tick(2);
-  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, IRQ_BCAST, "interrupt from the first command after reset");
-  require(irq_shoot === 1'b1, "o_irq_shoot for the first command after reset");
+  reg_expect(REG_IRQ_STATUS, IRQ_BCAST, IRQ_BCAST, "interrupt from the first command after reset",
+             "irq_reset_first_status");
+  require(irq_shoot === 1'b1, "o_irq_shoot for the first command after reset", "irq_reset_first_level");
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
   tick(1000);
   drain();

@@ -132,9 +132,9 @@ task automatic test_random(bit fence_heavy);
   end
   print_core_stats();
   print_sequencer_stats();
-  for (int k = 0; k < 8; k++) require(kinds[k] > 0, $sformatf("fence kind %0d carried out", k));
-  require(total_responses() > 5000, "random traffic answered");
-  require(total_cause(5) + total_cause(7) + total_cause(1) > 0, "bus errors in random traffic");
+  for (int k = 0; k < 8; k++) require(kinds[k] > 0, $sformatf("fence kind %0d carried out", k), "random_fence_kinds");
+  require(total_responses() > 5000, "random traffic answered", "random_answer_floor");
+  require(total_cause(5) + total_cause(7) + total_cause(1) > 0, "bus errors in random traffic", "random_bus_errors");
 endtask
 
 task automatic test_reset_traffic();
@@ -160,8 +160,9 @@ task automatic test_reset_traffic();
     reissued += core_stats[c].reissued;
   end
   $display("requests reissued after reset %0d, accepted in the first cycle %0d", reissued, first);
-  require(reissued > 0, "abandoned requests reissued");
-  require(first >= 4 * NUM_CORES, "requests accepted in the first cycle after each initialization");
+  require(reissued > 0, "abandoned requests reissued", "reset_reissued");
+  require(first >= 4 * NUM_CORES, "requests accepted in the first cycle after each initialization",
+          "reset_first_cycle");
 endtask
 
 // Eight cores missing every cycle on pages resident in the slices

@@ -44,8 +44,8 @@ function automatic void check_ppn_positions();
   entry.ppn = 1;
   entry_bits = '0;
   entry_bits[ENTRY_PPN_LSB] = 1'b1;
-  require(word == word_bits, "slice PPN position");
-  require(entry == entry_bits, "entry PPN position");
+  require(word == word_bits, "slice PPN position", "ppn_slice_position");
+  require(entry == entry_bits, "entry PPN position", "ppn_entry_position");
 endfunction
 
 function automatic bit listed_in(int value, int list[$]);
@@ -72,7 +72,7 @@ function automatic page_t stuck_set_page(int slice, int group);
       return stuck_map(va, SZ_4K, STUCK_SLICE_PPN_BIT);
     va_used.delete(va >> 12);
   end
-  tb_error($sformatf("no page found for set %0h of slice %0d", STUCK_SET, slice));
+  tb_error($sformatf("no page found for set %0h of slice %0d", STUCK_SET, slice), "stuck_set_page_missing");
   return stuck_map(pick_va(3, SZ_4K), SZ_4K, STUCK_SLICE_PPN_BIT);
 endfunction
 
@@ -83,19 +83,19 @@ task automatic stuck_lookup(page_t p, output int unsigned walks);
   fresh_lookup(p);
   walks = leaf_reads_of(p.slot) - reads_before;
   checked++;
-  if (walks > 1) tb_error($sformatf("va %h: one lookup cost %0d walks", p.va, walks));
+  if (walks > 1) tb_error($sformatf("va %h: one lookup cost %0d walks", p.va, walks), "stuck_lookup_walks");
 endtask
 
 task automatic stuck_lookup_no_walk(page_t p, string what);
   int unsigned walks;
   stuck_lookup(p, walks);
-  require(walks == 0, $sformatf("%s: va %h answered without a walk (%0d)", what, p.va, walks));
+  require(walks == 0, $sformatf("%s: va %h answered without a walk (%0d)", what, p.va, walks), "stuck_no_walk");
 endtask
 
 task automatic stuck_lookup_one_walk(page_t p, string what);
   int unsigned walks;
   stuck_lookup(p, walks);
-  require(walks == 1, $sformatf("%s: va %h walked once (%0d)", what, p.va, walks));
+  require(walks == 1, $sformatf("%s: va %h walked once (%0d)", what, p.va, walks), "stuck_one_walk");
 endtask
 
 function automatic logic [31:0] location_of(int array, int inst, int way, int index);
@@ -109,13 +109,14 @@ task automatic expect_retired(int array, int entry, logic [31:0] location, logic
   for (int i = 0; i < 4; i++) begin
     if (i == entry)
       reg_expect(REG_RETIRE + 16 * array + 4 * i, RETIRE_VALID | RETIRE_FIELDS, RETIRE_VALID | location, $sformatf(
-                 "%s: RETIRE[%0d][%0d]", what, array, i));
+                 "%s: RETIRE[%0d][%0d]", what, array, i), "stuck_retire_entry");
     else reg_expect(REG_RETIRE + 16 * array + 4 * i, 32'hffff_ffff, previous[i], $sformatf(
-                    "%s: RETIRE[%0d][%0d] unchanged", what, array, i));
+                    "%s: RETIRE[%0d][%0d] unchanged", what, array, i), "stuck_retire_unchanged");
   end
   if (entry < 0) reg_expect(REG_RETIRE_STATUS, 32'h7f, status_before | (32'h1 << array), $sformatf(
-                            "%s: OVERFLOW set by a stuck word with a full list", what));
-  else reg_expect(REG_RETIRE_STATUS, 32'h7f, status_before, $sformatf("%s: OVERFLOW unchanged", what));
+                            "%s: OVERFLOW set by a stuck word with a full list", what), "stuck_overflow_set");
+  else reg_expect(REG_RETIRE_STATUS, 32'h7f, status_before, $sformatf("%s: OVERFLOW unchanged", what),
+                  "stuck_overflow_unchanged");
 endtask
 
 // One stuck cell in way `way` of the stuck set of one slice. Four pages fill the
@@ -139,7 +140,7 @@ task automatic slice_stuck_word(int slice, int way, int entry);
   for (int i = 0; i < 4; i++) set_pages.push_back(stuck_set_page(slice, way / ist_slice_pkg::GROUP_WAYS));
   foreach (set_pages[i]) stuck_lookup_one_walk(set_pages[i], {what, ", fill"});
   tick(8);
-  error_count_is(ARR_SLICE, 0, 0, {what, ": no error before the cell sticks"});
+  error_count_is(ARR_SLICE, 0, 0, {what, ": no error before the cell sticks"}, "stuck_slice_quiet");
 
   // Found, scrubbed, then found stuck, and every answer still comes from the slice
   stuck_slice_way[slice][way] = 1'b1;
@@ -147,9 +148,10 @@ task automatic slice_stuck_word(int slice, int way, int entry);
   stuck_lookup_no_walk(set_pages[0], {what, ", first read"});
   stuck_lookup_no_walk(set_pages[1], {what, ", second read"});
   tick(8);
-  error_count_is(ARR_SLICE, 2, 0, {what, ": corrected once, then corrected and reported stuck"});
-  reg_expect(REG_LOG_STATUS, 32'h7, 32'h7, {what, ": log holds the corrected error and the stuck report overflowed it"});
-  reg_expect(REG_LOG_LOCATION, RETIRE_FIELDS | 32'h7, location, {what, ": log location"});
+  error_count_is(ARR_SLICE, 2, 0, {what, ": corrected once, then corrected and reported stuck"}, "stuck_slice_count");
+  reg_expect(REG_LOG_STATUS, 32'h7, 32'h7, {what, ": log holds the corrected error and the stuck report overflowed it"},
+             "stuck_slice_log");
+  reg_expect(REG_LOG_LOCATION, RETIRE_FIELDS | 32'h7, location, {what, ": log location"}, "stuck_slice_location");
   expect_retired(ARR_SLICE, entry, location, previous, status_before, what);
 
   // The dropped page walks once; the others still hit
@@ -158,7 +160,7 @@ task automatic slice_stuck_word(int slice, int way, int entry);
     stuck_lookup(set_pages[i], walks);
     if (walks == 1) found = i;
   end
-  require(found >= 0, {what, ": the page of the stuck word walks again"});
+  require(found >= 0, {what, ": the page of the stuck word walks again"}, "stuck_slice_walks");
   if (found < 0) return;
   stuck_page = set_pages[found];
   other = set_pages[found == 0 ? 1 : 0];
@@ -175,7 +177,8 @@ task automatic slice_stuck_word(int slice, int way, int entry);
       stuck_lookup_no_walk(p, {what, ", page reread after its fill"});
     end
     tick(8);
-    error_count_is(ARR_SLICE, 2, 0, {what, ": no error from the retired word after later fills"});
+    error_count_is(ARR_SLICE, 2, 0, {what, ": no error from the retired word after later fills"},
+                   "stuck_slice_retired_quiet");
     expect_retired(ARR_SLICE, entry, location, previous, status_before, {what, " after later fills"});
   end else begin
     // With a full list the word is only dropped, so its page's refill takes it again,
@@ -185,7 +188,7 @@ task automatic slice_stuck_word(int slice, int way, int entry);
       stuck_lookup_no_walk(other, {what, ", overflow round reread"});
       tick(8);
       error_count_is(ARR_SLICE, 2 + 2 * round, 0, $sformatf("%s: overflow round %0d found the word stuck again",
-                                                            what, round));
+                                                            what, round), "stuck_slice_overflow_round");
       stuck_lookup_one_walk(stuck_page, $sformatf("%s, overflow round %0d", what, round));
     end
     expect_retired(ARR_SLICE, -1, location, previous, status_before, {what, " after the overflow rounds"});
@@ -202,7 +205,7 @@ task automatic stuck_setup();
   reg_write(REG_CTRL, 32'h1);
   tick(4);
   check_ppn_positions();
-  reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "RETIRE_STATUS after reset");
+  reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "RETIRE_STATUS after reset", "stuck_retire_reset");
 endtask
 
 task automatic test_stuck_slice_word();
@@ -243,7 +246,7 @@ task automatic test_stuck_giant_word();
   for (int i = 0; i < ist_cfg_pkg::GIANT_ENTRIES; i++) giant.push_back(stuck_giant_page());
   foreach (giant[i]) stuck_lookup_one_walk(giant[i], "giant fill");
   tick(8);
-  error_count_is(ARR_GIANT, 0, 0, "giant: no error before the cell sticks");
+  error_count_is(ARR_GIANT, 0, 0, "giant: no error before the cell sticks", "stuck_giant_quiet");
   retire_snapshot(ARR_GIANT, previous, status_before);
   reg_write(REG_RAS_CLEAR, 32'h0100_0000 | (32'h101 << ARR_GIANT));
   entry = $urandom_range(ist_cfg_pkg::GIANT_ENTRIES - 1);
@@ -258,12 +261,15 @@ task automatic test_stuck_giant_word();
     error_counts(ARR_GIANT, ce, ue);
     if (ce != 0 || ue != 0) found = i;
   end
-  require(found >= 0, $sformatf("giant entry %0d: some page finds the stuck word", entry));
+  require(found >= 0, $sformatf("giant entry %0d: some page finds the stuck word", entry), "stuck_giant_found");
   if (found < 0) return;
   stuck_page = giant[found];
-  error_count_is(ARR_GIANT, 2, 0, $sformatf("giant entry %0d: corrected, then reported stuck", entry));
-  reg_expect(REG_LOG_STATUS, 32'h7, 32'h7, "giant: log holds the corrected error and the stuck report overflowed it");
-  reg_expect(REG_LOG_LOCATION, RETIRE_FIELDS | 32'h7, location_of(ARR_GIANT, 0, 0, entry), "giant: log location");
+  error_count_is(ARR_GIANT, 2, 0, $sformatf("giant entry %0d: corrected, then reported stuck", entry),
+                 "stuck_giant_count");
+  reg_expect(REG_LOG_STATUS, 32'h7, 32'h7, "giant: log holds the corrected error and the stuck report overflowed it",
+             "stuck_giant_log");
+  reg_expect(REG_LOG_LOCATION, RETIRE_FIELDS | 32'h7, location_of(ARR_GIANT, 0, 0, entry), "giant: log location",
+             "stuck_giant_location");
   expect_retired(ARR_GIANT, 0, location_of(ARR_GIANT, 0, 0, entry), previous, status_before, "giant");
 
   // The retired entry is the only free one, and a listed word never answers, so a
@@ -277,7 +283,8 @@ task automatic test_stuck_giant_word();
     stuck_lookup_no_walk(p, "giant page reread after its fill");
   end
   tick(8);
-  error_count_is(ARR_GIANT, 2, 0, "giant: no error from the retired word after later fills");
+  error_count_is(ARR_GIANT, 2, 0, "giant: no error from the retired word after later fills",
+                 "stuck_giant_retired_quiet");
   expect_retired(ARR_GIANT, 0, location_of(ARR_GIANT, 0, 0, entry), previous, status_before,
                  "giant after later fills");
 
@@ -294,7 +301,8 @@ task automatic test_stuck_giant_word();
   start_block();
   reg_write(REG_CTRL, 32'h1);
   tick(4);
-  reg_expect(REG_RETIRE + 16 * ARR_GIANT, RETIRE_VALID, 32'h0, "giant list empty after reset");
+  reg_expect(REG_RETIRE + 16 * ARR_GIANT, RETIRE_VALID, 32'h0, "giant list empty after reset",
+             "stuck_giant_list_reset");
   giant.delete();
   for (int i = 0; i < ist_cfg_pkg::GIANT_ENTRIES; i++) giant.push_back(stuck_giant_page());
   foreach (giant[i]) stuck_lookup_one_walk(giant[i], "giant fill before the overflow");
@@ -306,22 +314,28 @@ task automatic test_stuck_giant_word();
     error_counts(ARR_GIANT, ce, ue);
     if (ce != ce_before) dropped.push_back(giant[i]);
   end
-  error_count_is(ARR_GIANT, 10, 0, "giant: five stuck words each corrected and reported stuck");
-  require(dropped.size() == 5, $sformatf("five giant pages found stuck words (%0d)", dropped.size()));
-  reg_expect(REG_RETIRE_STATUS, 32'h1 << ARR_GIANT, 32'h1 << ARR_GIANT, "giant OVERFLOW set by the fifth stuck word");
+  error_count_is(ARR_GIANT, 10, 0, "giant: five stuck words each corrected and reported stuck",
+                 "stuck_giant_five_count");
+  require(dropped.size() == 5, $sformatf("five giant pages found stuck words (%0d)", dropped.size()),
+          "stuck_giant_five_found");
+  reg_expect(REG_RETIRE_STATUS, 32'h1 << ARR_GIANT, 32'h1 << ARR_GIANT, "giant OVERFLOW set by the fifth stuck word",
+             "stuck_giant_overflow");
   reg_read(REG_LOG_LOCATION, first);
   for (int i = 0; i < 4; i++) begin
     reg_read(REG_RETIRE + 16 * ARR_GIANT + 4 * i, data);
     checked++;
     if (!data[31] || data[10:4] != 0 || !listed_in(int'(data[23:16]), stuck_entries))
-      tb_error($sformatf("giant RETIRE[%0d] reads %h, expected one of the stuck entries", i, data));
+      tb_error($sformatf("giant RETIRE[%0d] reads %h, expected one of the stuck entries", i, data),
+               "stuck_giant_listed");
     for (int j = 0; j < i; j++) begin
       logic [31:0] earlier;
       reg_read(REG_RETIRE + 16 * ARR_GIANT + 4 * j, earlier);
-      if (earlier[23:16] == data[23:16]) tb_error($sformatf("giant entry %0d listed twice", data[23:16]));
+      if (earlier[23:16] == data[23:16]) tb_error($sformatf("giant entry %0d listed twice", data[23:16]),
+                                                  "stuck_giant_listed_twice");
     end
     if (i == 0)
-      require(first[23:16] == data[23:16] && first[2:0] == 3'(ARR_GIANT), "first logged error is the first listed word");
+      require(first[23:16] == data[23:16] && first[2:0] == 3'(ARR_GIANT), "first logged error is the first listed word",
+              "stuck_giant_first_logged");
   end
 
   // The unlisted word is the only free entry, so every refill takes it again and
@@ -334,9 +348,10 @@ task automatic test_stuck_giant_word();
       stuck_lookup_no_walk(p, $sformatf("giant overflow round %0d, refilled page", round));
       tick(8);
       error_count_is(ARR_GIANT, 10 + 2 * round, 0, $sformatf("giant overflow round %0d: word found stuck again",
-                                                              round));
+                                                              round), "stuck_giant_overflow_round");
     end
-    reg_expect(REG_RETIRE_STATUS, 32'h1 << ARR_GIANT, 32'h1 << ARR_GIANT, "giant OVERFLOW still set");
+    reg_expect(REG_RETIRE_STATUS, 32'h1 << ARR_GIANT, 32'h1 << ARR_GIANT, "giant OVERFLOW still set",
+               "stuck_giant_overflow_kept");
   end
   drain();
 endtask

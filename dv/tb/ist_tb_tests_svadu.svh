@@ -94,11 +94,12 @@ task automatic run_alone(int c, ist_core_req_t r, output ist_core_rsp_t rsp);
   settle();
   checked++;
   rsp = '0;
-  if (rsp_log[c].size() != 1) tb_error($sformatf("%0d responses to one request at va %h", rsp_log[c].size(), r.va));
+  if (rsp_log[c].size() != 1) tb_error($sformatf("%0d responses to one request at va %h", rsp_log[c].size(), r.va),
+                                       "single_response");
   else rsp = rsp_log[c][0].rsp;
 endtask
 
-function automatic void check_rsp(string what, ist_core_rsp_t rsp, full_result_t m);
+function automatic void check_rsp(string what, string tag, ist_core_rsp_t rsp, full_result_t m);
   checked++;
   if (rsp.fault != m.fault || (m.fault && rsp.cause != m.cause) || (!m.fault && (rsp.pa != m.pa || rsp.size != m.size)) ||
       rsp.gpa != m.gpa || rsp.implicit_access != m.implicit_access || rsp.implicit_write != m.implicit_write)
@@ -117,11 +118,11 @@ function automatic void check_rsp(string what, ist_core_rsp_t rsp, full_result_t
              m.gpa,
              m.implicit_access,
              m.implicit_write
-             ));
+             ), tag);
 endfunction
 
-function automatic void check_fault(string what, ist_core_rsp_t rsp, int cause, longint unsigned gpa = 0,
-                                    bit implicit_access = 0, bit implicit_write = 0);
+function automatic void check_fault(string what, string tag, ist_core_rsp_t rsp, int cause,
+                                    longint unsigned gpa = 0, bit implicit_access = 0, bit implicit_write = 0);
   full_result_t m;
   m = '{default: 0};
   m.fault = 1;
@@ -129,16 +130,16 @@ function automatic void check_fault(string what, ist_core_rsp_t rsp, int cause, 
   m.gpa = gpa;
   m.implicit_access = implicit_access;
   m.implicit_write = implicit_write;
-  check_rsp(what, rsp, m);
+  check_rsp(what, tag, rsp, m);
 endfunction
 
 // The AtomicCompares since the mark must be the model's updates, in order, each one written
-function automatic void check_updates(string what);
+function automatic void check_updates(string what, string tag);
   int seen;
   seen = u_axi.atomics.size() - atomic_mark;
   checked++;
   if (seen != expected_updates.size()) begin
-    tb_error($sformatf("%s: %0d AtomicCompares, expected %0d", what, seen, expected_updates.size()));
+    tb_error($sformatf("%s: %0d AtomicCompares, expected %0d", what, seen, expected_updates.size()), tag);
     for (int i = atomic_mark; i < u_axi.atomics.size(); i++)
     $display("  seen     %h: %h -> %h", u_axi.atomics[i].addr, u_axi.atomics[i].compare, u_axi.atomics[i].swap);
     foreach (expected_updates[i])
@@ -162,14 +163,14 @@ function automatic void check_updates(string what);
                expected_updates[i].addr,
                expected_updates[i].old_pte,
                expected_updates[i].new_pte
-               ));
+               ), tag);
   end
 endfunction
 
-function automatic void expect_pte(string what, longint unsigned slot, longint unsigned value);
+function automatic void expect_pte(string what, string tag, longint unsigned slot, longint unsigned value);
   checked++;
   if (ist_mem_peek(slot) != value)
-    tb_error($sformatf("%s: PTE at %h holds %h, expected %h", what, slot, ist_mem_peek(slot), value));
+    tb_error($sformatf("%s: PTE at %h holds %h, expected %h", what, slot, ist_mem_peek(slot), value), tag);
 endfunction
 
 function automatic int unsigned atomics_since_mark();
@@ -199,25 +200,29 @@ task automatic test_svadu_r2_d_both();
   start_block();
   r = make_vreq(0, gi, n.va + 64'h238, ACC_STORE, PRIV_S, ST_GUEST | ST_ADUE);
   model_expect_updates(0, r);
-  require(!expected_result.fault && expected_updates.size() == 6, "R2 setup: the model makes six updates");
+  require(!expected_result.fault && expected_updates.size() == 6, "R2 setup: the model makes six updates",
+          "r2_model_six");
   if (expected_updates.size() == 6) begin
     longint unsigned order[6];
     order = '{table_g[0], table_g[1], table_g[2], table_g[2], n.vs_slot, n.g_slot};
     foreach (order[i])
-    require(expected_updates[i].addr == order[i], $sformatf("R2 setup: model update %0d at the expected PTE", i));
+    require(expected_updates[i].addr == order[i], $sformatf("R2 setup: model update %0d at the expected PTE", i),
+            "r2_model_order");
   end
   run_alone(0, r, rsp);
-  check_rsp("R2 six updates", rsp, expected_result);
-  check_updates("R2 six updates");
-  expect_pte("R2 VS leaf", n.vs_slot, pte_of(n.gpa >> 12, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D));
-  expect_pte("R2 final G leaf", n.g_slot, pte_of(n.hpa >> 12, G_LEAF));
-  require((ist_mem_peek(table_g[2]) & (PTE_A | PTE_D)) == (PTE_A | PTE_D), "R2 table page G leaf has A and D");
-  require((ist_mem_peek(table_g[0]) & (PTE_A | PTE_D)) == PTE_A, "R2 root table page G leaf has A only");
+  check_rsp("R2 six updates", "r2_answer", rsp, expected_result);
+  check_updates("R2 six updates", "r2_updates");
+  expect_pte("R2 VS leaf", "r2_vs_leaf", n.vs_slot, pte_of(n.gpa >> 12, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D));
+  expect_pte("R2 final G leaf", "r2_g_leaf", n.g_slot, pte_of(n.hpa >> 12, G_LEAF));
+  require((ist_mem_peek(table_g[2]) & (PTE_A | PTE_D)) == (PTE_A | PTE_D), "R2 table page G leaf has A and D",
+          "r2_table_g_leaf");
+  require((ist_mem_peek(table_g[0]) & (PTE_A | PTE_D)) == PTE_A, "R2 root table page G leaf has A only",
+          "r2_root_g_leaf");
 
   // The same store again needs nothing
   run_alone(0, r, rsp);
-  check_rsp("R2 store again", rsp, expected_result);
-  require(atomics_since_mark() == 0, "R2 store again issues no AtomicCompare");
+  check_rsp("R2 store again", "r2_store_again", rsp, expected_result);
+  require(atomics_since_mark() == 0, "R2 store again issues no AtomicCompare", "r2_store_again_quiet");
 
   // R2 as found by the review: A set and D clear in the VS leaf, the final G leaf and the
   // table page's G leaf. Three D updates, table page first.
@@ -229,16 +234,16 @@ task automatic test_svadu_r2_d_both();
   t0_old = ist_mem_peek(n.table_g_slot);
   r = make_vreq(1, gi, n.va + 64'h8, ACC_STORE, PRIV_S, ST_GUEST | ST_ADUE);
   run_alone(1, r, rsp);
-  require(expected_updates.size() == 3, "R2 D case: the model makes three updates");
-  check_rsp("R2 D case", rsp, expected_result);
-  check_updates("R2 D case");
+  require(expected_updates.size() == 3, "R2 D case: the model makes three updates", "r2_d_model_three");
+  check_rsp("R2 D case", "r2_d_answer", rsp, expected_result);
+  check_updates("R2 D case", "r2_d_updates");
   if (atomics_since_mark() == 3) begin
     require(u_axi.atomics[atomic_mark].addr == n.table_g_slot && u_axi.atomics[atomic_mark].swap == (t0_old | PTE_D),
-            "R2 D case: table page G leaf first");
+            "R2 D case: table page G leaf first", "r2_d_table_first");
     require(u_axi.atomics[atomic_mark+1].addr == n.vs_slot && u_axi.atomics[atomic_mark+1].swap == (vs_old | PTE_D),
-            "R2 D case: VS leaf second");
+            "R2 D case: VS leaf second", "r2_d_vs_second");
     require(u_axi.atomics[atomic_mark+2].addr == n.g_slot && u_axi.atomics[atomic_mark+2].swap == (g_old | PTE_D),
-            "R2 D case: final G leaf last");
+            "R2 D case: final G leaf last", "r2_d_g_last");
   end
 
   // Sv48 over Sv48x4 with a 2 MiB VS leaf, both leaves clean
@@ -253,9 +258,9 @@ task automatic test_svadu_r2_d_both();
     clear_bits(table_g_slot_at(gi, va, 1), PTE_D);
     r = make_vreq(2, gi, va, ACC_AMO, PRIV_S, ST_GUEST | ST_ADUE);
     run_alone(2, r, rsp);
-    require(expected_updates.size() == 3, "Sv48x4 case: the model makes three updates");
-    check_rsp("R2 Sv48x4 AMO", rsp, expected_result);
-    check_updates("R2 Sv48x4 AMO");
+    require(expected_updates.size() == 3, "Sv48x4 case: the model makes three updates", "r2_sv48x4_model");
+    check_rsp("R2 Sv48x4 AMO", "r2_sv48x4_answer", rsp, expected_result);
+    check_updates("R2 Sv48x4 AMO", "r2_sv48x4_updates");
   end
 endtask
 
@@ -272,7 +277,7 @@ task automatic test_svadu_r2_gstage_wp();
   gi = new_guest(3, 3, 31, 6);
   n = nested_page(gi, PTE_V | PTE_R | PTE_W | PTE_X, G_LEAF & ~PTE_D);
   clean = nested_page(gi, LEAF_RWX, G_LEAF & ~PTE_D, n.va ^ 64'h1000);
-  require(clean.table_g_slot == n.table_g_slot, "WP setup: both pages share one VS table page");
+  require(clean.table_g_slot == n.table_g_slot, "WP setup: both pages share one VS table page", "wp_setup");
   ist_mem_write(n.table_g_slot, ist_mem_peek(n.table_g_slot) & ~(PTE_W | PTE_D), cycle);
   original_pte[0] = ist_mem_peek(n.vs_slot);
   original_pte[1] = ist_mem_peek(n.g_slot);
@@ -282,33 +287,33 @@ task automatic test_svadu_r2_gstage_wp();
   // A store, a load and a fetch that need the VS leaf written take the implicit store's fault
   r = make_vreq(0, gi, n.va + 64'h40, ACC_STORE, PRIV_S, ST_GUEST | ST_ADUE);
   run_alone(0, r, rsp);
-  check_fault("WP store", rsp, 23, n.pte_gpa, 1, 1);
-  check_rsp("WP store against the model", rsp, expected_result);
-  require(atomics_since_mark() == 0, "WP store writes nothing");
+  check_fault("WP store", "wp_store_fault", rsp, 23, n.pte_gpa, 1, 1);
+  check_rsp("WP store against the model", "wp_store_model", rsp, expected_result);
+  require(atomics_since_mark() == 0, "WP store writes nothing", "wp_store_quiet");
   r = make_vreq(0, gi, n.va + 64'h80, ACC_LOAD, PRIV_S, ST_GUEST | ST_ADUE);
   run_alone(0, r, rsp);
-  check_fault("WP load", rsp, 21, n.pte_gpa, 1, 1);
-  require(atomics_since_mark() == 0, "WP load writes nothing");
+  check_fault("WP load", "wp_load_fault", rsp, 21, n.pte_gpa, 1, 1);
+  require(atomics_since_mark() == 0, "WP load writes nothing", "wp_load_quiet");
   r = make_vreq(1, gi, n.va + 64'hc0, ACC_FETCH, PRIV_S, ST_GUEST | ST_ADUE);
   run_alone(1, r, rsp);
-  check_fault("WP fetch", rsp, 20, n.pte_gpa, 1, 1);
-  require(atomics_since_mark() == 0, "WP fetch writes nothing");
-  expect_pte("WP VS leaf unchanged", n.vs_slot, original_pte[0]);
-  expect_pte("WP final G leaf unchanged", n.g_slot, original_pte[1]);
-  expect_pte("WP table page G leaf unchanged", n.table_g_slot, original_pte[2]);
+  check_fault("WP fetch", "wp_fetch_fault", rsp, 20, n.pte_gpa, 1, 1);
+  require(atomics_since_mark() == 0, "WP fetch writes nothing", "wp_fetch_quiet");
+  expect_pte("WP VS leaf unchanged", "wp_vs_leaf", n.vs_slot, original_pte[0]);
+  expect_pte("WP final G leaf unchanged", "wp_g_leaf", n.g_slot, original_pte[1]);
+  expect_pte("WP table page G leaf unchanged", "wp_table_g_leaf", n.table_g_slot, original_pte[2]);
 
   // A leaf with A and D set needs no implicit store, so only the final G leaf gets D
   r = make_vreq(0, gi, clean.va + 64'h10, ACC_LOAD, PRIV_S, ST_GUEST | ST_ADUE);
   run_alone(0, r, rsp);
-  check_rsp("WP clean load", rsp, expected_result);
-  require(!rsp.fault && atomics_since_mark() == 0, "WP clean load answered without writes");
+  check_rsp("WP clean load", "wp_clean_load", rsp, expected_result);
+  require(!rsp.fault && atomics_since_mark() == 0, "WP clean load answered without writes", "wp_clean_load_quiet");
   r = make_vreq(0, gi, clean.va + 64'h18, ACC_STORE, PRIV_S, ST_GUEST | ST_ADUE);
   run_alone(0, r, rsp);
-  check_rsp("WP clean store", rsp, expected_result);
-  check_updates("WP clean store");
+  check_rsp("WP clean store", "wp_clean_store", rsp, expected_result);
+  check_updates("WP clean store", "wp_clean_store_updates");
   require(!rsp.fault && atomics_since_mark() == 1 && u_axi.atomics[atomic_mark].addr == clean.g_slot,
-          "WP clean store sets D on the final G leaf only");
-  expect_pte("WP table page G leaf still unchanged", n.table_g_slot, original_pte[2]);
+          "WP clean store sets D on the final G leaf only", "wp_clean_store_d");
+  expect_pte("WP table page G leaf still unchanged", "wp_table_g_leaf_kept", n.table_g_slot, original_pte[2]);
 endtask
 
 // Merged load, store and fetch where only one of them needs an update
@@ -321,8 +326,8 @@ function automatic int unsigned atomics_on(longint unsigned slot, int from);
 endfunction
 
 // Either one AtomicCompare sets A and D, or a walk started by the load sets A and the store's own walk sets D
-function automatic void check_clean_leaf_updates(string what, longint unsigned slot, longint unsigned old_pte,
-                                                 int from);
+function automatic void check_clean_leaf_updates(string what, string tag, longint unsigned slot,
+                                                 longint unsigned old_pte, int from);
   axi_atomic_t seen[$];
   for (int i = from; i < u_axi.atomics.size(); i++) if (u_axi.atomics[i].addr == slot) seen.push_back(u_axi.atomics[i]);
   checked++;
@@ -332,7 +337,7 @@ function automatic void check_clean_leaf_updates(string what, longint unsigned s
       seen[1].compare == (old_pte | PTE_A) && seen[1].swap == (old_pte | PTE_A | PTE_D) && seen[1].written)
     return;
   tb_error($sformatf("%s: %0d AtomicCompares on the leaf at %h do not set A and D as specified", what, seen.size(),
-                     slot));
+                     slot), tag);
   foreach (seen[i]) $display("  %h -> %h written %0d", seen[i].compare, seen[i].swap, seen[i].written);
 endfunction
 
@@ -359,13 +364,13 @@ task automatic merged_round(string what, int c, ist_core_req_t base, longint uns
     checked++;
     answered++;
     if (rsp_log[c][i].req.access == ACC_STORE && !store_allowed) begin
-      if (!rsp_log[c][i].rsp.fault) tb_error($sformatf("%s: store without W answered", what));
+      if (!rsp_log[c][i].rsp.fault) tb_error($sformatf("%s: store without W answered", what), "merged_store_without_w");
     end else if (rsp_log[c][i].rsp.fault) begin
       tb_error($sformatf("%s: %s faulted with cause %0d", what, rsp_log[c][i].req.access.name(),
-                         rsp_log[c][i].rsp.cause));
+                         rsp_log[c][i].rsp.cause), "merged_fault");
     end
   end
-  require(answered == (with_store ? 3 : 2), $sformatf("%s: every merged request answered", what));
+  require(answered == (with_store ? 3 : 2), $sformatf("%s: every merged request answered", what), "merged_answered");
 endtask
 
 task automatic test_svadu_merged_load_store();
@@ -392,47 +397,51 @@ task automatic test_svadu_merged_load_store();
   old = p[0].pte;
   merged_round("V=0 D only", 0, svadu_req(0, p[0].va, ACC_LOAD, ST_GUEST | ST_ADUE), p[0].slot, 1, 1);
   require(atomics_since_mark() == 1 && u_axi.atomics[atomic_mark].compare == old &&
-          u_axi.atomics[atomic_mark].swap == (old | PTE_D), "V=0 D only: one AtomicCompare sets D");
-  expect_pte("V=0 D only", p[0].slot, old | PTE_D);
+          u_axi.atomics[atomic_mark].swap == (old | PTE_D), "V=0 D only: one AtomicCompare sets D",
+          "merged_v0_d_update");
+  expect_pte("V=0 D only", "merged_v0_d_pte", p[0].slot, old | PTE_D);
 
   old = ist_mem_peek(n[0].vs_slot);
   merged_round("V=1 D only", 1, make_vreq(1, gi, n[0].va, ACC_LOAD, PRIV_S, ST_GUEST | ST_ADUE), n[0].vs_slot, 1, 1);
   require(atomics_since_mark() == 1 && u_axi.atomics[atomic_mark].addr == n[0].vs_slot &&
-          u_axi.atomics[atomic_mark].swap == (old | PTE_D), "V=1 D only: one AtomicCompare sets D on the VS leaf");
+          u_axi.atomics[atomic_mark].swap == (old | PTE_D), "V=1 D only: one AtomicCompare sets D on the VS leaf",
+          "merged_v1_vs_d_update");
 
   old = ist_mem_peek(n[2].g_slot);
   merged_round("V=1 final G leaf D only", 2, make_vreq(2, gi, n[2].va, ACC_LOAD, PRIV_S, ST_GUEST | ST_ADUE),
                n[2].g_slot, 1, 1);
   require(atomics_since_mark() == 1 && u_axi.atomics[atomic_mark].addr == n[2].g_slot &&
-          u_axi.atomics[atomic_mark].swap == (old | PTE_D), "V=1 final G leaf: one AtomicCompare sets D");
+          u_axi.atomics[atomic_mark].swap == (old | PTE_D), "V=1 final G leaf: one AtomicCompare sets D",
+          "merged_v1_g_d_update");
 
   // A clean leaf: A and D end up set, in one AtomicCompare or in two
   merged_round("V=0 clean", 0, svadu_req(0, p[1].va, ACC_LOAD, ST_GUEST | ST_ADUE), p[1].slot, 1, 1);
-  check_clean_leaf_updates("V=0 clean", p[1].slot, p[1].pte, atomic_mark);
-  expect_pte("V=0 clean", p[1].slot, p[1].pte | PTE_A | PTE_D);
+  check_clean_leaf_updates("V=0 clean", "merged_v0_clean_updates", p[1].slot, p[1].pte, atomic_mark);
+  expect_pte("V=0 clean", "merged_v0_clean_pte", p[1].slot, p[1].pte | PTE_A | PTE_D);
   old = ist_mem_peek(n[1].vs_slot);
   merged_round("V=1 clean", 1, make_vreq(1, gi, n[1].va, ACC_LOAD, PRIV_S, ST_GUEST | ST_ADUE), n[1].vs_slot, 1, 1);
-  check_clean_leaf_updates("V=1 clean", n[1].vs_slot, old, atomic_mark);
+  check_clean_leaf_updates("V=1 clean", "merged_v1_clean_updates", n[1].vs_slot, old, atomic_mark);
 
   // Loads and fetches alone never set D, nor does a store that the leaf refuses
   merged_round("V=0 no store", 0, svadu_req(0, p[2].va, ACC_LOAD, ST_GUEST | ST_ADUE), p[2].slot, 0, 1);
-  require(atomics_since_mark() == 1, "V=0 no store: one AtomicCompare");
-  expect_pte("V=0 no store sets A only", p[2].slot, p[2].pte | PTE_A);
+  require(atomics_since_mark() == 1, "V=0 no store: one AtomicCompare", "merged_no_store_update");
+  expect_pte("V=0 no store sets A only", "merged_no_store_pte", p[2].slot, p[2].pte | PTE_A);
   merged_round("V=0 store without W", 0, svadu_req(0, p[3].va, ACC_LOAD, ST_GUEST | ST_ADUE), p[3].slot, 1, 0);
-  expect_pte("V=0 store without W sets A only", p[3].slot, p[3].pte | PTE_A);
+  expect_pte("V=0 store without W sets A only", "merged_without_w_pte", p[3].slot, p[3].pte | PTE_A);
 
   // A store that finds D clear in a cached entry walks and sets D
   begin
     ist_core_rsp_t rsp;
     run_alone(3, svadu_req(3, p[4].va + 64'h30, ACC_LOAD, ST_GUEST | ST_ADUE), rsp);
-    require(!rsp.fault && atomics_since_mark() == 0, "cached clean entry: load answered without writes");
+    require(!rsp.fault && atomics_since_mark() == 0, "cached clean entry: load answered without writes",
+            "cached_clean_load_quiet");
     run_alone(3, svadu_req(3, p[4].va + 64'h30, ACC_LOAD, ST_GUEST | ST_ADUE), rsp);
-    require(core_stats[3].hits > 0, "cached clean entry: the load hits its L1");
+    require(core_stats[3].hits > 0, "cached clean entry: the load hits its L1", "cached_clean_load_hit");
     run_alone(3, svadu_req(3, p[4].va + 64'h38, ACC_STORE, ST_GUEST | ST_ADUE), rsp);
-    check_rsp("cached clean entry: store", rsp, expected_result);
-    check_updates("cached clean entry: store");
-    require(expected_updates.size() == 1, "cached clean entry: the model makes one update");
-    expect_pte("cached clean entry: store sets D", p[4].slot, p[4].pte | PTE_D);
+    check_rsp("cached clean entry: store", "cached_clean_store", rsp, expected_result);
+    check_updates("cached clean entry: store", "cached_clean_store_updates");
+    require(expected_updates.size() == 1, "cached clean entry: the model makes one update", "cached_clean_model");
+    expect_pte("cached clean entry: store sets D", "cached_clean_store_pte", p[4].slot, p[4].pte | PTE_D);
   end
 endtask
 
@@ -447,14 +456,17 @@ task automatic compare_fail_case(string what, int c, ist_core_req_t r, longint u
   landed = u_axi.stores_landed;
   u_axi.store_before_atomic[slot] = new_pte;
   run_alone(c, r, rsp);
-  require(u_axi.stores_landed == landed + 1, $sformatf("%s: the store landed original_pte an AtomicCompare", what));
+  require(u_axi.stores_landed == landed + 1, $sformatf("%s: the store landed original_pte an AtomicCompare", what),
+          "compare_fail_store_landed");
   require(atomics_since_mark() >= 1 && !u_axi.atomics[atomic_mark].written &&
-          u_axi.atomics[atomic_mark].original == new_pte, $sformatf("%s: the first AtomicCompare fails", what));
-  require(u_axi.reads_at(slot) >= reads_before + 2, $sformatf("%s: the walk reads the PTE again", what));
+          u_axi.atomics[atomic_mark].original == new_pte, $sformatf("%s: the first AtomicCompare fails", what),
+          "compare_fail_first");
+  require(u_axi.reads_at(slot) >= reads_before + 2, $sformatf("%s: the walk reads the PTE again", what),
+          "compare_fail_read_again");
   checked++;
   if (rsp.fault || rsp.pa != expected_pa)
     tb_error($sformatf("%s: fault %0d cause %0d pa %h, expected pa %h from the new PTE", what, rsp.fault, rsp.cause,
-                       rsp.pa, expected_pa));
+                       rsp.pa, expected_pa), "compare_fail_answer");
 
   // The walk after the restart updates the new PTE, as a walk of memory now would
   atomic_mark++;
@@ -463,9 +475,10 @@ task automatic compare_fail_case(string what, int c, ist_core_req_t r, longint u
     checked++;
     if (u_axi.atomics[i].addr == slot && u_axi.atomics[i].compare != new_pte)
       tb_error($sformatf("%s: AtomicCompare after the restart compares %h, not the new PTE %h", what,
-                         u_axi.atomics[i].compare, new_pte));
+                         u_axi.atomics[i].compare, new_pte), "compare_fail_new_compare");
   end
-  require(expected_updates.size() == 0, $sformatf("%s: memory holds every update after the restart", what));
+  require(expected_updates.size() == 0, $sformatf("%s: memory holds every update after the restart", what),
+          "compare_fail_updates");
 endtask
 
 task automatic test_svadu_compare_fail();
@@ -488,7 +501,8 @@ task automatic test_svadu_compare_fail();
   ppn = random_ppn(SZ_4K);
   compare_fail_case("V=0 leaf", 0, svadu_req(0, p.va + 64'h48, ACC_STORE, ST_GUEST | ST_ADUE), p.slot,
                     pte_of(ppn, PTE_V | PTE_R | PTE_W | PTE_X), (ppn << 12) | 64'h48);
-  expect_pte("V=0 leaf after the retry", p.slot, pte_of(ppn, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D));
+  expect_pte("V=0 leaf after the retry", "compare_fail_v0_leaf", p.slot,
+             pte_of(ppn, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D));
 
   // VS leaf moves to another GPA with A and D already set
   compare_fail_case("VS leaf", 1, make_vreq(1, gi, n.va + 64'h50, ACC_LOAD, PRIV_S, ST_GUEST | ST_ADUE), n.vs_slot,
@@ -497,7 +511,8 @@ task automatic test_svadu_compare_fail();
   // Final G leaf moves to another host page, still clean
   compare_fail_case("final G leaf", 2, make_vreq(2, gi, m.va + 64'h58, ACC_STORE, PRIV_S, ST_GUEST | ST_ADUE), m.g_slot,
                     pte_of(64'h12_3456, PTE_V | PTE_R | PTE_W | PTE_U), (64'h12_3456 << 12) | 64'h58);
-  expect_pte("final G leaf after the retry", m.g_slot, pte_of(64'h12_3456, PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D));
+  expect_pte("final G leaf after the retry", "compare_fail_g_leaf", m.g_slot,
+             pte_of(64'h12_3456, PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D));
 endtask
 
 // SLVERR or DECERR on an AtomicCompare is an access fault of the request's own kind
@@ -508,11 +523,12 @@ task automatic atomic_error_case(string what, int c, ist_core_req_t r, longint u
   original_pte = ist_mem_peek(slot);
   for (int round = 0; round < 2; round++) begin
     run_alone(c, r, rsp);
-    check_fault($sformatf("%s, round %0d", what, round), rsp, cause);
-    check_rsp($sformatf("%s against the model, round %0d", what, round), rsp, expected_result);
-    require(atomics_on(slot, atomic_mark) == 1, $sformatf("%s: one AtomicCompare per walk, round %0d", what, round));
+    check_fault($sformatf("%s, round %0d", what, round), "atomic_error_fault", rsp, cause);
+    check_rsp($sformatf("%s against the model, round %0d", what, round), "atomic_error_model", rsp, expected_result);
+    require(atomics_on(slot, atomic_mark) == 1, $sformatf("%s: one AtomicCompare per walk, round %0d", what, round),
+            "atomic_error_one_per_walk");
   end
-  expect_pte($sformatf("%s: PTE not written", what), slot, original_pte);
+  expect_pte($sformatf("%s: PTE not written", what), "atomic_error_pte", slot, original_pte);
 endtask
 
 task automatic test_svadu_atomic_error(logic [1:0] resp);
@@ -562,22 +578,23 @@ task automatic test_svadu_no_atomic_region();
   n[0] = nested_page(gi, PTE_V | PTE_R | PTE_W | PTE_X, G_LEAF);
   n[1] = nested_page(gi, LEAF_RWX, G_LEAF & ~PTE_A);
   require(root >= 64'h80_0000_0000 && n[0].vs_slot >= 64'h80_0000_0000 && n[1].g_slot >= 64'h80_0000_0000 &&
-          n[1].g_slot < 64'hc0_0000_0000, "setup: page tables in memory without atomics");
+          n[1].g_slot < 64'hc0_0000_0000, "setup: page tables in memory without atomics", "no_atomic_setup");
   start_block();
 
   run_alone(0, svadu_req(0, p[0].va, ACC_LOAD, ST_GUEST | ST_ADUE), rsp);
-  check_rsp("load with A set", rsp, expected_result);
-  require(!rsp.fault, "load with A set is answered");
+  check_rsp("load with A set", "no_atomic_load", rsp, expected_result);
+  require(!rsp.fault, "load with A set is answered", "no_atomic_load_answered");
   run_alone(0, svadu_req(0, p[0].va, ACC_STORE, ST_GUEST | ST_ADUE), rsp);
-  check_fault("store with D clear", rsp, 7);
+  check_fault("store with D clear", "no_atomic_store", rsp, 7);
   run_alone(0, svadu_req(0, p[1].va, ACC_FETCH, ST_GUEST | ST_ADUE), rsp);
-  check_fault("fetch with A clear", rsp, 1);
+  check_fault("fetch with A clear", "no_atomic_fetch", rsp, 1);
   run_alone(1, make_vreq(1, gi, n[0].va, ACC_LOAD, PRIV_S, ST_GUEST | ST_ADUE), rsp);
-  check_fault("VS leaf with A clear", rsp, 5);
+  check_fault("VS leaf with A clear", "no_atomic_vs_leaf", rsp, 5);
   run_alone(1, make_vreq(1, gi, n[1].va, ACC_STORE, PRIV_S, ST_GUEST | ST_ADUE), rsp);
-  check_fault("final G leaf with A clear", rsp, 7);
-  require(u_axi.aw_beats == 0 && u_axi.w_beats == 0, "no AW or W transfer for PTEs without atomics");
-  expect_pte("V=0 leaf unchanged", p[1].slot, p[1].pte);
+  check_fault("final G leaf with A clear", "no_atomic_g_leaf", rsp, 7);
+  require(u_axi.aw_beats == 0 && u_axi.w_beats == 0, "no AW or W transfer for PTEs without atomics",
+          "no_atomic_writes");
+  expect_pte("V=0 leaf unchanged", "no_atomic_v0_leaf", p[1].slot, p[1].pte);
 endtask
 
 // ADUE clear: Svade in every stage, and no write at all
@@ -600,15 +617,15 @@ task automatic test_svadu_off();
   start_block();
 
   run_alone(0, svadu_req(0, p[0].va, ACC_LOAD, ST_GUEST), rsp);
-  check_fault("V=0 A clear", rsp, 13);
+  check_fault("V=0 A clear", "svadu_off_v0_a", rsp, 13);
   run_alone(0, svadu_req(0, p[1].va, ACC_STORE, ST_GUEST), rsp);
-  check_fault("V=0 D clear", rsp, 15);
+  check_fault("V=0 D clear", "svadu_off_v0_d", rsp, 15);
   run_alone(1, make_vreq(1, gi, n[0].va, ACC_FETCH, PRIV_S, ST_GUEST), rsp);
-  check_fault("VS leaf A clear", rsp, 12);
+  check_fault("VS leaf A clear", "svadu_off_vs_a", rsp, 12);
   run_alone(1, make_vreq(1, gi, n[1].va, ACC_STORE, PRIV_S, ST_GUEST), rsp);
-  check_fault("final G leaf D clear", rsp, 23, n[1].gpa);
+  check_fault("final G leaf D clear", "svadu_off_g_d", rsp, 23, n[1].gpa);
   run_alone(2, make_vreq(2, n[2].guest, n[2].va, ACC_LOAD, PRIV_S, ST_GUEST), rsp);
-  check_fault("table page G leaf A clear", rsp, 21, n[2].pte_gpa, 1, 0);
+  check_fault("table page G leaf A clear", "svadu_off_table_g_a", rsp, 21, n[2].pte_gpa, 1, 0);
 
   // Random traffic over clean pages
   for (int i = 0; i < 16; i++) begin
@@ -629,18 +646,19 @@ task automatic test_svadu_off();
   traffic_full(1'b1);
   tick(3000);
   settle();
-  require(total_cause(13) + total_cause(15) + total_cause(12) > 20, "Svade page faults in random traffic");
-  require(total_cause(23) > 0, "Svade guest-page faults in random traffic");
-  require(u_axi.aw_beats == 0 && u_axi.w_beats == 0, "no AW or W transfer with ADUE clear");
+  require(total_cause(13) + total_cause(15) + total_cause(12) > 20, "Svade page faults in random traffic",
+          "svadu_off_page_faults");
+  require(total_cause(23) > 0, "Svade guest-page faults in random traffic", "svadu_off_guest_faults");
+  require(u_axi.aw_beats == 0 && u_axi.w_beats == 0, "no AW or W transfer with ADUE clear", "svadu_off_writes");
 
   // menvcfg.ADUE alone: the G stage is updated, the VS stage still faults
   ad_writes_allowed = 1'b1;
   run_alone(3, make_vreq(3, gi, n[0].va, ACC_LOAD, PRIV_S, ST_GUEST | ST_M_ADUE), rsp);
-  check_fault("menvcfg.ADUE only, VS leaf A clear", rsp, 13);
+  check_fault("menvcfg.ADUE only, VS leaf A clear", "menvcfg_vs_a", rsp, 13);
   run_alone(3, make_vreq(3, gi, n[1].va, ACC_STORE, PRIV_S, ST_GUEST | ST_M_ADUE), rsp);
-  check_rsp("menvcfg.ADUE only, final G leaf D clear", rsp, expected_result);
-  check_updates("menvcfg.ADUE only, final G leaf D clear");
-  require(!rsp.fault && expected_updates.size() == 1, "menvcfg.ADUE only: the final G leaf gets D");
+  check_rsp("menvcfg.ADUE only, final G leaf D clear", "menvcfg_g_d", rsp, expected_result);
+  check_updates("menvcfg.ADUE only, final G leaf D clear", "menvcfg_g_d_updates");
+  require(!rsp.fault && expected_updates.size() == 1, "menvcfg.ADUE only: the final G leaf gets D", "menvcfg_g_d_set");
 endtask
 
 // Two-stage random traffic with updates on, PTE changes, stores between read and compare, fences
@@ -741,15 +759,17 @@ function automatic void check_atomic_log();
     checked++;
     if ((a.swap & ~a.compare) != bits || (bits & ~(PTE_A | PTE_D)) != 0 || (a.swap & PTE_A) == 0 || bits == 0)
       tb_error($sformatf("AtomicCompare at %h: compare %h swap %h does not only set A or D", a.addr, a.compare,
-                         a.swap));
+                         a.swap), "atomic_sets_only_ad");
     if (!ist_mem_held(a.addr, a.compare, a.aw_cycle))
-      tb_error($sformatf("AtomicCompare at %h compares %h, which memory never held", a.addr, a.compare));
+      tb_error($sformatf("AtomicCompare at %h compares %h, which memory never held", a.addr, a.compare),
+               "atomic_compare_held");
     if (!a.written && a.rresp == 0 && a.bresp == 0) failed_compares++;
     if ((bits & PTE_D) != 0) d_sets++;
   end
-  require(u_axi.atomics.size() > 100, $sformatf("AtomicCompares in random traffic (%0d)", u_axi.atomics.size()));
-  require(d_sets > 10, "AtomicCompares that set D");
-  require(failed_compares > 0, "AtomicCompares that failed their compare");
+  require(u_axi.atomics.size() > 100, $sformatf("AtomicCompares in random traffic (%0d)", u_axi.atomics.size()),
+          "atomic_random_count");
+  require(d_sets > 10, "AtomicCompares that set D", "atomic_random_d");
+  require(failed_compares > 0, "AtomicCompares that failed their compare", "atomic_random_failed");
 endfunction
 
 // A cached NAPOT leaf answers for all sixteen 4 KiB regions, so the update may have gone to
@@ -795,11 +815,12 @@ function automatic void check_answers_updated();
         needed++;
         if (needed <= 5)
           tb_error($sformatf("core %0d va %h %s V=%0d status %h answered at %0d, but memory still lacks%s", c, e.req.va,
-                             e.req.access.name(), e.req.virt, e.req.status, e.answer, missing));
+                             e.req.access.name(), e.req.virt, e.req.status, e.answer, missing), "answer_ad_missing");
       end
     end
   end
-  if (needed > 5) tb_error($sformatf("%0d answers in all lack their A/D updates in memory", needed));
+  if (needed > 5) tb_error($sformatf("%0d answers in all lack their A/D updates in memory", needed),
+                           "answer_ad_missing");
 endfunction
 
 task automatic test_svadu_two_stage_random();
@@ -856,8 +877,8 @@ task automatic test_svadu_two_stage_random();
   end
   settle();
 
-  require(virt_responses(1) > 2000, "V=1 responses");
-  require(virt_responses(0) > 1000, "V=0 responses");
+  require(virt_responses(1) > 2000, "V=1 responses", "svadu_random_v1_floor");
+  require(virt_responses(0) > 1000, "V=0 responses", "svadu_random_v0_floor");
   check_atomic_log();
   check_answers_updated();
 endtask
@@ -865,7 +886,7 @@ endtask
 // Native build: random traffic over clean pages with ADUE set, and never an AW or W transfer
 
 task automatic test_no_aw_native();
-  if (ist_cfg_pkg::FULL_BUILD) tb_error("this test needs the native build (rtl/ist_native.f)");
+  if (ist_cfg_pkg::FULL_BUILD) tb_error("this test needs the native build (rtl/ist_native.f)", "needs_native_build");
   setup_tables();
   for (int i = 0; i < 48; i++) begin
     page_t p;
@@ -892,7 +913,8 @@ task automatic test_no_aw_native();
   drain();
 
   // Most requests fault and walk, so sixteen walkers of about 250 cycles each bound the rate
-  require(total_responses() > 1000, "responses");
-  require(total_cause(12) + total_cause(13) + total_cause(15) > 50, "Svade page faults with ADUE set");
-  require(u_axi.aw_beats == 0 && u_axi.w_beats == 0, "no AW or W transfer in the native build");
+  require(total_responses() > 1000, "responses", "no_aw_answer_floor");
+  require(total_cause(12) + total_cause(13) + total_cause(15) > 50, "Svade page faults with ADUE set",
+          "no_aw_svade_faults");
+  require(u_axi.aw_beats == 0 && u_axi.w_beats == 0, "no AW or W transfer in the native build", "no_aw_writes");
 endtask

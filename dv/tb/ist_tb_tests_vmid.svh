@@ -58,7 +58,7 @@ function automatic int unsigned check_host_owners();
       if (owner != asker)
         tb_error($sformatf("core %0d va %h VMID %0d accepted %0d: pa %h belongs to guest %0d (VMID %0d), not %0d", c,
                            e.req.va, guests[asker].vmid, e.accept, pa, owner, owner >= 0 ? guests[owner].vmid : -1,
-                           asker));
+                           asker), "vmid_host_page");
     end
   end
   return n;
@@ -304,19 +304,19 @@ task automatic test_vmid_many();
     n = 0;
     for (int c = 0; c < NUM_CORES; c++)
     foreach (rsp_log[c][i]) if (rsp_log[c][i].req.virt && !rsp_log[c][i].rsp.fault && rsp_log[c][i].req.hgatp == guests[gi].hgatp) n++;
-    require(n > 0, $sformatf("guest %0d (VMID %0d) answered", gi, guests[gi].vmid));
+    require(n > 0, $sformatf("guest %0d (VMID %0d) answered", gi, guests[gi].vmid), "vmid_guest_answered");
   end
   owner_checks = check_host_owners();
   $display("vmid_many: %0d guests, most VMIDs answered in one epoch %0d, %0d answers checked for their host page",
            guests.size(), most_live, owner_checks);
   $display("vmid_many: local GVMA %0d, local VVMA %0d, broadcast GVMA %0d, broadcast VVMA %0d, VMID-wide %0d, split moves %0d",
            stats.gvma_local, stats.vvma_local, stats.gvma_bcast, stats.vvma_bcast, stats.vmid_wide, stats.split_moves);
-  require(most_live > 32, $sformatf("more than 32 VMIDs answered within one epoch (%0d)", most_live));
-  require(owner_checks > 1000, "V=1 answers checked for their host page");
+  require(most_live > 32, $sformatf("more than 32 VMIDs answered within one epoch (%0d)", most_live), "vmid_epoch");
+  require(owner_checks > 1000, "V=1 answers checked for their host page", "vmid_many_host_checked");
   require(stats.gvma_local + stats.gvma_bcast > 0 && stats.vvma_local + stats.vvma_bcast > 0,
-          "HFENCE.GVMA and HFENCE.VVMA of single VMIDs");
+          "HFENCE.GVMA and HFENCE.VVMA of single VMIDs", "vmid_single_fences");
   require(stats.gvma_bcast + stats.vvma_bcast > 0 && stats.gvma_local + stats.vvma_local > 0,
-          "local and broadcast guest fences");
+          "local and broadcast guest fences", "vmid_guest_fences");
 endtask
 
 // A late fill across VMIDs. A nested walk for VMID A waits on a held read, a broadcast
@@ -373,7 +373,7 @@ task automatic late_fill_round(int round);
     if (leaf_reads_of(hold) > reads_before) seen = 1'b1;
     else tick(1);
   end
-  require(seen, $sformatf("round %0d: walk of VMID %0d read %h", round, g.vmid, hold));
+  require(seen, $sformatf("round %0d: walk of VMID %0d read %h", round, g.vmid, hold), "late_fill_read");
   tick($urandom_range(30));
 
   // A gets a new host page, and a broadcast HFENCE.GVMA of A completes with the read still held
@@ -381,8 +381,10 @@ task automatic late_fill_round(int round);
   b = command(2, $urandom_range(1), old_gpa, 1'b0, 0, 1'b1, g.vmid);
   issue_command(b, 4000);
   review_wait(b.seq, 4000, done);
-  require(done, $sformatf("round %0d: command %0d completed while the walk waits", round, b.seq));
-  require(directed_answered[0] == answered_before, $sformatf("round %0d: no answer while the read is held", round));
+  require(done, $sformatf("round %0d: command %0d completed while the walk waits", round, b.seq),
+          "late_fill_command_done");
+  require(directed_answered[0] == answered_before, $sformatf("round %0d: no answer while the read is held", round),
+          "late_fill_no_answer");
   expected = model_now(0, req);
 
   // New VMIDs map the same guest VA to pages of their own, on every core
@@ -429,7 +431,7 @@ task automatic late_fill_round(int round);
   answer = last_answer(0, req.va);
   require(answer.answer > 0 && !answer.rsp.fault && expected.fault == 0 && 64'(answer.rsp.pa) == expected.pa,
           $sformatf("round %0d kind %0d: VMID %0d answered pa %h fault %0d, expected the new pa %h", round, kind, g.vmid,
-                    answer.rsp.pa, answer.rsp.fault, expected.pa));
+                    answer.rsp.pa, answer.rsp.fault, expected.pa), "late_fill_new_pa");
   push_vreq(0, a, va ^ 64'h100, ACC_FETCH);
   foreach (fresh[i]) push_vreq((i + 3) % NUM_CORES, fresh[i], va ^ 64'h200, ACC_FETCH);
   settle();
@@ -448,7 +450,7 @@ task automatic test_vmid_late_fill();
   for (int r = 0; r < rounds; r++) late_fill_round(r);
   owner_checks = check_host_owners();
   $display("vmid_late_fill: %0d guests, %0d answers checked for their host page", guests.size(), owner_checks);
-  require(owner_checks > rounds * 60, "V=1 answers checked for their host page");
+  require(owner_checks > rounds * 60, "V=1 answers checked for their host page", "late_fill_host_checked");
 endtask
 
 // Broadcast latency with nested walks in flight
@@ -474,7 +476,8 @@ task automatic nested_walks(int group[$], output guest_page_t walked[$]);
   for (int n = 0; n < 400 && (u_axi.reads - reads_before < 16 || total_outstanding() < 16); n++) tick(1);
   in_flight = total_responses() == answered_before ? total_outstanding() : 0;
   require(in_flight >= 16 && u_axi.reads - reads_before >= 16, $sformatf(
-          "sixteen nested walks in flight (%0d misses out, %0d reads made)", in_flight, u_axi.reads - reads_before));
+          "sixteen nested walks in flight (%0d misses out, %0d reads made)", in_flight, u_axi.reads - reads_before),
+          "nested_walks_in_flight");
 endtask
 
 // Walk caches empty, every translation gone
@@ -498,13 +501,13 @@ task automatic nested_sample(bcast_t b, output int unsigned latency);
   bcast_issue(b, refused);
   latency = 0;
   if (refused) begin
-    tb_error("latency command refused");
+    tb_error("latency command refused", "nested_command_refused");
     return;
   end
   review_wait(b.seq, 5000, done);
-  if (!done) tb_error($sformatf("command %0d not complete after 5000 cycles", b.seq));
+  if (!done) tb_error($sformatf("command %0d not complete after 5000 cycles", b.seq), "nested_command_timeout");
   for (int n = 0; n < 10 && irq_shoot_armed; n++) tick(1);
-  require(!irq_shoot_armed, "o_irq_shoot raised by a command with IRQ");
+  require(!irq_shoot_armed, "o_irq_shoot raised by a command with IRQ", "nested_irq_raised");
   latency = int'(irq_shoot_cycle - 1 - b.issued);
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
 endtask
@@ -517,7 +520,7 @@ function automatic void print_latency(string name, int unsigned worst, int unsig
   checked++;
   if (!ok) begin
     figures_failed++;
-    tb_error($sformatf("%s: %0d cycles against %0d", name, worst, target));
+    tb_error($sformatf("%s: %0d cycles against %0d", name, worst, target), name);
   end
 endfunction
 
@@ -659,7 +662,8 @@ task automatic test_local_fence_latency();
           end
         end
         for (int w = 0; w < 400 && (u_axi.reads - reads_before < 16 || total_outstanding() < 16); w++) tick(1);
-        require(total_outstanding() >= 16, $sformatf("sixteen walks in flight (%0d)", total_outstanding()));
+        require(total_outstanding() >= 16, $sformatf("sixteen walks in flight (%0d)", total_outstanding()),
+                "local_latency_walks");
         addr = native[$urandom_range(native.size() - 1)].va;
         asid = int'(core_cfg[c].satp[59:44]);
         vmid = 0;
@@ -676,7 +680,8 @@ task automatic test_local_fence_latency();
       end
       checked++;
       if (fence_records.size() <= record || fence_records[record].done == 0) begin
-        tb_error($sformatf("core %0d %s not done within %0d cycles", c, form_name(forms[f]), answer_bound));
+        tb_error($sformatf("core %0d %s not done within %0d cycles", c, form_name(forms[f]), answer_bound),
+                 "local_fence_timeout");
       end else begin
         int unsigned latency;
         latency = int'(fence_records[record].done - fence_records[record].accepted);

@@ -157,9 +157,10 @@ module tb_walker #(
   int    errors = 0;
   int    checks = 0;
 
-  function automatic void fail(input string msg);
+  function automatic void fail(input string msg, input string tag);
     errors++;
-    if (errors < 20) $display("[%0d] ERROR: %s", cycle, msg);
+    if (errors < 20) $display("CHECK-FAIL %s: cycle %0d: %s", tag, cycle, msg);
+    else $display("CHECK-FAIL %s: cycle %0d", tag, cycle);
   endfunction
 
   // Memory image and its change log
@@ -1049,7 +1050,7 @@ module tb_walker #(
           g.pbmt == f.pbmt)
         ok = 1;
     end
-    if (!ok) fail($sformatf("GPA cache fill gvpn %h ppn %h size %0d does not match the G stage", f.gvpn, f.ppn, f.size));
+    if (!ok) fail($sformatf("GPA cache fill gvpn %h ppn %h size %0d does not match the G stage", f.gvpn, f.ppn, f.size), "gpa_fill_mismatch");
     checks++;
   endfunction
 
@@ -1068,7 +1069,7 @@ module tb_walker #(
       for (int i = levels - 1; i > int'(f.level); i--) a = mem_now((a << 12) + g_index(gpa, i, levels) * 8) >> 10 & 64'hfff_ffff_ffff;
       if (a == f.ppn) ok = 1;
     end
-    if (!ok) fail($sformatf("G-stage cache fill gvpn %h level %0d ppn %h is not a G-stage table", f.gvpn, f.level, f.ppn));
+    if (!ok) fail($sformatf("G-stage cache fill gvpn %h level %0d ppn %h is not a G-stage table", f.gvpn, f.level, f.ppn), "g_fill_not_table");
     checks++;
   endfunction
 
@@ -1292,21 +1293,21 @@ module tb_walker #(
     s = int'(r.port) * MQ + int'(r.mq);
     checks++;
     if (!slot[s].busy || !slot[s].in_walker) begin
-      fail($sformatf("answer for slot %0d that holds no accepted miss", s));
+      fail($sformatf("answer for slot %0d that holds no accepted miss", s), "answer_without_miss");
       return;
     end
     slot[s].in_walker = 0;
     if (r.kind == RES_RETRY) begin
       retries++;
       slot[s].retries++;
-      if (slot[s].retries > 16) fail($sformatf("slot %0d retried %0d times", s, slot[s].retries));
+      if (slot[s].retries > 16) fail($sformatf("slot %0d retried %0d times", s, slot[s].retries), "slot_retries");
       // A replay ahead of the fill of the walk it waited for would miss in the slice and
       // walk again. A watchdog expiry or a fence since the acceptance may replay at once,
       // because the walk then fills nothing or another walk of the page fills, so we leave
       // those cases out. This testbench sends every miss on, so a later walk of a hot page
       // may be filling it too, and we follow the walk that the slot was parked on.
       if (!stall_on && (fences == 0 || fence_t_start < slot[s].t_accept) && retry_fill_due[s] > cycle)
-        fail($sformatf("slot %0d replayed before the fill of its page was written", s));
+        fail($sformatf("slot %0d replayed before the fill of its page was written", s), "replay_before_fill");
       slot[s].reissue = 1;
       slot[s].t_ready = cycle + 1 + $urandom % 8;
       if (slot[s].dropped) begin
@@ -1337,7 +1338,7 @@ module tb_walker #(
         stale_answers[slot[s].drop_fence]++;
         stale_total++;
         if (stale_answers[slot[s].drop_fence] > answers_chosen[slot[s].drop_fence])
-          fail($sformatf("slot %0d answered from a walk that a broadcast marked", s));
+          fail($sformatf("slot %0d answered from a walk that a broadcast marked", s), "answer_from_marked_walk");
       end
       slot[s].dropped = 0;
       slot[s].t_req = -1;
@@ -1377,7 +1378,7 @@ module tb_walker #(
              m.entry.size,
              m.entry.perm,
              m.entry.glob
-             ));
+             ), "scoreboard");
       end
     end
     if (r.kind == RES_FAULT && r.cause == guest_cause(slot[s].attr.access)) begin
@@ -1401,7 +1402,7 @@ module tb_walker #(
     fills++;
     // Only a fill shown before the fence started may still transfer during it
     if ((fence_active || fence_start) && !(fill_shown_t >= 0 && fill_shown_t <= fence_t_start))
-      fail("fill during a fence");
+      fail("fill during a fence", "fill_during_fence");
     for (int c = 0; c < NCTX; c++) begin
       longint unsigned satp;
       longint unsigned va;
@@ -1430,7 +1431,7 @@ module tb_walker #(
     if (!any_ctx || !ok)
       fail($sformatf(
            "fill vpn %h asid %h core %0d ppn %h size %0d does not match the model", e.vpn, e.asid, e.core, e.ppn, e.size
-           ));
+           ), "fill_mismatch");
     checks++;
   endfunction
 
@@ -1495,7 +1496,7 @@ module tb_walker #(
       if (a == f.ppn) ok = 1;
     end
     if (!ok)
-      fail($sformatf("walk-cache fill vpn %h level %0d ppn %h is not a table of the walk", f.vpn, f.level, f.ppn));
+      fail($sformatf("walk-cache fill vpn %h level %0d ppn %h is not a table of the walk", f.vpn, f.level, f.ppn), "wc_fill_not_table");
     checks++;
   endfunction
 
@@ -1695,7 +1696,7 @@ module tb_walker #(
       if (miss_valid[k] && miss_ready[k]) begin
         int s;
         s = drv_slot[k];
-        if (slot[s].in_walker) fail("slot sent twice");
+        if (slot[s].in_walker) fail("slot sent twice", "slot_sent_twice");
         slot[s].in_walker = 1;
         if (slot[s].t_req < 0) slot[s].t_req = cycle;
         slot[s].t_accept = cycle;
@@ -1777,7 +1778,7 @@ module tb_walker #(
     gpa_pipe_valid[1] = gpa_pipe_valid[0];
     gpa_pipe_valid[0] = wcg_lookup_valid;
     if (wcg_lookup_valid) gpa_pipe[0] = gpa_lookup_model(wcg_lookup);
-    if (wcg_lookup_valid && !nested) fail("G-stage lookup without a V=1 request");
+    if (wcg_lookup_valid && !nested) fail("G-stage lookup without a V=1 request", "g_lookup_native");
     if (wc_fill_valid) begin
       check_wc_fill(wc_fill);
       if (wc_on) begin
@@ -1797,18 +1798,18 @@ module tb_walker #(
     if (pmp_req_valid) begin
       pmp_pipe[0].walk = pmp_req.walk;
       pmp_pipe[0].ok   = !denied_page.exists(pmp_req.addr >> 12);
-      if (pmp_req.write) fail("PMP check of a write");
-      if (pmp_req.addr[2:0] != 0) fail("PTE address not aligned");
+      if (pmp_req.write) fail("PMP check of a write", "pmp_write_check");
+      if (pmp_req.addr[2:0] != 0) fail("PTE address not aligned", "pte_unaligned");
     end
 
     // Memory
     if (mem_rd_valid && mem_rd_ready) begin
       int lat;
       lat = mem_lat_min + $urandom % mem_lat_span;
-      foreach (mem_pend[i]) if (mem_pend[i].walk == int'(mem_rd.walk)) fail("second read of one walk");
+      foreach (mem_pend[i]) if (mem_pend[i].walk == int'(mem_rd.walk)) fail("second read of one walk", "second_read");
       mem_pend.push_back('{walk: int'(mem_rd.walk), addr: longint'(mem_rd.addr), due: cycle + lat});
     end
-    if (mem_amo_valid) fail("AtomicCompare in the native build");
+    if (mem_amo_valid) fail("AtomicCompare in the native build", "amo_native");
 
     // Walks left running by a broadcast that may cover them
     for (int w = 0; w < NW; w++) begin
@@ -1822,7 +1823,7 @@ module tb_walker #(
         walk_late[w] = 0;
       end else if (decide_limit > 0 && walk_active[w] && !dut.u_step.walk_r[w].decided && !walk_late[w] &&
                    cycle - walk_t_start[w] > decide_limit) begin
-        fail($sformatf("walk %0d undecided %0d cycles after its start", w, decide_limit));
+        fail($sformatf("walk %0d undecided %0d cycles after its start", w, decide_limit), "walk_undecided");
         walk_late[w] = 1;
       end
     end
@@ -1840,13 +1841,13 @@ module tb_walker #(
 
     // Fence handshake
     if (fence_done) begin
-      if (!fence_active) fail("fence done without a fence");
-      foreach (fill_written[i]) if (fill_written[i] >= cycle) fail("fence done before a fill was written");
-      if (cycle - fence_t_start > 40) fail($sformatf("fence took %0d cycles", cycle - fence_t_start));
+      if (!fence_active) fail("fence done without a fence", "fence_done_unexpected");
+      foreach (fill_written[i]) if (fill_written[i] >= cycle) fail("fence done before a fill was written", "fence_done_early");
+      if (cycle - fence_t_start > 40) fail($sformatf("fence took %0d cycles", cycle - fence_t_start), "fence_slow");
       fence_active = 0;
     end
     if (fence_active && cycle - fence_t_start > 200) begin
-      fail("fence never done");
+      fail("fence never done", "fence_timeout");
       fence_active = 0;
     end
 
@@ -1854,9 +1855,9 @@ module tb_walker #(
     for (int s = 0; s < SLOTS; s++) begin
       if (answer_limit > 0 && slot[s].busy && slot[s].t_first >= 0 && !slot[s].ever_covered &&
           cycle - slot[s].t_first == answer_limit)
-        fail($sformatf("slot %0d va %h unanswered %0d cycles after acceptance", s, slot[s].va, answer_limit));
+        fail($sformatf("slot %0d va %h unanswered %0d cycles after acceptance", s, slot[s].va, answer_limit), "answer_limit");
       if (slot[s].busy && slot[s].t_first >= 0 && cycle - slot[s].t_first > 40000) begin
-        fail($sformatf("slot %0d unanswered for %0d cycles", s, cycle - slot[s].t_first));
+        fail($sformatf("slot %0d unanswered for %0d cycles", s, cycle - slot[s].t_first), "slot_unanswered");
         slot[s].busy = 0;
       end
     end
@@ -2122,7 +2123,7 @@ module tb_walker #(
       if (stall_on && !stall_released && cycle > 20000) stall_released = 1;
       if (issued >= n_requests && answered == issued && !fence_active && cycle > 100) break;
       if (cycle > 400000) begin
-        fail($sformatf("cycle limit reached with %0d of %0d answered", answered, issued));
+        fail($sformatf("cycle limit reached with %0d of %0d answered", answered, issued), "cycle_limit");
         break;
       end
     end
@@ -2132,18 +2133,18 @@ module tb_walker #(
     repeat (8) @(posedge clk);
     #1 fill_idle = 1'b1;
     repeat (192) @(posedge clk);
-    if (walk_active != '0) fail("walks still active at the end");
-    if (full_check && max_outstanding != SLOTS) fail($sformatf("only %0d misses outstanding at most", max_outstanding));
-    if (test_name == "merge" && (retries == 0 || 2 * starts >= issued)) fail("no merge or park seen");
-    if (test_name == "answer_race" && stale_picks == 0) fail("no held answer pick lost its walk");
-    if (test_name == "errors" && access_faults == 0) fail("no access fault seen");
-    if (test_name == "watchdog" && (expiries == 0 || access_faults == 0)) fail("no watchdog expiry seen");
-    if (fences_on && fences == 0) fail("no fence ran");
-    if (p_broadcast > 0 && (broadcasts == 0 || drops == 0)) fail("no broadcast covered a miss in flight");
-    if (region_bcast && (suspects == 0 || hot0_answers == 0)) fail("no walk kept running under a neighbour broadcast");
-    if (entries == 0 || page_faults == 0) fail("no entries or no page faults");
-    if (nested && (guest_faults == 0 || implicit_faults == 0)) fail("no guest-page fault or none from an implicit access");
-    if (nested && wc_on && (gpa_hits == 0 || wcg_hits == 0)) fail("no G-stage cache hit");
+    if (walk_active != '0) fail("walks still active at the end", "walks_active_end");
+    if (full_check && max_outstanding != SLOTS) fail($sformatf("only %0d misses outstanding at most", max_outstanding), "outstanding_max");
+    if (test_name == "merge" && (retries == 0 || 2 * starts >= issued)) fail("no merge or park seen", "merge_seen");
+    if (test_name == "answer_race" && stale_picks == 0) fail("no held answer pick lost its walk", "stale_pick_seen");
+    if (test_name == "errors" && access_faults == 0) fail("no access fault seen", "access_fault_seen");
+    if (test_name == "watchdog" && (expiries == 0 || access_faults == 0)) fail("no watchdog expiry seen", "expiry_seen");
+    if (fences_on && fences == 0) fail("no fence ran", "fence_seen");
+    if (p_broadcast > 0 && (broadcasts == 0 || drops == 0)) fail("no broadcast covered a miss in flight", "bcast_drop_seen");
+    if (region_bcast && (suspects == 0 || hot0_answers == 0)) fail("no walk kept running under a neighbour broadcast", "region_bcast_seen");
+    if (entries == 0 || page_faults == 0) fail("no entries or no page faults", "entries_faults_seen");
+    if (nested && (guest_faults == 0 || implicit_faults == 0)) fail("no guest-page fault or none from an implicit access", "guest_fault_seen");
+    if (nested && wc_on && (gpa_hits == 0 || wcg_hits == 0)) fail("no G-stage cache hit", "g_cache_hit_seen");
     $display(
         "requests %0d answers %0d entries %0d page faults %0d access faults %0d retries %0d fills %0d walks %0d expiries %0d guest faults %0d implicit %0d G hits %0d %0d fences %0d broadcasts %0d drops %0d stale %0d stale picks %0d max outstanding %0d checks %0d",
         issued, answered, entries, page_faults, access_faults, retries, fills, starts, expiries, guest_faults, implicit_faults, gpa_hits, wcg_hits, fences,

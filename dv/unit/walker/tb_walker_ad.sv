@@ -129,14 +129,15 @@ module tb_walker_ad;
   int errors = 0;
   int checks = 0;
 
-  function automatic void fail(input string msg);
-    $display("ERROR cycle %0d: %s", cycle, msg);
+  function automatic void fail(input string msg, input string tag);
+    $display("CHECK-FAIL %s: cycle %0d: %s", tag, cycle, msg);
     errors++;
   endfunction
 
-  function automatic void expect_eq(input string what, input longint unsigned got, input longint unsigned exp);
+  function automatic void expect_eq(input string what, input string tag, input longint unsigned got,
+                                    input longint unsigned exp);
     checks++;
-    if (got !== exp) fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, exp));
+    if (got !== exp) fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, exp), tag);
   endfunction
 
   // Memory image, page tables and allocation
@@ -325,7 +326,7 @@ module tb_walker_ad;
     if (res_valid) begin
       int s;
       s = int'(res.port) * MQ + int'(res.mq);
-      if (!slot[s].busy || slot[s].answered) fail($sformatf("answer for slot %0d that is not waiting", s));
+      if (!slot[s].busy || slot[s].answered) fail($sformatf("answer for slot %0d that is not waiting", s), "answer_not_waiting");
       slot[s].answered = 1;
       slot[s].res = res;
     end
@@ -362,7 +363,7 @@ module tb_walker_ad;
                         compare: 0, swap: 0});
     end
     if (mem_amo_valid && mem_amo_ready) begin
-      if (amo_open[mem_amo.walk]) fail("second AtomicCompare of one walk");
+      if (amo_open[mem_amo.walk]) fail("second AtomicCompare of one walk", "second_amo");
       amo_open[mem_amo.walk] = 1;
       mem_q.push_back('{due: cycle + MEM_LATENCY, walk: int'(mem_amo.walk), amo: 1, addr: longint'(mem_amo.addr),
                         compare: mem_amo.compare, swap: mem_amo.swap});
@@ -408,7 +409,7 @@ module tb_walker_ad;
       all = 1;
       foreach (slot[s]) if (slot[s].busy && !slot[s].answered) all = 0;
     end while (!all && cycle - t0 < limit);
-    if (!all) fail("request not answered");
+    if (!all) fail("request not answered", "request_unanswered");
     repeat (20) @(posedge clk);
   endtask
 
@@ -428,18 +429,18 @@ module tb_walker_ad;
   endfunction
 
   function automatic void expect_amos(input int n);
-    expect_eq("AtomicCompare count", amo_log.size(), n);
+    expect_eq("AtomicCompare count", "amo_count", amo_log.size(), n);
   endfunction
 
   function automatic void expect_amo(input int i, input longint unsigned addr, input longint unsigned set_bits,
                                      input bit swapped);
     if (i >= amo_log.size()) begin
-      fail($sformatf("AtomicCompare %0d missing", i));
+      fail($sformatf("AtomicCompare %0d missing", i), "amo_missing");
       return;
     end
-    expect_eq($sformatf("AtomicCompare %0d address", i), amo_log[i].addr, addr);
-    expect_eq($sformatf("AtomicCompare %0d swap bits", i), amo_log[i].swap ^ amo_log[i].compare, set_bits);
-    expect_eq($sformatf("AtomicCompare %0d swapped", i), amo_log[i].swapped, swapped);
+    expect_eq($sformatf("AtomicCompare %0d address", i), "amo_address", amo_log[i].addr, addr);
+    expect_eq($sformatf("AtomicCompare %0d swap bits", i), "amo_swap_bits", amo_log[i].swap ^ amo_log[i].compare, set_bits);
+    expect_eq($sformatf("AtomicCompare %0d swapped", i), "amo_swapped", amo_log[i].swapped, swapped);
   endfunction
 
   function automatic void expect_entry(input int s, input longint unsigned pa, input bit d);
@@ -447,19 +448,19 @@ module tb_walker_ad;
     if (!slot[s].answered) return;
     if (slot[s].res.kind != RES_ENTRY) begin
       fail($sformatf("slot %0d: kind %s cause %0d, expected an entry", s, slot[s].res.kind.name(),
-                     slot[s].res.cause));
+                     slot[s].res.cause), "entry_expected");
       return;
     end
-    expect_eq($sformatf("slot %0d PA", s), ist_entry_pa(slot[s].res.entry, slot[s].va), pa);
-    expect_eq($sformatf("slot %0d D", s), slot[s].res.entry.perm.d, d);
+    expect_eq($sformatf("slot %0d PA", s), "entry_pa", ist_entry_pa(slot[s].res.entry, slot[s].va), pa);
+    expect_eq($sformatf("slot %0d D", s), "entry_d", slot[s].res.entry.perm.d, d);
   endfunction
 
   function automatic void expect_fault(input int s, input logic [4:0] cause);
     checks++;
     if (!slot[s].answered) return;
     if (slot[s].res.kind != RES_FAULT) fail($sformatf("slot %0d: kind %s, expected a fault", s,
-                                                      slot[s].res.kind.name()));
-    else expect_eq($sformatf("slot %0d cause", s), slot[s].res.cause, cause);
+                                                      slot[s].res.kind.name()), "fault_expected");
+    else expect_eq($sformatf("slot %0d cause", s), "fault_cause", slot[s].res.cause, cause);
   endfunction
 
   // First-stage cases, V=0 Sv39
@@ -483,7 +484,7 @@ module tb_walker_ad;
     wait_answers(2000);
     expect_amos(1);
     expect_amo(0, leaf, PA, 1);
-    expect_eq("leaf", rd(leaf), pte_of(PAGE, PV | PR | PW | PA));
+    expect_eq("leaf", "leaf_a_set", rd(leaf), pte_of(PAGE, PV | PR | PW | PA));
     expect_entry(0, PAGE | 64'h18, 0);
   endtask
 
@@ -533,8 +534,8 @@ module tb_walker_ad;
     wait_answers(2000);
     expect_entry(2, PAGE, 0);
     expect_amos(0);
-    expect_eq("PMP write checks", pmp_writes, 0);
-    expect_eq("leaf", rd(leaf), pte_of(PAGE, PV | PR | PW | PA));
+    expect_eq("PMP write checks", "pmp_write_checks_none", pmp_writes, 0);
+    expect_eq("leaf", "leaf_unchanged_svade", rd(leaf), pte_of(PAGE, PV | PR | PW | PA));
   endtask
 
   // Another agent changes the PTE between the read and the compare: the walk restarts
@@ -548,10 +549,10 @@ module tb_walker_ad;
     expect_amos(2);
     expect_amo(0, leaf, PA | PD, 0);
     expect_amo(1, leaf, PA | PD, 1);
-    if (amo_log.size() == 2) expect_eq("second compare", amo_log[1].compare, pte_of(PAGE, PV | PR | PW | 64'h100));
-    expect_eq("reads", read_log.size(), 6);
-    if (read_log.size() == 6) expect_eq("restart read", read_log[3], read_log[0]);
-    expect_eq("leaf", rd(leaf), pte_of(PAGE, PV | PR | PW | 64'h100 | PA | PD));
+    if (amo_log.size() == 2) expect_eq("second compare", "second_compare", amo_log[1].compare, pte_of(PAGE, PV | PR | PW | 64'h100));
+    expect_eq("reads", "restart_reads", read_log.size(), 6);
+    if (read_log.size() == 6) expect_eq("restart read", "restart_read_address", read_log[3], read_log[0]);
+    expect_eq("leaf", "leaf_after_restart", rd(leaf), pte_of(PAGE, PV | PR | PW | 64'h100 | PA | PD));
     expect_entry(0, PAGE, 1);
   endtask
 
@@ -564,7 +565,7 @@ module tb_walker_ad;
     wait_answers(2000);
     expect_fault(0, CAUSE_FETCH_ACCESS);
     expect_fault(1, CAUSE_STORE_ACCESS);
-    expect_eq("leaf", rd(leaf), pte_of(PAGE, PV | PR | PW | PX));
+    expect_eq("leaf", "leaf_denied_store", rd(leaf), pte_of(PAGE, PV | PR | PW | PX));
   endtask
 
   // Tables in the region without atomics are read, but an update is an access fault
@@ -575,7 +576,7 @@ module tb_walker_ad;
     post(0, VA, satp, 0, 0, attr_of(ACC_LOAD, PRIV_S, 0, 1, 0), 0);
     wait_answers(2000);
     expect_amos(0);
-    expect_eq("PMP write checks", pmp_writes, 1);
+    expect_eq("PMP write checks", "pmp_write_check_one", pmp_writes, 1);
     expect_fault(0, CAUSE_LOAD_ACCESS);
     mem[leaf] = pte_of(PAGE, PV | PR | PW | PA);
     post(1, VA, satp, 0, 0, attr_of(ACC_LOAD, PRIV_S, 0, 1, 0), 0);
@@ -598,7 +599,7 @@ module tb_walker_ad;
     if (slot[1].answered) begin
       ist_pc_t pc;
       pc = ist_check_perm(slot[1].res.entry, slot[1].attr, 1'b1);
-      expect_eq("store verdict at the port", pc.verdict, PC_WALK);
+      expect_eq("store verdict at the port", "port_store_verdict", pc.verdict, PC_WALK);
     end
     slot[1].busy = 0;
     post(1, VA | 64'h8, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 0), 1);
@@ -606,7 +607,7 @@ module tb_walker_ad;
     expect_amos(2);
     expect_amo(1, leaf, PD, 1);
     expect_entry(1, PAGE | 64'h8, 1);
-    expect_eq("leaf", rd(leaf), pte_of(PAGE, PV | PR | PW | PA | PD));
+    expect_eq("leaf", "leaf_ad_set", rd(leaf), pte_of(PAGE, PV | PR | PW | PA | PD));
   endtask
 
   task automatic t_merge_store_load();
@@ -671,12 +672,12 @@ module tb_walker_ad;
     expect_amo(4, vs_leaf_addr, PA | PD, 1);
     expect_amo(5, g_leaf_addr[3], PA | PD, 1);
     expect_entry(0, final_host | 64'h20, 1);
-    if (slot[0].answered) expect_eq("G D", slot[0].res.entry.gperm.d, 1);
+    if (slot[0].answered) expect_eq("G D", "g_d_set", slot[0].res.entry.gperm.d, 1);
     begin
       int vs_reads;
       vs_reads = 0;
       foreach (read_log[i]) if (read_log[i] == vs_leaf_addr) vs_reads++;
-      expect_eq("reads of the VS leaf", vs_reads, 2);
+      expect_eq("reads of the VS leaf", "vs_leaf_reads", vs_reads, 2);
     end
   endtask
 
@@ -704,11 +705,11 @@ module tb_walker_ad;
     expect_amo(1, g_leaf_addr[1], PA, 1);
     expect_fault(0, CAUSE_STORE_GUEST);
     if (slot[0].answered) begin
-      expect_eq("GPA", slot[0].res.gpa, VS_ROOT + 64'h2000 + ((GVA >> 12) & 9'h1ff) * 8);
-      expect_eq("implicit access", slot[0].res.implicit_access, 1);
-      expect_eq("implicit write", slot[0].res.implicit_write, 1);
+      expect_eq("GPA", "fault_gpa", slot[0].res.gpa, VS_ROOT + 64'h2000 + ((GVA >> 12) & 9'h1ff) * 8);
+      expect_eq("implicit access", "implicit_access", slot[0].res.implicit_access, 1);
+      expect_eq("implicit write", "implicit_write", slot[0].res.implicit_write, 1);
     end
-    expect_eq("VS leaf", rd(vs_leaf_addr), pte_of(FINAL_GPA, PV | PR | PW));
+    expect_eq("VS leaf", "vs_leaf_unchanged", rd(vs_leaf_addr), pte_of(FINAL_GPA, PV | PR | PW));
   endtask
 
   // henvcfg.ADUE clear: the VS stage follows Svade while the G stage still updates A
@@ -718,7 +719,7 @@ module tb_walker_ad;
     wait_answers(4000);
     expect_amos(3);
     expect_fault(0, CAUSE_LOAD_PAGE);
-    expect_eq("VS leaf", rd(vs_leaf_addr), pte_of(FINAL_GPA, PV | PR | PW));
+    expect_eq("VS leaf", "vs_leaf_still_unchanged", rd(vs_leaf_addr), pte_of(FINAL_GPA, PV | PR | PW));
   endtask
 
   // G-only store, and a cached final G leaf without D that must be read again
@@ -736,14 +737,14 @@ module tb_walker_ad;
     post(0, FINAL_GPA, 0, 0, hgatp, attr_of(ACC_LOAD, PRIV_S, 1, 1, 0), 0);
     wait_answers(4000);
     expect_amos(0);
-    expect_eq("reads with a cache hit", read_log.size(), 0);
+    expect_eq("reads with a cache hit", "cache_hit_reads", read_log.size(), 0);
     expect_entry(0, final_host, 0);
     post(1, FINAL_GPA | 64'h40, 0, 0, hgatp, attr_of(ACC_STORE, PRIV_U, 1, 1, 0), 0);
     wait_answers(4000);
     expect_amos(1);
     expect_amo(0, leaf, PD, 1);
     expect_entry(1, final_host | 64'h40, 0);
-    if (slot[1].answered) expect_eq("G D", slot[1].res.entry.gperm.d, 1);
+    if (slot[1].answered) expect_eq("G D", "g_d_set_second", slot[1].res.entry.gperm.d, 1);
   endtask
 
   initial begin
@@ -788,7 +789,7 @@ module tb_walker_ad;
       wait_answers(2000);
       expect_fault(0, CAUSE_STORE_PAGE);
       expect_amos(0);
-      expect_eq("PMP write checks", pmp_writes, 0);
+      expect_eq("PMP write checks", "pmp_write_checks_native", pmp_writes, 0);
     end else begin
       case (test_name)
         "s_load_a": t_s_load_a();
@@ -806,7 +807,7 @@ module tb_walker_ad;
         "nested_write_protected": t_nested_write_protected();
         "nested_vs_svade": t_nested_vs_svade();
         "g_only": t_g_only();
-        default: fail({"unknown test ", test_name});
+        default: fail({"unknown test ", test_name}, "unknown_test");
       endcase
     end
 
