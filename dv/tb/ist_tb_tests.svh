@@ -649,6 +649,7 @@ end
 `IST_TEST("global_switch", test_global_switch())
 `IST_TEST("random", test_random(0))
 `IST_TEST("fence_race", test_random(1))
+`IST_TEST("random_fast", test_random_fast())
 `IST_TEST("fence_stale", test_fence_stale())
 `IST_TEST("fence_storm", test_fence_storm())
 `IST_TEST("bcast_latency_addr", test_bcast_latency(0))

@@ -73,13 +73,90 @@ task automatic change_random_leaf(bit always_fence);
   end
 endtask
 
+// Answer floor of a random test. The walkers bound the answers that need a walk, at
+// `reads` PTE reads per walk and the memory's mean read time (latency, half the extra
+// delay, and the AR wait at ready_pct), and a share hit_share of answers needs no walk.
+// The cores bound them too, each offering a request in rate percent of the cycles. The
+// floor is half the lower bound, so that a stall fails the test and a slow seed does not.
+function automatic int unsigned answer_floor(real reads, real hit_share, longint unsigned cycles);
+  real read_time;
+  real walked;
+  real offered;
+  read_time = MEM_LATENCY + u_axi.extra_delay_max / 2.0 + 100.0 / u_axi.ready_pct;
+  walked = ist_cfg_pkg::NUM_WALKERS * cycles / (reads * read_time) / (1.0 - hit_share);
+  offered = 0.0;
+  for (int c = 0; c < NUM_CORES; c++) offered += cycles * core_cfg[c].rate / 100.0;
+  return int'((walked < offered ? walked : offered) / 2.0);
+endfunction
+
+// Where the L1 misses of random traffic come from. Each answer that is no L1 hit is
+// compared with the last answer of the same page on the same core and L1 side: none yet
+// (cold), still in flight at acceptance, a fault, a fence of the core in between, or
+// neither, split by how many other pages of that side were answered in between.
+function automatic void print_hit_trace();
+  string           names[8] = '{"hit", "cold", "in_flight", "after_fault", "fenced", "capacity", "other", "machine"};
+  int unsigned     count[2][8];
+  int unsigned     slice_hits[2];
+  longint unsigned last_answer[int];
+  bit              last_fault[int];
+  count = '{default: 0};
+  slice_hits = '{default: 0};
+  for (int c = 0; c < NUM_CORES; c++) begin
+    last_answer.delete();
+    last_fault.delete();
+    foreach (rsp_log[c][i]) begin
+      rsp_log_t        e;
+      int              side;
+      int              page;
+      int              key;
+      int              cause;
+      int              between;
+      longint unsigned previous;
+      e = rsp_log[c][i];
+      side = e.req.access == ACC_FETCH ? 0 : 1;
+      page = -1;
+      foreach (pages[c][k]) if (e.req.va >= pages[c][k] && e.req.va - pages[c][k] < page_span[c][k]) page = k;
+      key = side * 1024 + page;
+      if (e.req.priv == PRIV_M || page < 0) cause = 7;
+      else if (e.answer - e.accept == 2) cause = 0;
+      else if (!last_answer.exists(key)) cause = 1;
+      else begin
+        previous = last_answer[key];
+        between = 0;
+        foreach (last_answer[k]) if (k / 1024 == side && k != key && last_answer[k] > previous) between++;
+        if (previous > e.accept) cause = 2;
+        else if (last_fault[key]) cause = 3;
+        else cause = between >= (side == 0 ? ist_cfg_pkg::ITLB_ENTRIES : ist_cfg_pkg::DTLB_ENTRIES) ? 5 : 6;
+        if (cause > 3)
+          foreach (fence_records[f])
+          if (fence_records[f].core == c && fence_records[f].accepted <= e.accept &&
+              (fence_records[f].done == 0 || fence_records[f].done >= previous))
+            cause = 4;
+      end
+      count[side][cause]++;
+      if (cause != 0 && cause != 7 && e.answer - e.accept < MEM_LATENCY) slice_hits[side]++;
+      if (page >= 0) begin
+        last_answer[key] = e.answer;
+        last_fault[key]  = e.rsp.fault;
+      end
+    end
+  end
+  for (int side = 0; side < 2; side++) begin
+    $write("hit trace %s:", side == 0 ? "ITLB" : "DTLB");
+    for (int k = 0; k < 8; k++) $write(" %s %0d", names[k], count[side][k]);
+    $display(", misses answered by a slice %0d", slice_hits[side]);
+  end
+endfunction
+
 task automatic test_random(bit fence_heavy);
   int period;
   int unsigned kinds[8];
+  int unsigned answers_floor;
   setup_random_pages(48, 3);
   for (int c = 0; c < NUM_CORES; c++) begin
     core_cfg[c].fence_rate = fence_heavy ? 6 : 2;
     core_cfg[c].fence_mix  = 8'hff;
+    core_cfg[c].log_responses = 1'b1;
   end
   u_axi.ready_pct = 70;
   u_axi.extra_delay_max = 120;
@@ -89,6 +166,12 @@ task automatic test_random(bit fence_heavy);
   // fence, and every covering fence may cost a request one more walk, so the period
   // keeps the answer bound of the specification within the testbench's 20,000 cycles.
   if (!$value$plusargs("change_period=%d", period)) period = fence_heavy ? 200 : 500;
+
+  // Floor: Sv39 and Sv48 tables read in full (3.5 reads a walk, no walk-cache credit) at
+  // 40 + 120 / 2 cycles plus the AR wait at 70% ready, and no hit credit, because faulting
+  // pages, leaf changes and fences leave no share of hits that the test can promise. That
+  // is about 900 walks in 20,000 cycles, for a floor of about 450.
+  answers_floor = answer_floor(3.5, 0.0, (20000 / period) * period);
   for (int n = 0; n < 20000 / period || n == 0; n++) begin
     tick(period);
     if (!$test$plusargs("no_leaf_changes")) change_random_leaf(fence_heavy);
@@ -132,9 +215,61 @@ task automatic test_random(bit fence_heavy);
   end
   print_core_stats();
   print_sequencer_stats();
+  print_hit_trace();
   for (int k = 0; k < 8; k++) require(kinds[k] > 0, $sformatf("fence kind %0d carried out", k), "random_fence_kinds");
-  require(total_responses() > 5000, "random traffic answered", "random_answer_floor");
+  require(total_responses() >= answers_floor, $sformatf("random traffic answered (%0d, floor %0d)", total_responses(),
+                                                       answers_floor), "random_answer_floor");
   require(total_cause(5) + total_cause(7) + total_cause(1) > 0, "bus errors in random traffic", "random_bus_errors");
+endtask
+
+// The traffic and fences of random, on twelve pages a root that fit every L1 and slice,
+// over a fixed 40-cycle memory, so that most answers are L1 hits
+task automatic test_random_fast();
+  int          period;
+  int unsigned cycles;
+  int unsigned answers_floor;
+  int unsigned hits;
+  setup_random_pages(12, 1);
+  for (int c = 0; c < NUM_CORES; c++) begin
+    core_cfg[c].fence_rate = 2;
+    core_cfg[c].fence_mix  = 8'hff;
+    core_cfg[c].log_responses = 1'b1;
+  end
+  u_axi.ready_pct = 100;
+  u_axi.extra_delay_max = 0;
+  start_block();
+  traffic(1'b1);
+  period = 500;
+  if (!$value$plusargs("traffic_cycles=%d", cycles)) cycles = 4000;
+
+  // Floor: 3.5 reads a walk at 40 cycles plus one for the AR and R handshakes, with at
+  // least half the answers taken as hits (checked below), allows about 900 answers in
+  // 4,000 cycles, far below what the cores offer, for a floor of about 450.
+  answers_floor = answer_floor(3.5, 0.5, cycles);
+  for (int n = 0; n < cycles / period; n++) begin
+    tick(period);
+    change_random_leaf(1'b0);
+    if ($urandom_range(29) == 0) begin
+      int c;
+      int index;
+      logic [7:0] cfg;
+      c = $urandom_range(NUM_CORES - 1);
+      index = $urandom_range(15, 1);
+      cfg = 8'($urandom) & 8'h9f;
+      if (cfg[1] && !cfg[0]) cfg[1] = 1'b0;
+      pmp_set(c, index, cfg, rand64(), 1'b1);
+    end
+    if ($urandom_range(49) == 0) core_cfg[$urandom_range(NUM_CORES - 1)].rate = $urandom_range(100, 5);
+  end
+  drain(80000);
+  print_core_stats();
+  print_hit_trace();
+  hits = 0;
+  for (int c = 0; c < NUM_CORES; c++) hits += core_stats[c].hits;
+  require(total_responses() >= answers_floor, $sformatf("random_fast traffic answered (%0d, floor %0d)",
+                                                       total_responses(), answers_floor), "random_fast_answer_floor");
+  require(2 * hits >= total_responses(), $sformatf("L1 hits are most answers (%0d of %0d)", hits, total_responses()),
+          "random_fast_hit_share");
 endtask
 
 task automatic test_reset_traffic();

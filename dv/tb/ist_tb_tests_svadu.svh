@@ -825,6 +825,7 @@ endfunction
 
 task automatic test_svadu_two_stage_random();
   int group[$];
+  int unsigned answers_floor;
   svadu_setup();
   group.push_back(new_guest(3, 3, 1, 1));
   group.push_back(new_guest(4, 4, 14'h2abc, 5));
@@ -871,14 +872,21 @@ task automatic test_svadu_two_stage_random();
   end
   start_block();
   traffic_full(1'b1);
+
+  // Floor: the walks of two_stage_random (9.1 PTE reads of 41 cycles) plus one
+  // AtomicCompare each, as an allowance for the A/D updates of clean PTEs, with no hit
+  // credit, shared 60 to 40 between V=1 and V=0
+  answers_floor = answer_floor(0.6 * 12.8 + 0.4 * 3.5 + 1.0, 0.0, 20000);
   for (int t = 0; t < 100; t++) begin
     tick(200);
     svadu_change_leaf();
   end
   settle();
 
-  require(virt_responses(1) > 2000, "V=1 responses", "svadu_random_v1_floor");
-  require(virt_responses(0) > 1000, "V=0 responses", "svadu_random_v0_floor");
+  require(virt_responses(1) >= answers_floor * 6 / 10, $sformatf("V=1 responses (%0d, floor %0d)", virt_responses(1),
+                                                              answers_floor * 6 / 10), "svadu_random_v1_floor");
+  require(virt_responses(0) >= answers_floor * 4 / 10, $sformatf("V=0 responses (%0d, floor %0d)", virt_responses(0),
+                                                              answers_floor * 4 / 10), "svadu_random_v0_floor");
   check_atomic_log();
   check_answers_updated();
 endtask
@@ -886,6 +894,7 @@ endtask
 // Native build: random traffic over clean pages with ADUE set, and never an AW or W transfer
 
 task automatic test_no_aw_native();
+  int unsigned answers_floor;
   if (ist_cfg_pkg::FULL_BUILD) tb_error("this test needs the native build (rtl/ist_native.f)", "needs_native_build");
   setup_tables();
   for (int i = 0; i < 48; i++) begin
@@ -906,14 +915,19 @@ task automatic test_no_aw_native();
   u_axi.extra_delay_max = 20;
   start_block();
   traffic(1'b1);
+
+  // Floor: most requests fault on a clear A or D bit and walk again. Sv39 and Sv48 tables
+  // read in full (3.5 reads a walk) at 40 + 20 / 2 cycles plus the AR wait at 70% ready,
+  // with no hit credit, give about 1,780 walks in 20,000 cycles.
+  answers_floor = answer_floor(3.5, 0.0, 40 * 500);
   for (int t = 0; t < 40; t++) begin
     tick(500);
     rewrite_leaf(page_list[$urandom_range(page_list.size() - 1)], pte_of(random_ppn(SZ_4K), svadu_flags()));
   end
   drain();
 
-  // Most requests fault and walk, so sixteen walkers of about 250 cycles each bound the rate
-  require(total_responses() > 1000, "responses", "no_aw_answer_floor");
+  require(total_responses() >= answers_floor, $sformatf("responses (%0d, floor %0d)", total_responses(), answers_floor),
+          "no_aw_answer_floor");
   require(total_cause(12) + total_cause(13) + total_cause(15) > 50, "Svade page faults with ADUE set",
           "no_aw_svade_faults");
   require(u_axi.aw_beats == 0 && u_axi.w_beats == 0, "no AW or W transfer in the native build", "no_aw_writes");
