@@ -93,8 +93,10 @@ endfunction
 // compared with the last answer of the same page on the same core and L1 side: none yet
 // (cold), still in flight at acceptance, a fault, a fence of the core in between, or
 // neither, split by how many other pages of that side were answered in between.
+localparam string HIT_TRACE_CLASSES[8] = '{"hit", "cold", "in_flight", "after_fault", "fenced", "capacity", "other",
+                                           "machine"};
+
 function automatic void print_hit_trace();
-  string           names[8] = '{"hit", "cold", "in_flight", "after_fault", "fenced", "capacity", "other", "machine"};
   int unsigned     count[2][8];
   int unsigned     slice_hits[2];
   longint unsigned last_answer[int];
@@ -143,7 +145,7 @@ function automatic void print_hit_trace();
   end
   for (int side = 0; side < 2; side++) begin
     $write("hit trace %s:", side == 0 ? "ITLB" : "DTLB");
-    for (int k = 0; k < 8; k++) $write(" %s %0d", names[k], count[side][k]);
+    for (int k = 0; k < 8; k++) $write(" %s %0d", HIT_TRACE_CLASSES[k], count[side][k]);
     $display(", misses answered by a slice %0d", slice_hits[side]);
   end
 endfunction
@@ -259,7 +261,11 @@ task automatic test_random_fast();
       if (cfg[1] && !cfg[0]) cfg[1] = 1'b0;
       pmp_set(c, index, cfg, rand64(), 1'b1);
     end
-    if ($urandom_range(49) == 0) core_cfg[$urandom_range(NUM_CORES - 1)].rate = $urandom_range(100, 5);
+    if ($urandom_range(49) == 0) begin
+      int c;
+      c = $urandom_range(NUM_CORES - 1);
+      core_cfg[c].rate = $urandom_range(100, 5);
+    end
   end
   drain(80000);
   print_core_stats();
