@@ -218,7 +218,8 @@ def run_one(row, build):
             break
         if test_failed.match(line):
             words = re.sub(r"^FAIL[: ]+", "", line).split()
-            if words and f"{suite}:{words[0]}" in known:
+            # The walker suite names a run test_seedN, the list test:N
+            if words and suite + ":" + re.sub(r"_seed(\d+)$", r":\1", words[0]) in known:
                 known_seen += 1
                 continue
             stopped = True

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Runs the unit and top-level suites in parallel and sums their results.
-# A failing test named in dv/known_failures.txt is reported but does not fail the run.
+# A failing run listed in dv/known_failures.txt is excused only when it failed the one
+# check that its line names. SKIP_RUN=1 judges the suite logs of an earlier run again.
 set -uo pipefail
 build=${1:-build}
 which=${2:-all}
@@ -35,7 +36,7 @@ fi
 # runs from the top folder with the RTL named by a relative path, as a mutant run does, so
 # that the mutant builds get the unchanged objects of these builds from ccache.
 jobs=$(( $(nproc) < 4 ? $(nproc) : 4 ))
-printf '%s\n' "${suites[@]}" | xargs -P "$jobs" -I{} bash -c '
+[[ ${SKIP_RUN:-0} == 1 ]] || printf '%s\n' "${suites[@]}" | xargs -P "$jobs" -I{} bash -c '
   s={}
   name=$(basename "$(dirname "$s")")
   [[ $s == */run_top.sh ]] && name=top
@@ -46,10 +47,30 @@ printf '%s\n' "${suites[@]}" | xargs -P "$jobs" -I{} bash -c '
   echo $? > "'"$logs"'/$name.rc"
 '
 
-known=()
-if [[ -f $root/dv/known_failures.txt ]]; then
-  mapfile -t known < <(grep -v '^\s*#' "$root/dv/known_failures.txt" | awk 'NF {print $1}')
-fi
+# Each line is suite:test:seed and the tag of the one check that the run may fail
+declare -A known=()
+while read -r run tag _; do
+  [[ -n $run && $run != \#* ]] && known[$run]=$tag
+done < <(cat "$root/dv/known_failures.txt" 2>/dev/null)
+
+# The log must end with the run's FAIL result, and its error count must equal the number
+# of CHECK-FAIL lines, all with the listed tag. Only Verilator's closing lines ("- ") and
+# the fence statistics that the testbench prints at $finish may follow the result.
+excused() {
+  local suite=$1 test=$2 seed=$3 tag=$4 log result last lines
+  case $suite in
+    top) log=${TOP_LOGS:-$root/build/top/logs}/${test}_$seed.log ;;
+    top_full) log=${TOP_FULL_LOGS:-$root/build/top_full/logs}/${test}_$seed.log ;;
+    walker) log=${WALKER_LOGS:-$root/build/walker}/${test}_$seed.log ;;
+    *) return 1 ;;
+  esac
+  result="^RESULT $test seed $seed FAIL \(([0-9]+) errors\)"
+  [[ $suite == walker ]] && result="^FAIL ${test#*_} seed $seed \(([0-9]+) errors"
+  last=$(grep -v -e '^- ' -e '^shoot stats: ' -e '^\s*$' "$log" 2>/dev/null | tail -n 1)
+  [[ $last =~ $result ]] || return 1
+  lines=$(grep -c '^CHECK-FAIL ' "$log")
+  (( lines > 0 && lines == BASH_REMATCH[1] && lines == $(grep -c "^CHECK-FAIL $tag: " "$log") ))
+}
 
 total_pass=0
 total_fail=0
@@ -74,14 +95,20 @@ for s in "${suites[@]}"; do
   unexpected=0
   while read -r t; do
     [[ -z $t ]] && continue
-    if printf '%s\n' "${known[@]}" | grep -qx "$name:$t"; then
-      echo "suite $name: known failure $t"
+    # The walker suite names a run test_seedN, the top-level suites test:seed
+    [[ $t =~ ^(.*)_seed([0-9]+)$ ]] && t=${BASH_REMATCH[1]}:${BASH_REMATCH[2]}
+    tag=${known[$name:$t]:-}
+    if [[ -n $tag ]] && excused "$name" "${t%%:*}" "${t##*:}" "$tag"; then
+      echo "suite $name: known failure $t ($tag)"
       total_known=$((total_known + 1))
     else
-      echo "suite $name: FAIL $t"
+      echo "suite $name: FAIL $t${tag:+ (listed for $tag, failed otherwise)}"
       unexpected=$((unexpected + 1))
     fi
   done < <(grep -E '^FAIL[: ]' "$log" | sed -E 's/^FAIL[: ]+//' | awk '{print $1}' | sort -u)
+  while read -r t; do
+    [[ -n ${known[$name:$t]:-} ]] && echo "suite $name: listed run $t passed"
+  done < <(grep -E '^PASS ' "$log" | awk '{print $2}' | sed -E 's/_seed([0-9]+)$/:\1/')
   if (( fail > 0 && unexpected == 0 && $(grep -cE '^FAIL[: ]' "$log") == 0 )); then
     unexpected=$fail
   fi
@@ -90,7 +117,7 @@ for s in "${suites[@]}"; do
     unexpected=1
   fi
   echo "suite $name: $summary"
-  if read -r wall user sys < "$logs/$name.time" 2>/dev/null; then
+  if read -r wall user sys 2>/dev/null < "$logs/$name.time"; then
     echo "suite $name: ${wall%.*} s wall, $(awk -v u="$user" -v s="$sys" 'BEGIN {printf "%d", u + s}') s CPU"
   fi
   total_pass=$((total_pass + pass))
