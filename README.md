@@ -108,6 +108,50 @@ mutant run, names the RTL by the same relative path, so the generated files that
 mutation does not change are identical to those of the unmutated build and come from the
 cache.
 
+### Failed checks and known failures
+
+Every check of the top-level and walker testbenches has a fixed tag, and a failing check
+prints a line `CHECK-FAIL <tag>: <message>` (for example `CHECK-FAIL scoreboard: ...` for
+an answer that differs from the reference model). Each line of `dv/known_failures.txt`
+names one failing run as `suite:test:seed` and the tag of the one check that it fails.
+`scripts/test.sh` excuses such a run only when its log ends with the run's FAIL result,
+every CHECK-FAIL line carries the listed tag, and their number equals the error count of
+the result line. A listed run that fails another check, or stops on an assertion, a crash
+or a time-out, fails `make test`. A listed run that passes is reported as passing.
+
+We tried the rule on a deliberate test bug. In a copy of the RTL outside the repository,
+PPN bit 30 of every slice answer was inverted where ist_slice_lookup drives its result,
+the native testbench was built over that copy, and `random:1` was run. The run failed
+with 126 errors, all of them `CHECK-FAIL scoreboard` lines. With the line
+`top:random:1 random_answer_floor` added to the list (the check that `random:1` used to
+fail), `scripts/test.sh` still failed the run, because its failing check was the
+scoreboard. With the same line naming `scoreboard` instead, the run was excused, which
+shows that all 126 lines were counted, 86 of them past the limit on printed messages.
+
+### Answer floors of the random tests
+
+Each random test checks a floor on the answers it gets, derived from its own memory model.
+Sixteen walkers that read n PTEs per walk, each read taking the memory latency plus half
+its extra delay plus the mean AR wait, return at most 16 T / (n t) walked answers in T
+cycles. A share h of answers that needs no walk raises this to that count divided by
+(1 - h), and the cores offer at most their request rates. The floor is half the lower of
+the two bounds, so that a stall fails the test and a slow seed does not. No floor is
+taken from a run. We count every PTE level of the table (no walk-cache credit).
+
+| Test | Memory | n | h | T | Floor |
+|---|---|---:|---:|---:|---:|
+| `random`, `fence_race` (both builds) | 40 + 0 to 120 cycles, AR ready 70% | 3.5 | 0 | 20,000 | 451 |
+| `random_fast` (both builds) | 40 cycles | 3.5 | 0.5 | 4,000 | 446 |
+| `two_stage_random` | 40 cycles | 9.1 | 0 | 20,000 | 258 V=1, 172 V=0 |
+| `svadu_two_stage_random` | 40 cycles | 10.1 | 0 | 20,000 | 232 V=1, 154 V=0 |
+| `no_aw_native` | 40 + 0 to 20 cycles, AR ready 70% | 3.5 | 0 | 20,000 | 889 |
+
+The Sv39 and Sv48 tables of the V=0 pages give n = 3.5. A V=1 walk of the five guests of
+the two-stage tests reads 15, 24, 19, 3 or 3 PTEs, and 60% of their requests are V=1. The
+Svadu test adds one AtomicCompare per walk as an allowance for A/D updates. `random_fast`
+takes h = 0.5 because it checks on its own that L1 hits make up at least half its
+answers.
+
 Outside CI: `make campaign` runs the injection campaign of 20,000 injections in each build,
 `make synth` synthesizes each unit on ASAP7 and times it at the slow corner (it needs the
 OpenROAD flow's platform files in `FLOW_HOME`), and `make elab-full` elaborates the
@@ -223,8 +267,9 @@ old port is missing because the mapper crashed on it).
 
 ## Known issues
 
-Failing tests stay in the suites and are named in `dv/known_failures.txt`, so CI reports
-them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
+Failing runs stay in the suites and are listed in `dv/known_failures.txt` with the tag of
+the check that each one fails (see "Failed checks and known failures" above). Mutant
+survivors are marked in `dv/mutants.tsv`.
 
 - In the previous release `vmid_many` (48 guests that map the same guest addresses to
   different host pages, seeds 1 and 2) and `vmid_late_fill` (seeds 1 to 3) saw V=1
@@ -232,45 +277,52 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   carried a VMID slot in place of the VMID and, with VMID slots not built, every slot was
   0, so a slice lookup did not tell guests with the same guest address and ASID apart.
   Slice words now hold the whole 14-bit VMID beside the slot, and slice lookups, fill
-  overlaps and fences compare it (the slice unit suite passes, with guest words of two
-  VMIDs). Since that change `vmid_late_fill` seed 1 passes, and `vmid_many` seed 1 sees
-  no wrong translation but fails two coverage checks: it answers 14 VMIDs within one
-  epoch where it wants more than 32, and too few V=1 answers are checked for their host
-  page, because without VMID slots every guest fence sweeps the slices. The other seeds
-  have not been run, so all five runs stay listed.
-- `random` and `fence_race` (native, seeds 1 to 10) fail their coverage floor of more
-  than 5,000 answers, with 1,522 to 1,992 and 1,241 to 1,380 answers in the last
-  clean-clone run. No request is lost and no wrong translation is seen. Local fences in
-  hart-local mode now leave other cores' entries and walks alone and the native H forms
-  no longer reach the sequencer, which raised `fence_race` (673 to 1,201 before) but not
-  `random`. Both stay limited by walks. In `random` seed 1 the sequencer was busy in only
-  4,451 of 22,730 cycles, 3,084 page-table reads served 1,522 answers, about one request
-  in six hit, and each core was refused in most cycles with a mean latency near 1,600
-  cycles. Why so few requests hit has not been traced.
+  overlaps and fences compare it. All three `vmid_late_fill` seeds now pass. Both
+  `vmid_many` seeds see no wrong translation but fail two coverage checks: they answer
+  14 and 15 VMIDs within one epoch where the test wants more than 32 (`vmid_epoch`), and
+  too few V=1 answers are checked for their host page (`vmid_many_host_checked`),
+  because without VMID slots every guest fence sweeps the slices. A run that fails two
+  checks cannot be listed, so both seeds fail `make test`.
+- `random` seeds 2 and 7 (native) fail the coverage check that every fence kind is
+  carried out (`random_fence_kinds`). The H forms come only from the random fences, two
+  per core per 10,000 cycles drawn over eight kinds, so a 20,000-cycle run can miss one
+  (HINVAL.VVMA in seed 2, HFENCE.GVMA in seed 7). The other eight seeds and all ten
+  `fence_race` seeds pass. `random` gets 1,522 to 1,992 answers and `fence_race` 1,241
+  to 1,380, against a floor of 451.
+- In native `random` only about one answer in eight is an L1 hit (seed 1: 185 of 1,522).
+  The memory lets each core have about 200 answers in the run, against 48 pages on each
+  L1 side, so the test's hit trace finds that of the 1,337 misses 560 are the first
+  answer of the page on that core and side, 306 follow a fence of the core, 249 meet a
+  walk of the page still in flight (the mean latency is about 1,600 cycles), 186 follow
+  a faulting answer, none follows an eviction and 36 have no cause found. Each port
+  refuses requests while its miss queue is full, as the interface specification states,
+  so a core gets a request accepted only as misses leave and hits cannot run ahead. The
+  trace shows no sign of a lost fill, but the 36 unexplained misses have not been
+  followed up. `random_fast`, the same traffic on 12 pages a root over a 40-cycle
+  memory, gets 55% to 96% hits (seeds 1 to 10).
 - `two_stage_random` (full build, seeds 1 to 3) and `svadu_two_stage_random` (seeds 1
-  and 2) fail their answer floors. This is not a hang: every guest fence sweeps the
-  slices (about 275 cycles) because VMID slots are not built, the test offers about five
-  times the fences that the sequencer can carry out, and cores have a blocking fence open
-  for most of the run. Even without fences, first-touch nested walks keep the V=1 answers
-  under the floor. Svadu has therefore not been checked under long random traffic.
-- `random` on the full build fails the 5,000-answer floor (2,635) for the reasons given
-  above.
+  and 2) fail both answer floors, V=1 and V=0 (for example 158 and 109 answers against
+  258 and 172 in `two_stage_random` seed 1), so they cannot be listed and fail `make
+  test`. This is not a hang. The runs are held by fences, not by memory: every guest
+  fence sweeps the slices (about 275 cycles) because VMID slots are not built, the test
+  offers about five times the fences that the sequencer can carry out, and in seed 1
+  each core had a blocking fence open for about 20,000 cycles of the run. Svadu has
+  therefore not been checked under long random traffic.
+- `random` on the full build (seed 1) passes with its new floor and has left the list.
 - `bcast_random` of the full build (seed 1) fails its coverage floor of broadcast
-  commands carried out again, after passing in the previous release. Its cause is not
-  traced.
-- `fence_stream_covering` of the full build (seed 1) fails its walk count again (5 leaf
-  reads for 3 covering commands), after passing in the previous release. The likely cause
-  is the double count described below.
-- `error_log` (native) failed in the previous release: after RAS_CLEAR.LOG, LOG_STATUS
-  still read CORRECTED (4), while the register map says that the write clears the log.
-  The RAS unit now clears every log field on that write, and the RAS and register unit
-  suites check all three log registers after a clear, and the top-level test now passes
-  (seed 1). Its line stays in the known-failures list, which excuses a listed test that
-  passes, until a clean-clone run confirms it.
+  commands carried out (`bcast_random_commands`) again, after passing in the previous
+  release. Its cause is not traced.
+- `fence_stream_covering` of the full build (seed 1) fails its walk count
+  (`covering_restarts`, 5 leaf reads for 3 covering commands), after passing in the
+  previous release. The likely cause is the double count described below.
+- `error_log` (native) failed in the previous release, because after RAS_CLEAR.LOG,
+  LOG_STATUS still read CORRECTED (4). The RAS unit now clears every log field on that
+  write, and the test passes (seed 1), so it has left the known-failures list.
 - A single-address HFENCE.GVMA or HFENCE.VVMA broadcast takes 277 cycles with nested
   walks in flight against the 60-cycle target (`bcast_latency_gvma_addr` and
-  `bcast_latency_vvma_addr` fail), because without VMID slots a guest address command
-  sweeps the slices.
+  `bcast_latency_vvma_addr` fail the checks `bcast_gvma_address_latency_nested` and
+  `bcast_vvma_address_latency_nested`), because without VMID slots a guest address
+  command sweeps the slices.
 - In hart-local mode a fence of every entry still writes every slice word, so it removes
   the slice entries of every core, which is allowed over-invalidation. Whether a sweep that
   compares the core would pay for its longer run has not been measured. The rumur fence
@@ -282,9 +334,11 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   translation of the VMID. The C model applies it to G-stage items only, so a change of a
   VS leaf followed by a form 2 command is not checked.
 - The walker unit test `answer_race` (native, seed 1, a broadcast every few dozen cycles
-  aimed at the busy pages) leaves one requester unanswered for 40,000 cycles, and the
-  testbench's reuse of that slot then trips the slot assertion. The requester is not
-  lost. In those 40,000 cycles it is answered 49 times and sent back 4 times, and the
+  aimed at the busy pages) leaves one requester unanswered for 40,000 cycles
+  (`slot_unanswered`), and the testbench's reuse of that slot then trips the assertion
+  `a_accept_free` of ist_walker_req. A run that ends on an assertion cannot be excused,
+  so it has left the known-failures list and fails the walker suite (seeds 2 to 4 pass).
+  The requester is not lost. In those 40,000 cycles it is answered 49 times and sent back 4 times, and the
   testbench drops every answer and sends the miss again, as a port must, because one of
   the roughly 140 broadcasts that cover its page arrived while it was in flight. Each attempt
   spends about 380 cycles waiting for a walker (all sixteen are busy with walks that the
@@ -345,9 +399,6 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   updating to show that they fail there.
 - The C model checks the G-stage leaf of a VS table page with R only, while the interface
   specification also allows X under mstatus.MXR. No test builds an X-only G leaf.
-- `no_aw_native` checks an answer floor of 1,000 over 20,000 cycles; the floor was set
-  after its first runs (591 answers in 5,000 cycles against a floor of 2,000), from the
-  walkers' rate on its fault-heavy mix.
 - Each walker answer takes one cycle more since the answer select was pipelined. The
   walker testbench's stale-answer limit and replay check read internal signals.
 - The nested-walk logic of the full build has not been synthesized, and no layout has
