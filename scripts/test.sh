@@ -57,7 +57,7 @@ done < <(cat "$root/dv/known_failures.txt" 2>/dev/null)
 # of CHECK-FAIL lines, all with the listed tag. Only Verilator's closing lines ("- ") and
 # the fence statistics that the testbench prints at $finish may follow the result.
 excused() {
-  local suite=$1 test=$2 seed=$3 tag=$4 log result last lines
+  local suite=$1 test=$2 seed=$3 tag=$4 log result last lines bench_test
   case $suite in
     top) log=${TOP_LOGS:-$root/build/top/logs}/${test}_$seed.log ;;
     top_full) log=${TOP_FULL_LOGS:-$root/build/top_full/logs}/${test}_$seed.log ;;
@@ -65,7 +65,9 @@ excused() {
     *) return 1 ;;
   esac
   result="^RESULT $test seed $seed FAIL \(([0-9]+) errors\)"
-  [[ $suite == walker ]] && result="^FAIL ${test#*_} seed $seed \(([0-9]+) errors"
+  # A walker run is named config_test or config_ad_test, and its result line names the test
+  bench_test=${test#*_}
+  [[ $suite == walker ]] && result="^FAIL ${bench_test#ad_} seed $seed \(([0-9]+) errors"
   last=$(grep -v -e '^- ' -e '^shoot stats: ' -e '^\s*$' "$log" 2>/dev/null | tail -n 1)
   [[ $last =~ $result ]] || return 1
   lines=$(grep -c '^CHECK-FAIL ' "$log")
