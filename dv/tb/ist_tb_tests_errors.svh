@@ -1,8 +1,10 @@
 // Error log, thresholds, bus errors at every walk level and late responses
 
+class ist_tb_tests_errors extends ist_tb_tests_stuck;
+
 // One slice word with one or two flipped payload bits: the fill takes the injection
 // and an ITLB miss of the same core reads the word back
-task automatic slice_error(int slice, bit two);
+static task automatic slice_error(int slice, bit two);
   page_t p;
   int    bit0;
   bit0 = $urandom_range(8);
@@ -16,7 +18,7 @@ task automatic slice_error(int slice, bit two);
   tick(8);
 endtask
 
-task automatic giant_error(bit two);
+static task automatic giant_error(bit two);
   page_t p;
   int    bit0;
   bit0 = $urandom_range(8);
@@ -31,7 +33,7 @@ task automatic giant_error(bit two);
 endtask
 
 // A DTLB entry with two flipped PPN bits, found by the next lookup of its page
-task automatic dtlb_error(int c);
+static task automatic dtlb_error(int c);
   page_t p;
   int    bit0;
   bit0 = L1_PPN_BIT + $urandom_range(30);
@@ -45,7 +47,7 @@ task automatic dtlb_error(int c);
   tick(8);
 endtask
 
-task automatic test_error_log();
+static task automatic test_error_log();
   int          slice;
   int          c;
   logic [31:0] location;
@@ -89,11 +91,11 @@ task automatic test_error_log();
   drain();
 endtask
 
-task automatic threshold_expect(int array, bit status, string what);
+static task automatic threshold_expect(int array, bit status, string what);
   reg_expect(REG_IRQ_STATUS, 32'h1 << array, status ? 32'h1 << array : 32'h0, what);
 endtask
 
-task automatic test_ce_threshold();
+static task automatic test_ce_threshold();
   setup_tables();
   start_block();
   reg_write(REG_THRESHOLD + 4 * ARR_SLICE, 3);
@@ -162,7 +164,7 @@ endtask
 
 // Clear every cached pointer and translation of the core, so the next walk reads
 // every level from memory
-task automatic fence_everything(int c);
+static task automatic fence_everything(int c);
   directed_fence[c].push_back(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0));
   if (ist_cfg_pkg::FULL_BUILD) begin
     directed_fence[c].push_back(make_fence(FI_HFENCE_VVMA, 0, 0, 0, 0));
@@ -173,7 +175,7 @@ endtask
 
 // An error response on the read of one PTE: the request takes an access fault of its
 // own access type, and once the error is gone the page translates
-task automatic bus_error_case(int c, int guest, longint unsigned va, longint unsigned slot, int resp, string what);
+static task automatic bus_error_case(int c, int guest, longint unsigned va, longint unsigned slot, int resp, string what);
   ist_access_e access;
   int          cause;
   int unsigned seen_before;
@@ -200,7 +202,7 @@ task automatic bus_error_case(int c, int guest, longint unsigned va, longint uns
   require(core_stats[c].faults == faults_before, $sformatf("%s: translates once the error is gone", what));
 endtask
 
-task automatic test_bus_error_levels();
+static task automatic test_bus_error_levels();
   page_t p;
   int    gi;
   if (ist_cfg_pkg::FULL_BUILD) begin
@@ -247,7 +249,7 @@ endtask
 // A walk whose leaf read is held back past the watchdog limit while other cores'
 // traffic goes on. The expiry answers the request, the late response is dropped, and
 // its AXI ID is not reused before it arrives (the AXI model flags any reuse).
-task automatic test_watchdog_late();
+static task automatic test_watchdog_late();
   page_t           late;
   page_t           p;
   longint unsigned held_until;
@@ -311,3 +313,5 @@ task automatic test_watchdog_late();
   require(core_stats[0].watchdog_faults == watchdog_before + 1, "one request answered by the watchdog");
   reg_write(REG_IRQ_STATUS, 32'h100);
 endtask
+
+endclass

@@ -1,6 +1,8 @@
 // Local fences against answers in flight, and fence storms
 
-task automatic wait_leaf_read(longint unsigned slot, int unsigned count_before, int unsigned limit, output bit seen);
+class ist_tb_tests_fence extends ist_tb_tests_ras;
+
+static task automatic wait_leaf_read(longint unsigned slot, int unsigned count_before, int unsigned limit, output bit seen);
   int unsigned n;
   n = 0;
   seen = 1'b0;
@@ -14,7 +16,7 @@ task automatic wait_leaf_read(longint unsigned slot, int unsigned count_before, 
   end
 endtask
 
-task automatic wait_fences(int c, int unsigned limit, output bit done);
+static task automatic wait_fences(int c, int unsigned limit, output bit done);
   int unsigned n;
   n = 0;
   while (fences_pending[c] != 0 && n < limit) begin
@@ -24,7 +26,7 @@ task automatic wait_fences(int c, int unsigned limit, output bit done);
   done = fences_pending[c] == 0;
 endtask
 
-function automatic bit same_page(longint unsigned pa, longint unsigned pte, ist_size_e size);
+static function automatic bit same_page(longint unsigned pa, longint unsigned pte, ist_size_e size);
   int shift;
   shift = size == SZ_2M ? 21 : 12;
   return (pa >> shift) == ((((pte >> 10) & ((64'd1 << 44) - 1)) << 12) >> shift);
@@ -33,7 +35,7 @@ endfunction
 // A walk reads the old leaf, the leaf changes, and the core fences while the read is
 // still out. The walk may answer the old translation, but requests accepted after the
 // fence's done must see the new one, from the L1, the slice or a walk.
-task automatic test_fence_stale();
+static task automatic test_fence_stale();
   int unsigned old_answers;
   setup_tables();
   start_block();
@@ -91,7 +93,7 @@ endtask
 // One core, then all eight, issue blocking SFENCE.VMA back to back with sixteen misses
 // out. The storm lasts longer than the answer bound, so a request that every fence
 // pushes back is reported as a hang while the storm is still running.
-task automatic storm_phase(int first_core, int last_core, int unsigned length);
+static task automatic storm_phase(int first_core, int last_core, int unsigned length);
   int unsigned     fences_before[8];
   int unsigned     answered_before[8];
   int unsigned     rewrites;
@@ -150,7 +152,7 @@ task automatic storm_phase(int first_core, int last_core, int unsigned length);
            rewrites, worst, answer_bound);
 endtask
 
-task automatic test_fence_storm();
+static task automatic test_fence_storm();
   page_t p;
   setup_tables();
   for (int c = 0; c < NUM_CORES; c++) begin
@@ -167,3 +169,5 @@ task automatic test_fence_storm();
   storm_phase(0, 0, answer_bound + 4000);
   storm_phase(0, NUM_CORES - 1, answer_bound + 4000);
 endtask
+
+endclass

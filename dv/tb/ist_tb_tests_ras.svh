@@ -2,7 +2,14 @@
 
 localparam int ARR_COUNT = 5;  // arrays of the native build: ITLB, DTLB, giant, slice, first-stage walk cache
 
-task automatic test_watchdog();
+// L1 codeword bits: ist_entry_t from bit 0, then the check bits
+localparam int L1_PPN_BIT = 61;
+localparam int L1_VPN_BIT = 105;
+localparam int L1_CODEWORD_BITS = 152;
+
+class ist_tb_tests_ras extends ist_tb_tests_stress;
+
+static task automatic test_watchdog();
   logic  [31:0] data;
   page_t        p;
   setup_tables();
@@ -48,7 +55,7 @@ task automatic test_watchdog();
 endtask
 
 // Find a 4 KiB page whose probes go to the given slice
-function automatic longint unsigned va_in_slice(int slice);
+static function automatic longint unsigned va_in_slice(int slice);
   for (int tries = 0; tries < 100000; tries++) begin
     longint unsigned va;
     va = pick_va(3, SZ_4K);
@@ -59,13 +66,13 @@ function automatic longint unsigned va_in_slice(int slice);
   return 0;
 endfunction
 
-task automatic arm_injection(int array, int inst, bit two, int bit0, int bit1);
+static task automatic arm_injection(int array, int inst, bit two, int bit0, int bit1);
   reg_write(REG_INJ_BITS, {7'h0, 9'(bit1), 7'h0, 9'(bit0)});
   reg_write(REG_INJ_CTRL, {1'b1, 19'h0, 4'(inst), 3'h0, two, 1'b0, 3'(array)});
 endtask
 
 // One injection into one array instance, then the access that reads the word back
-task automatic inject_once(int array, int inst, bit two);
+static task automatic inject_once(int array, int inst, bit two);
   page_t                  p;
   page_t                  sibling;
   page_t                  far;
@@ -155,7 +162,7 @@ task automatic inject_once(int array, int inst, bit two);
           "array %0d inst %0d: %0d leaf reads, at most one walk per recovery", array, inst, leaf_reads));
 endtask
 
-task automatic test_inject();
+static task automatic test_inject();
   setup_tables();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 1, root39);
   start_block();
@@ -169,7 +176,7 @@ task automatic test_inject();
 endtask
 
 // Injections into random arrays while random traffic runs
-task automatic test_inject_random();
+static task automatic test_inject_random();
   logic [31:0] data;
   int unsigned injected;
   int unsigned detected;
@@ -200,16 +207,11 @@ task automatic test_inject_random();
   require(detected > 0, "injected errors detected under traffic");
 endtask
 
-// L1 codeword bits: ist_entry_t from bit 0, then the check bits
-localparam int L1_PPN_BIT = 61;
-localparam int L1_VPN_BIT = 105;
-localparam int L1_CODEWORD_BITS = 152;
-
-function automatic int unsigned leaf_reads_of(longint unsigned slot);
+static function automatic int unsigned leaf_reads_of(longint unsigned slot);
   return u_axi.read_count.exists(slot) ? u_axi.read_count[slot] : 0;
 endfunction
 
-task automatic error_total(int array, output int unsigned total);
+static task automatic error_total(int array, output int unsigned total);
   logic [31:0] data;
   reg_read(REG_ERR_COUNT + 4 * array, data);
   total = data[15:0] + data[31:16];
@@ -218,7 +220,7 @@ endtask
 // One L1 injection: a data bit, two bits, or a tag bit that makes the entry match a
 // second page that the same L1 holds. Every answer goes through the scoreboard, and
 // the readback of each page may cost one walk at most.
-task automatic inject_l1_case(int array, int core, int kind);
+static task automatic inject_l1_case(int array, int core, int kind);
   page_t           target;
   page_t           neighbour;
   longint unsigned va;
@@ -297,7 +299,7 @@ task automatic inject_l1_case(int array, int core, int kind);
           target_reads, neighbour_reads));
 endtask
 
-task automatic test_inject_l1();
+static task automatic test_inject_l1();
   setup_tables();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 1, root39);
   start_block();
@@ -308,3 +310,5 @@ task automatic test_inject_l1();
     end
   end
 endtask
+
+endclass

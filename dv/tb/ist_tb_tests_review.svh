@@ -7,11 +7,33 @@ localparam logic [31:0] RETIRE_VALID = 32'h8000_0000;
 localparam int UNRELATED_ASID = 9;
 localparam int UNRELATED_VMID = 13;
 
+longint unsigned stream_pages[$];
+int              stream_guest;
+
+// What reached the block during the current round, printed when the round fails
+string           round_notes [$];
+
+// PTE reads of the current victim's walk, noted with their cycle
+longint unsigned watched_slots[$];
+
+always @(posedge clk) begin
+  if (rst_n && axi_arvalid && axi_arready) begin
+    foreach (watched_slots[i])
+    if (64'(axi_araddr) == watched_slots[i]) round_notes.push_back($sformatf("cycle %0d read of level %0d PTE", cycle, i));
+  end
+end
+
+// Next L1 that has not yet seen the page, so every access reaches the shared arrays
+// in global mode: the DTLBs of cores 0 to 7, then their ITLBs
+int lookup_turn[longint unsigned];
+
+class ist_tb_tests_review extends ist_tb_tests_campaign;
+
 // Broadcast completions
 
 // The model gets each completed command with its VMID, so that the H forms cover
 // guest translations as their instructions do
-task automatic review_poll(output int unsigned completed);
+static task automatic review_poll(output int unsigned completed);
   logic [31:0] data;
   reg_read(REG_BCAST_COMPLETED, data);
   completed = data;
@@ -26,7 +48,7 @@ task automatic review_poll(output int unsigned completed);
   bcast_completed_seen = data;
 endtask
 
-task automatic review_wait(int unsigned seq, int unsigned limit, output bit done);
+static task automatic review_wait(int unsigned seq, int unsigned limit, output bit done);
   int unsigned     completed;
   longint unsigned start;
   start = cycle;
@@ -36,14 +58,14 @@ task automatic review_wait(int unsigned seq, int unsigned limit, output bit done
   done = int'(completed - seq) >= 0;
 endtask
 
-task automatic review_wait_all(int unsigned limit);
+static task automatic review_wait_all(int unsigned limit);
   bit done;
   if (bcast_queue.size() == 0) return;
   review_wait(bcast_queue[$].seq, limit, done);
   if (!done) tb_error($sformatf("broadcast %0d not complete after %0d cycles", bcast_queue[$].seq, limit));
 endtask
 
-function automatic bcast_t command(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid,
+static function automatic bcast_t command(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid,
                                    bit has_vmid, int vmid);
   bcast_t b;
   b = '{default: 0};
@@ -58,7 +80,7 @@ function automatic bcast_t command(int form, bit has_addr, longint unsigned addr
 endfunction
 
 // Queue a command, polling while the queue is full
-task automatic issue_command(inout bcast_t b, input int unsigned limit);
+static task automatic issue_command(inout bcast_t b, input int unsigned limit);
   bit              refused;
   int unsigned     completed;
   longint unsigned start;
@@ -74,7 +96,7 @@ task automatic issue_command(inout bcast_t b, input int unsigned limit);
   end
 endtask
 
-function automatic rsp_log_t last_answer(int c, longint unsigned va);
+static function automatic rsp_log_t last_answer(int c, longint unsigned va);
   rsp_log_t found;
   found.req = '0;
   found.rsp = '0;
@@ -113,39 +135,23 @@ typedef struct {
   int unsigned latency_max;
 } stream_stats_t;
 
-longint unsigned stream_pages[$];
-int              stream_guest;
-
-// What reached the block during the current round, printed when the round fails
-string           round_notes [$];
-
-function automatic string describe_command(bcast_t b);
+static function automatic string describe_command(bcast_t b);
   return $sformatf("cycle %0d command %0d FORM %0d%s%s%s", cycle, b.seq, b.form,
                    b.has_addr ? $sformatf(" ADDR %h", b.addr) : "", b.has_asid ? $sformatf(" ASID %0d", b.asid) : "",
                    b.has_vmid ? $sformatf(" VMID %0d", b.vmid) : "");
 endfunction
 
-function automatic string describe_fence(int c, ist_core_fence_t f);
+static function automatic string describe_fence(int c, ist_core_fence_t f);
   return $sformatf("cycle %0d core %0d local %s%s%s%s", cycle, c, f.insn.name(),
                    f.has_addr ? $sformatf(" addr %h", f.addr) : "", f.has_asid ? $sformatf(" asid %0d", f.asid) : "",
                    f.has_vmid ? $sformatf(" vmid %0d", f.vmid) : "");
 endfunction
 
-// PTE reads of the current victim's walk, noted with their cycle
-longint unsigned watched_slots[$];
-
-always @(posedge clk) begin
-  if (rst_n && axi_arvalid && axi_arready) begin
-    foreach (watched_slots[i])
-    if (64'(axi_araddr) == watched_slots[i]) round_notes.push_back($sformatf("cycle %0d read of level %0d PTE", cycle, i));
-  end
-end
-
-function automatic void print_notes();
+static function automatic void print_notes();
   foreach (round_notes[i]) $display("  %s", round_notes[i]);
 endfunction
 
-function automatic int unsigned slot_reads(victim_t v, bit leaf_only);
+static function automatic int unsigned slot_reads(victim_t v, bit leaf_only);
   int unsigned n;
   n = 0;
   for (int l = 0; l < v.levels; l++) if (!leaf_only || l == 0) n += leaf_reads_of(v.slot[l]);
@@ -153,7 +159,7 @@ function automatic int unsigned slot_reads(victim_t v, bit leaf_only);
 endfunction
 
 // A fresh page whose leaf is invalid, so its walk ends in a page fault
-function automatic victim_t new_victim(int c, bit virt);
+static function automatic victim_t new_victim(int c, bit virt);
   victim_t v;
   v.core = c;
   v.gpa = 0;
@@ -186,7 +192,7 @@ function automatic victim_t new_victim(int c, bit virt);
 endfunction
 
 // The leaf becomes a valid translation
-function automatic void victim_map(inout victim_t v);
+static function automatic void victim_map(inout victim_t v);
   if (v.virt) begin
     vs_write(stream_guest, v.va, SZ_4K, vs_pte_of(v.gpa, SZ_4K, LEAF_RWX, 0));
   end else begin
@@ -195,12 +201,12 @@ function automatic void victim_map(inout victim_t v);
   end
 endfunction
 
-function automatic longint unsigned other_page();
+static function automatic longint unsigned other_page();
   return stream_pages[$urandom_range(stream_pages.size() - 1)] + 64'(16 * $urandom_range(255));
 endfunction
 
 // Fences and commands that leave the victim's walk alone
-function automatic ist_core_fence_t unrelated_local(int c, victim_t v);
+static function automatic ist_core_fence_t unrelated_local(int c, victim_t v);
   int roll;
   roll = $urandom_range(5);
   if (c != v.core && roll == 0) return make_fence(FI_SFENCE_VMA, 1'b0, 0, 1'b0, 0);
@@ -218,7 +224,7 @@ function automatic ist_core_fence_t unrelated_local(int c, victim_t v);
   endcase
 endfunction
 
-function automatic bcast_t unrelated_command(victim_t v);
+static function automatic bcast_t unrelated_command(victim_t v);
   int roll;
   roll = $urandom_range(5);
   if (v.virt) begin
@@ -240,7 +246,7 @@ function automatic bcast_t unrelated_command(victim_t v);
 endfunction
 
 // Fences and commands that cover the victim's walk
-function automatic ist_core_fence_t covering_local(victim_t v);
+static function automatic ist_core_fence_t covering_local(victim_t v);
   int roll;
   roll = $urandom_range(2);
   if (v.virt) begin
@@ -250,7 +256,7 @@ function automatic ist_core_fence_t covering_local(victim_t v);
   return make_fence(FI_SFENCE_VMA, roll != 1, v.va, roll != 0, v.asid);
 endfunction
 
-function automatic bcast_t covering_command(victim_t v);
+static function automatic bcast_t covering_command(victim_t v);
   int roll;
   roll = $urandom_range(3);
   if (v.virt) begin
@@ -270,7 +276,7 @@ function automatic bcast_t covering_command(victim_t v);
 endfunction
 
 // One step of an unrelated stream: a local fence on some core, or a command
-task automatic unrelated_step(victim_t v, inout stream_stats_t stats);
+static task automatic unrelated_step(victim_t v, inout stream_stats_t stats);
   int          c;
   int unsigned completed;
   c = $urandom_range(NUM_CORES - 1);
@@ -298,7 +304,7 @@ endtask
 
 // Unrelated fences keep coming until the faulting walk answers. It must answer
 // with one walk, because nothing covers it.
-task automatic unrelated_round(victim_t v, inout stream_stats_t stats);
+static task automatic unrelated_round(victim_t v, inout stream_stats_t stats);
   int unsigned     leaf_before;
   int unsigned     all_before;
   int unsigned     answered_before;
@@ -352,7 +358,7 @@ endtask
 // fences never do, so the leaf is read at most once more than the covering commands
 // that arrived before the answer. Sometimes the leaf becomes valid in the middle,
 // and an answer after a later covering command has completed must be the new one.
-task automatic covering_round(victim_t v, inout stream_stats_t stats);
+static task automatic covering_round(victim_t v, inout stream_stats_t stats);
   int unsigned     leaf_before;
   int unsigned     all_before;
   int unsigned     answered_before;
@@ -473,7 +479,7 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
   end
 endtask
 
-task automatic test_fence_stream(bit covering);
+static task automatic test_fence_stream(bit covering);
   stream_stats_t stats;
   int            kinds;
   stats = '{default: 0};
@@ -515,11 +521,7 @@ endtask
 
 // Stuck words and retire lists
 
-// Next L1 that has not yet seen the page, so every access reaches the shared arrays
-// in global mode: the DTLBs of cores 0 to 7, then their ITLBs
-int lookup_turn[longint unsigned];
-
-task automatic fresh_lookup(page_t p);
+static task automatic fresh_lookup(page_t p);
   int n;
   n = lookup_turn.exists(p.va) ? lookup_turn[p.va] : 0;
   lookup_turn[p.va] = n + 1;
@@ -531,18 +533,18 @@ task automatic fresh_lookup(page_t p);
   drain();
 endtask
 
-task automatic error_count_is(int array, int unsigned ce, int unsigned ue, string what);
+static task automatic error_count_is(int array, int unsigned ce, int unsigned ue, string what);
   reg_expect(REG_ERR_COUNT + 4 * array, 32'hffff_ffff, {16'(ue), 16'(ce)}, what);
 endtask
 
-task automatic retire_snapshot(int array, output logic [31:0] entries[4], output logic [31:0] status);
+static task automatic retire_snapshot(int array, output logic [31:0] entries[4], output logic [31:0] status);
   for (int i = 0; i < 4; i++) reg_read(REG_RETIRE + 16 * array + 4 * i, entries[i]);
   reg_read(REG_RETIRE_STATUS, status);
 endtask
 
 // The list holds the logged word in `entry` and is otherwise unchanged, or with
 // entry -1 is unchanged and OVERFLOW is set
-task automatic expect_listed(int array, int entry, logic [31:0] location, logic [31:0] previous[4],
+static task automatic expect_listed(int array, int entry, logic [31:0] location, logic [31:0] previous[4],
                              logic [31:0] status_before);
   logic [31:0] data;
   for (int i = 0; i < 4; i++) begin
@@ -566,7 +568,7 @@ endtask
 // An L1 only detects errors, so a stuck flop is modelled by two injected words in a
 // row in one entry. The first lookup drops the entry, the refill goes back into it
 // with the second injection, and the next lookup reports it stuck.
-task automatic l1_stuck(int array, int c, page_t p, int entry, output logic [31:0] location);
+static task automatic l1_stuck(int array, int c, page_t p, int entry, output logic [31:0] location);
   ist_access_e access;
   int          codeword_bit;
   int unsigned hits_before;
@@ -614,7 +616,7 @@ endtask
 
 // In a slice and the giant array an injection only changes a word as it is filled,
 // so a second injection armed while the lookup scrubs the word never makes it stuck
-task automatic shared_no_stuck(int array, int inst, page_t p);
+static task automatic shared_no_stuck(int array, int inst, page_t p);
   int          codeword_bit;
   int unsigned reads_before;
   logic [31:0] previous[4];
@@ -640,7 +642,7 @@ task automatic shared_no_stuck(int array, int inst, page_t p);
   reg_expect(REG_RETIRE_STATUS, 32'h7f, status_before, "OVERFLOW unchanged by an injection");
 endtask
 
-task automatic test_stuck_bit_retire();
+static task automatic test_stuck_bit_retire();
   page_t           target;
   page_t           filler   [$];
   logic     [31:0] location;
@@ -716,7 +718,7 @@ endtask
 // NAPOT remaps
 
 // Every core of a group reads every 4 KiB region of the page, from both L1s
-task automatic touch_regions(page_t p, int first_core);
+static task automatic touch_regions(page_t p, int first_core);
   for (int c = first_core; c < first_core + 4; c++) begin
     for (int r = 0; r < 16; r++) begin
       push_req(c, p.va + 64'(r) * 4096 + 64'(8 * $urandom_range(511)), r % 2 == 0 ? ACC_LOAD : ACC_FETCH);
@@ -729,7 +731,7 @@ endtask
 // fences on every core of the group, or broadcast commands), or fences without an
 // address. Requests keep coming during the fences and may see either leaf. Once
 // the fences are done every region on every core must give the new leaf.
-task automatic test_napot_fence_every_region();
+static task automatic test_napot_fence_every_region();
   page_t napot[$];
   setup_tables();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].log_responses = 1'b1;
@@ -827,7 +829,7 @@ endtask
 // A covering command arrives while a nested walk waits on a G-stage read. The read
 // is held, the mapping changes, and the command must complete without waiting for
 // the walk. The walk then fills nothing and answers only with the new translation.
-task automatic test_bcast_during_gstage_read();
+static task automatic test_bcast_during_gstage_read();
   int gi;
   full_setup();
   gi = new_guest(3, 3, 5, 7);
@@ -942,7 +944,7 @@ endtask
 // with IRQ that completes after that read must set the status again, even when it
 // completes in the cycle of the clearing write. Then a reset lands while a command
 // runs and others wait: they are abandoned without completion or interrupt.
-task automatic test_bcast_irq_reset();
+static task automatic test_bcast_irq_reset();
   int unsigned     handled_upto;
   int unsigned     completed;
   int unsigned     irq_seqs     [$];
@@ -1049,3 +1051,5 @@ task automatic test_bcast_irq_reset();
   tick(1000);
   drain();
 endtask
+
+endclass

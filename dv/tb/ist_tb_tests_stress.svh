@@ -1,6 +1,8 @@
 // Random traffic, fences racing page-table changes, resets under traffic, throughput
 
-function automatic ist_size_e random_size(int levels);
+class ist_tb_tests_stress extends ist_tb_tests_basic;
+
+static function automatic ist_size_e random_size(int levels);
   int roll;
   roll = $urandom_range(99);
   if (roll < 50) return SZ_4K;
@@ -11,7 +13,7 @@ function automatic ist_size_e random_size(int levels);
 endfunction
 
 // Shared tables for each group of four cores, mostly valid leaves
-task automatic setup_random_pages(int per_root, int error_pages);
+static task automatic setup_random_pages(int per_root, int error_pages);
   page_t p;
   setup_tables();
   for (int r = 0; r < 2; r++) begin
@@ -39,7 +41,7 @@ task automatic setup_random_pages(int per_root, int error_pages);
 endtask
 
 // A leaf changes, and the cores that use it may fence it
-task automatic change_random_leaf(bit always_fence);
+static task automatic change_random_leaf(bit always_fence);
   page_t           p;
   longint unsigned pte;
   int              group;
@@ -73,7 +75,7 @@ task automatic change_random_leaf(bit always_fence);
   end
 endtask
 
-task automatic test_random(bit fence_heavy);
+static task automatic test_random(bit fence_heavy);
   int period;
   int unsigned kinds[8];
   setup_random_pages(48, 3);
@@ -137,7 +139,7 @@ task automatic test_random(bit fence_heavy);
   require(total_cause(5) + total_cause(7) + total_cause(1) > 0, "bus errors in random traffic");
 endtask
 
-task automatic test_reset_traffic();
+static task automatic test_reset_traffic();
   int unsigned first;
   int unsigned reissued;
   setup_random_pages(32, 0);
@@ -165,7 +167,7 @@ task automatic test_reset_traffic();
 endtask
 
 // Eight cores missing every cycle on pages resident in the slices
-task automatic test_perf_tput(bit mixed);
+static task automatic test_perf_tput(bit mixed);
   int unsigned start_count;
   int unsigned end_count;
   int unsigned start_hits;
@@ -216,3 +218,5 @@ task automatic test_perf_tput(bit mixed);
            end_hits - start_hits, end_reads - start_reads);
   figure(mixed ? "translations_per_cycle_4k_2m_mix" : "translations_per_cycle_4k", rate, 5.0, 1'b1, "per cycle");
 endtask
+
+endclass

@@ -9,35 +9,37 @@ int host_owner_4k[longint unsigned];
 int host_owner_2m[longint unsigned];
 int guest_of_hgatp[longint unsigned];
 
-function automatic int fresh_vmid();
+class ist_tb_tests_vmid extends ist_tb_tests_svadu;
+
+static function automatic int fresh_vmid();
   int vmid;
   do vmid = $urandom_range(16383, 1); while (vmid_taken.exists(vmid));
   vmid_taken[vmid] = 1'b1;
   return vmid;
 endfunction
 
-function automatic int vmid_guest(int vlevels, int glevels, int asid);
+static function automatic int vmid_guest(int vlevels, int glevels, int asid);
   int gi;
   gi = new_guest(vlevels, glevels, fresh_vmid(), asid);
   guest_of_hgatp[guests[gi].hgatp] = gi;
   return gi;
 endfunction
 
-function automatic void note_host_page(int gi, ist_size_e g_size, longint unsigned g_pte);
+static function automatic void note_host_page(int gi, ist_size_e g_size, longint unsigned g_pte);
   longint unsigned hpa;
   hpa = ((g_pte >> 10) & ((64'd1 << 44) - 1)) << 12;
   if (g_size == SZ_2M) host_owner_2m[hpa >> 21] = gi;
   else host_owner_4k[hpa >> 12] = gi;
 endfunction
 
-function automatic void note_guest_page(int page);
+static function automatic void note_guest_page(int page);
   guest_page_t pg;
   pg = guest_pages[page];
   for (int k = pg.first_piece; k < pg.first_piece + pg.pieces; k++) note_host_page(pg.guest, pg.g_size, pieces[k].g_pte);
 endfunction
 
 // Every successful V=1 answer must land in a host page of its own guest
-function automatic int unsigned check_host_owners();
+static function automatic int unsigned check_host_owners();
   int unsigned n;
   n = 0;
   for (int c = 0; c < NUM_CORES; c++) begin
@@ -65,27 +67,27 @@ function automatic int unsigned check_host_owners();
 endfunction
 
 // Commands go to the model with their VMID
-task automatic vmid_command(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid, bit has_vmid,
+static task automatic vmid_command(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid, bit has_vmid,
                             int vmid);
   bcast_t b;
   b = command(form, has_addr, addr, has_asid, asid, has_vmid, vmid);
   issue_command(b, 20000);
 endtask
 
-task automatic vmid_command_wait(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid, bit has_vmid,
+static task automatic vmid_command_wait(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid, bit has_vmid,
                                  int vmid);
   vmid_command(form, has_addr, addr, has_asid, asid, has_vmid, vmid);
   review_wait_all(20000);
 endtask
 
 // Cores run the pieces of a few guests each
-function automatic void run_guests(int c, int list[$]);
+static function automatic void run_guests(int c, int list[$]);
   guest_pieces[c].delete();
   guest_gpas[c].delete();
   foreach (list[i]) for (int p = 0; p < guest_pages.size(); p++) if (guest_pages[p].guest == list[i]) give_guest_page(c, p);
 endfunction
 
-function automatic bit core_runs(int c, int gi);
+static function automatic bit core_runs(int c, int gi);
   foreach (guest_pieces[c][i]) if (guest_pieces[c][i].hgatp == guests[gi].hgatp) return 1'b1;
   return 1'b0;
 endfunction
@@ -103,7 +105,7 @@ typedef struct {
 } vmid_stats_t;
 
 // A guest page of 4 KiB over 4 KiB moves to a new GPA with a new host page
-function automatic void move_vs_leaf(int page);
+static function automatic void move_vs_leaf(int page);
   guest_page_t     pg;
   longint unsigned gpa;
   longint unsigned g_pte;
@@ -121,7 +123,7 @@ function automatic void move_vs_leaf(int page);
 endfunction
 
 // One piece gets a new host page behind the same GPA
-function automatic void move_g_leaf(int k);
+static function automatic void move_g_leaf(int k);
   piece_t      pc;
   guest_page_t pg;
   pc = pieces[k];
@@ -133,7 +135,7 @@ function automatic void move_g_leaf(int k);
 endfunction
 
 // A 2 MiB VS leaf over 4 KiB G pages moves to a new GPA range, each piece to a new host page
-function automatic void move_vs_superpage(int page);
+static function automatic void move_vs_superpage(int page);
   guest_page_t     pg;
   longint unsigned gpa;
   pg = guest_pages[page];
@@ -153,7 +155,7 @@ function automatic void move_vs_superpage(int page);
   guest_pages[page] = pg;
 endfunction
 
-task automatic vmid_change(inout vmid_stats_t stats);
+static task automatic vmid_change(inout vmid_stats_t stats);
   int          k;
   int          gi;
   int          roll;
@@ -224,7 +226,7 @@ task automatic vmid_change(inout vmid_stats_t stats);
   end
 endtask
 
-task automatic test_vmid_many();
+static task automatic test_vmid_many();
   int              count;
   int              epochs;
   int              per_core;
@@ -323,7 +325,7 @@ endtask
 // HFENCE.GVMA of A completes, and a burst of new VMIDs maps the same guest VA elsewhere.
 // Whatever slot A had, the old walk's result must never reach another VMID.
 
-task automatic late_fill_round(int round);
+static task automatic late_fill_round(int round);
   int              a;
   int              kind;
   int              glevels;
@@ -437,7 +439,7 @@ task automatic late_fill_round(int round);
            round, kind, glevels, fresh.size(), u_axi.extra_delay_max, hold);
 endtask
 
-task automatic test_vmid_late_fill();
+static task automatic test_vmid_late_fill();
   int rounds;
   int unsigned owner_checks;
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
@@ -454,7 +456,7 @@ endtask
 // Broadcast latency with nested walks in flight
 
 // Sixteen nested walks of fresh pages, two per core, each past its first read
-task automatic nested_walks(int group[$], output guest_page_t walked[$]);
+static task automatic nested_walks(int group[$], output guest_page_t walked[$]);
   int unsigned reads_before;
   int unsigned answered_before;
   int unsigned in_flight;
@@ -478,7 +480,7 @@ task automatic nested_walks(int group[$], output guest_page_t walked[$]);
 endtask
 
 // Walk caches empty, every translation gone
-task automatic flush_everything();
+static task automatic flush_everything();
   vmid_command(0, 1'b0, 0, 1'b0, 0, 1'b0, 0);
   if (ist_cfg_pkg::FULL_BUILD) begin
     vmid_command(1, 1'b0, 0, 1'b0, 0, 1'b0, 0);
@@ -489,7 +491,7 @@ endtask
 
 // From the BCAST_CMD access phase to the first cycle of BCAST_COMPLETED showing the
 // command, dated by the interrupt, which follows one cycle later
-task automatic nested_sample(bcast_t b, output int unsigned latency);
+static task automatic nested_sample(bcast_t b, output int unsigned latency);
   bit              refused;
   bit              done;
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
@@ -509,7 +511,7 @@ task automatic nested_sample(bcast_t b, output int unsigned latency);
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
 endtask
 
-function automatic void print_latency(string name, int unsigned worst, int unsigned target, string note);
+static function automatic void print_latency(string name, int unsigned worst, int unsigned target, string note);
   bit ok;
   ok = worst <= target;
   $display("FIGURE %s = %0d cycles (target <= %0d%s), make test, full-build top test %s: %s", name, worst, target, note,
@@ -522,7 +524,7 @@ function automatic void print_latency(string name, int unsigned worst, int unsig
 endfunction
 
 // Kinds: 0 one GPA (HFENCE.GVMA), 1 one guest VA (HFENCE.VVMA), 2 one VMID, 3 first-stage address and every ASID
-task automatic test_bcast_latency_nested(int kind);
+static task automatic test_bcast_latency_nested(int kind);
   int             group [$];
   int unsigned    worst [2];
   int unsigned    samples;
@@ -589,7 +591,7 @@ typedef struct {
   bit              has_vmid;
 } fence_form_t;
 
-function automatic string form_name(fence_form_t f);
+static function automatic string form_name(fence_form_t f);
   string name;
   name = f.insn == FI_SFENCE_VMA ? "SFENCE.VMA" : f.insn == FI_HFENCE_VVMA ? "HFENCE.VVMA" : "HFENCE.GVMA";
   if (!f.has_addr && !f.has_asid && !f.has_vmid) return {name, " all"};
@@ -599,7 +601,7 @@ function automatic string form_name(fence_form_t f);
   return name;
 endfunction
 
-task automatic test_local_fence_latency();
+static task automatic test_local_fence_latency();
   fence_form_t     forms   [$];
   int              group   [$];
   int unsigned     samples;
@@ -701,3 +703,5 @@ task automatic test_local_fence_latency();
              worst[f], full ? "full-build" : "native", test_name);
   end
 endtask
+
+endclass
