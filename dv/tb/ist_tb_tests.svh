@@ -597,8 +597,7 @@ endclass
 class ist_tb_program extends ist_tb_tests_vmid;
 endclass
 
-// Test selection. Every test has its own initial block, which keeps each generated
-// simulator function small enough for the C++ compiler.
+// Test selection, one initial block for each test
 
 bit test_go = 1'b0;
 bit test_known = 1'b0;
