@@ -91,23 +91,24 @@ always @(posedge clk) begin
   end
 end
 
-// The helpers and tests are static methods of classes, because Verilator inlines every
-// module task into its caller and would compile each test as one huge function. Each
-// test file's class extends the one included before it, so a test calls any earlier
-// helper without a class prefix.
+// The helpers and tests are methods of classes, because Verilator inlines every module
+// task into its caller and would compile each test as one huge function. Each test
+// file's class extends the one included before it, so a test calls any earlier helper
+// without a prefix. The classes hold no data, and the test selection calls the tests
+// through one object of the last class.
 class ist_tb_tests;
 
 // Basic steps
 
-static task automatic tick(int unsigned n);
+task automatic tick(int unsigned n);
   repeat (n) @(posedge clk);
 endtask
 
-static function automatic longint unsigned rand64();
+function automatic longint unsigned rand64();
   return {$urandom, $urandom};
 endfunction
 
-static function automatic longint unsigned canonical(longint unsigned va, int levels);
+function automatic longint unsigned canonical(longint unsigned va, int levels);
   int              sign;
   longint unsigned low_mask;
   sign = 12 + 9 * levels - 1;
@@ -116,12 +117,12 @@ static function automatic longint unsigned canonical(longint unsigned va, int le
   return va & low_mask;
 endfunction
 
-static function automatic bit any_init();
+function automatic bit any_init();
   for (int c = 0; c < NUM_CORES; c++) if (core_init[c] !== 1'b0) return 1'b1;
   return 1'b0;
 endfunction
 
-static task automatic wait_init();
+task automatic wait_init();
   int unsigned n;
   n = 0;
   while (any_init() && n < 5000) begin
@@ -131,7 +132,7 @@ static task automatic wait_init();
   if (any_init()) tb_error("initialization did not end within 5000 cycles");
 endtask
 
-static task automatic reset_block(int unsigned cycles);
+task automatic reset_block(int unsigned cycles);
   rst_n <= 1'b0;
   tick(cycles);
   rst_n <= 1'b1;
@@ -140,7 +141,7 @@ static task automatic reset_block(int unsigned cycles);
 endtask
 
 // Plusargs that override a test's memory and traffic settings, to narrow down a failure
-static function automatic void apply_overrides();
+function automatic void apply_overrides();
   int value;
   if ($value$plusargs("axi_ready=%d", value)) u_axi.ready_pct = value;
   if ($value$plusargs("axi_delay=%d", value)) u_axi.extra_delay_max = value;
@@ -157,13 +158,13 @@ static function automatic void apply_overrides();
   if ($value$plusargs("virt_pct=%d", value)) for (int c = 0; c < NUM_CORES; c++) core_cfg[c].virt_pct = value;
 endfunction
 
-static task automatic start_block();
+task automatic start_block();
   apply_overrides();
   reset_block(20);
   wait_init();
 endtask
 
-static function automatic bit all_idle();
+function automatic bit all_idle();
   for (int c = 0; c < NUM_CORES; c++) begin
     if (outstanding[c] != 0 || fences_pending[c] != 0 || directed_req[c].size() != 0) return 1'b0;
     if (core_req_valid[c]) return 1'b0;
@@ -171,14 +172,14 @@ static function automatic bit all_idle();
   return 1'b1;
 endfunction
 
-static task automatic traffic(bit on);
+task automatic traffic(bit on);
   for (int c = 0; c < NUM_CORES; c++) begin
     core_cfg[c].traffic = on && pages[c].size() > 0;
     if (!on) core_cfg[c].fence_rate = 0;
   end
 endtask
 
-static task automatic print_core_stats();
+task automatic print_core_stats();
   for (int c = 0; c < NUM_CORES; c++) begin
     $write("core %0d: %0d answers, %0d hits, latency mean %0d max %0d, ", c, core_stats[c].responses,
            core_stats[c].hits, core_stats[c].responses ? core_stats[c].latency_sum / core_stats[c].responses : 0,
@@ -191,7 +192,7 @@ static task automatic print_core_stats();
   end
 endtask
 
-static task automatic print_sequencer_stats();
+task automatic print_sequencer_stats();
   longint unsigned busy;
   busy = 0;
   for (int b = 0; b < 2; b++) begin
@@ -218,7 +219,7 @@ endtask
            u_dut.g_slice[S].u_slice.fence_hold_r, u_dut.g_slice[S].u_slice.fence_active_r, \
            u_dut.g_slice[S].u_slice.fence_idx_r, u_dut.g_slice[S].u_slice.fill_state_r);
 
-static task automatic dump_stuck();
+task automatic dump_stuck();
   $display("shoot: state %0d op %p seen walk %0d wc %0d giant %0d slices %b ports %b", u_dut.u_shoot.state_r,
            u_dut.u_shoot.op_r, u_dut.u_shoot.walk_seen_r, u_dut.u_shoot.wc_seen_r, u_dut.u_shoot.giant_seen_r,
            u_dut.u_shoot.slice_seen_r, u_dut.u_shoot.port_seen_r);
@@ -262,7 +263,7 @@ endtask
 `undef IST_DUMP_PORT
 `undef IST_DUMP_SLICE
 
-static task automatic drain(int unsigned limit = 40000);
+task automatic drain(int unsigned limit = 40000);
   int unsigned n;
   traffic(1'b0);
   n = 0;
@@ -279,19 +280,19 @@ endtask
 
 // Registers
 
-static task automatic reg_write(int unsigned addr, logic [31:0] data);
+task automatic reg_write(int unsigned addr, logic [31:0] data);
   bit err;
   u_apb.write(addr, data, err);
   if (err) tb_error($sformatf("APB write to %h raised pslverr", addr));
 endtask
 
-static task automatic reg_read(int unsigned addr, output logic [31:0] data);
+task automatic reg_read(int unsigned addr, output logic [31:0] data);
   bit err;
   u_apb.read(addr, data, err);
   if (err) tb_error($sformatf("APB read of %h raised pslverr", addr));
 endtask
 
-static task automatic reg_expect(int unsigned addr, logic [31:0] mask, logic [31:0] value, string what);
+task automatic reg_expect(int unsigned addr, logic [31:0] mask, logic [31:0] value, string what);
   logic [31:0] data;
   reg_read(addr, data);
   checked++;
@@ -301,7 +302,7 @@ endtask
 
 // Cores, PMP and page tables
 
-static function automatic void core_defaults();
+function automatic void core_defaults();
   for (int c = 0; c < NUM_CORES; c++) begin
     core_cfg[c] = '{default: 0};
     core_cfg[c].rate = 50;
@@ -319,24 +320,24 @@ endfunction
 
 // Entry 0 as NAPOT over all of memory with R, W and X. Before reset the block gets
 // it through the resynchronization, afterwards as a CSR write.
-static function automatic void pmp_set(int c, int index, logic [7:0] cfg, longint unsigned addr, bit send);
+function automatic void pmp_set(int c, int index, logic [7:0] cfg, longint unsigned addr, bit send);
   pmp_cfg[c][index]  = cfg;
   pmp_addr[c][index] = addr & ((64'd1 << 54) - 1);
   if (send) pmp_write_queue[c].push_back(index);
   else ist_model_pmp_write(c, index, int'(cfg), pmp_addr[c][index], cycle);
 endfunction
 
-static function automatic void pmp_allow_all(int c, bit send);
+function automatic void pmp_allow_all(int c, bit send);
   pmp_set(c, 0, 8'h1f, (64'd1 << 54) - 1, send);
 endfunction
 
-static function automatic bit va_free(longint unsigned va, longint unsigned span);
+function automatic bit va_free(longint unsigned va, longint unsigned span);
   for (longint unsigned off = 0; off < span && off < 64'h10000; off += 4096)
   if (va_used.exists((va + off) >> 12)) return 1'b0;
   return 1'b1;
 endfunction
 
-static function automatic longint unsigned pick_va(int levels, ist_size_e size);
+function automatic longint unsigned pick_va(int levels, ist_size_e size);
   for (int tries = 0; tries < 100000; tries++) begin
     longint unsigned vpn3;
     longint unsigned vpn2;
@@ -385,7 +386,7 @@ static function automatic longint unsigned pick_va(int levels, ist_size_e size);
   return 0;
 endfunction
 
-static function automatic int level_of(ist_size_e size);
+function automatic int level_of(ist_size_e size);
   case (size)
     SZ_2M:   return 1;
     SZ_1G:   return 2;
@@ -394,7 +395,7 @@ static function automatic int level_of(ist_size_e size);
   endcase
 endfunction
 
-static function automatic longint unsigned span_of(ist_size_e size);
+function automatic longint unsigned span_of(ist_size_e size);
   case (size)
     SZ_64K:  return 64'h1_0000;
     SZ_2M:   return 64'h20_0000;
@@ -404,7 +405,7 @@ static function automatic longint unsigned span_of(ist_size_e size);
   endcase
 endfunction
 
-static function automatic longint unsigned random_ppn(ist_size_e size);
+function automatic longint unsigned random_ppn(ist_size_e size);
   longint unsigned ppn;
   ppn = rand64() & ((64'd1 << 40) - 1);
   case (size)
@@ -418,7 +419,7 @@ static function automatic longint unsigned random_ppn(ist_size_e size);
 endfunction
 
 // Leaf of a page at va. A NAPOT page writes all sixteen PTEs alike.
-static function automatic page_t map_at(longint unsigned root, int levels, longint unsigned va, ist_size_e size,
+function automatic page_t map_at(longint unsigned root, int levels, longint unsigned va, ist_size_e size,
                                  longint unsigned flags, int pbmt);
   page_t p;
   p.va = va;
@@ -436,13 +437,13 @@ static function automatic page_t map_at(longint unsigned root, int levels, longi
   return p;
 endfunction
 
-static function automatic page_t map_page(longint unsigned root, int levels, ist_size_e size, longint unsigned flags,
+function automatic page_t map_page(longint unsigned root, int levels, ist_size_e size, longint unsigned flags,
                                    int pbmt);
   return map_at(root, levels, pick_va(levels, size), size, flags, pbmt);
 endfunction
 
 // Rewrite a leaf, all sixteen PTEs of a NAPOT page
-static function automatic void rewrite_leaf(page_t p, longint unsigned pte);
+function automatic void rewrite_leaf(page_t p, longint unsigned pte);
   if (p.size == SZ_64K) begin
     for (int j = 0; j < 16; j++)
     ist_mem_write(ist_pt_slot(p.root, p.levels, p.va + 64'(j) * 4096, 0, cycle), pte, cycle);
@@ -451,12 +452,12 @@ static function automatic void rewrite_leaf(page_t p, longint unsigned pte);
   end
 endfunction
 
-static function automatic void give_page(int c, page_t p);
+function automatic void give_page(int c, page_t p);
   pages[c].push_back(p.va);
   page_span[c].push_back(p.span);
 endfunction
 
-static function automatic void shuffle_pages(int c);
+function automatic void shuffle_pages(int c);
   for (int i = pages[c].size() - 1; i > 0; i--) begin
     int              j;
     longint unsigned t;
@@ -470,7 +471,7 @@ static function automatic void shuffle_pages(int c);
   end
 endfunction
 
-static function automatic longint unsigned random_flags(bit always_ok);
+function automatic longint unsigned random_flags(bit always_ok);
   longint unsigned f;
   f = PTE_V | PTE_R | PTE_A;
   if (always_ok) return LEAF_RWX | ($urandom_range(3) == 0 ? PTE_G : 0);
@@ -484,7 +485,7 @@ static function automatic longint unsigned random_flags(bit always_ok);
   return f;
 endfunction
 
-static function automatic ist_core_req_t make_req(int c, longint unsigned va, ist_access_e access, ist_priv_e priv,
+function automatic ist_core_req_t make_req(int c, longint unsigned va, ist_access_e access, ist_priv_e priv,
                                            logic [7:0] status);
   ist_core_req_t r;
   r = '0;
@@ -496,11 +497,11 @@ static function automatic ist_core_req_t make_req(int c, longint unsigned va, is
   return r;
 endfunction
 
-static function automatic void push_req(int c, longint unsigned va, ist_access_e access);
+function automatic void push_req(int c, longint unsigned va, ist_access_e access);
   directed_req[c].push_back(make_req(c, va, access, PRIV_S, core_cfg[c].status));
 endfunction
 
-static function automatic ist_core_fence_t make_fence(ist_fence_insn_e insn, bit has_addr, longint unsigned addr, bit has_asid,
+function automatic ist_core_fence_t make_fence(ist_fence_insn_e insn, bit has_addr, longint unsigned addr, bit has_asid,
                                                int asid);
   ist_core_fence_t f;
   f = '0;
@@ -512,46 +513,46 @@ static function automatic ist_core_fence_t make_fence(ist_fence_insn_e insn, bit
   return f;
 endfunction
 
-static task automatic fence_all_cores();
+task automatic fence_all_cores();
   for (int c = 0; c < NUM_CORES; c++) directed_fence[c].push_back(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0));
   drain();
 endtask
 
 // Totals over the cores
-static function automatic int unsigned total_responses();
+function automatic int unsigned total_responses();
   int unsigned n;
   n = 0;
   for (int c = 0; c < NUM_CORES; c++) n += core_stats[c].responses;
   return n;
 endfunction
 
-static function automatic int unsigned total_outstanding();
+function automatic int unsigned total_outstanding();
   int unsigned n;
   n = 0;
   for (int c = 0; c < NUM_CORES; c++) n += outstanding[c];
   return n;
 endfunction
 
-static function automatic int unsigned total_cause(int cause);
+function automatic int unsigned total_cause(int cause);
   int unsigned n;
   n = 0;
   for (int c = 0; c < NUM_CORES; c++) n += core_stats[c].causes[cause];
   return n;
 endfunction
 
-static function automatic int unsigned total_size(ist_size_e size);
+function automatic int unsigned total_size(ist_size_e size);
   int unsigned n;
   n = 0;
   for (int c = 0; c < NUM_CORES; c++) n += core_stats[c].sizes[size];
   return n;
 endfunction
 
-static function automatic void require(bit condition, string what);
+function automatic void require(bit condition, string what);
   checked++;
   if (!condition) tb_error($sformatf("coverage: %s", what));
 endfunction
 
-static function automatic void figure(string name, real value, real target, bit at_least, string unit);
+function automatic void figure(string name, real value, real target, bit at_least, string unit);
   bit ok;
   ok = at_least ? value >= target : value <= target;
   $display("FIGURE %s = %0.2f %s (target %s %0.2f) measured by make test: %s", name, value, unit,
@@ -563,13 +564,13 @@ static function automatic void figure(string name, real value, real target, bit 
   end
 endfunction
 
-static function automatic void report_figure(string name, real value, string unit);
+function automatic void report_figure(string name, real value, string unit);
   $display("FIGURE %s = %0.2f %s (reported, no target) measured by make test", name, value, unit);
 endfunction
 
 // Common setup: one Sv39 and one Sv48 table, every core allowed by PMP
 
-static task automatic setup_tables();
+task automatic setup_tables();
   root39 = ist_pt_alloc(0);
   root48 = ist_pt_alloc(0);
   for (int c = 0; c < NUM_CORES; c++) begin
@@ -597,6 +598,8 @@ endclass
 class ist_tb_program extends ist_tb_tests_vmid;
 endclass
 
+ist_tb_program test_program = new;
+
 // Test selection, one initial block for each test
 
 bit test_go = 1'b0;
@@ -604,7 +607,7 @@ bit test_known = 1'b0;
 
 task automatic end_test();
   int unsigned total;
-  total = ist_tb_program::total_responses();
+  total = test_program.total_responses();
   $display("responses %0d, checks %0d, AXI reads %0d, APB transfers %0d", total, checked, u_axi.reads, u_apb.transfers);
   if (checked == 0) tb_error("the test checked nothing");
   if (errors == 0) $display("RESULT %s seed %0d PASS", test_name, seed);
@@ -626,7 +629,7 @@ initial begin
   test_name = name;
   void'($urandom(seed));
   ist_model_clear();
-  ist_tb_program::core_defaults();
+  test_program.core_defaults();
   $display("TEST %s seed %0d", name, seed);
   test_go = 1'b1;
   #1;
@@ -641,7 +644,7 @@ end
     wait (test_go); \
     if (test_name == NAME) begin \
       test_known = 1'b1; \
-      ist_tb_program::CALL; \
+      test_program.CALL; \
       end_test(); \
     end \
   end

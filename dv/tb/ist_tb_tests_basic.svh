@@ -2,7 +2,7 @@
 
 class ist_tb_tests_basic extends ist_tb_tests;
 
-static task automatic test_smoke();
+task automatic test_smoke();
   page_t p;
   setup_tables();
   for (int i = 0; i < 16; i++) begin
@@ -23,7 +23,7 @@ static task automatic test_smoke();
   require(core_stats[0].hits > 0, "L1 hits seen");
 endtask
 
-static task automatic test_sizes();
+task automatic test_sizes();
   page_t p;
   setup_tables();
   for (int r = 0; r < 2; r++) begin
@@ -63,7 +63,7 @@ static task automatic test_sizes();
 endtask
 
 // One crafted leaf or pointer per cause, each with every access type and privilege
-static task automatic test_faults();
+task automatic test_faults();
   longint unsigned vas  [$];
   longint unsigned slot;
   longint unsigned va;
@@ -189,7 +189,7 @@ static task automatic test_faults();
 endtask
 
 // Bus errors, PMP and PMA on page-table reads
-static task automatic test_access_faults();
+task automatic test_access_faults();
   page_t           err_pages [$];
   page_t           p;
   longint unsigned err_slots [$];
@@ -274,7 +274,7 @@ static task automatic test_access_faults();
 endtask
 
 // Same page from every core at once, and one core's requesters with different rights
-static task automatic test_merge();
+task automatic test_merge();
   page_t p;
   page_t q;
   setup_tables();
@@ -321,7 +321,7 @@ static task automatic test_merge();
 endtask
 
 // Hits keep their two-cycle answer while misses are outstanding and return
-static task automatic test_hit_under_miss();
+task automatic test_hit_under_miss();
   page_t       warm      [$];
   page_t       cold      [$];
   page_t       p;
@@ -368,7 +368,7 @@ endtask
 
 // Misses under many root contexts at once. Each request names its own ASID, so each
 // brings a new context, and the port must take them all while its miss queue has room.
-static task automatic test_ctx_many();
+task automatic test_ctx_many();
   page_t           p[$];
   longint unsigned first_answer;
   int unsigned     late;
@@ -396,7 +396,7 @@ static task automatic test_ctx_many();
                                p.size()));
 endtask
 
-static task automatic test_l1_evict();
+task automatic test_l1_evict();
   page_t p;
   setup_tables();
   for (int i = 0; i < 120; i++) begin
@@ -420,7 +420,7 @@ static task automatic test_l1_evict();
 endtask
 
 // Many pages of one core in one slice set, so the ways must be replaced
-static task automatic test_slice_evict();
+task automatic test_slice_evict();
   page_t                 p;
   longint unsigned       slots      [$];
   int unsigned           leaf_reads;
@@ -477,7 +477,7 @@ static task automatic test_slice_evict();
 endtask
 
 // Two cores, one ASID, two roots: each must get its own translation
-static task automatic test_hart_local();
+task automatic test_hart_local();
   longint unsigned root_b;
   page_t           p;
   int unsigned     differ;
@@ -512,7 +512,7 @@ static task automatic test_hart_local();
 endtask
 
 // Global mode: every core shares one table and one ASID
-static task automatic test_global_mode();
+task automatic test_global_mode();
   page_t p;
   setup_tables();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 3, root39);
@@ -539,7 +539,7 @@ endtask
 // Core 1 walks its own tables in hart-local mode, then software sets global mode with no
 // fence and core 0 runs the same ASID on other tables. Core 1's entries must not reach
 // core 0, so the switch has to remove them before global mode takes effect.
-static task automatic test_global_switch();
+task automatic test_global_switch();
   longint unsigned root_b;
   page_t           p;
   int unsigned     reads_before;
@@ -583,7 +583,7 @@ static task automatic test_global_switch();
                                                  u_axi.reads - reads_before));
 endtask
 
-static task automatic test_regs();
+task automatic test_regs();
   logic [31:0] data;
   bit          err;
   start_block();
@@ -625,7 +625,7 @@ static task automatic test_regs();
 endtask
 
 // L1 miss that hits in its slice, one request at a time
-static task automatic test_perf_latency();
+task automatic test_perf_latency();
   page_t           measured[$];
   page_t           p;
   int unsigned     worst;

@@ -41,7 +41,7 @@ end
 
 class ist_tb_tests_bcast extends ist_tb_tests_fence;
 
-static function automatic bcast_t make_bcast(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid, bit irq);
+function automatic bcast_t make_bcast(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid, bit irq);
   bcast_t b;
   b = '{default: 0};
   b.form = form;
@@ -56,7 +56,7 @@ static function automatic bcast_t make_bcast(int form, bit has_addr, longint uns
 endfunction
 
 // Operands, then the command. A refused write leaves the queue as it was.
-static task automatic bcast_issue(inout bcast_t b, output bit refused);
+task automatic bcast_issue(inout bcast_t b, output bit refused);
   bit          err;
   logic [31:0] data;
   u_apb.write(REG_BCAST_ADDR_LO, 32'(b.addr) & 32'hffff_f000, err);
@@ -78,7 +78,7 @@ static task automatic bcast_issue(inout bcast_t b, output bit refused);
 endtask
 
 // Read BCAST_COMPLETED once and hand every command it shows complete to the model
-static task automatic bcast_poll(output int unsigned completed);
+task automatic bcast_poll(output int unsigned completed);
   logic [31:0] data;
   reg_read(REG_BCAST_COMPLETED, data);
   completed = data;
@@ -95,7 +95,7 @@ static task automatic bcast_poll(output int unsigned completed);
   bcast_completed_seen = data;
 endtask
 
-static task automatic bcast_wait(int unsigned seq, int unsigned limit, output longint unsigned seen_at);
+task automatic bcast_wait(int unsigned seq, int unsigned limit, output longint unsigned seen_at);
   int unsigned     completed;
   longint unsigned start;
   start = cycle;
@@ -106,7 +106,7 @@ static task automatic bcast_wait(int unsigned seq, int unsigned limit, output lo
   if (int'(completed - seq) < 0) tb_error($sformatf("broadcast %0d not complete after %0d cycles", seq, limit));
 endtask
 
-static task automatic bcast_run(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid);
+task automatic bcast_run(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid);
   bcast_t          b;
   bit              refused;
   longint unsigned seen_at;
@@ -116,7 +116,7 @@ static task automatic bcast_run(int form, bit has_addr, longint unsigned addr, b
   else bcast_wait(b.seq, 5000, seen_at);
 endtask
 
-static function automatic void bcast_reset_state();
+function automatic void bcast_reset_state();
   bcast_queue.delete();
   bcast_completed_seen = 0;
   bcast_irq_expected = 0;
@@ -126,7 +126,7 @@ endfunction
 // cycle in which BCAST_COMPLETED reads the command's number. IRQ_STATUS.BCAST follows
 // one cycle after, so the interrupt pin dates the completion exactly and the polled
 // reads bound it from above.
-static task automatic bcast_latency_sample(bit all, bit with_fences, output int unsigned latency);
+task automatic bcast_latency_sample(bit all, bit with_fences, output int unsigned latency);
   bcast_t          b;
   bit              refused;
   longint unsigned seen_at;
@@ -174,7 +174,7 @@ static task automatic bcast_latency_sample(bit all, bit with_fences, output int 
   bcast_run(0, 1'b0, 0, 1'b0, 0);
 endtask
 
-static task automatic test_bcast_latency(bit all);
+task automatic test_bcast_latency(bit all);
   int unsigned latency;
   int unsigned worst;
   int unsigned worst_fenced;
@@ -202,7 +202,7 @@ endtask
 
 // Queue full, the FORM 3 refusal, the interrupt and its clearing, and a reset with
 // commands queued
-static task automatic test_bcast_queue_full();
+task automatic test_bcast_queue_full();
   bcast_t          b;
   bit              refused;
   logic     [31:0] data;
@@ -285,7 +285,7 @@ static task automatic test_bcast_queue_full();
 endtask
 
 // Every form and scope against pages of two ASIDs, global and not, cached in every L1
-static task automatic bcast_forms();
+task automatic bcast_forms();
   page_t p;
   for (int form = 0; form < 7; form++) begin
     int index;
@@ -317,7 +317,7 @@ endtask
 
 // Random traffic and local fences as in the random test, with leaf changes that
 // broadcasts cover, bursts that fill the queue, and interrupts
-static task automatic test_bcast_random();
+task automatic test_bcast_random();
   int unsigned     refusals;
   int unsigned     commands;
   int unsigned     irq_checks;

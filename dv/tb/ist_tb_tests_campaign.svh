@@ -48,14 +48,14 @@ int              campaign_guest = -1;
 
 class ist_tb_tests_campaign extends ist_tb_tests_full;
 
-static task automatic error_counts(int array, output int unsigned ce, output int unsigned ue);
+task automatic error_counts(int array, output int unsigned ce, output int unsigned ue);
   logic [31:0] data;
   reg_read(REG_ERR_COUNT + 4 * array, data);
   ce = data[15:0];
   ue = data[31:16];
 endtask
 
-static task automatic wait_core_idle(int c, int unsigned limit);
+task automatic wait_core_idle(int c, int unsigned limit);
   int unsigned n;
   n = 0;
   while ((outstanding[c] != 0 || fences_pending[c] != 0 || directed_req[c].size() != 0 || core_req_valid[c]) &&
@@ -67,7 +67,7 @@ static task automatic wait_core_idle(int c, int unsigned limit);
 endtask
 
 // Requests of the directed queue answered, while the core's own traffic goes on
-static task automatic wait_directed(int c, int unsigned target, int unsigned limit);
+task automatic wait_directed(int c, int unsigned target, int unsigned limit);
   int unsigned n;
   n = 0;
   while (int'(directed_answered[c] - target) < 0 && n < limit) begin
@@ -77,7 +77,7 @@ static task automatic wait_directed(int c, int unsigned target, int unsigned lim
   if (n >= limit) tb_error($sformatf("core %0d: directed requests not answered after %0d cycles", c, limit));
 endtask
 
-static task automatic take_core(int first, int step, output int c);
+task automatic take_core(int first, int step, output int c);
   forever begin
     for (int k = 0; k < NUM_CORES; k += step) begin
       c = (first + k) % NUM_CORES;
@@ -90,16 +90,16 @@ static task automatic take_core(int first, int step, output int c);
   end
 endtask
 
-static function automatic longint unsigned root_of(int c);
+function automatic longint unsigned root_of(int c);
   return c < 4 ? root39 : root48;
 endfunction
 
-static function automatic int levels_of(int c);
+function automatic int levels_of(int c);
   return c < 4 ? 3 : 4;
 endfunction
 
 // Next 4 KiB page of a 2 MiB region that probes of the given slice reach
-static function automatic page_t slice_page(int slice, int c);
+function automatic page_t slice_page(int slice, int c);
   int              group;
   longint unsigned va;
   group = c < 4 ? 0 : 1;
@@ -121,7 +121,7 @@ endfunction
 // A page under a level-0 table that no walk has read yet, so its walk must write a
 // walk-cache pointer, and a sibling under the same table. Neither probes the slice
 // that a slice injection may be waiting in.
-static function automatic void fresh_table_pages(int c, int avoid_slice, output page_t p, output page_t sibling);
+function automatic void fresh_table_pages(int c, int avoid_slice, output page_t p, output page_t sibling);
   longint unsigned va;
   for (int tries = 0; tries < 1000; tries++) begin
     va = pick_va(3, SZ_4K);
@@ -137,7 +137,7 @@ static function automatic void fresh_table_pages(int c, int avoid_slice, output 
 endfunction
 
 // Fences of any core outstanding at some point between two cycles
-static function automatic int unsigned fences_between(longint unsigned from, longint unsigned to, bit show);
+function automatic int unsigned fences_between(longint unsigned from, longint unsigned to, bit show);
   int unsigned n;
   n = 0;
   for (int i = fence_records.size() - 1; i >= 0; i--) begin
@@ -157,7 +157,7 @@ static function automatic int unsigned fences_between(longint unsigned from, lon
 endfunction
 
 // One readback request and the walks that it costs, counted as reads of the page's leaf
-static task automatic readback_walks(int c, ist_core_req_t r, longint unsigned slot, inout int unsigned target,
+task automatic readback_walks(int c, ist_core_req_t r, longint unsigned slot, inout int unsigned target,
                               output int unsigned walks);
   int unsigned reads_before;
   reads_before = leaf_reads_of(slot);
@@ -169,7 +169,7 @@ endtask
 
 // Outcome of one episode. Readbacks with a fence of any core outstanding are counted
 // for the report only, since a local fence never makes one request walk twice.
-static task automatic campaign_verdict(int array, int c, int bit0, int bit1, bit two, longint unsigned va,
+task automatic campaign_verdict(int array, int c, int bit0, int bit1, bit two, longint unsigned va,
                                 int unsigned walks, longint unsigned readback_start, int unsigned ce_before,
                                 int unsigned ue_before, int unsigned ce_after, int unsigned ue_after,
                                 inout campaign_stats_t stats);
@@ -191,7 +191,7 @@ endtask
 // nothing else. The others run on a core whose own traffic goes on, and arm once
 // the walk has issued the read whose answer it writes, so that other cores' fills
 // have little time to take the injection.
-static task automatic campaign_episode(int array, int probe, inout campaign_stats_t stats);
+task automatic campaign_episode(int array, int probe, inout campaign_stats_t stats);
   int              inst;
   int              c;
   bit              two;
@@ -331,7 +331,7 @@ endtask
 // and the sibling one page over then reads the same word. Other cores' fences can keep
 // a walk from filling, so an attempt that leaves the injection pending is followed by
 // another, and the pending injection then goes to that walk's first fill of the array.
-static task automatic campaign_guest_episode(int array, inout campaign_stats_t stats);
+task automatic campaign_guest_episode(int array, inout campaign_stats_t stats);
   int              c;
   int              pi;
   bit              two;
@@ -429,7 +429,7 @@ static task automatic campaign_guest_episode(int array, inout campaign_stats_t s
                    ue_after, stats);
 endtask
 
-static task automatic campaign_guest_thread(int unsigned count, inout campaign_stats_t stats_g,
+task automatic campaign_guest_thread(int unsigned count, inout campaign_stats_t stats_g,
                                      inout campaign_stats_t stats_gpa);
   for (int unsigned n = 0; n < count; n++) begin
     if (n % 2 == 0) campaign_guest_episode(ARR_WC_G, stats_g);
@@ -440,7 +440,7 @@ endtask
 // Injections into one array kind. An L1 thread keeps a quiet probe core for
 // PROBE_TURN injections and walks its pool into the slices first, so that its L1
 // fills mostly come from slice hits.
-static task automatic campaign_thread(int array, int unsigned count, inout campaign_stats_t stats);
+task automatic campaign_thread(int array, int unsigned count, inout campaign_stats_t stats);
   int        probe;
   core_cfg_t saved;
   probe = -1;
@@ -468,11 +468,11 @@ static task automatic campaign_thread(int array, int unsigned count, inout campa
   end
 endtask
 
-static function automatic int unsigned share_of(int unsigned injections, int array);
+function automatic int unsigned share_of(int unsigned injections, int array);
   return injections / CAMPAIGN_ARRAYS + (array < int'(injections % CAMPAIGN_ARRAYS) ? 1 : 0);
 endfunction
 
-static task automatic test_campaign();
+task automatic test_campaign();
   int unsigned     injections;
   campaign_stats_t stats[CAMPAIGN_ARRAYS];
   int unsigned     total_walks;
@@ -541,7 +541,7 @@ endtask
 // sent after a fence of another core has closed the first walk. The second request must
 // walk again and the first must not, so the recovery costs each request one walk at
 // most while the page sees two.
-static task automatic test_campaign_fence();
+task automatic test_campaign_fence();
   page_t           p;
   int unsigned     reads_before;
   int unsigned     page_walks;

@@ -4,7 +4,7 @@ class ist_tb_tests_errors extends ist_tb_tests_stuck;
 
 // One slice word with one or two flipped payload bits: the fill takes the injection
 // and an ITLB miss of the same core reads the word back
-static task automatic slice_error(int slice, bit two);
+task automatic slice_error(int slice, bit two);
   page_t p;
   int    bit0;
   bit0 = $urandom_range(8);
@@ -18,7 +18,7 @@ static task automatic slice_error(int slice, bit two);
   tick(8);
 endtask
 
-static task automatic giant_error(bit two);
+task automatic giant_error(bit two);
   page_t p;
   int    bit0;
   bit0 = $urandom_range(8);
@@ -33,7 +33,7 @@ static task automatic giant_error(bit two);
 endtask
 
 // A DTLB entry with two flipped PPN bits, found by the next lookup of its page
-static task automatic dtlb_error(int c);
+task automatic dtlb_error(int c);
   page_t p;
   int    bit0;
   bit0 = L1_PPN_BIT + $urandom_range(30);
@@ -47,7 +47,7 @@ static task automatic dtlb_error(int c);
   tick(8);
 endtask
 
-static task automatic test_error_log();
+task automatic test_error_log();
   int          slice;
   int          c;
   logic [31:0] location;
@@ -91,11 +91,11 @@ static task automatic test_error_log();
   drain();
 endtask
 
-static task automatic threshold_expect(int array, bit status, string what);
+task automatic threshold_expect(int array, bit status, string what);
   reg_expect(REG_IRQ_STATUS, 32'h1 << array, status ? 32'h1 << array : 32'h0, what);
 endtask
 
-static task automatic test_ce_threshold();
+task automatic test_ce_threshold();
   setup_tables();
   start_block();
   reg_write(REG_THRESHOLD + 4 * ARR_SLICE, 3);
@@ -164,7 +164,7 @@ endtask
 
 // Clear every cached pointer and translation of the core, so the next walk reads
 // every level from memory
-static task automatic fence_everything(int c);
+task automatic fence_everything(int c);
   directed_fence[c].push_back(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0));
   if (ist_cfg_pkg::FULL_BUILD) begin
     directed_fence[c].push_back(make_fence(FI_HFENCE_VVMA, 0, 0, 0, 0));
@@ -175,7 +175,7 @@ endtask
 
 // An error response on the read of one PTE: the request takes an access fault of its
 // own access type, and once the error is gone the page translates
-static task automatic bus_error_case(int c, int guest, longint unsigned va, longint unsigned slot, int resp, string what);
+task automatic bus_error_case(int c, int guest, longint unsigned va, longint unsigned slot, int resp, string what);
   ist_access_e access;
   int          cause;
   int unsigned seen_before;
@@ -202,7 +202,7 @@ static task automatic bus_error_case(int c, int guest, longint unsigned va, long
   require(core_stats[c].faults == faults_before, $sformatf("%s: translates once the error is gone", what));
 endtask
 
-static task automatic test_bus_error_levels();
+task automatic test_bus_error_levels();
   page_t p;
   int    gi;
   if (ist_cfg_pkg::FULL_BUILD) begin
@@ -249,7 +249,7 @@ endtask
 // A walk whose leaf read is held back past the watchdog limit while other cores'
 // traffic goes on. The expiry answers the request, the late response is dropped, and
 // its AXI ID is not reused before it arrives (the AXI model flags any reuse).
-static task automatic test_watchdog_late();
+task automatic test_watchdog_late();
   page_t           late;
   page_t           p;
   longint unsigned held_until;

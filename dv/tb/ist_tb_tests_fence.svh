@@ -2,7 +2,7 @@
 
 class ist_tb_tests_fence extends ist_tb_tests_ras;
 
-static task automatic wait_leaf_read(longint unsigned slot, int unsigned count_before, int unsigned limit, output bit seen);
+task automatic wait_leaf_read(longint unsigned slot, int unsigned count_before, int unsigned limit, output bit seen);
   int unsigned n;
   n = 0;
   seen = 1'b0;
@@ -16,7 +16,7 @@ static task automatic wait_leaf_read(longint unsigned slot, int unsigned count_b
   end
 endtask
 
-static task automatic wait_fences(int c, int unsigned limit, output bit done);
+task automatic wait_fences(int c, int unsigned limit, output bit done);
   int unsigned n;
   n = 0;
   while (fences_pending[c] != 0 && n < limit) begin
@@ -26,7 +26,7 @@ static task automatic wait_fences(int c, int unsigned limit, output bit done);
   done = fences_pending[c] == 0;
 endtask
 
-static function automatic bit same_page(longint unsigned pa, longint unsigned pte, ist_size_e size);
+function automatic bit same_page(longint unsigned pa, longint unsigned pte, ist_size_e size);
   int shift;
   shift = size == SZ_2M ? 21 : 12;
   return (pa >> shift) == ((((pte >> 10) & ((64'd1 << 44) - 1)) << 12) >> shift);
@@ -35,7 +35,7 @@ endfunction
 // A walk reads the old leaf, the leaf changes, and the core fences while the read is
 // still out. The walk may answer the old translation, but requests accepted after the
 // fence's done must see the new one, from the L1, the slice or a walk.
-static task automatic test_fence_stale();
+task automatic test_fence_stale();
   int unsigned old_answers;
   setup_tables();
   start_block();
@@ -93,7 +93,7 @@ endtask
 // One core, then all eight, issue blocking SFENCE.VMA back to back with sixteen misses
 // out. The storm lasts longer than the answer bound, so a request that every fence
 // pushes back is reported as a hang while the storm is still running.
-static task automatic storm_phase(int first_core, int last_core, int unsigned length);
+task automatic storm_phase(int first_core, int last_core, int unsigned length);
   int unsigned     fences_before[8];
   int unsigned     answered_before[8];
   int unsigned     rewrites;
@@ -152,7 +152,7 @@ static task automatic storm_phase(int first_core, int last_core, int unsigned le
            rewrites, worst, answer_bound);
 endtask
 
-static task automatic test_fence_storm();
+task automatic test_fence_storm();
   page_t p;
   setup_tables();
   for (int c = 0; c < NUM_CORES; c++) begin

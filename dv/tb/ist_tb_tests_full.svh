@@ -70,11 +70,11 @@ class ist_tb_tests_full extends ist_tb_tests_bcast;
 
 // Guests and their page tables
 
-static function automatic int mode_of(int levels);
+function automatic int mode_of(int levels);
   return levels == 3 ? SV39 : levels == 4 ? SV48 : 0;
 endfunction
 
-static function automatic int new_guest(int vlevels, int glevels, int vmid, int asid, int share_g = -1);
+function automatic int new_guest(int vlevels, int glevels, int vmid, int asid, int share_g = -1);
   guest_t g;
   g.vlevels = vlevels;
   g.glevels = glevels;
@@ -106,7 +106,7 @@ static function automatic int new_guest(int vlevels, int glevels, int vmid, int 
   return guests.size() - 1;
 endfunction
 
-static function automatic longint unsigned alloc_gpa(int gi, longint unsigned span);
+function automatic longint unsigned alloc_gpa(int gi, longint unsigned span);
   longint unsigned gpa;
   gpa = (guests[gi].next_gpa + span - 1) & ~(span - 1);
   if (gpa + span > guests[gi].gpa_limit) begin
@@ -117,12 +117,12 @@ static function automatic longint unsigned alloc_gpa(int gi, longint unsigned sp
   return gpa;
 endfunction
 
-static function automatic ist_size_e max_size(int levels);
+function automatic ist_size_e max_size(int levels);
   return levels == 4 ? SZ_512G : SZ_1G;
 endfunction
 
 // G leaf of one G page; a NAPOT leaf fills all sixteen slots
-static function automatic void g_write(int gi, longint unsigned gpage, ist_size_e size, longint unsigned pte);
+function automatic void g_write(int gi, longint unsigned gpage, ist_size_e size, longint unsigned pte);
   guest_t g;
   g = guests[gi];
   if (size == SZ_64K) begin
@@ -132,11 +132,11 @@ static function automatic void g_write(int gi, longint unsigned gpage, ist_size_
   end
 endfunction
 
-static function automatic longint unsigned g_pte_of(ist_size_e size, longint unsigned flags, int pbmt);
+function automatic longint unsigned g_pte_of(ist_size_e size, longint unsigned flags, int pbmt);
   return pte_of(random_ppn(size), flags) | (longint'(pbmt) << 61) | (size == SZ_64K ? PTE_N : 0);
 endfunction
 
-static function automatic void vs_write(int gi, longint unsigned va, ist_size_e size, longint unsigned pte);
+function automatic void vs_write(int gi, longint unsigned va, ist_size_e size, longint unsigned pte);
   guest_t g;
   g = guests[gi];
   if (size == SZ_64K) begin
@@ -147,12 +147,12 @@ static function automatic void vs_write(int gi, longint unsigned va, ist_size_e 
   end
 endfunction
 
-static function automatic longint unsigned vs_pte_of(longint unsigned gpa, ist_size_e size, longint unsigned flags, int pbmt);
+function automatic longint unsigned vs_pte_of(longint unsigned gpa, ist_size_e size, longint unsigned flags, int pbmt);
   return pte_of((gpa >> 12) | (size == SZ_64K ? 64'h8 : 64'h0), flags) | (longint'(pbmt) << 61) |
       (size == SZ_64K ? PTE_N : 0);
 endfunction
 
-static function automatic void add_piece(int page, longint unsigned va, longint unsigned span, longint unsigned gpa,
+function automatic void add_piece(int page, longint unsigned va, longint unsigned span, longint unsigned gpa,
                                   longint unsigned g_pte);
   piece_t p;
   p.page = page;
@@ -165,7 +165,7 @@ endfunction
 
 // A guest page: a VS leaf of vs_size over G leaves of g_size. When the G pages are
 // smaller, at most max_pieces of them are mapped, spread over the VS page.
-static function automatic int map_guest_page(int gi, ist_size_e vs_size, ist_size_e g_size, longint unsigned vflags,
+function automatic int map_guest_page(int gi, ist_size_e vs_size, ist_size_e g_size, longint unsigned vflags,
                                       longint unsigned gflags, int vpbmt = 0, int gpbmt = 0, int max_pieces = 4,
                                       longint unsigned va_hint = 0);
   guest_page_t     pg;
@@ -217,7 +217,7 @@ static function automatic int map_guest_page(int gi, ist_size_e vs_size, ist_siz
   return index;
 endfunction
 
-static function automatic void give_guest_page(int c, int page);
+function automatic void give_guest_page(int c, int page);
   guest_page_t pg;
   guest_t      g;
   pg = guest_pages[page];
@@ -237,7 +237,7 @@ static function automatic void give_guest_page(int c, int page);
   end
 endfunction
 
-static function automatic ist_core_req_t make_vreq(int c, int gi, longint unsigned va, ist_access_e access, ist_priv_e priv,
+function automatic ist_core_req_t make_vreq(int c, int gi, longint unsigned va, ist_access_e access, ist_priv_e priv,
                                             logic [7:0] status);
   ist_core_req_t r;
   r = make_req(c, va, access, priv, status);
@@ -247,20 +247,20 @@ static function automatic ist_core_req_t make_vreq(int c, int gi, longint unsign
   return r;
 endfunction
 
-static function automatic void push_vreq(int c, int gi, longint unsigned va, ist_access_e access, ist_priv_e priv = PRIV_S,
+function automatic void push_vreq(int c, int gi, longint unsigned va, ist_access_e access, ist_priv_e priv = PRIV_S,
                                   logic [7:0] status = ST_GUEST);
   directed_req[c].push_back(make_vreq(c, gi, va, access, priv, status));
 endfunction
 
 // Model's walk of memory a few cycles ahead, once PMP writes of this cycle are in effect
-static function automatic full_result_t model_now(int c, ist_core_req_t r);
+function automatic full_result_t model_now(int c, ist_core_req_t r);
   full_result_t m;
   ist_model_expect_full(c, r.va, int'(r.access), int'(r.priv), int'(r.virt), r.satp, r.vsatp, r.hgatp, int'(r.status),
                         cycle + 4, m.fault, m.cause, m.pa, m.size, m.pbmt, m.gpa, m.implicit_access, m.implicit_write);
   return m;
 endfunction
 
-static function automatic ist_core_fence_t make_hfence(ist_fence_insn_e insn, bit has_addr, longint unsigned addr,
+function automatic ist_core_fence_t make_hfence(ist_fence_insn_e insn, bit has_addr, longint unsigned addr,
                                                 bit has_asid, int asid, bit has_vmid, int vmid);
   ist_core_fence_t f;
   f = make_fence(insn, has_addr, addr, has_asid, asid);
@@ -269,14 +269,14 @@ static function automatic ist_core_fence_t make_hfence(ist_fence_insn_e insn, bi
   return f;
 endfunction
 
-static function automatic void traffic_full(bit on);
+function automatic void traffic_full(bit on);
   for (int c = 0; c < NUM_CORES; c++) begin
     core_cfg[c].traffic = on && (pages[c].size() > 0 || guest_pieces[c].size() > 0);
     if (!on) core_cfg[c].fence_rate = 0;
   end
 endfunction
 
-static function automatic int unsigned total_fences_done();
+function automatic int unsigned total_fences_done();
   int unsigned n;
   n = 0;
   for (int c = 0; c < NUM_CORES; c++) n += core_stats[c].fences_done;
@@ -287,7 +287,7 @@ endfunction
 // which no request is answered and no fence completes. Queued fences can take far longer
 // than that to drain, because every local fence of a guest sweeps the slices, and that
 // wait is reported but is not a hang.
-static task automatic settle(int unsigned limit = 40000);
+task automatic settle(int unsigned limit = 40000);
   int unsigned n;
   int unsigned quiet;
   int unsigned progress;
@@ -323,7 +323,7 @@ static task automatic settle(int unsigned limit = 40000);
   tick(4);
 endtask
 
-static task automatic full_setup();
+task automatic full_setup();
   if (!ist_cfg_pkg::FULL_BUILD) tb_error("this test needs the full build (rtl/ist_full.f)");
   guests.delete();
   guest_pages.delete();
@@ -341,7 +341,7 @@ static task automatic full_setup();
 endtask
 
 // Guest-fault responses seen, by cause and implicit flag
-static function automatic int unsigned guest_faults_seen(int cause, bit implicit_access);
+function automatic int unsigned guest_faults_seen(int cause, bit implicit_access);
   int unsigned n;
   n = 0;
   for (int c = 0; c < NUM_CORES; c++)
@@ -352,7 +352,7 @@ static function automatic int unsigned guest_faults_seen(int cause, bit implicit
   return n;
 endfunction
 
-static function automatic int unsigned virt_responses(bit virt);
+function automatic int unsigned virt_responses(bit virt);
   int unsigned n;
   n = 0;
   for (int c = 0; c < NUM_CORES; c++) foreach (rsp_log[c][i]) if (rsp_log[c][i].req.virt == virt) n++;
@@ -360,7 +360,7 @@ static function automatic int unsigned virt_responses(bit virt);
 endfunction
 
 // Successful V=1 responses for the pieces of one guest page
-static function automatic int unsigned page_successes(int page);
+function automatic int unsigned page_successes(int page);
   guest_page_t pg;
   guest_t      g;
   int unsigned n;
@@ -380,7 +380,7 @@ static function automatic int unsigned page_successes(int page);
 endfunction
 
 // Random guest leaves: mostly usable, sometimes without a permission or A or D
-static function automatic longint unsigned random_g_flags(bit always_ok);
+function automatic longint unsigned random_g_flags(bit always_ok);
   longint unsigned f;
   f = G_LEAF;
   if (always_ok) return f;
@@ -395,14 +395,14 @@ static function automatic longint unsigned random_g_flags(bit always_ok);
   return f;
 endfunction
 
-static function automatic ist_size_e random_guest_size(int levels);
+function automatic ist_size_e random_guest_size(int levels);
   if (levels == 0) return SZ_4K;
   return random_size(levels);
 endfunction
 
 // Tests
 
-static task automatic test_two_stage_smoke();
+task automatic test_two_stage_smoke();
   int gi;
   int page;
   full_setup();
@@ -427,7 +427,7 @@ static task automatic test_two_stage_smoke();
 endtask
 
 // Every pair of VS-stage and G-stage page sizes, and each stage alone
-static task automatic test_two_stage_sizes();
+task automatic test_two_stage_sizes();
   int group[$];
   int page;
   full_setup();
@@ -491,7 +491,7 @@ typedef struct {
 } fault_case_t;
 
 // One crafted case per guest-page fault, then the same faults found on an L1 hit and on a slice hit
-static task automatic test_guest_faults();
+task automatic test_guest_faults();
   fault_case_t     cases[$];
   int              gi;
   int              root_less;
@@ -739,7 +739,7 @@ static task automatic test_guest_faults();
 endtask
 
 // A random change to one guest leaf, VS-stage or G-stage, and maybe its fence on the cores that use it
-static task automatic change_guest_leaf();
+task automatic change_guest_leaf();
   int          k;
   piece_t      pc;
   guest_page_t pg;
@@ -778,7 +778,7 @@ static task automatic change_guest_leaf();
   end
 endtask
 
-static task automatic test_two_stage_random();
+task automatic test_two_stage_random();
   int group[$];
   page_t p;
   int guest_mask;
@@ -852,7 +852,7 @@ endtask
 
 // R1: V=1 requests under vsatp Bare, under Sv39, under hgatp Bare and a V=0 request, all to one
 // page number, must never share a walk or an entry
-static task automatic r1_round(int ctx[4], longint unsigned vas[$], bit two_cores);
+task automatic r1_round(int ctx[4], longint unsigned vas[$], bit two_cores);
   for (int round = 0; round < 2; round++) begin
     foreach (vas[i]) begin
       int order[$];
@@ -869,7 +869,7 @@ static task automatic r1_round(int ctx[4], longint unsigned vas[$], bit two_core
   end
 endtask
 
-static task automatic test_r1_merge();
+task automatic test_r1_merge();
   int              ctx[4];
   longint unsigned vas[$];
   longint unsigned vroot_bare;
@@ -925,7 +925,7 @@ static task automatic test_r1_merge();
 endtask
 
 // A VS 2 MiB leaf over 4 KiB G pages: after HFENCE.VVMA of any address in it, no piece survives
-static function automatic longint unsigned va_for_slice(int slice);
+function automatic longint unsigned va_for_slice(int slice);
   for (int tries = 0; tries < 100000; tries++) begin
     longint unsigned va;
     va = (64'($urandom_range(63, 1)) << 30) | (64'($urandom_range(511)) << 21);
@@ -938,7 +938,7 @@ static function automatic longint unsigned va_for_slice(int slice);
   return 0;
 endfunction
 
-static task automatic touch_pieces(int cores, int page_list_in[$]);
+task automatic touch_pieces(int cores, int page_list_in[$]);
   for (int c = 0; c < cores; c++)
   foreach (page_list_in[i]) begin
     guest_page_t pg;
@@ -949,7 +949,7 @@ static task automatic touch_pieces(int cores, int page_list_in[$]);
   settle();
 endtask
 
-static task automatic split_round(int gi, int split_pages[$], longint unsigned old_gpa[$], longint unsigned new_gpa[$],
+task automatic split_round(int gi, int split_pages[$], longint unsigned old_gpa[$], longint unsigned new_gpa[$],
                            bit to_new);
   int unsigned hits_before;
 
@@ -1003,7 +1003,7 @@ static task automatic split_round(int gi, int split_pages[$], longint unsigned o
   touch_pieces(NUM_CORES, split_pages);
 endtask
 
-static task automatic test_split_superpage();
+task automatic test_split_superpage();
   int              gi;
   int              split_pages[$];
   longint unsigned old_gpa    [$];

@@ -9,7 +9,7 @@ localparam int L1_CODEWORD_BITS = 152;
 
 class ist_tb_tests_ras extends ist_tb_tests_stress;
 
-static task automatic test_watchdog();
+task automatic test_watchdog();
   logic  [31:0] data;
   page_t        p;
   setup_tables();
@@ -55,7 +55,7 @@ static task automatic test_watchdog();
 endtask
 
 // Find a 4 KiB page whose probes go to the given slice
-static function automatic longint unsigned va_in_slice(int slice);
+function automatic longint unsigned va_in_slice(int slice);
   for (int tries = 0; tries < 100000; tries++) begin
     longint unsigned va;
     va = pick_va(3, SZ_4K);
@@ -66,13 +66,13 @@ static function automatic longint unsigned va_in_slice(int slice);
   return 0;
 endfunction
 
-static task automatic arm_injection(int array, int inst, bit two, int bit0, int bit1);
+task automatic arm_injection(int array, int inst, bit two, int bit0, int bit1);
   reg_write(REG_INJ_BITS, {7'h0, 9'(bit1), 7'h0, 9'(bit0)});
   reg_write(REG_INJ_CTRL, {1'b1, 19'h0, 4'(inst), 3'h0, two, 1'b0, 3'(array)});
 endtask
 
 // One injection into one array instance, then the access that reads the word back
-static task automatic inject_once(int array, int inst, bit two);
+task automatic inject_once(int array, int inst, bit two);
   page_t                  p;
   page_t                  sibling;
   page_t                  far;
@@ -162,7 +162,7 @@ static task automatic inject_once(int array, int inst, bit two);
           "array %0d inst %0d: %0d leaf reads, at most one walk per recovery", array, inst, leaf_reads));
 endtask
 
-static task automatic test_inject();
+task automatic test_inject();
   setup_tables();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 1, root39);
   start_block();
@@ -176,7 +176,7 @@ static task automatic test_inject();
 endtask
 
 // Injections into random arrays while random traffic runs
-static task automatic test_inject_random();
+task automatic test_inject_random();
   logic [31:0] data;
   int unsigned injected;
   int unsigned detected;
@@ -207,11 +207,11 @@ static task automatic test_inject_random();
   require(detected > 0, "injected errors detected under traffic");
 endtask
 
-static function automatic int unsigned leaf_reads_of(longint unsigned slot);
+function automatic int unsigned leaf_reads_of(longint unsigned slot);
   return u_axi.read_count.exists(slot) ? u_axi.read_count[slot] : 0;
 endfunction
 
-static task automatic error_total(int array, output int unsigned total);
+task automatic error_total(int array, output int unsigned total);
   logic [31:0] data;
   reg_read(REG_ERR_COUNT + 4 * array, data);
   total = data[15:0] + data[31:16];
@@ -220,7 +220,7 @@ endtask
 // One L1 injection: a data bit, two bits, or a tag bit that makes the entry match a
 // second page that the same L1 holds. Every answer goes through the scoreboard, and
 // the readback of each page may cost one walk at most.
-static task automatic inject_l1_case(int array, int core, int kind);
+task automatic inject_l1_case(int array, int core, int kind);
   page_t           target;
   page_t           neighbour;
   longint unsigned va;
@@ -299,7 +299,7 @@ static task automatic inject_l1_case(int array, int core, int kind);
           target_reads, neighbour_reads));
 endtask
 
-static task automatic test_inject_l1();
+task automatic test_inject_l1();
   setup_tables();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 1, root39);
   start_block();

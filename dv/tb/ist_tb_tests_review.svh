@@ -33,7 +33,7 @@ class ist_tb_tests_review extends ist_tb_tests_campaign;
 
 // The model gets each completed command with its VMID, so that the H forms cover
 // guest translations as their instructions do
-static task automatic review_poll(output int unsigned completed);
+task automatic review_poll(output int unsigned completed);
   logic [31:0] data;
   reg_read(REG_BCAST_COMPLETED, data);
   completed = data;
@@ -48,7 +48,7 @@ static task automatic review_poll(output int unsigned completed);
   bcast_completed_seen = data;
 endtask
 
-static task automatic review_wait(int unsigned seq, int unsigned limit, output bit done);
+task automatic review_wait(int unsigned seq, int unsigned limit, output bit done);
   int unsigned     completed;
   longint unsigned start;
   start = cycle;
@@ -58,14 +58,14 @@ static task automatic review_wait(int unsigned seq, int unsigned limit, output b
   done = int'(completed - seq) >= 0;
 endtask
 
-static task automatic review_wait_all(int unsigned limit);
+task automatic review_wait_all(int unsigned limit);
   bit done;
   if (bcast_queue.size() == 0) return;
   review_wait(bcast_queue[$].seq, limit, done);
   if (!done) tb_error($sformatf("broadcast %0d not complete after %0d cycles", bcast_queue[$].seq, limit));
 endtask
 
-static function automatic bcast_t command(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid,
+function automatic bcast_t command(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid,
                                    bit has_vmid, int vmid);
   bcast_t b;
   b = '{default: 0};
@@ -80,7 +80,7 @@ static function automatic bcast_t command(int form, bit has_addr, longint unsign
 endfunction
 
 // Queue a command, polling while the queue is full
-static task automatic issue_command(inout bcast_t b, input int unsigned limit);
+task automatic issue_command(inout bcast_t b, input int unsigned limit);
   bit              refused;
   int unsigned     completed;
   longint unsigned start;
@@ -96,7 +96,7 @@ static task automatic issue_command(inout bcast_t b, input int unsigned limit);
   end
 endtask
 
-static function automatic rsp_log_t last_answer(int c, longint unsigned va);
+function automatic rsp_log_t last_answer(int c, longint unsigned va);
   rsp_log_t found;
   found.req = '0;
   found.rsp = '0;
@@ -135,23 +135,23 @@ typedef struct {
   int unsigned latency_max;
 } stream_stats_t;
 
-static function automatic string describe_command(bcast_t b);
+function automatic string describe_command(bcast_t b);
   return $sformatf("cycle %0d command %0d FORM %0d%s%s%s", cycle, b.seq, b.form,
                    b.has_addr ? $sformatf(" ADDR %h", b.addr) : "", b.has_asid ? $sformatf(" ASID %0d", b.asid) : "",
                    b.has_vmid ? $sformatf(" VMID %0d", b.vmid) : "");
 endfunction
 
-static function automatic string describe_fence(int c, ist_core_fence_t f);
+function automatic string describe_fence(int c, ist_core_fence_t f);
   return $sformatf("cycle %0d core %0d local %s%s%s%s", cycle, c, f.insn.name(),
                    f.has_addr ? $sformatf(" addr %h", f.addr) : "", f.has_asid ? $sformatf(" asid %0d", f.asid) : "",
                    f.has_vmid ? $sformatf(" vmid %0d", f.vmid) : "");
 endfunction
 
-static function automatic void print_notes();
+function automatic void print_notes();
   foreach (round_notes[i]) $display("  %s", round_notes[i]);
 endfunction
 
-static function automatic int unsigned slot_reads(victim_t v, bit leaf_only);
+function automatic int unsigned slot_reads(victim_t v, bit leaf_only);
   int unsigned n;
   n = 0;
   for (int l = 0; l < v.levels; l++) if (!leaf_only || l == 0) n += leaf_reads_of(v.slot[l]);
@@ -159,7 +159,7 @@ static function automatic int unsigned slot_reads(victim_t v, bit leaf_only);
 endfunction
 
 // A fresh page whose leaf is invalid, so its walk ends in a page fault
-static function automatic victim_t new_victim(int c, bit virt);
+function automatic victim_t new_victim(int c, bit virt);
   victim_t v;
   v.core = c;
   v.gpa = 0;
@@ -192,7 +192,7 @@ static function automatic victim_t new_victim(int c, bit virt);
 endfunction
 
 // The leaf becomes a valid translation
-static function automatic void victim_map(inout victim_t v);
+function automatic void victim_map(inout victim_t v);
   if (v.virt) begin
     vs_write(stream_guest, v.va, SZ_4K, vs_pte_of(v.gpa, SZ_4K, LEAF_RWX, 0));
   end else begin
@@ -201,12 +201,12 @@ static function automatic void victim_map(inout victim_t v);
   end
 endfunction
 
-static function automatic longint unsigned other_page();
+function automatic longint unsigned other_page();
   return stream_pages[$urandom_range(stream_pages.size() - 1)] + 64'(16 * $urandom_range(255));
 endfunction
 
 // Fences and commands that leave the victim's walk alone
-static function automatic ist_core_fence_t unrelated_local(int c, victim_t v);
+function automatic ist_core_fence_t unrelated_local(int c, victim_t v);
   int roll;
   roll = $urandom_range(5);
   if (c != v.core && roll == 0) return make_fence(FI_SFENCE_VMA, 1'b0, 0, 1'b0, 0);
@@ -224,7 +224,7 @@ static function automatic ist_core_fence_t unrelated_local(int c, victim_t v);
   endcase
 endfunction
 
-static function automatic bcast_t unrelated_command(victim_t v);
+function automatic bcast_t unrelated_command(victim_t v);
   int roll;
   roll = $urandom_range(5);
   if (v.virt) begin
@@ -246,7 +246,7 @@ static function automatic bcast_t unrelated_command(victim_t v);
 endfunction
 
 // Fences and commands that cover the victim's walk
-static function automatic ist_core_fence_t covering_local(victim_t v);
+function automatic ist_core_fence_t covering_local(victim_t v);
   int roll;
   roll = $urandom_range(2);
   if (v.virt) begin
@@ -256,7 +256,7 @@ static function automatic ist_core_fence_t covering_local(victim_t v);
   return make_fence(FI_SFENCE_VMA, roll != 1, v.va, roll != 0, v.asid);
 endfunction
 
-static function automatic bcast_t covering_command(victim_t v);
+function automatic bcast_t covering_command(victim_t v);
   int roll;
   roll = $urandom_range(3);
   if (v.virt) begin
@@ -276,7 +276,7 @@ static function automatic bcast_t covering_command(victim_t v);
 endfunction
 
 // One step of an unrelated stream: a local fence on some core, or a command
-static task automatic unrelated_step(victim_t v, inout stream_stats_t stats);
+task automatic unrelated_step(victim_t v, inout stream_stats_t stats);
   int          c;
   int unsigned completed;
   c = $urandom_range(NUM_CORES - 1);
@@ -304,7 +304,7 @@ endtask
 
 // Unrelated fences keep coming until the faulting walk answers. It must answer
 // with one walk, because nothing covers it.
-static task automatic unrelated_round(victim_t v, inout stream_stats_t stats);
+task automatic unrelated_round(victim_t v, inout stream_stats_t stats);
   int unsigned     leaf_before;
   int unsigned     all_before;
   int unsigned     answered_before;
@@ -358,7 +358,7 @@ endtask
 // fences never do, so the leaf is read at most once more than the covering commands
 // that arrived before the answer. Sometimes the leaf becomes valid in the middle,
 // and an answer after a later covering command has completed must be the new one.
-static task automatic covering_round(victim_t v, inout stream_stats_t stats);
+task automatic covering_round(victim_t v, inout stream_stats_t stats);
   int unsigned     leaf_before;
   int unsigned     all_before;
   int unsigned     answered_before;
@@ -479,7 +479,7 @@ static task automatic covering_round(victim_t v, inout stream_stats_t stats);
   end
 endtask
 
-static task automatic test_fence_stream(bit covering);
+task automatic test_fence_stream(bit covering);
   stream_stats_t stats;
   int            kinds;
   stats = '{default: 0};
@@ -521,7 +521,7 @@ endtask
 
 // Stuck words and retire lists
 
-static task automatic fresh_lookup(page_t p);
+task automatic fresh_lookup(page_t p);
   int n;
   n = lookup_turn.exists(p.va) ? lookup_turn[p.va] : 0;
   lookup_turn[p.va] = n + 1;
@@ -533,18 +533,18 @@ static task automatic fresh_lookup(page_t p);
   drain();
 endtask
 
-static task automatic error_count_is(int array, int unsigned ce, int unsigned ue, string what);
+task automatic error_count_is(int array, int unsigned ce, int unsigned ue, string what);
   reg_expect(REG_ERR_COUNT + 4 * array, 32'hffff_ffff, {16'(ue), 16'(ce)}, what);
 endtask
 
-static task automatic retire_snapshot(int array, output logic [31:0] entries[4], output logic [31:0] status);
+task automatic retire_snapshot(int array, output logic [31:0] entries[4], output logic [31:0] status);
   for (int i = 0; i < 4; i++) reg_read(REG_RETIRE + 16 * array + 4 * i, entries[i]);
   reg_read(REG_RETIRE_STATUS, status);
 endtask
 
 // The list holds the logged word in `entry` and is otherwise unchanged, or with
 // entry -1 is unchanged and OVERFLOW is set
-static task automatic expect_listed(int array, int entry, logic [31:0] location, logic [31:0] previous[4],
+task automatic expect_listed(int array, int entry, logic [31:0] location, logic [31:0] previous[4],
                              logic [31:0] status_before);
   logic [31:0] data;
   for (int i = 0; i < 4; i++) begin
@@ -568,7 +568,7 @@ endtask
 // An L1 only detects errors, so a stuck flop is modelled by two injected words in a
 // row in one entry. The first lookup drops the entry, the refill goes back into it
 // with the second injection, and the next lookup reports it stuck.
-static task automatic l1_stuck(int array, int c, page_t p, int entry, output logic [31:0] location);
+task automatic l1_stuck(int array, int c, page_t p, int entry, output logic [31:0] location);
   ist_access_e access;
   int          codeword_bit;
   int unsigned hits_before;
@@ -616,7 +616,7 @@ endtask
 
 // In a slice and the giant array an injection only changes a word as it is filled,
 // so a second injection armed while the lookup scrubs the word never makes it stuck
-static task automatic shared_no_stuck(int array, int inst, page_t p);
+task automatic shared_no_stuck(int array, int inst, page_t p);
   int          codeword_bit;
   int unsigned reads_before;
   logic [31:0] previous[4];
@@ -642,7 +642,7 @@ static task automatic shared_no_stuck(int array, int inst, page_t p);
   reg_expect(REG_RETIRE_STATUS, 32'h7f, status_before, "OVERFLOW unchanged by an injection");
 endtask
 
-static task automatic test_stuck_bit_retire();
+task automatic test_stuck_bit_retire();
   page_t           target;
   page_t           filler   [$];
   logic     [31:0] location;
@@ -718,7 +718,7 @@ endtask
 // NAPOT remaps
 
 // Every core of a group reads every 4 KiB region of the page, from both L1s
-static task automatic touch_regions(page_t p, int first_core);
+task automatic touch_regions(page_t p, int first_core);
   for (int c = first_core; c < first_core + 4; c++) begin
     for (int r = 0; r < 16; r++) begin
       push_req(c, p.va + 64'(r) * 4096 + 64'(8 * $urandom_range(511)), r % 2 == 0 ? ACC_LOAD : ACC_FETCH);
@@ -731,7 +731,7 @@ endtask
 // fences on every core of the group, or broadcast commands), or fences without an
 // address. Requests keep coming during the fences and may see either leaf. Once
 // the fences are done every region on every core must give the new leaf.
-static task automatic test_napot_fence_every_region();
+task automatic test_napot_fence_every_region();
   page_t napot[$];
   setup_tables();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].log_responses = 1'b1;
@@ -829,7 +829,7 @@ endtask
 // A covering command arrives while a nested walk waits on a G-stage read. The read
 // is held, the mapping changes, and the command must complete without waiting for
 // the walk. The walk then fills nothing and answers only with the new translation.
-static task automatic test_bcast_during_gstage_read();
+task automatic test_bcast_during_gstage_read();
   int gi;
   full_setup();
   gi = new_guest(3, 3, 5, 7);
@@ -944,7 +944,7 @@ endtask
 // with IRQ that completes after that read must set the status again, even when it
 // completes in the cycle of the clearing write. Then a reset lands while a command
 // runs and others wait: they are abandoned without completion or interrupt.
-static task automatic test_bcast_irq_reset();
+task automatic test_bcast_irq_reset();
   int unsigned     handled_upto;
   int unsigned     completed;
   int unsigned     irq_seqs     [$];

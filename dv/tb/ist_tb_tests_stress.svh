@@ -2,7 +2,7 @@
 
 class ist_tb_tests_stress extends ist_tb_tests_basic;
 
-static function automatic ist_size_e random_size(int levels);
+function automatic ist_size_e random_size(int levels);
   int roll;
   roll = $urandom_range(99);
   if (roll < 50) return SZ_4K;
@@ -13,7 +13,7 @@ static function automatic ist_size_e random_size(int levels);
 endfunction
 
 // Shared tables for each group of four cores, mostly valid leaves
-static task automatic setup_random_pages(int per_root, int error_pages);
+task automatic setup_random_pages(int per_root, int error_pages);
   page_t p;
   setup_tables();
   for (int r = 0; r < 2; r++) begin
@@ -41,7 +41,7 @@ static task automatic setup_random_pages(int per_root, int error_pages);
 endtask
 
 // A leaf changes, and the cores that use it may fence it
-static task automatic change_random_leaf(bit always_fence);
+task automatic change_random_leaf(bit always_fence);
   page_t           p;
   longint unsigned pte;
   int              group;
@@ -75,7 +75,7 @@ static task automatic change_random_leaf(bit always_fence);
   end
 endtask
 
-static task automatic test_random(bit fence_heavy);
+task automatic test_random(bit fence_heavy);
   int period;
   int unsigned kinds[8];
   setup_random_pages(48, 3);
@@ -139,7 +139,7 @@ static task automatic test_random(bit fence_heavy);
   require(total_cause(5) + total_cause(7) + total_cause(1) > 0, "bus errors in random traffic");
 endtask
 
-static task automatic test_reset_traffic();
+task automatic test_reset_traffic();
   int unsigned first;
   int unsigned reissued;
   setup_random_pages(32, 0);
@@ -167,7 +167,7 @@ static task automatic test_reset_traffic();
 endtask
 
 // Eight cores missing every cycle on pages resident in the slices
-static task automatic test_perf_tput(bit mixed);
+task automatic test_perf_tput(bit mixed);
   int unsigned start_count;
   int unsigned end_count;
   int unsigned start_hits;

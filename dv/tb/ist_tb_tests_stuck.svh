@@ -33,7 +33,7 @@ end
 
 class ist_tb_tests_stuck extends ist_tb_tests_review;
 
-static function automatic void check_ppn_positions();
+function automatic void check_ppn_positions();
   ist_slice_pkg::ist_slice_word_t word;
   ist_entry_t entry;
   logic [$bits(ist_slice_pkg::ist_slice_word_t)-1:0] word_bits;
@@ -50,13 +50,13 @@ static function automatic void check_ppn_positions();
   require(entry == entry_bits, "entry PPN position");
 endfunction
 
-static function automatic bit listed_in(int value, int list[$]);
+function automatic bit listed_in(int value, int list[$]);
   foreach (list[i]) if (list[i] == value) return 1'b1;
   return 1'b0;
 endfunction
 
 // A page whose PPN has the stuck bit clear, so the forced one is an error
-static function automatic page_t stuck_map(longint unsigned va, ist_size_e size, int ppn_bit);
+function automatic page_t stuck_map(longint unsigned va, ist_size_e size, int ppn_bit);
   page_t p;
   p = map_at(root39, 3, va, size, LEAF_RWX, 0);
   p.pte = p.pte & ~(64'd1 << (10 + ppn_bit));
@@ -65,7 +65,7 @@ static function automatic page_t stuck_map(longint unsigned va, ist_size_e size,
 endfunction
 
 // A 4 KiB page whose word goes to the stuck set of the slice, in the given way group
-static function automatic page_t stuck_set_page(int slice, int group);
+function automatic page_t stuck_set_page(int slice, int group);
   longint unsigned va;
   for (int tries = 0; tries < 400000; tries++) begin
     va = pick_va(3, SZ_4K);
@@ -79,7 +79,7 @@ static function automatic page_t stuck_set_page(int slice, int group);
 endfunction
 
 // A lookup from a fresh L1 and the walks that it costs
-static task automatic stuck_lookup(page_t p, output int unsigned walks);
+task automatic stuck_lookup(page_t p, output int unsigned walks);
   int unsigned reads_before;
   reads_before = leaf_reads_of(p.slot);
   fresh_lookup(p);
@@ -88,25 +88,25 @@ static task automatic stuck_lookup(page_t p, output int unsigned walks);
   if (walks > 1) tb_error($sformatf("va %h: one lookup cost %0d walks", p.va, walks));
 endtask
 
-static task automatic stuck_lookup_no_walk(page_t p, string what);
+task automatic stuck_lookup_no_walk(page_t p, string what);
   int unsigned walks;
   stuck_lookup(p, walks);
   require(walks == 0, $sformatf("%s: va %h answered without a walk (%0d)", what, p.va, walks));
 endtask
 
-static task automatic stuck_lookup_one_walk(page_t p, string what);
+task automatic stuck_lookup_one_walk(page_t p, string what);
   int unsigned walks;
   stuck_lookup(p, walks);
   require(walks == 1, $sformatf("%s: va %h walked once (%0d)", what, p.va, walks));
 endtask
 
-static function automatic logic [31:0] location_of(int array, int inst, int way, int index);
+function automatic logic [31:0] location_of(int array, int inst, int way, int index);
   return {8'h0, 8'(index), 5'h0, 3'(way), 4'(inst), 1'b0, 3'(array)};
 endfunction
 
 // The list holds `location` in `entry` and is otherwise unchanged, or with entry -1
 // is unchanged and OVERFLOW is set
-static task automatic expect_retired(int array, int entry, logic [31:0] location, logic [31:0] previous[4],
+task automatic expect_retired(int array, int entry, logic [31:0] location, logic [31:0] previous[4],
                               logic [31:0] status_before, string what);
   for (int i = 0; i < 4; i++) begin
     if (i == entry)
@@ -123,7 +123,7 @@ endtask
 // One stuck cell in way `way` of the stuck set of one slice. Four pages fill the
 // way group, then the cell sticks. The first lookup of the set corrects and scrubs
 // the word, the second finds the error again and reports it stuck.
-static task automatic slice_stuck_word(int slice, int way, int entry);
+task automatic slice_stuck_word(int slice, int way, int entry);
   page_t           set_pages[$];
   page_t           stuck_page;
   page_t           other;
@@ -194,7 +194,7 @@ static task automatic slice_stuck_word(int slice, int way, int entry);
   end
 endtask
 
-static task automatic stuck_setup();
+task automatic stuck_setup();
   setup_tables();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 1, root39);
   lookup_turn.delete();
@@ -207,7 +207,7 @@ static task automatic stuck_setup();
   reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "RETIRE_STATUS after reset");
 endtask
 
-static task automatic test_stuck_slice_word();
+task automatic test_stuck_slice_word();
   int slices[$];
   stuck_setup();
   for (int s = 0; s < ist_cfg_pkg::NUM_SLICES; s++) slices.push_back(s);
@@ -219,13 +219,13 @@ static task automatic test_stuck_slice_word();
 endtask
 
 // 1 GiB page with the stuck PPN bit clear
-static function automatic page_t stuck_giant_page();
+function automatic page_t stuck_giant_page();
   return stuck_map(pick_va(3, SZ_1G), SZ_1G, STUCK_GIANT_PPN_BIT);
 endfunction
 
 // The giant array decodes every entry all the time, so the lookup that scrubs a stuck
 // word is followed at once by its stuck report
-static task automatic test_stuck_giant_word();
+task automatic test_stuck_giant_word();
   page_t           giant[$];
   page_t           stuck_page;
   page_t           dropped  [$];

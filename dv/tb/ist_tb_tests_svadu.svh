@@ -33,7 +33,7 @@ class ist_tb_tests_svadu extends ist_tb_tests_errors;
 
 // Setup
 
-static task automatic svadu_setup();
+task automatic svadu_setup();
   full_setup();
   ist_model_set_svadu(1);
   ad_writes_allowed = 1'b1;
@@ -41,7 +41,7 @@ static task automatic svadu_setup();
   pte_rewritten.delete();
 endtask
 
-static function automatic nested_page_t nested_page(int gi, longint unsigned vflags, longint unsigned gflags,
+function automatic nested_page_t nested_page(int gi, longint unsigned vflags, longint unsigned gflags,
                                              longint unsigned va_hint = 0);
   nested_page_t    n;
   guest_t          g;
@@ -61,23 +61,23 @@ static function automatic nested_page_t nested_page(int gi, longint unsigned vfl
 endfunction
 
 // G leaf of the VS table page at one level of a guest VA
-static function automatic longint unsigned table_g_slot_at(int gi, longint unsigned va, int level);
+function automatic longint unsigned table_g_slot_at(int gi, longint unsigned va, int level);
   guest_t g;
   g = guests[gi];
   return ist_gpt_slot(g.groot, g.glevels, ist_vpt_table_gpa(g.vroot, g.vlevels, g.groot, g.glevels, va, level), 0,
                       cycle);
 endfunction
 
-static function automatic void clear_bits(longint unsigned slot, longint unsigned bits);
+function automatic void clear_bits(longint unsigned slot, longint unsigned bits);
   ist_mem_write(slot, ist_mem_peek(slot) & ~bits, cycle);
 endfunction
 
-static function automatic ist_core_req_t svadu_req(int c, longint unsigned va, ist_access_e access, logic [7:0] status);
+function automatic ist_core_req_t svadu_req(int c, longint unsigned va, ist_access_e access, logic [7:0] status);
   return make_req(c, va, access, PRIV_S, status);
 endfunction
 
 // Model's answer and update list for one request, as memory stands now
-static function automatic void model_expect_updates(int c, ist_core_req_t r);
+function automatic void model_expect_updates(int c, ist_core_req_t r);
   expected_result = model_now(c, r);
   expected_updates.delete();
   for (int i = 0; i < ist_model_ad_count(); i++) begin
@@ -88,7 +88,7 @@ static function automatic void model_expect_updates(int c, ist_core_req_t r);
 endfunction
 
 // One request with nothing else in flight
-static task automatic run_alone(int c, ist_core_req_t r, output ist_core_rsp_t rsp);
+task automatic run_alone(int c, ist_core_req_t r, output ist_core_rsp_t rsp);
   model_expect_updates(c, r);
   atomic_mark = u_axi.atomics.size();
   rsp_log[c].delete();
@@ -100,7 +100,7 @@ static task automatic run_alone(int c, ist_core_req_t r, output ist_core_rsp_t r
   else rsp = rsp_log[c][0].rsp;
 endtask
 
-static function automatic void check_rsp(string what, ist_core_rsp_t rsp, full_result_t m);
+function automatic void check_rsp(string what, ist_core_rsp_t rsp, full_result_t m);
   checked++;
   if (rsp.fault != m.fault || (m.fault && rsp.cause != m.cause) || (!m.fault && (rsp.pa != m.pa || rsp.size != m.size)) ||
       rsp.gpa != m.gpa || rsp.implicit_access != m.implicit_access || rsp.implicit_write != m.implicit_write)
@@ -122,7 +122,7 @@ static function automatic void check_rsp(string what, ist_core_rsp_t rsp, full_r
              ));
 endfunction
 
-static function automatic void check_fault(string what, ist_core_rsp_t rsp, int cause, longint unsigned gpa = 0,
+function automatic void check_fault(string what, ist_core_rsp_t rsp, int cause, longint unsigned gpa = 0,
                                     bit implicit_access = 0, bit implicit_write = 0);
   full_result_t m;
   m = '{default: 0};
@@ -135,7 +135,7 @@ static function automatic void check_fault(string what, ist_core_rsp_t rsp, int 
 endfunction
 
 // The AtomicCompares since the mark must be the model's updates, in order, each one written
-static function automatic void check_updates(string what);
+function automatic void check_updates(string what);
   int seen;
   seen = u_axi.atomics.size() - atomic_mark;
   checked++;
@@ -168,19 +168,19 @@ static function automatic void check_updates(string what);
   end
 endfunction
 
-static function automatic void expect_pte(string what, longint unsigned slot, longint unsigned value);
+function automatic void expect_pte(string what, longint unsigned slot, longint unsigned value);
   checked++;
   if (ist_mem_peek(slot) != value)
     tb_error($sformatf("%s: PTE at %h holds %h, expected %h", what, slot, ist_mem_peek(slot), value));
 endfunction
 
-static function automatic int unsigned atomics_since_mark();
+function automatic int unsigned atomics_since_mark();
   return u_axi.atomics.size() - atomic_mark;
 endfunction
 
 // R2: D clear in the VS leaf and in the G leaves, a store, updates in walk order
 
-static task automatic test_svadu_r2_d_both();
+task automatic test_svadu_r2_d_both();
   int              gi;
   nested_page_t    n;
   ist_core_rsp_t   rsp;
@@ -263,7 +263,7 @@ endtask
 
 // R2: the VS leaf's table page is write-protected in the G stage
 
-static task automatic test_svadu_r2_gstage_wp();
+task automatic test_svadu_r2_gstage_wp();
   int              gi;
   nested_page_t    n;
   nested_page_t    clean;
@@ -315,7 +315,7 @@ endtask
 
 // Merged load, store and fetch where only one of them needs an update
 
-static function automatic int unsigned atomics_on(longint unsigned slot, int from);
+function automatic int unsigned atomics_on(longint unsigned slot, int from);
   int unsigned k;
   k = 0;
   for (int i = from; i < u_axi.atomics.size(); i++) if (u_axi.atomics[i].addr == slot) k++;
@@ -323,7 +323,7 @@ static function automatic int unsigned atomics_on(longint unsigned slot, int fro
 endfunction
 
 // Either one AtomicCompare sets A and D, or a walk started by the load sets A and the store's own walk sets D
-static function automatic void check_clean_leaf_updates(string what, longint unsigned slot, longint unsigned old_pte,
+function automatic void check_clean_leaf_updates(string what, longint unsigned slot, longint unsigned old_pte,
                                                  int from);
   axi_atomic_t seen[$];
   for (int i = from; i < u_axi.atomics.size(); i++) if (u_axi.atomics[i].addr == slot) seen.push_back(u_axi.atomics[i]);
@@ -338,7 +338,7 @@ static function automatic void check_clean_leaf_updates(string what, longint uns
   foreach (seen[i]) $display("  %h -> %h written %0d", seen[i].compare, seen[i].swap, seen[i].written);
 endfunction
 
-static task automatic merged_round(string what, int c, ist_core_req_t base, longint unsigned slot, bit with_store,
+task automatic merged_round(string what, int c, ist_core_req_t base, longint unsigned slot, bit with_store,
                             bit store_allowed);
   ist_core_req_t r;
   int            answered;
@@ -370,7 +370,7 @@ static task automatic merged_round(string what, int c, ist_core_req_t base, long
   require(answered == (with_store ? 3 : 2), $sformatf("%s: every merged request answered", what));
 endtask
 
-static task automatic test_svadu_merged_load_store();
+task automatic test_svadu_merged_load_store();
   int              gi;
   page_t           p[5];
   nested_page_t    n[3];
@@ -440,7 +440,7 @@ endtask
 
 // A core's store changes the PTE between the walk's read and its AtomicCompare
 
-static task automatic compare_fail_case(string what, int c, ist_core_req_t r, longint unsigned slot,
+task automatic compare_fail_case(string what, int c, ist_core_req_t r, longint unsigned slot,
                                  longint unsigned new_pte, longint unsigned expected_pa);
   ist_core_rsp_t rsp;
   int unsigned   reads_before;
@@ -470,7 +470,7 @@ static task automatic compare_fail_case(string what, int c, ist_core_req_t r, lo
   require(expected_updates.size() == 0, $sformatf("%s: memory holds every update after the restart", what));
 endtask
 
-static task automatic test_svadu_compare_fail();
+task automatic test_svadu_compare_fail();
   int              gi;
   page_t           p;
   nested_page_t    n;
@@ -504,7 +504,7 @@ endtask
 
 // SLVERR or DECERR on an AtomicCompare is an access fault of the request's own kind
 
-static task automatic atomic_error_case(string what, int c, ist_core_req_t r, longint unsigned slot, int cause);
+task automatic atomic_error_case(string what, int c, ist_core_req_t r, longint unsigned slot, int cause);
   ist_core_rsp_t   rsp;
   longint unsigned original_pte;
   original_pte = ist_mem_peek(slot);
@@ -517,7 +517,7 @@ static task automatic atomic_error_case(string what, int c, ist_core_req_t r, lo
   expect_pte($sformatf("%s: PTE not written", what), slot, original_pte);
 endtask
 
-static task automatic test_svadu_atomic_error(logic [1:0] resp);
+task automatic test_svadu_atomic_error(logic [1:0] resp);
   int           gi[2];
   page_t        p[3];
   nested_page_t n[2];
@@ -548,7 +548,7 @@ endtask
 
 // Page tables in memory without atomics: reads work, updates are access faults
 
-static task automatic test_svadu_no_atomic_region();
+task automatic test_svadu_no_atomic_region();
   longint unsigned root;
   int              gi;
   page_t           p[2];
@@ -584,7 +584,7 @@ endtask
 
 // ADUE clear: Svade in every stage, and no write at all
 
-static task automatic test_svadu_off();
+task automatic test_svadu_off();
   int              gi;
   page_t           p[2];
   nested_page_t    n[3];
@@ -647,7 +647,7 @@ endtask
 
 // Two-stage random traffic with updates on, PTE changes, stores between read and compare, fences
 
-static function automatic longint unsigned svadu_flags();
+function automatic longint unsigned svadu_flags();
   longint unsigned f;
   f = PTE_V | PTE_R;
   if ($urandom_range(3) != 0) f |= PTE_W;
@@ -660,7 +660,7 @@ static function automatic longint unsigned svadu_flags();
   return f;
 endfunction
 
-static function automatic longint unsigned svadu_g_flags();
+function automatic longint unsigned svadu_g_flags();
   longint unsigned f;
   f = G_LEAF;
   if ($urandom_range(2) == 0) f &= ~PTE_A;
@@ -671,7 +671,7 @@ static function automatic longint unsigned svadu_g_flags();
 endfunction
 
 // Host addresses of a guest page's leaves
-static function automatic void guest_leaf_slots(int page, int piece, bit vs_side, ref longint unsigned slots[$]);
+function automatic void guest_leaf_slots(int page, int piece, bit vs_side, ref longint unsigned slots[$]);
   guest_page_t pg;
   guest_t      g;
   int          count;
@@ -693,7 +693,7 @@ static function automatic void guest_leaf_slots(int page, int piece, bit vs_side
 endfunction
 
 // Rewrite one guest leaf, or arm a store that lands just original_pte its next AtomicCompare
-static task automatic svadu_change_leaf();
+task automatic svadu_change_leaf();
   int              k;
   piece_t          pc;
   guest_page_t     pg;
@@ -730,7 +730,7 @@ static task automatic svadu_change_leaf();
 endtask
 
 // Every AtomicCompare sets A, or A and D, on a value that memory held
-static function automatic void check_atomic_log();
+function automatic void check_atomic_log();
   int unsigned failed_compares;
   int unsigned d_sets;
   failed_compares = 0;
@@ -756,7 +756,7 @@ endfunction
 
 // A cached NAPOT leaf answers for all sixteen 4 KiB regions, so the update may have gone to
 // any of the aliases
-static function automatic bit napot_alias_updated(longint unsigned addr, longint unsigned old_pte, longint unsigned new_pte);
+function automatic bit napot_alias_updated(longint unsigned addr, longint unsigned old_pte, longint unsigned new_pte);
   longint unsigned bits;
   if ((old_pte & PTE_N) == 0) return 1'b0;
   bits = new_pte & ~old_pte;
@@ -769,7 +769,7 @@ static function automatic bit napot_alias_updated(longint unsigned addr, longint
 endfunction
 
 // An answer that needed A or D finds them in memory, unless the testbench rewrote the PTE
-static function automatic void check_answers_updated();
+function automatic void check_answers_updated();
   string       missing;
   int unsigned needed;
   needed = 0;
@@ -804,7 +804,7 @@ static function automatic void check_answers_updated();
   if (needed > 5) tb_error($sformatf("%0d answers in all lack their A/D updates in memory", needed));
 endfunction
 
-static task automatic test_svadu_two_stage_random();
+task automatic test_svadu_two_stage_random();
   int group[$];
   svadu_setup();
   group.push_back(new_guest(3, 3, 1, 1));
@@ -866,7 +866,7 @@ endtask
 
 // Native build: random traffic over clean pages with ADUE set, and never an AW or W transfer
 
-static task automatic test_no_aw_native();
+task automatic test_no_aw_native();
   if (ist_cfg_pkg::FULL_BUILD) tb_error("this test needs the native build (rtl/ist_native.f)");
   setup_tables();
   for (int i = 0; i < 48; i++) begin

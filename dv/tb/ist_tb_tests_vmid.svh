@@ -11,35 +11,35 @@ int guest_of_hgatp[longint unsigned];
 
 class ist_tb_tests_vmid extends ist_tb_tests_svadu;
 
-static function automatic int fresh_vmid();
+function automatic int fresh_vmid();
   int vmid;
   do vmid = $urandom_range(16383, 1); while (vmid_taken.exists(vmid));
   vmid_taken[vmid] = 1'b1;
   return vmid;
 endfunction
 
-static function automatic int vmid_guest(int vlevels, int glevels, int asid);
+function automatic int vmid_guest(int vlevels, int glevels, int asid);
   int gi;
   gi = new_guest(vlevels, glevels, fresh_vmid(), asid);
   guest_of_hgatp[guests[gi].hgatp] = gi;
   return gi;
 endfunction
 
-static function automatic void note_host_page(int gi, ist_size_e g_size, longint unsigned g_pte);
+function automatic void note_host_page(int gi, ist_size_e g_size, longint unsigned g_pte);
   longint unsigned hpa;
   hpa = ((g_pte >> 10) & ((64'd1 << 44) - 1)) << 12;
   if (g_size == SZ_2M) host_owner_2m[hpa >> 21] = gi;
   else host_owner_4k[hpa >> 12] = gi;
 endfunction
 
-static function automatic void note_guest_page(int page);
+function automatic void note_guest_page(int page);
   guest_page_t pg;
   pg = guest_pages[page];
   for (int k = pg.first_piece; k < pg.first_piece + pg.pieces; k++) note_host_page(pg.guest, pg.g_size, pieces[k].g_pte);
 endfunction
 
 // Every successful V=1 answer must land in a host page of its own guest
-static function automatic int unsigned check_host_owners();
+function automatic int unsigned check_host_owners();
   int unsigned n;
   n = 0;
   for (int c = 0; c < NUM_CORES; c++) begin
@@ -67,27 +67,27 @@ static function automatic int unsigned check_host_owners();
 endfunction
 
 // Commands go to the model with their VMID
-static task automatic vmid_command(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid, bit has_vmid,
+task automatic vmid_command(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid, bit has_vmid,
                             int vmid);
   bcast_t b;
   b = command(form, has_addr, addr, has_asid, asid, has_vmid, vmid);
   issue_command(b, 20000);
 endtask
 
-static task automatic vmid_command_wait(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid, bit has_vmid,
+task automatic vmid_command_wait(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid, bit has_vmid,
                                  int vmid);
   vmid_command(form, has_addr, addr, has_asid, asid, has_vmid, vmid);
   review_wait_all(20000);
 endtask
 
 // Cores run the pieces of a few guests each
-static function automatic void run_guests(int c, int list[$]);
+function automatic void run_guests(int c, int list[$]);
   guest_pieces[c].delete();
   guest_gpas[c].delete();
   foreach (list[i]) for (int p = 0; p < guest_pages.size(); p++) if (guest_pages[p].guest == list[i]) give_guest_page(c, p);
 endfunction
 
-static function automatic bit core_runs(int c, int gi);
+function automatic bit core_runs(int c, int gi);
   foreach (guest_pieces[c][i]) if (guest_pieces[c][i].hgatp == guests[gi].hgatp) return 1'b1;
   return 1'b0;
 endfunction
@@ -105,7 +105,7 @@ typedef struct {
 } vmid_stats_t;
 
 // A guest page of 4 KiB over 4 KiB moves to a new GPA with a new host page
-static function automatic void move_vs_leaf(int page);
+function automatic void move_vs_leaf(int page);
   guest_page_t     pg;
   longint unsigned gpa;
   longint unsigned g_pte;
@@ -123,7 +123,7 @@ static function automatic void move_vs_leaf(int page);
 endfunction
 
 // One piece gets a new host page behind the same GPA
-static function automatic void move_g_leaf(int k);
+function automatic void move_g_leaf(int k);
   piece_t      pc;
   guest_page_t pg;
   pc = pieces[k];
@@ -135,7 +135,7 @@ static function automatic void move_g_leaf(int k);
 endfunction
 
 // A 2 MiB VS leaf over 4 KiB G pages moves to a new GPA range, each piece to a new host page
-static function automatic void move_vs_superpage(int page);
+function automatic void move_vs_superpage(int page);
   guest_page_t     pg;
   longint unsigned gpa;
   pg = guest_pages[page];
@@ -155,7 +155,7 @@ static function automatic void move_vs_superpage(int page);
   guest_pages[page] = pg;
 endfunction
 
-static task automatic vmid_change(inout vmid_stats_t stats);
+task automatic vmid_change(inout vmid_stats_t stats);
   int          k;
   int          gi;
   int          roll;
@@ -226,7 +226,7 @@ static task automatic vmid_change(inout vmid_stats_t stats);
   end
 endtask
 
-static task automatic test_vmid_many();
+task automatic test_vmid_many();
   int              count;
   int              epochs;
   int              per_core;
@@ -325,7 +325,7 @@ endtask
 // HFENCE.GVMA of A completes, and a burst of new VMIDs maps the same guest VA elsewhere.
 // Whatever slot A had, the old walk's result must never reach another VMID.
 
-static task automatic late_fill_round(int round);
+task automatic late_fill_round(int round);
   int              a;
   int              kind;
   int              glevels;
@@ -439,7 +439,7 @@ static task automatic late_fill_round(int round);
            round, kind, glevels, fresh.size(), u_axi.extra_delay_max, hold);
 endtask
 
-static task automatic test_vmid_late_fill();
+task automatic test_vmid_late_fill();
   int rounds;
   int unsigned owner_checks;
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
@@ -456,7 +456,7 @@ endtask
 // Broadcast latency with nested walks in flight
 
 // Sixteen nested walks of fresh pages, two per core, each past its first read
-static task automatic nested_walks(int group[$], output guest_page_t walked[$]);
+task automatic nested_walks(int group[$], output guest_page_t walked[$]);
   int unsigned reads_before;
   int unsigned answered_before;
   int unsigned in_flight;
@@ -480,7 +480,7 @@ static task automatic nested_walks(int group[$], output guest_page_t walked[$]);
 endtask
 
 // Walk caches empty, every translation gone
-static task automatic flush_everything();
+task automatic flush_everything();
   vmid_command(0, 1'b0, 0, 1'b0, 0, 1'b0, 0);
   if (ist_cfg_pkg::FULL_BUILD) begin
     vmid_command(1, 1'b0, 0, 1'b0, 0, 1'b0, 0);
@@ -491,7 +491,7 @@ endtask
 
 // From the BCAST_CMD access phase to the first cycle of BCAST_COMPLETED showing the
 // command, dated by the interrupt, which follows one cycle later
-static task automatic nested_sample(bcast_t b, output int unsigned latency);
+task automatic nested_sample(bcast_t b, output int unsigned latency);
   bit              refused;
   bit              done;
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
@@ -511,7 +511,7 @@ static task automatic nested_sample(bcast_t b, output int unsigned latency);
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
 endtask
 
-static function automatic void print_latency(string name, int unsigned worst, int unsigned target, string note);
+function automatic void print_latency(string name, int unsigned worst, int unsigned target, string note);
   bit ok;
   ok = worst <= target;
   $display("FIGURE %s = %0d cycles (target <= %0d%s), make test, full-build top test %s: %s", name, worst, target, note,
@@ -524,7 +524,7 @@ static function automatic void print_latency(string name, int unsigned worst, in
 endfunction
 
 // Kinds: 0 one GPA (HFENCE.GVMA), 1 one guest VA (HFENCE.VVMA), 2 one VMID, 3 first-stage address and every ASID
-static task automatic test_bcast_latency_nested(int kind);
+task automatic test_bcast_latency_nested(int kind);
   int             group [$];
   int unsigned    worst [2];
   int unsigned    samples;
@@ -591,7 +591,7 @@ typedef struct {
   bit              has_vmid;
 } fence_form_t;
 
-static function automatic string form_name(fence_form_t f);
+function automatic string form_name(fence_form_t f);
   string name;
   name = f.insn == FI_SFENCE_VMA ? "SFENCE.VMA" : f.insn == FI_HFENCE_VVMA ? "HFENCE.VVMA" : "HFENCE.GVMA";
   if (!f.has_addr && !f.has_asid && !f.has_vmid) return {name, " all"};
@@ -601,7 +601,7 @@ static function automatic string form_name(fence_form_t f);
   return name;
 endfunction
 
-static task automatic test_local_fence_latency();
+task automatic test_local_fence_latency();
   fence_form_t     forms   [$];
   int              group   [$];
   int unsigned     samples;
