@@ -139,26 +139,7 @@ took 50 minutes. Installing packages, lint and elaboration took about 6 minutes,
 The two top-level builds took about 37 minutes each in that run, most of it in a few
 generated C++ files of the testbench, each compiled alone for more than ten minutes.
 Verilator inlines every module task into its caller, so each test's initial block had
-become one generated function of up to 94,000 lines. The testbench's helpers and tests
-are now static methods of classes, one class for each test file, and Verilator emits
-each of them as a function of its own. The generated code is compiled in eight groups.
-
-We measured each top-level build on its own (`BUILD_ONLY=1 dv/run_top.sh` and
-`BUILD_ONLY=1 dv/run_top_full.sh`) before and after that change. The times cover
-Verilator and its C++ compilations, and the memory is the largest total over the
-build's processes, sampled every second. The earlier builds ran side by side with four
-compile jobs each, and the later ones with eight jobs while other builds ran.
-
-| Build | Wall time | CPU time | Largest generated file | Peak memory | Load average |
-|---|---:|---:|---:|---:|---:|
-| Native, tasks inlined | 10.4 min | 26.5 min | 94,162 lines | 6.4 GB | about 5 |
-| Native, class methods | 3.9 min | 8.7 min | 15,048 lines | 5.3 GB | 5 to 15 |
-| Full, tasks inlined | 11.1 min | 28.2 min | 94,163 lines | 6.7 GB | about 5 |
-| Full, class methods | 5.6 min | 11.4 min | 15,048 lines | 6.0 GB | 10 to 15 |
-
-On the same seeds, both default test lists gave the same results with both testbenches,
-and the logs differ only in run times and in the source line that Verilator names for
-`$finish`.
+become one generated function of up to 94,000 lines.
 
 We then measured single builds while other builds kept the load average between 25 and
 55. We compare user CPU time, because the system time grew with the load.
@@ -175,6 +156,26 @@ The walker bench stays at `-O1`, because at `-O0` its `random_sv39` test ran for
 than 74 CPU seconds without finishing, against 2 at `-O1`. Two walker mutants in different modules left 13
 of the 63 generated files unchanged, among them the testbench's 51,803 lines, so those
 come from the cache.
+
+The testbench's helpers and tests have since become methods of classes, one class for
+each test file, and Verilator emits each of them as a function of its own. The generated
+code is compiled in eight groups. We measured the top-level builds
+(`BUILD_ONLY=1 dv/run_top.sh` and `BUILD_ONLY=1 dv/run_top_full.sh`) before and after
+that change. The times cover Verilator and its C++ compilations, and the memory is the
+largest total over the build's processes, sampled every second. The earlier builds ran
+side by side with four compile jobs each, and the later ones with eight jobs while other
+builds ran.
+
+| Build | Wall time | CPU time | Largest generated file | Peak memory | Load average |
+|---|---:|---:|---:|---:|---:|
+| Native, tasks inlined | 10.4 min | 26.5 min | 94,162 lines | 6.4 GB | about 5 |
+| Native, class methods | 4.8 min | 10.0 min | 15,048 lines | 5.6 GB | 6 to 13 |
+| Full, tasks inlined | 11.1 min | 28.2 min | 94,163 lines | 6.7 GB | about 5 |
+| Full, class methods | 8.5 min | 12.2 min | 15,048 lines | 5.9 GB | 9 to 17 |
+
+On the same seeds, both default test lists gave the same results with both testbenches,
+and the logs differ only in run times and in the source line that Verilator names for
+`$finish`.
 
 ## Measured results
 
@@ -421,8 +422,8 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   about 18 minutes there.
 - CI takes 50 minutes, far longer than the ten-minute aim and not well within an hour.
   The top-level builds were the limit in that run. With the testbench tasks in classes
-  each build alone now takes 4 to 6 minutes (see CI time), but a clean-clone run of
-  `make ci` has not been timed since. Note also that Verilator's generated makes join
+  each build took 5 to 9 minutes on a busy machine (see CI time), but a clean-clone run
+  of `make ci` has not been timed since. Note also that Verilator's generated makes join
   the job server of `make ci`, so the `-j3` of its second line bounds every C++
   compilation of the tests and mutants together, the eight groups of a top-level build
   included. Compiling the top-level benches one generated file at a time
