@@ -50,6 +50,54 @@ function automatic void raise_cycle_limit(longint unsigned limit);
   if (!cycle_limit_fixed && limit > cycle_limit) cycle_limit = limit;
 endfunction
 
+// Where each core's cycles went: request accepted, refused while a fence blocks the
+// core, refused for another reason, or no request offered
+longint unsigned cycles_accepted[NUM_CORES] = '{default: 0};
+longint unsigned cycles_fence_blocked[NUM_CORES] = '{default: 0};
+longint unsigned cycles_refused[NUM_CORES] = '{default: 0};
+longint unsigned cycles_idle[NUM_CORES] = '{default: 0};
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (core_req_valid[c] && core_req_ready[c]) cycles_accepted[c]++;
+      else if (core_req_valid[c] && u_dut.u_shoot.busy_r[c]) cycles_fence_blocked[c]++;
+      else if (core_req_valid[c]) cycles_refused[c]++;
+      else cycles_idle[c]++;
+    end
+  end
+end
+
+// Fence sequencer occupancy, local and broadcast, by the slice operation that the
+// operands call for: one address, a read-and-write sweep, or a blind clear
+localparam int SEQ_ADDR = 0;
+localparam int SEQ_SWEEP = 1;
+localparam int SEQ_BLIND = 2;
+longint unsigned seq_busy[2][3] = '{default: 0};
+int unsigned seq_ops[2][3] = '{default: 0};
+longint unsigned seq_started_at = 0;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (u_dut.u_shoot.seq_start) seq_started_at = cycle;
+    if (u_dut.u_shoot.seq_finish) begin
+      ist_fence_op_t op;
+      int            form;
+      op = u_dut.u_shoot.op_r;
+      form = op.has_addr && op.kind == FK_VMA ? SEQ_ADDR : !op.has_addr && !op.has_asid ? SEQ_BLIND : SEQ_SWEEP;
+      seq_busy[op.broadcast][form] += cycle - seq_started_at + 1;
+      seq_ops[op.broadcast][form]++;
+    end
+  end
+end
+
+// The helpers and tests are methods of classes, because Verilator inlines every module
+// task into its caller and would compile each test as one huge function. Each test
+// file's class extends the one included before it, so a test calls any earlier helper
+// without a prefix. The classes hold no data, and the test selection calls the tests
+// through one object of the last class.
+class ist_tb_tests;
+
 // Basic steps
 
 task automatic tick(int unsigned n);
@@ -131,24 +179,6 @@ task automatic traffic(bit on);
   end
 endtask
 
-// Where each core's cycles went: request accepted, refused while a fence blocks the
-// core, refused for another reason, or no request offered
-longint unsigned cycles_accepted[NUM_CORES] = '{default: 0};
-longint unsigned cycles_fence_blocked[NUM_CORES] = '{default: 0};
-longint unsigned cycles_refused[NUM_CORES] = '{default: 0};
-longint unsigned cycles_idle[NUM_CORES] = '{default: 0};
-
-always @(posedge clk) begin
-  if (rst_n) begin
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (core_req_valid[c] && core_req_ready[c]) cycles_accepted[c]++;
-      else if (core_req_valid[c] && u_dut.u_shoot.busy_r[c]) cycles_fence_blocked[c]++;
-      else if (core_req_valid[c]) cycles_refused[c]++;
-      else cycles_idle[c]++;
-    end
-  end
-end
-
 task automatic print_core_stats();
   for (int c = 0; c < NUM_CORES; c++) begin
     $write("core %0d: %0d answers, %0d hits, latency mean %0d max %0d, ", c, core_stats[c].responses,
@@ -161,29 +191,6 @@ task automatic print_core_stats();
              cycles_fence_blocked[c], cycles_refused[c], cycles_idle[c]);
   end
 endtask
-
-// Fence sequencer occupancy, local and broadcast, by the slice operation that the
-// operands call for: one address, a read-and-write sweep, or a blind clear
-localparam int SEQ_ADDR = 0;
-localparam int SEQ_SWEEP = 1;
-localparam int SEQ_BLIND = 2;
-longint unsigned seq_busy[2][3] = '{default: 0};
-int unsigned seq_ops[2][3] = '{default: 0};
-longint unsigned seq_started_at = 0;
-
-always @(posedge clk) begin
-  if (rst_n) begin
-    if (u_dut.u_shoot.seq_start) seq_started_at = cycle;
-    if (u_dut.u_shoot.seq_finish) begin
-      ist_fence_op_t op;
-      int            form;
-      op = u_dut.u_shoot.op_r;
-      form = op.has_addr && op.kind == FK_VMA ? SEQ_ADDR : !op.has_addr && !op.has_asid ? SEQ_BLIND : SEQ_SWEEP;
-      seq_busy[op.broadcast][form] += cycle - seq_started_at + 1;
-      seq_ops[op.broadcast][form]++;
-    end
-  end
-end
 
 task automatic print_sequencer_stats();
   longint unsigned busy;
@@ -572,6 +579,8 @@ task automatic setup_tables();
   end
 endtask
 
+endclass
+
 `include "ist_tb_tests_basic.svh"
 `include "ist_tb_tests_stress.svh"
 `include "ist_tb_tests_ras.svh"
@@ -585,15 +594,20 @@ endtask
 `include "ist_tb_tests_svadu.svh"
 `include "ist_tb_tests_vmid.svh"
 
-// Test selection. Every test has its own initial block, which keeps each generated
-// simulator function small enough for the C++ compiler.
+// Every test, for the test selection
+class ist_tb_program extends ist_tb_tests_vmid;
+endclass
+
+ist_tb_program test_program = new;
+
+// Test selection, one initial block for each test
 
 bit test_go = 1'b0;
 bit test_known = 1'b0;
 
 task automatic end_test();
   int unsigned total;
-  total = total_responses();
+  total = test_program.total_responses();
   $display("responses %0d, checks %0d, AXI reads %0d, APB transfers %0d", total, checked, u_axi.reads, u_apb.transfers);
   if (checked == 0) tb_error("the test checked nothing", "checked_nothing");
   if (errors == 0) $display("RESULT %s seed %0d PASS", test_name, seed);
@@ -615,7 +629,7 @@ initial begin
   test_name = name;
   void'($urandom(seed));
   ist_model_clear();
-  core_defaults();
+  test_program.core_defaults();
   $display("TEST %s seed %0d", name, seed);
   test_go = 1'b1;
   #1;
@@ -630,7 +644,7 @@ end
     wait (test_go); \
     if (test_name == NAME) begin \
       test_known = 1'b1; \
-      CALL; \
+      test_program.CALL; \
       end_test(); \
     end \
   end

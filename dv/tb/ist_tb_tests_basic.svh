@@ -1,5 +1,7 @@
 // Directed tests: page sizes, faults, merges, L1 and slice behaviour, modes, registers
 
+class ist_tb_tests_basic extends ist_tb_tests;
+
 task automatic test_smoke();
   page_t p;
   setup_tables();
@@ -684,3 +686,5 @@ task automatic test_perf_latency();
   $display("L1 miss, slice hit: %0d samples, mean %0.2f cycles", count, count ? real'(sum) / real'(count) : 0.0);
   figure("l1_miss_slice_hit_latency_max", real'(worst), 9.0, 1'b0, "cycles");
 endtask
+
+endclass

@@ -39,6 +39,8 @@ always @(posedge clk) begin
   end
 end
 
+class ist_tb_tests_bcast extends ist_tb_tests_fence;
+
 function automatic bcast_t make_bcast(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid, bit irq);
   bcast_t b;
   b = '{default: 0};
@@ -412,3 +414,5 @@ task automatic test_bcast_random();
   require(refusals > 0, "full queue met under traffic", "bcast_random_queue_full");
   require(total_responses() > 5000, "random traffic answered", "bcast_random_answers");
 endtask
+
+endclass

@@ -43,6 +43,10 @@ int              l1_cursor[8];
 bit              core_owned[8];
 longint unsigned slice_region[8][2];
 int              slice_region_next[8][2];
+int              slice_target = 0;
+int              campaign_guest = -1;
+
+class ist_tb_tests_campaign extends ist_tb_tests_full;
 
 task automatic error_counts(int array, output int unsigned ce, output int unsigned ue);
   logic [31:0] data;
@@ -132,10 +136,6 @@ function automatic void fresh_table_pages(int c, int avoid_slice, output page_t 
   va_used[va>>12] = 1'b1;
   sibling = map_at(root_of(c), levels_of(c), va, SZ_4K, LEAF_RWX, 0);
 endfunction
-
-int slice_target = 0;
-
-int campaign_guest = -1;
 
 // Fences of any core outstanding at some point between two cycles
 function automatic int unsigned fences_between(longint unsigned from, longint unsigned to, bit show);
@@ -608,3 +608,5 @@ task automatic test_campaign_fence();
                             "campaign_fence_done");
   end
 endtask
+
+endclass

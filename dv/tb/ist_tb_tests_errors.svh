@@ -1,5 +1,7 @@
 // Error log, thresholds, bus errors at every walk level and late responses
 
+class ist_tb_tests_errors extends ist_tb_tests_stuck;
+
 // One slice word with one or two flipped payload bits: the fill takes the injection
 // and an ITLB miss of the same core reads the word back
 task automatic slice_error(int slice, bit two);
@@ -320,3 +322,5 @@ task automatic test_watchdog_late();
           "watchdog_late_answers");
   reg_write(REG_IRQ_STATUS, 32'h100);
 endtask
+
+endclass

@@ -1,5 +1,7 @@
 // Local fences against answers in flight, and fence storms
 
+class ist_tb_tests_fence extends ist_tb_tests_ras;
+
 task automatic wait_leaf_read(longint unsigned slot, int unsigned count_before, int unsigned limit, output bit seen);
   int unsigned n;
   n = 0;
@@ -168,3 +170,5 @@ task automatic test_fence_storm();
   storm_phase(0, 0, answer_bound + 4000);
   storm_phase(0, NUM_CORES - 1, answer_bound + 4000);
 endtask
+
+endclass

@@ -41,6 +41,17 @@ typedef struct {
   longint unsigned g_pte;
 } piece_t;
 
+typedef struct {
+  int              fault;
+  int              cause;
+  longint unsigned pa;
+  int              size;
+  int              pbmt;
+  longint unsigned gpa;
+  int              implicit_access;
+  int              implicit_write;
+} full_result_t;
+
 guest_t guests[$];
 guest_page_t guest_pages[$];
 piece_t pieces[$];
@@ -54,6 +65,8 @@ always @(posedge clk) begin
     tb_error($sformatf("AXI write (awaddr %h) while ADUE is clear", axi_awaddr), "axi_write_without_adue");
   end
 end
+
+class ist_tb_tests_full extends ist_tb_tests_bcast;
 
 // Guests and their page tables
 
@@ -238,17 +251,6 @@ function automatic void push_vreq(int c, int gi, longint unsigned va, ist_access
                                   logic [7:0] status = ST_GUEST);
   directed_req[c].push_back(make_vreq(c, gi, va, access, priv, status));
 endfunction
-
-typedef struct {
-  int              fault;
-  int              cause;
-  longint unsigned pa;
-  int              size;
-  int              pbmt;
-  longint unsigned gpa;
-  int              implicit_access;
-  int              implicit_write;
-} full_result_t;
 
 // Model's walk of memory a few cycles ahead, once PMP writes of this cycle are in effect
 function automatic full_result_t model_now(int c, ist_core_req_t r);
@@ -1053,3 +1055,5 @@ task automatic test_split_superpage();
   reg_expect(REG_CTRL, 32'h1, 32'h1, "global mode set", "split_global_mode_set");
   split_round(gi, split_pages, old_gpa, new_gpa, 1'b0);
 endtask
+
+endclass

@@ -2,6 +2,13 @@
 
 localparam int ARR_COUNT = 5;  // arrays of the native build: ITLB, DTLB, giant, slice, first-stage walk cache
 
+// L1 codeword bits: ist_entry_t from bit 0, then the check bits
+localparam int L1_PPN_BIT = 61;
+localparam int L1_VPN_BIT = 105;
+localparam int L1_CODEWORD_BITS = 152;
+
+class ist_tb_tests_ras extends ist_tb_tests_stress;
+
 task automatic test_watchdog();
   logic  [31:0] data;
   page_t        p;
@@ -203,11 +210,6 @@ task automatic test_inject_random();
   require(detected > 0, "injected errors detected under traffic", "inject_random_detected");
 endtask
 
-// L1 codeword bits: ist_entry_t from bit 0, then the check bits
-localparam int L1_PPN_BIT = 61;
-localparam int L1_VPN_BIT = 105;
-localparam int L1_CODEWORD_BITS = 152;
-
 function automatic int unsigned leaf_reads_of(longint unsigned slot);
   return u_axi.read_count.exists(slot) ? u_axi.read_count[slot] : 0;
 endfunction
@@ -311,3 +313,5 @@ task automatic test_inject_l1();
     end
   end
 endtask
+
+endclass

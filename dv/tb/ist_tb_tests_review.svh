@@ -7,6 +7,28 @@ localparam logic [31:0] RETIRE_VALID = 32'h8000_0000;
 localparam int UNRELATED_ASID = 9;
 localparam int UNRELATED_VMID = 13;
 
+longint unsigned stream_pages[$];
+int              stream_guest;
+
+// What reached the block during the current round, printed when the round fails
+string           round_notes [$];
+
+// PTE reads of the current victim's walk, noted with their cycle
+longint unsigned watched_slots[$];
+
+always @(posedge clk) begin
+  if (rst_n && axi_arvalid && axi_arready) begin
+    foreach (watched_slots[i])
+    if (64'(axi_araddr) == watched_slots[i]) round_notes.push_back($sformatf("cycle %0d read of level %0d PTE", cycle, i));
+  end
+end
+
+// Next L1 that has not yet seen the page, so every access reaches the shared arrays
+// in global mode: the DTLBs of cores 0 to 7, then their ITLBs
+int lookup_turn[longint unsigned];
+
+class ist_tb_tests_review extends ist_tb_tests_campaign;
+
 // Broadcast completions
 
 // The model gets each completed command with its VMID, so that the H forms cover
@@ -115,12 +137,6 @@ typedef struct {
   int unsigned latency_max;
 } stream_stats_t;
 
-longint unsigned stream_pages[$];
-int              stream_guest;
-
-// What reached the block during the current round, printed when the round fails
-string           round_notes [$];
-
 function automatic string describe_command(bcast_t b);
   return $sformatf("cycle %0d command %0d FORM %0d%s%s%s", cycle, b.seq, b.form,
                    b.has_addr ? $sformatf(" ADDR %h", b.addr) : "", b.has_asid ? $sformatf(" ASID %0d", b.asid) : "",
@@ -132,16 +148,6 @@ function automatic string describe_fence(int c, ist_core_fence_t f);
                    f.has_addr ? $sformatf(" addr %h", f.addr) : "", f.has_asid ? $sformatf(" asid %0d", f.asid) : "",
                    f.has_vmid ? $sformatf(" vmid %0d", f.vmid) : "");
 endfunction
-
-// PTE reads of the current victim's walk, noted with their cycle
-longint unsigned watched_slots[$];
-
-always @(posedge clk) begin
-  if (rst_n && axi_arvalid && axi_arready) begin
-    foreach (watched_slots[i])
-    if (64'(axi_araddr) == watched_slots[i]) round_notes.push_back($sformatf("cycle %0d read of level %0d PTE", cycle, i));
-  end
-end
 
 function automatic void print_notes();
   foreach (round_notes[i]) $display("  %s", round_notes[i]);
@@ -519,10 +525,6 @@ task automatic test_fence_stream(bit covering);
 endtask
 
 // Stuck words and retire lists
-
-// Next L1 that has not yet seen the page, so every access reaches the shared arrays
-// in global mode: the DTLBs of cores 0 to 7, then their ITLBs
-int lookup_turn[longint unsigned];
 
 task automatic fresh_lookup(page_t p);
   int n;
@@ -1075,3 +1077,5 @@ task automatic test_bcast_irq_reset();
   tick(1000);
   drain();
 endtask
+
+endclass

@@ -1,5 +1,7 @@
 // Random traffic, fences racing page-table changes, resets under traffic, throughput
 
+class ist_tb_tests_stress extends ist_tb_tests_basic;
+
 function automatic ist_size_e random_size(int levels);
   int roll;
   roll = $urandom_range(99);
@@ -358,3 +360,5 @@ task automatic test_perf_tput(bit mixed);
            end_hits - start_hits, end_reads - start_reads);
   figure(mixed ? "translations_per_cycle_4k_2m_mix" : "translations_per_cycle_4k", rate, 5.0, 1'b1, "per cycle");
 endtask
+
+endclass

@@ -31,6 +31,8 @@ for (genvar e = 0; e < ist_cfg_pkg::GIANT_ENTRIES; e++) begin : g_stuck_giant
   end
 end
 
+class ist_tb_tests_stuck extends ist_tb_tests_review;
+
 function automatic void check_ppn_positions();
   ist_slice_pkg::ist_slice_word_t word;
   ist_entry_t entry;
@@ -355,3 +357,5 @@ task automatic test_stuck_giant_word();
   end
   drain();
 endtask
+
+endclass

@@ -29,6 +29,8 @@ ad_update_t      expected_updates[$];
 int              atomic_mark;
 bit              pte_rewritten   [longint unsigned];
 
+class ist_tb_tests_svadu extends ist_tb_tests_errors;
+
 // Setup
 
 task automatic svadu_setup();
@@ -932,3 +934,5 @@ task automatic test_no_aw_native();
           "no_aw_svade_faults");
   require(u_axi.aw_beats == 0 && u_axi.w_beats == 0, "no AW or W transfer in the native build", "no_aw_writes");
 endtask
+
+endclass

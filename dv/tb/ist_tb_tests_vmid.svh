@@ -9,6 +9,8 @@ int host_owner_4k[longint unsigned];
 int host_owner_2m[longint unsigned];
 int guest_of_hgatp[longint unsigned];
 
+class ist_tb_tests_vmid extends ist_tb_tests_svadu;
+
 function automatic int fresh_vmid();
   int vmid;
   do vmid = $urandom_range(16383, 1); while (vmid_taken.exists(vmid));
@@ -706,3 +708,5 @@ task automatic test_local_fence_latency();
              worst[f], full ? "full-build" : "native", test_name);
   end
 endtask
+
+endclass
