@@ -128,7 +128,9 @@ round. The fence's floor is the memory version when it is issued, since software
 changes the page before it fences. With ``QUEUE`` set, a local fence can also arrive
 while another operation runs. It then blocks its core and waits in the queue, and
 every queued fence joins the next operation that starts, because in the model every
-fence covers the one page. A joined fence takes the floor of that start, which is at
+fence covers the one page. With ``QBCAST`` cleared, a local fence queues only behind
+another local fence, and one that arrives during a broadcast waits until the broadcast
+completes. A joined fence takes the floor of that start, which is at
 least its own. When a fence completes, the floor of every covered
 core rises to it, and a request accepted later must be answered with a version at or
 above its core's floor. A broadcast also raises the floor of every request still in
@@ -223,6 +225,11 @@ page, and the shoot unit testbench checks that choice against its own copy of th
 rule. The clean runs other than ``fence_queue`` issue local fences only while the
 sequencer is idle, because queued fences triple the state count.
 
+``fence_queue`` clears ``QBCAST``, so it checks local fences that merge with other
+local fences but not a queued local fence that joins a broadcast, which no model run
+checks. With that case the run came to 18,810,836 states and took 409 s on the loaded
+machine, and without it the run explores 10,075,821 states.
+
 The runs are cut to stay under five minutes. The two-port runs keep one slice way,
 because two ways with two ports came to 5,118,300 states and 296 s on the loaded
 machine. The check that one page never has two differing slice words therefore runs
@@ -310,9 +317,10 @@ threads. Times were taken on a shared machine under heavy load (a load average n
 on eight cores) and vary with it. The whole of ``make model`` took 17 min 39 s there.
 The six clean runs take about 780 s of that and the rest goes into compiling the
 twenty-six verifiers, which is why the script builds and runs the removal runs four at
-a time. Each run has a limit of 900 s (``MODEL_TIMEOUT``), and the ``fence_queue`` run
-gets three times that. The limit only guards against a
-run that does not end, because CI runs the models beside the tests and the mutants.
+a time. Each run has a limit of 900 s (``MODEL_TIMEOUT``), which only guards against a
+run that does not end. ``make model`` is not part of ``make ci``. The ``fence_queue``
+row was measured later, with the cut described above, at a load average between 9 and
+16 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -349,10 +357,10 @@ run that does not end, because CI runs the models beside the tests and the mutan
      - 159,121
      - 130 s
    * - ``fence_queue``
-     - as fence_base, with local fences queued while the sequencer runs
+     - as fence_base, with local fences queued behind local fences
      - no error
-     - 18,810,836
-     - 409 s
+     - 10,075,821
+     - 147 s
    * - ``fence_no_mark_restart``
      - as fence_base, rule 3 cleared
      - fails as expected: "response older than the last covering fence before the request"

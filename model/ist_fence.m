@@ -8,6 +8,7 @@ const
   MAXERR  : 1;  -- injected errors per run
   GIANT   : 0;  -- 1: the page is a 1 GiB leaf held in the giant array
   QUEUE   : 0;  -- 1: local fences queue while the sequencer runs, and join at the start
+  QBCAST  : 1;  -- 0: with QUEUE, a local fence does not queue while a broadcast runs
 
   -- Design rules, each cleared alone by run.sh to show the fault it prevents
   FIX_MARK_RESTART : 1;  -- a broadcast-marked walk neither fills nor answers, and restarts
@@ -376,7 +377,7 @@ end;
 -- channel and waits in the queue
 ruleset c : port_t do
   rule "local fence queued"
-    QUEUE = 1 & fphase != F_IDLE & !core_block[c]
+    QUEUE = 1 & fphase != F_IDLE & !core_block[c] & (QBCAST = 1 | !f_bcast)
   ==>
   begin
     queued[c] := true;
