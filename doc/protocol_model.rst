@@ -319,8 +319,8 @@ The six clean runs take about 780 s of that and the rest goes into compiling the
 twenty-six verifiers, which is why the script builds and runs the removal runs four at
 a time. Each run has a limit of 900 s (``MODEL_TIMEOUT``), which only guards against a
 run that does not end. ``make model`` is not part of ``make ci``. The ``fence_queue``
-row was measured later, with the cut described above, at a load average between 9 and
-16 on eight cores.
+row was measured later, with the cut described above, in a whole ``make model`` run
+that took 598 s at a load average near 10 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -360,7 +360,7 @@ row was measured later, with the cut described above, at a load average between 
      - as fence_base, with local fences queued behind local fences
      - no error
      - 10,075,821
-     - 147 s
+     - 223 s
    * - ``fence_no_mark_restart``
      - as fence_base, rule 3 cleared
      - fails as expected: "response older than the last covering fence before the request"
