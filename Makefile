@@ -19,12 +19,20 @@ endif
 
 all: ci
 
-# The six lint and elaboration runs go side by side, then the three long checks; each
-# one's output is printed whole when it ends, and every one runs to its end even when
-# another fails
+# The six lint and elaboration runs go side by side, then the tests beside the mutants.
+# Each one's output is printed whole when it ends, and every one runs to its end even when
+# another fails. The rumur models run outside CI (make model).
+#
+# Verilator's generated makes join the job server of the second make, so CI_JOBS bounds
+# the C++ compilations of the tests and the mutants together. Every generated make also
+# runs one compilation of its own outside that bound, so the count at a time is CI_JOBS
+# less the two recipes, plus one for each Verilator build in progress.
+CI_JOBS ?= 6
+MUTANT_JOBS ?= 3
+
 ci:
 	$(MAKE) --no-print-directory -k -j6 --output-sync=target lint elab
-	$(MAKE) --no-print-directory -k -j3 --output-sync=target test mutants model
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target test mutants
 
 lint: lint-verilator lint-slang
 
@@ -94,7 +102,7 @@ synth:
 	syn/run.sh $(BUILD)/syn
 
 mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs 4
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -96,19 +96,20 @@ undriven or multiply driven net), `make test` (every unit testbench, the referen
 cross-check against QEMU, and the top-level tests of both builds), `make mutants` (the
 one-line RTL faults of `dv/mutants.tsv`, deliberate test bugs each applied to a copy of
 `rtl/` and run against its unit testbench until the first failing test; a failure that
-the unmutated suite shows too, listed in `dv/known_failures.txt`, kills nothing) and `make model` (the Murphi models with rumur). `.ci/run` installs
-what these use and calls `make ci`.
+the unmutated suite shows too, listed in `dv/known_failures.txt`, kills nothing).
+`.ci/run` installs what these use and calls `make ci`.
 
-`make ci` runs the six lint and elaboration jobs side by side, then `test`, `mutants` and
-`model` side by side. Every suite, top-level build, mutant and model run prints its wall
-time, and `make test` also prints its CPU time. Verilator's generated
+`make ci` runs the six lint and elaboration jobs side by side, then `test` beside
+`mutants` under a job server of `CI_JOBS` slots (6 by default), which Verilator's
+generated makes join. Every suite, build, mutant and model run prints its wall time,
+and `make test` also prints its CPU time. Verilator's generated
 makefiles compile through ccache (cache in `build/ccache`) where it is installed. The unit
 benches compile each generated file on its own, and every suite, in `make test` and in a
 mutant run, names the RTL by the same relative path, so the generated files that a
 mutation does not change are identical to those of the unmutated build and come from the
 cache.
 
-Outside CI: `make campaign` runs the injection campaign of 20,000 injections in each build,
+Outside CI: `make model` runs the Murphi models with rumur, `make campaign` runs the injection campaign of 20,000 injections in each build,
 `make synth` synthesizes each unit on ASAP7 and times it at the slow corner (it needs the
 OpenROAD flow's platform files in `FLOW_HOME`), and `make elab-full` elaborates the
 default sizes.
@@ -396,8 +397,9 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   fence every region.
 - The core's fence channel drives the request channel's ready low in the cycle a blocking
   fence is accepted, so a core model must not derive fence valid from request ready.
-- The rumur run `fence_queue` takes about 400 s on a loaded machine, and `make model`
-  about 18 minutes there.
+- The rumur run `fence_queue` lets a local fence queue only behind another local fence,
+  so a queued local fence that joins a broadcast is not model-checked. With that case
+  the run took about 400 s on a loaded machine.
 - CI takes 50 minutes, far longer than the ten-minute aim and not well within an hour.
   The top-level builds are the limit. Verilator refuses `-fno-inline-funcs` for a
   task that uses module variables (the walker bench showed it), and the top-level
