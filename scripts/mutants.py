@@ -181,7 +181,7 @@ def run_one(row, build):
     rtl_copy = work / "rtl"
     shutil.copytree(ROOT / "rtl", rtl_copy)
     if not apply(row, rtl_copy):
-        return row["id"], "line-gone", ""
+        return row["id"], "line-gone", "", ""
     suite, _, test = row["test"].partition(":")
     script = ROOT / "dv" / "unit" / suite / "run.sh" if suite != "top" else ROOT / "dv" / "run_top.sh"
     # The suite runs in the mutant's folder and names its RTL by a relative path, so the
@@ -193,6 +193,8 @@ def run_one(row, build):
     # The run stops at the first failing test, which already kills the mutant. A build
     # that fails is no kill, whatever the script prints for it.
     build_failed = re.compile(r"BUILD FAILED|^FAIL build|\(no build\)", re.M)
+    # A test name that the suite does not have is an error in the table, never a kill
+    no_test = re.compile(r"\(no such (run|test)\)", re.M)
     test_failed = re.compile(r"^FAIL")
     proc = subprocess.Popen([str(script)], env=env, cwd=work, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, start_new_session=True)
@@ -212,15 +214,20 @@ def run_one(row, build):
     lines = []
     stopped = False
     known_seen = 0
+    catcher = ""
     for line in proc.stdout:
         lines.append(line)
-        if build_failed.search(line):
+        if build_failed.search(line) or no_test.search(line):
             break
         if test_failed.match(line):
             words = re.sub(r"^FAIL[: ]+", "", line).split()
             if words and f"{suite}:{words[0]}" in known:
                 known_seen += 1
                 continue
+            # A walk-cache testbench names the running test in its watchdog message
+            if len(words) > 1 and words[0] == "watchdog:":
+                words = words[1:]
+            catcher = words[0] if words else ""
             stopped = True
             break
     if proc.poll() is None:
@@ -231,17 +238,31 @@ def run_one(row, build):
     log = "".join(lines)
     (work / "run.log").write_text(log)
     if build_failed.search(log):
-        return row["id"], "no-build", log[-400:]
+        return row["id"], "no-build", log[-400:], ""
+    if no_test.search(log):
+        return row["id"], "no-test", log[-400:], ""
     if stopped:
-        return row["id"], "killed", ""
+        return row["id"], "killed", "", catcher
     if timed_out:
         # A wall-clock time-out is no kill: only the testbench's own checks count
-        return row["id"], "timeout", ""
+        return row["id"], "timeout", "", ""
     summary = re.findall(r"^(\d+) passed, (\d+) failed", log, re.M)
     if not summary:
-        return row["id"], "no-result", log[-400:]
+        return row["id"], "no-result", log[-400:], ""
     failed = int(summary[-1][1])
-    return row["id"], "killed" if failed > known_seen else "survived", ""
+    return row["id"], "killed" if failed > known_seen else "survived", "", ""
+
+
+def test_name(row, catcher):
+    """The row's test narrowed to the run that killed it, where its suite can run that alone."""
+    suite = row["test"].partition(":")[0]
+    script = ROOT / "dv" / "unit" / suite / "run.sh"
+    if not catcher or not script.exists() or "TESTS" not in script.read_text():
+        return ""
+    # The core port and RAS suites take a test name and run it on every seed
+    if suite in ("core_port", "ras"):
+        catcher = re.sub(r"_seed\d+$", "", catcher)
+    return f"{suite}:{catcher}"
 
 
 def run(args):
@@ -276,18 +297,29 @@ def run(args):
     by_id = {r["id"]: r for r in rows}
     killed = 0
     bad = 0
-    for ident, status, tail in results:
+    narrowed = 0
+    for ident, status, tail, catcher in results:
         row = by_id[ident]
         known = row["status"] in ("survived", "waived")
         print(f"mutant {ident} {row['unit']} {row['file']}:{row['line']}: {status}"
+              + (f" by {catcher}" if catcher else "")
               + (" (known survivor)" if known and status == "survived" else "")
               + f", {seconds[ident]:.0f} s")
+        # Only a killed row that names a whole suite is narrowed, and its status stays
+        if args.record and status == "killed" and row["status"] == "killed" and row["test"].endswith(":all"):
+            test = test_name(row, catcher)
+            if test:
+                row["test"] = test
+                narrowed += 1
         if status == "killed":
             killed += 1
         elif not (status == "survived" and known):
             bad += 1
             if tail:
                 print(tail)
+    if args.record:
+        write_table(rows)
+        print(f"mutants: {narrowed} rows narrowed to the test that killed them")
     print(f"mutants: {time.monotonic() - started:.0f} s wall")
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0
@@ -320,6 +352,8 @@ def main():
     p_run.add_argument("--build", default="build/mutants")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run.add_argument("--rows", default="", help="comma-separated row ids to run (default: every row)")
+    p_run.add_argument("--record", action="store_true",
+                       help="write the test that killed each row into a row that names a whole suite")
     sub.add_parser("relocate")
     args = parser.parse_args()
     if args.command == "relocate":
