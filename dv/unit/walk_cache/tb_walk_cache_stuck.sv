@@ -95,84 +95,12 @@ module tb_walk_cache_stuck;
   int errors = 0;
   int checks = 0;
   string test_name = "";
+  string selected = "";  // +test, empty for every test
   longint cycle = 0;
-
-  task automatic check(bit cond, string what);
-    checks++;
-    if (!cond) begin
-      errors++;
-      if (errors <= 10) $display("  FAIL %s: %s (cycle %0d)", test_name, what, cycle);
-    end
-  endtask
-
-  task automatic begin_test(string name);
-    test_name = name;
-    errors = 0;
-    checks = 0;
-  endtask
-
-  task automatic end_test();
-    if (errors == 0 && checks > 0) begin
-      passed++;
-      $display("PASS %s (%0d checks)", test_name, checks);
-    end else begin
-      failed++;
-      $display("FAIL %s (%0d of %0d checks failed)", test_name, errors, checks);
-    end
-  endtask
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  function automatic int entries_of(int c);
-    if (c == CACHE_S1) return S1_ENTRIES;
-    if (c == CACHE_G) return G_ENTRIES;
-    return GPA_ENTRIES;
-  endfunction
-
-  function automatic ist_array_e array_of(int c);
-    if (c == CACHE_S1) return ARR_WC_S1;
-    if (c == CACHE_G) return ARR_WC_G;
-    return ARR_WC_GPA;
-  endfunction
 
   // Stuck flops, put back after every clock edge
   bit stuck_on[CACHES];
   int stuck_entry[CACHES];
-
-  always @(posedge clk) begin
-    #1;
-    if (stuck_on[CACHE_S1]) dut.data_r[stuck_entry[CACHE_S1]][STUCK_BIT] = 1'b1;
-    if (stuck_on[CACHE_G]) dut.g_full.u_g.data_r[stuck_entry[CACHE_G]][STUCK_BIT] = 1'b1;
-    if (stuck_on[CACHE_GPA]) dut.g_full.u_gpa.data_r[stuck_entry[CACHE_GPA]][STUCK_BIT] = 1'b1;
-  end
-
-  // Stored words, read through the hierarchy to see where a fill landed
-  function automatic bit word_valid(int c, int e);
-    if (c == CACHE_S1) return dut.data_r[e].valid;
-    if (c == CACHE_G) return dut.g_full.u_g.data_r[e].valid;
-    return dut.g_full.u_gpa.data_r[e].valid;
-  endfunction
-
-  function automatic logic [PPN_W-1:0] word_ppn(int c, int e);
-    if (c == CACHE_S1) return dut.data_r[e].ppn;
-    if (c == CACHE_G) return dut.g_full.u_g.data_r[e].ppn;
-    return dut.g_full.u_gpa.data_r[e].ppn;
-  endfunction
-
-  // PPN of key n, with the stuck bit clear and nonzero above it
-  function automatic logic [PPN_W-1:0] ppn_of(int n);
-    return PPN_W'(longint'(n + 1) << 12) | PPN_W'(5);
-  endfunction
-
-  // The stuck bit is left out of the compare
-  function automatic int entry_of(int c, int n);
-    logic [PPN_W-1:0] mask;
-    mask = ~(PPN_W'(1) << STUCK_BIT);
-    for (int e = 0; e < entries_of(c); e++) begin
-      if (word_valid(c, e) && ((word_ppn(c, e) ^ ppn_of(n)) & mask) == '0) return e;
-    end
-    return -1;
-  endfunction
 
   // Retire lists as ist_ras keeps them. A word reported stuck in cycle t is listed from
   // cycle t + 2 in the lowest free entry, never twice, and a full list sets overflow.
@@ -184,22 +112,426 @@ module tb_walk_cache_stuck;
   bit preset_request[CACHES];
   ist_retire_list_t preset_list[CACHES];
 
-  function automatic ist_retire_list_t list_add(ist_retire_list_t list, ist_err_t e, inout bit full);
-    for (int i = 0; i < RETIRE_ENTRIES; i++) begin
-      if (list[i].valid && list[i].inst == e.inst && list[i].index == e.index && list[i].way == e.way) return list;
-    end
-    for (int i = 0; i < RETIRE_ENTRIES; i++) begin
-      if (!list[i].valid) begin
-        list[i].valid = 1'b1;
-        list[i].inst  = e.inst;
-        list[i].index = e.index;
-        list[i].way   = e.way;
-        return list;
+  // Drivers, one cycle each from a falling edge
+  int last_fill_entry;
+
+  // Tasks and functions are static methods of a class, so that Verilator compiles each one
+  // as its own C++ function instead of inlining all of them into the process that calls them
+  class bench;
+    static task automatic check(bit cond, string what);
+      checks++;
+      if (!cond) begin
+        errors++;
+        if (errors <= 10) $display("  FAIL %s: %s (cycle %0d)", test_name, what, cycle);
       end
-    end
-    full = 1'b1;
-    return list;
-  endfunction
+    endtask
+
+    static task automatic begin_test(string name);
+      test_name = name;
+      errors = 0;
+      checks = 0;
+    endtask
+
+    static function automatic bit wanted(string name);
+      return selected == "" || selected == name;
+    endfunction
+
+    static task automatic end_test();
+      if (errors == 0 && checks > 0) begin
+        passed++;
+        $display("PASS %s (%0d checks)", test_name, checks);
+      end else begin
+        failed++;
+        $display("FAIL %s (%0d of %0d checks failed)", test_name, errors, checks);
+      end
+    endtask
+
+    static function automatic int entries_of(int c);
+      if (c == CACHE_S1) return S1_ENTRIES;
+      if (c == CACHE_G) return G_ENTRIES;
+      return GPA_ENTRIES;
+    endfunction
+
+    static function automatic ist_array_e array_of(int c);
+      if (c == CACHE_S1) return ARR_WC_S1;
+      if (c == CACHE_G) return ARR_WC_G;
+      return ARR_WC_GPA;
+    endfunction
+
+    // Stored words, read through the hierarchy to see where a fill landed
+    static function automatic bit word_valid(int c, int e);
+      if (c == CACHE_S1) return dut.data_r[e].valid;
+      if (c == CACHE_G) return dut.g_full.u_g.data_r[e].valid;
+      return dut.g_full.u_gpa.data_r[e].valid;
+    endfunction
+
+    static function automatic logic [PPN_W-1:0] word_ppn(int c, int e);
+      if (c == CACHE_S1) return dut.data_r[e].ppn;
+      if (c == CACHE_G) return dut.g_full.u_g.data_r[e].ppn;
+      return dut.g_full.u_gpa.data_r[e].ppn;
+    endfunction
+
+    // PPN of key n, with the stuck bit clear and nonzero above it
+    static function automatic logic [PPN_W-1:0] ppn_of(int n);
+      return PPN_W'(longint'(n + 1) << 12) | PPN_W'(5);
+    endfunction
+
+    // The stuck bit is left out of the compare
+    static function automatic int entry_of(int c, int n);
+      logic [PPN_W-1:0] mask;
+      mask = ~(PPN_W'(1) << STUCK_BIT);
+      for (int e = 0; e < entries_of(c); e++) begin
+        if (word_valid(c, e) && ((word_ppn(c, e) ^ ppn_of(n)) & mask) == '0) return e;
+      end
+      return -1;
+    endfunction
+
+    static function automatic ist_retire_list_t list_add(ist_retire_list_t list, ist_err_t e, inout bit full);
+      for (int i = 0; i < RETIRE_ENTRIES; i++) begin
+        if (list[i].valid && list[i].inst == e.inst && list[i].index == e.index && list[i].way == e.way) return list;
+      end
+      for (int i = 0; i < RETIRE_ENTRIES; i++) begin
+        if (!list[i].valid) begin
+          list[i].valid = 1'b1;
+          list[i].inst  = e.inst;
+          list[i].index = e.index;
+          list[i].way   = e.way;
+          return list;
+        end
+      end
+      full = 1'b1;
+      return list;
+    endfunction
+
+    static function automatic bit listed(int c, int e);
+      for (int i = 0; i < RETIRE_ENTRIES; i++) begin
+        if (retire[c][i].valid && int'(retire[c][i].index) == e) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    static task automatic step(int n);
+      repeat (n) @(negedge clk);
+    endtask
+
+    static task automatic idle_inputs();
+      s1_lookup_valid = 1'b0;
+      s1_lookup = '0;
+      s1_fill_valid = 1'b0;
+      s1_fill = '0;
+      g_lookup_valid = 1'b0;
+      g_lookup = '0;
+      g_fill_valid = 1'b0;
+      g_fill = '0;
+      p_lookup_valid = 1'b0;
+      p_lookup = '0;
+      p_fill_valid = 1'b0;
+      p_fill = '0;
+      fence_start = 1'b0;
+      fence_op = '0;
+    endtask
+
+    // Key n is a level-0 table (S1 and G) or a 4 KiB leaf (GPA) at page number n << 9
+    static task automatic do_fill(int c, int n);
+      logic [VPN_W-1:0] page;
+      page = VPN_W'(longint'(n) << 9);
+      case (c)
+        CACHE_S1: begin
+          s1_fill_valid = 1'b1;
+          s1_fill = '0;
+          s1_fill.vpn = page;
+          s1_fill.stage = STG_S;
+          s1_fill.asid = 16'h0042;
+          s1_fill.core = 3'd1;
+          s1_fill.ppn = ppn_of(n);
+        end
+        CACHE_G: begin
+          g_fill_valid = 1'b1;
+          g_fill = '0;
+          g_fill.gvpn = page;
+          g_fill.vmid = 14'h0042;
+          g_fill.core = 3'd1;
+          g_fill.ppn = ppn_of(n);
+        end
+        default: begin
+          p_fill_valid = 1'b1;
+          p_fill = '0;
+          p_fill.gvpn = page;
+          p_fill.vmid = 14'h0042;
+          p_fill.core = 3'd1;
+          p_fill.ppn = ppn_of(n);
+          p_fill.size = SZ_4K;
+          p_fill.gperm = '{r: 1'b1, w: 1'b1, x: 1'b0, d: 1'b1};
+        end
+      endcase
+      step(1);
+      s1_fill_valid = 1'b0;
+      g_fill_valid = 1'b0;
+      p_fill_valid = 1'b0;
+      last_fill_entry = entry_of(c, n);
+      step(1);
+    endtask
+
+    static task automatic do_lookup(int c, int n, output bit hit, output logic [PPN_W-1:0] ppn);
+      logic [VPN_W-1:0] page;
+      page = VPN_W'(longint'(n) << 9) | VPN_W'(9'h1A5);
+      case (c)
+        CACHE_S1: begin
+          s1_lookup_valid = 1'b1;
+          s1_lookup = '0;
+          s1_lookup.walk = 4'd3;
+          s1_lookup.vpn = page;
+          s1_lookup.stage = STG_S;
+          s1_lookup.asid = 16'h0042;
+          s1_lookup.core = 3'd1;
+        end
+        CACHE_G: begin
+          g_lookup_valid = 1'b1;
+          g_lookup = '0;
+          g_lookup.walk = 4'd3;
+          g_lookup.gvpn = page;
+          g_lookup.vmid = 14'h0042;
+          g_lookup.core = 3'd1;
+        end
+        default: begin
+          p_lookup_valid = 1'b1;
+          p_lookup = '0;
+          p_lookup.walk = 4'd3;
+          p_lookup.gvpn = VPN_W'(longint'(n) << 9);
+          p_lookup.vmid = 14'h0042;
+          p_lookup.core = 3'd1;
+        end
+      endcase
+      step(1);
+      s1_lookup_valid = 1'b0;
+      g_lookup_valid  = 1'b0;
+      p_lookup_valid  = 1'b0;
+      step(1);
+      case (c)
+        CACHE_S1: begin
+          check(s1_result_valid, "no first-stage result");
+          hit = s1_result.hit;
+          ppn = s1_result.ppn;
+        end
+        CACHE_G: begin
+          check(g_result_valid, "no G-stage result");
+          hit = g_result.hit;
+          ppn = g_result.ppn;
+        end
+        default: begin
+          check(p_result_valid, "no GPA-to-HPA result");
+          hit = p_result.hit;
+          ppn = p_result.ppn;
+        end
+      endcase
+      step(1);
+    endtask
+
+    // A fence that covers nothing of key n, so only its sweep for check-bit errors acts
+    static task automatic sweep_fence(int c);
+      int n;
+      fence_op = '0;
+      if (c == CACHE_S1) begin
+        fence_op.kind = FK_VMA;
+        fence_op.has_asid = 1'b1;
+        fence_op.asid = 16'h7777;
+      end else begin
+        fence_op.kind = FK_GVMA;
+        fence_op.has_vmid = 1'b1;
+        fence_op.vmid = 14'h0777;
+      end
+      fence_start = 1'b1;
+      step(1);
+      fence_start = 1'b0;
+      n = 0;
+      while (!fence_done && n < FENCE_BOUND) begin
+        step(1);
+        n++;
+      end
+      check(fence_done, "fence never finished");
+      step(2);
+    endtask
+
+    static task automatic do_reset();
+      idle_inputs();
+      rst_n = 1'b0;
+      for (int c = 0; c < CACHES; c++) begin
+        stuck_on[c] = 1'b0;
+        reports[c].delete();
+        overflow[c] = 1'b0;
+        preset_request[c] = 1'b0;
+        for (int i = 0; i < RETIRE_ENTRIES; i++) free_request[c][i] = 1'b0;
+      end
+      step(3);
+      rst_n = 1'b1;
+      step(1);
+    endtask
+
+    static task automatic free_entry(int c, int e);
+      for (int i = 0; i < RETIRE_ENTRIES; i++) begin
+        if (retire[c][i].valid && int'(retire[c][i].index) == e) free_request[c][i] = 1'b1;
+      end
+      step(2);
+      check(!listed(c, e), "freed entry still listed");
+    endtask
+
+    // Fill fresh keys from n until one lands on entry e; the key that did is returned
+    static task automatic fill_onto(int c, int e, inout int n, output int landed);
+      landed = -1;
+      for (int tries = 0; tries < 2 * entries_of(c) && landed < 0; tries++) begin
+        do_fill(c, n);
+        if (entry_of(c, n) == e) landed = n;
+        n++;
+      end
+      check(landed >= 0, $sformatf("no fill reached entry %0d", e));
+    endtask
+
+    // The two lookups that find a stuck bit: a plain correction and scrub, then the error is
+    // back and the word is reported stuck and dropped. Both answer from the corrected word.
+    static task automatic find_stuck(int c, int n, int e, string what);
+      bit hit;
+      logic [PPN_W-1:0] ppn;
+      int count;
+      count = reports[c].size();
+      do_lookup(c, n, hit, ppn);
+      check(hit && ppn == ppn_of(n), {what, ": first lookup uses the corrected word"});
+      do_lookup(c, n, hit, ppn);
+      check(hit && ppn == ppn_of(n), {what, ": lookup that finds the stuck bit uses the corrected word"});
+      step(2);
+      check(reports[c].size() == count + 2, $sformatf("%s: %0d reports, expected 2", what, reports[c].size() - count));
+      if (reports[c].size() == count + 2) begin
+        check(reports[c][count].corrected && !reports[c][count].stuck && int'(reports[c][count].index) == e, {
+              what, ": first report is a plain correction of the entry"});
+        check(reports[c][count+1].corrected && reports[c][count+1].stuck && int'(reports[c][count+1].index) == e, {
+              what, ": second report is a stuck correction of the entry"});
+      end
+    endtask
+
+    static task automatic test_stuck(int c, string name);
+      bit hit;
+      logic [PPN_W-1:0] ppn;
+      int e;
+      int n;
+      int landed;
+      int count;
+      int other;
+      int race_entry;
+      begin_test({"stuck_", name});
+      do_reset();
+
+      // Clean fill, then the stuck bit
+      do_fill(c, 1);
+      e = entry_of(c, 1);
+      check(e >= 0, "fill not found in the array");
+      if (e < 0) e = 0;
+      do_lookup(c, 1, hit, ppn);
+      check(hit && ppn == ppn_of(1) && reports[c].size() == 0, "clean fill hits without a report");
+      stuck_entry[c] = e;
+      stuck_on[c] = 1'b1;
+      step(1);
+
+      // Retired after its second corrected error
+      find_stuck(c, 1, e, "stuck bit");
+      step(2);
+      check(listed(c, e), "stuck entry not on the retire list");
+      check(!overflow[c], "overflow with a free list entry");
+      do_lookup(c, 1, hit, ppn);
+      check(!hit, "retired entry still answers");
+
+      // Fills skip it, lookups never use it, and its error is not reported
+      count = reports[c].size();
+      do_fill(c, 1);
+      check(entry_of(c, 1) >= 0 && entry_of(c, 1) != e, "refill placed in the retired entry");
+      do_lookup(c, 1, hit, ppn);
+      check(hit && ppn == ppn_of(1), "refill answers cleanly");
+      for (n = 2; n < entries_of(c) + 4; n++) begin
+        do_fill(c, n);
+        check(!word_valid(c, e), $sformatf("fill %0d reached the retired entry", n));
+        do_lookup(c, n, hit, ppn);
+        check(hit && ppn == ppn_of(n), $sformatf("fill %0d does not answer", n));
+      end
+      sweep_fence(c);
+      check(reports[c].size() == count, "retired entry reported");
+      check(!word_valid(c, e), "retired entry valid after a fence");
+
+      // A freed entry is used again, and its stuck bit retires it again
+      free_entry(c, e);
+      fill_onto(c, e, n, landed);
+      if (landed >= 0) begin
+        find_stuck(c, landed, e, "freed entry");
+        step(2);
+        check(listed(c, e), "freed entry not listed again");
+        do_lookup(c, landed, hit, ppn);
+        check(!hit, "relisted entry answers");
+      end
+
+      // A fill that lands in the few cycles before the list entry is ignored once listed
+      free_entry(c, e);
+      fill_onto(c, e, n, landed);
+      if (landed >= 0) begin
+        do_lookup(c, landed, hit, ppn);
+        do_lookup(c, landed, hit, ppn);
+        do_fill(c, n);
+        other = n;
+        race_entry = last_fill_entry;
+        n++;
+        step(3);
+        check(listed(c, e), "entry not listed after the race");
+        do_lookup(c, other, hit, ppn);
+        if (race_entry == e) check(!hit, "fill that landed in the listing window answers");
+        else check(hit && ppn == ppn_of(other), "fill placed elsewhere does not answer");
+      end
+
+      // A full list: the word keeps being dropped and its next request walks
+      for (int i = 0; i < RETIRE_ENTRIES; i++) free_request[c][i] = 1'b1;
+      step(2);
+      sweep_fence(c);
+      preset_list[c] = '0;
+      for (int i = 0; i < RETIRE_ENTRIES; i++) begin
+        preset_list[c][i].valid = 1'b1;
+        preset_list[c][i].index = SET_W'((e + 1 + i) % entries_of(c));
+      end
+      preset_request[c] = 1'b1;
+      step(2);
+      for (int round = 0; round < 2; round++) begin
+        fill_onto(c, e, n, landed);
+        if (landed >= 0) begin
+          find_stuck(c, landed, e, $sformatf("full list round %0d", round));
+          step(2);
+          check(overflow[c], "full list without overflow");
+          check(!listed(c, e), "entry listed in a full list");
+          do_lookup(c, landed, hit, ppn);
+          check(!hit, "dropped stuck entry answers");
+        end
+      end
+
+      // A fence sweep also finds the error back after a scrub
+      for (int i = 0; i < RETIRE_ENTRIES; i++) free_request[c][i] = 1'b1;
+      step(2);
+      fill_onto(c, e, n, landed);
+      if (landed >= 0) begin
+        count = reports[c].size();
+        do_lookup(c, landed, hit, ppn);
+        check(hit && ppn == ppn_of(landed), "sweep case: corrected word used");
+        sweep_fence(c);
+        check(reports[c].size() == count + 2, "sweep case: two reports");
+        if (reports[c].size() == count + 2) begin
+          check(!reports[c][count].stuck && reports[c][count+1].stuck && int'(reports[c][count+1].index) == e,
+                "sweep case: the sweep reports the entry stuck");
+        end
+        check(listed(c, e), "sweep case: entry listed");
+      end
+      end_test();
+    endtask
+  endclass
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    #1;
+    if (stuck_on[CACHE_S1]) dut.data_r[stuck_entry[CACHE_S1]][STUCK_BIT] = 1'b1;
+    if (stuck_on[CACHE_G]) dut.g_full.u_g.data_r[stuck_entry[CACHE_G]][STUCK_BIT] = 1'b1;
+    if (stuck_on[CACHE_GPA]) dut.g_full.u_gpa.data_r[stuck_entry[CACHE_GPA]][STUCK_BIT] = 1'b1;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -218,342 +550,18 @@ module tb_walk_cache_stuck;
           if (free_request[c][i]) list[i].valid = 1'b0;
           free_request[c][i] = 1'b0;
         end
-        if (pending[c]) list = list_add(list, pending_err[c], full);
+        if (pending[c]) list = bench::list_add(list, pending_err[c], full);
         if (full) overflow[c] = 1'b1;
         retire[c] <= list;
         pending[c] = err[c].valid && err[c].stuck;
         pending_err[c] = err[c];
         if (err[c].valid) begin
           reports[c].push_back(err[c]);
-          check(err[c].array == array_of(c) && err[c].inst == 0 && err[c].way == 0, "report names the wrong array");
+          bench::check(err[c].array == bench::array_of(c) && err[c].inst == 0 && err[c].way == 0, "report names the wrong array");
         end
       end
     end
   end
-
-  function automatic bit listed(int c, int e);
-    for (int i = 0; i < RETIRE_ENTRIES; i++) begin
-      if (retire[c][i].valid && int'(retire[c][i].index) == e) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // Drivers, one cycle each from a falling edge
-  int last_fill_entry;
-
-  task automatic step(int n);
-    repeat (n) @(negedge clk);
-  endtask
-
-  task automatic idle_inputs();
-    s1_lookup_valid = 1'b0;
-    s1_lookup = '0;
-    s1_fill_valid = 1'b0;
-    s1_fill = '0;
-    g_lookup_valid = 1'b0;
-    g_lookup = '0;
-    g_fill_valid = 1'b0;
-    g_fill = '0;
-    p_lookup_valid = 1'b0;
-    p_lookup = '0;
-    p_fill_valid = 1'b0;
-    p_fill = '0;
-    fence_start = 1'b0;
-    fence_op = '0;
-  endtask
-
-  // Key n is a level-0 table (S1 and G) or a 4 KiB leaf (GPA) at page number n << 9
-  task automatic do_fill(int c, int n);
-    logic [VPN_W-1:0] page;
-    page = VPN_W'(longint'(n) << 9);
-    case (c)
-      CACHE_S1: begin
-        s1_fill_valid = 1'b1;
-        s1_fill = '0;
-        s1_fill.vpn = page;
-        s1_fill.stage = STG_S;
-        s1_fill.asid = 16'h0042;
-        s1_fill.core = 3'd1;
-        s1_fill.ppn = ppn_of(n);
-      end
-      CACHE_G: begin
-        g_fill_valid = 1'b1;
-        g_fill = '0;
-        g_fill.gvpn = page;
-        g_fill.vmid = 14'h0042;
-        g_fill.core = 3'd1;
-        g_fill.ppn = ppn_of(n);
-      end
-      default: begin
-        p_fill_valid = 1'b1;
-        p_fill = '0;
-        p_fill.gvpn = page;
-        p_fill.vmid = 14'h0042;
-        p_fill.core = 3'd1;
-        p_fill.ppn = ppn_of(n);
-        p_fill.size = SZ_4K;
-        p_fill.gperm = '{r: 1'b1, w: 1'b1, x: 1'b0, d: 1'b1};
-      end
-    endcase
-    step(1);
-    s1_fill_valid = 1'b0;
-    g_fill_valid = 1'b0;
-    p_fill_valid = 1'b0;
-    last_fill_entry = entry_of(c, n);
-    step(1);
-  endtask
-
-  task automatic do_lookup(int c, int n, output bit hit, output logic [PPN_W-1:0] ppn);
-    logic [VPN_W-1:0] page;
-    page = VPN_W'(longint'(n) << 9) | VPN_W'(9'h1A5);
-    case (c)
-      CACHE_S1: begin
-        s1_lookup_valid = 1'b1;
-        s1_lookup = '0;
-        s1_lookup.walk = 4'd3;
-        s1_lookup.vpn = page;
-        s1_lookup.stage = STG_S;
-        s1_lookup.asid = 16'h0042;
-        s1_lookup.core = 3'd1;
-      end
-      CACHE_G: begin
-        g_lookup_valid = 1'b1;
-        g_lookup = '0;
-        g_lookup.walk = 4'd3;
-        g_lookup.gvpn = page;
-        g_lookup.vmid = 14'h0042;
-        g_lookup.core = 3'd1;
-      end
-      default: begin
-        p_lookup_valid = 1'b1;
-        p_lookup = '0;
-        p_lookup.walk = 4'd3;
-        p_lookup.gvpn = VPN_W'(longint'(n) << 9);
-        p_lookup.vmid = 14'h0042;
-        p_lookup.core = 3'd1;
-      end
-    endcase
-    step(1);
-    s1_lookup_valid = 1'b0;
-    g_lookup_valid  = 1'b0;
-    p_lookup_valid  = 1'b0;
-    step(1);
-    case (c)
-      CACHE_S1: begin
-        check(s1_result_valid, "no first-stage result");
-        hit = s1_result.hit;
-        ppn = s1_result.ppn;
-      end
-      CACHE_G: begin
-        check(g_result_valid, "no G-stage result");
-        hit = g_result.hit;
-        ppn = g_result.ppn;
-      end
-      default: begin
-        check(p_result_valid, "no GPA-to-HPA result");
-        hit = p_result.hit;
-        ppn = p_result.ppn;
-      end
-    endcase
-    step(1);
-  endtask
-
-  // A fence that covers nothing of key n, so only its sweep for check-bit errors acts
-  task automatic sweep_fence(int c);
-    int n;
-    fence_op = '0;
-    if (c == CACHE_S1) begin
-      fence_op.kind = FK_VMA;
-      fence_op.has_asid = 1'b1;
-      fence_op.asid = 16'h7777;
-    end else begin
-      fence_op.kind = FK_GVMA;
-      fence_op.has_vmid = 1'b1;
-      fence_op.vmid = 14'h0777;
-    end
-    fence_start = 1'b1;
-    step(1);
-    fence_start = 1'b0;
-    n = 0;
-    while (!fence_done && n < FENCE_BOUND) begin
-      step(1);
-      n++;
-    end
-    check(fence_done, "fence never finished");
-    step(2);
-  endtask
-
-  task automatic do_reset();
-    idle_inputs();
-    rst_n = 1'b0;
-    for (int c = 0; c < CACHES; c++) begin
-      stuck_on[c] = 1'b0;
-      reports[c].delete();
-      overflow[c] = 1'b0;
-      preset_request[c] = 1'b0;
-      for (int i = 0; i < RETIRE_ENTRIES; i++) free_request[c][i] = 1'b0;
-    end
-    step(3);
-    rst_n = 1'b1;
-    step(1);
-  endtask
-
-  task automatic free_entry(int c, int e);
-    for (int i = 0; i < RETIRE_ENTRIES; i++) begin
-      if (retire[c][i].valid && int'(retire[c][i].index) == e) free_request[c][i] = 1'b1;
-    end
-    step(2);
-    check(!listed(c, e), "freed entry still listed");
-  endtask
-
-  // Fill fresh keys from n until one lands on entry e; the key that did is returned
-  task automatic fill_onto(int c, int e, inout int n, output int landed);
-    landed = -1;
-    for (int tries = 0; tries < 2 * entries_of(c) && landed < 0; tries++) begin
-      do_fill(c, n);
-      if (entry_of(c, n) == e) landed = n;
-      n++;
-    end
-    check(landed >= 0, $sformatf("no fill reached entry %0d", e));
-  endtask
-
-  // The two lookups that find a stuck bit: a plain correction and scrub, then the error is
-  // back and the word is reported stuck and dropped. Both answer from the corrected word.
-  task automatic find_stuck(int c, int n, int e, string what);
-    bit hit;
-    logic [PPN_W-1:0] ppn;
-    int count;
-    count = reports[c].size();
-    do_lookup(c, n, hit, ppn);
-    check(hit && ppn == ppn_of(n), {what, ": first lookup uses the corrected word"});
-    do_lookup(c, n, hit, ppn);
-    check(hit && ppn == ppn_of(n), {what, ": lookup that finds the stuck bit uses the corrected word"});
-    step(2);
-    check(reports[c].size() == count + 2, $sformatf("%s: %0d reports, expected 2", what, reports[c].size() - count));
-    if (reports[c].size() == count + 2) begin
-      check(reports[c][count].corrected && !reports[c][count].stuck && int'(reports[c][count].index) == e, {
-            what, ": first report is a plain correction of the entry"});
-      check(reports[c][count+1].corrected && reports[c][count+1].stuck && int'(reports[c][count+1].index) == e, {
-            what, ": second report is a stuck correction of the entry"});
-    end
-  endtask
-
-  task automatic test_stuck(int c, string name);
-    bit hit;
-    logic [PPN_W-1:0] ppn;
-    int e;
-    int n;
-    int landed;
-    int count;
-    int other;
-    int race_entry;
-    begin_test({"stuck_", name});
-    do_reset();
-
-    // Clean fill, then the stuck bit
-    do_fill(c, 1);
-    e = entry_of(c, 1);
-    check(e >= 0, "fill not found in the array");
-    if (e < 0) e = 0;
-    do_lookup(c, 1, hit, ppn);
-    check(hit && ppn == ppn_of(1) && reports[c].size() == 0, "clean fill hits without a report");
-    stuck_entry[c] = e;
-    stuck_on[c] = 1'b1;
-    step(1);
-
-    // Retired after its second corrected error
-    find_stuck(c, 1, e, "stuck bit");
-    step(2);
-    check(listed(c, e), "stuck entry not on the retire list");
-    check(!overflow[c], "overflow with a free list entry");
-    do_lookup(c, 1, hit, ppn);
-    check(!hit, "retired entry still answers");
-
-    // Fills skip it, lookups never use it, and its error is not reported
-    count = reports[c].size();
-    do_fill(c, 1);
-    check(entry_of(c, 1) >= 0 && entry_of(c, 1) != e, "refill placed in the retired entry");
-    do_lookup(c, 1, hit, ppn);
-    check(hit && ppn == ppn_of(1), "refill answers cleanly");
-    for (n = 2; n < entries_of(c) + 4; n++) begin
-      do_fill(c, n);
-      check(!word_valid(c, e), $sformatf("fill %0d reached the retired entry", n));
-      do_lookup(c, n, hit, ppn);
-      check(hit && ppn == ppn_of(n), $sformatf("fill %0d does not answer", n));
-    end
-    sweep_fence(c);
-    check(reports[c].size() == count, "retired entry reported");
-    check(!word_valid(c, e), "retired entry valid after a fence");
-
-    // A freed entry is used again, and its stuck bit retires it again
-    free_entry(c, e);
-    fill_onto(c, e, n, landed);
-    if (landed >= 0) begin
-      find_stuck(c, landed, e, "freed entry");
-      step(2);
-      check(listed(c, e), "freed entry not listed again");
-      do_lookup(c, landed, hit, ppn);
-      check(!hit, "relisted entry answers");
-    end
-
-    // A fill that lands in the few cycles before the list entry is ignored once listed
-    free_entry(c, e);
-    fill_onto(c, e, n, landed);
-    if (landed >= 0) begin
-      do_lookup(c, landed, hit, ppn);
-      do_lookup(c, landed, hit, ppn);
-      do_fill(c, n);
-      other = n;
-      race_entry = last_fill_entry;
-      n++;
-      step(3);
-      check(listed(c, e), "entry not listed after the race");
-      do_lookup(c, other, hit, ppn);
-      if (race_entry == e) check(!hit, "fill that landed in the listing window answers");
-      else check(hit && ppn == ppn_of(other), "fill placed elsewhere does not answer");
-    end
-
-    // A full list: the word keeps being dropped and its next request walks
-    for (int i = 0; i < RETIRE_ENTRIES; i++) free_request[c][i] = 1'b1;
-    step(2);
-    sweep_fence(c);
-    preset_list[c] = '0;
-    for (int i = 0; i < RETIRE_ENTRIES; i++) begin
-      preset_list[c][i].valid = 1'b1;
-      preset_list[c][i].index = SET_W'((e + 1 + i) % entries_of(c));
-    end
-    preset_request[c] = 1'b1;
-    step(2);
-    for (int round = 0; round < 2; round++) begin
-      fill_onto(c, e, n, landed);
-      if (landed >= 0) begin
-        find_stuck(c, landed, e, $sformatf("full list round %0d", round));
-        step(2);
-        check(overflow[c], "full list without overflow");
-        check(!listed(c, e), "entry listed in a full list");
-        do_lookup(c, landed, hit, ppn);
-        check(!hit, "dropped stuck entry answers");
-      end
-    end
-
-    // A fence sweep also finds the error back after a scrub
-    for (int i = 0; i < RETIRE_ENTRIES; i++) free_request[c][i] = 1'b1;
-    step(2);
-    fill_onto(c, e, n, landed);
-    if (landed >= 0) begin
-      count = reports[c].size();
-      do_lookup(c, landed, hit, ppn);
-      check(hit && ppn == ppn_of(landed), "sweep case: corrected word used");
-      sweep_fence(c);
-      check(reports[c].size() == count + 2, "sweep case: two reports");
-      if (reports[c].size() == count + 2) begin
-        check(!reports[c][count].stuck && reports[c][count+1].stuck && int'(reports[c][count+1].index) == e,
-              "sweep case: the sweep reports the entry stuck");
-      end
-      check(listed(c, e), "sweep case: entry listed");
-    end
-    end_test();
-  endtask
 
   // Watchdog
   initial begin
@@ -565,11 +573,12 @@ module tb_walk_cache_stuck;
   end
 
   initial begin
-    idle_inputs();
+    void'($value$plusargs("test=%s", selected));
+    bench::idle_inputs();
     for (int c = 0; c < CACHES; c++) retire[c] = '0;
-    test_stuck(CACHE_S1, "first_stage");
-    test_stuck(CACHE_G, "g_stage");
-    test_stuck(CACHE_GPA, "gpa");
+    if (bench::wanted("stuck_first_stage")) bench::test_stuck(CACHE_S1, "first_stage");
+    if (bench::wanted("stuck_g_stage")) bench::test_stuck(CACHE_G, "g_stage");
+    if (bench::wanted("stuck_gpa")) bench::test_stuck(CACHE_GPA, "gpa");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -14,77 +14,125 @@ ports6_tests="random_sv39 merge fence_bcast full"
 ad_tests="s_load_a s_store_ad s_store_d s_store_denied svade compare_fail amo_error no_atomics merge_load_store
   merge_store_load nested_store nested_load nested_write_protected nested_vs_svade g_only"
 
-# Generated files are compiled one by one (no output groups), so a mutant build takes every
-# object that its mutation leaves unchanged from ccache
+# TESTS names runs as they are reported (native_fence_seed2, full_ad_g_only_seed1), and
+# only the builds that those runs need are made. BUILD_ONLY=1 builds and runs nothing,
+# SKIP_BUILD=1 runs on the builds already there.
+wanted() {
+  [ -z "${TESTS:-}" ] || [[ " $(echo $TESTS) " == *" $1 "* ]]
+}
+
+seeds_of() {
+  local cfg=$1 t=$2
+  if [ "$cfg" = ports6 ]; then
+    echo 1
+    return
+  fi
+  case $t in
+    fence* | nested | nested_fence | answer_race) echo 1 2 3 4 ;;
+    *) echo 1 2 ;;
+  esac
+}
+
+# Runs of one build: cfg, bench, then each run's name
+runs_of() {
+  local cfg=$1 bench=$2 tests t s
+  if [ "$bench" = tb_walker ]; then
+    case $cfg in
+      native) tests=$native_tests ;;
+      full) tests=$full_tests ;;
+      *) tests=$ports6_tests ;;
+    esac
+    for t in $tests; do
+      for s in $(seeds_of "$cfg" "$t"); do wanted "${cfg}_${t}_seed$s" && echo "$t $s ${cfg}_${t}_seed$s"; done
+    done
+  else
+    # The native build checks that the walker stays Svade whatever the test asks
+    if [ "$cfg" = native ]; then tests=svade; else tests=$ad_tests; fi
+    for t in $tests; do
+      for s in 1 2; do wanted "${cfg}_ad_${t}_seed$s" && echo "$t $s ${cfg}_ad_${t}_seed$s"; done
+    done
+  fi
+}
+
+# Each generated file is compiled on its own and long functions are split, so that no
+# compilation is long and a mutant build takes every unchanged object from ccache
+vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs "${BUILD_JOBS:-2}"
+  --output-groups 0 --output-split 10000 --output-split-cfuncs 1000 -CFLAGS -O1)
+
+build_one() {
+  local obj=$1 bench=$2 log=$3
+  shift 3
+  TIMEFORMAT="%R %U %S"
+  { time verilator "${vflags[@]}" --top-module "$bench" "$@" -Mdir "$obj" -o "$bench" \
+    "${rtl[@]}" "$root/dv/unit/walker/$bench.sv" >"$log" 2>&1; } 2>"$log.time"
+  local rc=$?
+  read -r wall user sys <"$log.time"
+  echo "build $(basename "$obj"): ${wall%.*} s wall, $(awk -v u="$user" -v s="$sys" 'BEGIN {printf "%d", u + s}') s CPU"
+  return $rc
+}
+
 passed=0
 failed=0
+declare -A built
+declare -A seen
 for cfg in native full ports6; do
   pkg=$cfg
-  params=""
-  if [ $cfg = ports6 ]; then
-    pkg=native
-    params="-GNP=6"
-  fi
-  rtl="$rtl_dir/ist_cfg_${pkg}_pkg.sv $rtl_dir/ist_pkg.sv $rtl_dir/ist_walker_pkg.sv \
-    $rtl_dir/ist_fifo.sv $rtl_dir/ist_rr_arb.sv $rtl_dir/ist_walker_pte.sv $rtl_dir/ist_walker_next.sv \
-    $rtl_dir/ist_walker_req.sv $rtl_dir/ist_walker_step.sv $rtl_dir/ist_walker.sv"
-  obj=$build/obj_$cfg
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs 2 --output-groups 0 -CFLAGS -O1 \
-    --top-module tb_walker $params -Mdir "$obj" -o tb_walker \
-    $rtl "$root/dv/unit/walker/tb_walker.sv" >"$build/build_$cfg.log" 2>&1; then
-    tail -20 "$build/build_$cfg.log"
-    echo "BUILD FAILED ($cfg)"
-    failed=$((failed + 1))
-    continue
-  fi
+  [ $cfg = ports6 ] && pkg=native
+  rtl=("$rtl_dir/ist_cfg_${pkg}_pkg.sv" "$rtl_dir/ist_pkg.sv" "$rtl_dir/ist_walker_pkg.sv"
+    "$rtl_dir/ist_fifo.sv" "$rtl_dir/ist_rr_arb.sv" "$rtl_dir/ist_walker_pte.sv" "$rtl_dir/ist_walker_next.sv"
+    "$rtl_dir/ist_walker_req.sv" "$rtl_dir/ist_walker_step.sv" "$rtl_dir/ist_walker.sv")
 
-  case $cfg in
-    native) tests=$native_tests ;;
-    full) tests=$full_tests ;;
-    *) tests=$ports6_tests ;;
-  esac
-  for t in $tests; do
-    seeds="1 2"
-    case $t in fence* | nested | nested_fence | answer_race) seeds="1 2 3 4" ;; esac
-    if [ $cfg = ports6 ]; then seeds="1"; fi
-    for s in $seeds; do
-      log=$build/${cfg}_${t}_${s}.log
-      timeout 600 "$obj/tb_walker" +test=$t +seed=$s >"$log" 2>&1
+  for bench in tb_walker tb_walker_ad; do
+    params=()
+    [ $cfg = ports6 ] && params=(-GNP=6)
+    runs=$(runs_of $cfg $bench)
+    [ -z "$runs" ] && [ -n "${TESTS:-}" ] && continue
+
+    # The A/D testbench takes no parameter, so the six-port runs use the native build
+    obj=$build/obj_$cfg
+    log=$build/build_$cfg.log
+    if [ $bench = tb_walker_ad ]; then
+      obj=$build/obj_ad_$pkg
+      log=$build/build_ad_$pkg.log
+      params=()
+    fi
+    if [ -z "${SKIP_BUILD:-}" ] && [ -z "${built[$obj]:-}" ]; then
+      if ! build_one "$obj" $bench "$log" "${params[@]}"; then
+        tail -20 "$log"
+        echo "BUILD FAILED ($bench, $cfg)"
+        failed=$((failed + 1))
+        continue
+      fi
+      built[$obj]=1
+    fi
+    [ -n "${BUILD_ONLY:-}" ] && continue
+
+    limit=600
+    [ $bench = tb_walker_ad ] && limit=120
+    while read -r t s name; do
+      [ -z "$name" ] && continue
+      seen[$name]=1
+      log=$build/$name.log
+      timeout $limit "$obj/$bench" +test=$t +seed=$s >"$log" 2>&1
       if grep -q "^PASS" "$log" && ! grep -qi "assert\|%Error" "$log"; then
         passed=$((passed + 1))
-        echo "PASS ${cfg}_${t}_seed$s"
+        echo "PASS $name"
       else
         failed=$((failed + 1))
-        echo "FAIL ${cfg}_${t}_seed$s (see $log)"
+        echo "FAIL $name (see $log)"
       fi
-    done
-  done
-
-  # Hardware A/D updating, directed; the native build checks that it stays Svade
-  ad_obj=$build/obj_ad_$cfg
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs 2 --output-groups 0 -CFLAGS -O1 \
-    --top-module tb_walker_ad -Mdir "$ad_obj" -o tb_walker_ad \
-    $rtl "$root/dv/unit/walker/tb_walker_ad.sv" >"$build/build_ad_$cfg.log" 2>&1; then
-    tail -20 "$build/build_ad_$cfg.log"
-    echo "BUILD FAILED (A/D, $cfg)"
-    failed=$((failed + 1))
-    continue
-  fi
-  if [ $cfg = native ]; then tests=svade; else tests=$ad_tests; fi
-  for t in $tests; do
-    for s in 1 2; do
-      log=$build/${cfg}_ad_${t}_${s}.log
-      timeout 120 "$ad_obj/tb_walker_ad" +test=$t +seed=$s >"$log" 2>&1
-      if grep -q "^PASS" "$log" && ! grep -qi "assert\|%Error" "$log"; then
-        passed=$((passed + 1))
-        echo "PASS ${cfg}_ad_${t}_seed$s"
-      else
-        failed=$((failed + 1))
-        echo "FAIL ${cfg}_ad_${t}_seed$s (see $log)"
-      fi
-    done
+    done <<<"$runs"
   done
 done
+
+if [ -z "${BUILD_ONLY:-}" ]; then
+  for name in ${TESTS:-}; do
+    if [ -z "${seen[$name]:-}" ]; then
+      echo "FAIL $name (no such run)"
+      failed=$((failed + 1))
+    fi
+  done
+fi
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -175,19 +175,6 @@ module tb_walker #(
   bit stall_page[longint unsigned];
   longint unsigned next_table;
 
-  function automatic longint unsigned mem_now(input longint unsigned addr);
-    return mem.exists(addr) ? mem[addr] : 64'd0;
-  endfunction
-
-  function automatic longint unsigned mem_at(input longint unsigned addr, input longint t);
-    longint unsigned v;
-    v = mem_now(addr);
-    for (int i = changes.size() - 1; i >= 0; i--) begin
-      if (changes[i].addr == addr && changes[i].t > t) v = changes[i].old_value;
-    end
-    return v;
-  endfunction
-
   // Contexts
   // A V=1 context keeps vsatp in satp
   typedef struct {
@@ -205,25 +192,6 @@ module tb_walker #(
   int leaf_ctx[$];
   longint unsigned leaf_va[$];
 
-  function automatic int ctx_of_port(input int port, input int which);
-    return (port + 3 * which) % NCTX;
-  endfunction
-
-  function automatic bit ctx_used_by(input int c, input int port);
-    return global_mode || ctx_of_port(port, 0) == c || ctx_of_port(port, 1) == c;
-  endfunction
-
-  function automatic int levels_of(input longint unsigned satp);
-    return satp[63:60] == 4'd9 ? 4 : 3;
-  endfunction
-
-  function automatic longint unsigned sext_va(input longint unsigned va, input int levels);
-    int top;
-    top = 12 + 9 * levels - 1;
-    for (int b = top + 1; b < 64; b++) va[b] = va[top];
-    return va;
-  endfunction
-
   // Walk model, written from the Sv39 and Sv48 translation process
   typedef struct {
     bit fault;
@@ -236,7 +204,154 @@ module tb_walker #(
     bit implicit;
   } model_t;
 
-  function automatic bit [4:0] page_cause(input ist_access_e a);
+  // Two-stage walk model, written from the hypervisor chapter (two-stage address
+  // translation, guest-page faults) with ADUE taken as clear
+  typedef struct {
+    bit fault;
+    bit access;
+    longint unsigned hpa;
+    bit [43:0] ppn;  // leaf base
+    ist_size_e size;
+    bit napot;
+    ist_gperm_t gperm;
+    bit [1:0] pbmt;
+    bit touches_stall;
+  } gres_t;
+
+  // Two-stage tables. VS tables live in guest pages that the G stage maps to fresh host
+  // pages, and VS leaves point into a 1 GiB guest data region at GPA 1 GiB.
+  longint unsigned next_gpage[NCTX];
+  longint unsigned guest_host[longint unsigned];
+
+  // G-stage caches: the GPA-to-HPA cache answers two cycles after a lookup and the
+  // non-leaf cache three, so results come back in either order
+  ist_wcg_fill_t wcg_store[$];
+  ist_gpa_fill_t gpa_store[$];
+  ist_wc_result_t wcg_pipe[3];
+  logic wcg_pipe_valid[3];
+  ist_gpa_result_t gpa_pipe[3];
+  logic gpa_pipe_valid[3];
+  int gpa_hits = 0;
+  int wcg_hits = 0;
+  int guest_faults = 0;
+  int implicit_faults = 0;
+
+  // Requesters, one per slot
+  typedef struct {
+    bit              busy;       // holds a request that is not yet answered
+    bit              in_walker;  // accepted and not yet answered
+    bit              reissue;    // answered RETRY, to be sent again
+    longint unsigned va;
+    int              ctx_id;
+    ist_req_attr_t   attr;
+    longint          t_first;
+    longint          t_req;      // acceptance that bounds the answer from below
+    longint          t_accept;   // latest acceptance
+    bit              dropped;    // a broadcast covered it in flight: drop and reissue
+    bit              ever_covered;
+    int              drop_fence;
+    longint          t_ready;    // earliest reissue
+    int              retries;
+  } requester_t;
+  requester_t slot[SLOTS];
+  int issued = 0;
+  int answered = 0;
+  int retries = 0;
+  int outstanding = 0;
+  int max_outstanding = 0;
+  int access_faults = 0;
+  int page_faults = 0;
+  int entries = 0;
+  int fills = 0;
+  int starts = 0;
+  int expiries = 0;
+  int fences = 0;
+  int broadcasts = 0;
+  int stale_answers[int];
+  int stale_total = 0;
+  int answers_chosen[int];  // answers already chosen when each broadcast started
+  int drops = 0;
+  int drv_slot[NS];
+  bit miss_taken[NS];
+  longint unsigned hot_va[4];
+  int hot_ctx[4];
+  int hot_leaf[4];
+
+  // Fences
+  typedef struct {
+    longint t;
+    ist_fence_op_t op;
+    longint unsigned va;
+  } fence_rec_t;
+  fence_rec_t fence_log[$];
+  bit fence_active = 0;
+  int fill_shown_t = -1;
+  longint fence_t_start;
+  longint fence_t_next = 200;
+  int fence_pending_change = -1;
+  longint fill_written[$];  // cycle at which each transferred fill is written
+  ist_entry_t fill_written_entry[$];
+  longint walk_fill_due[NW];  // cycle at which each walk's last fill is written
+  longint retry_fill_due[SLOTS];  // the same for the walk a replayed slot waited for
+
+  // Walk-cache model: the deepest cached table for a key
+  typedef struct {ist_wc_fill_t f;} wc_entry_t;
+  wc_entry_t wc_store[$];
+  ist_wc_result_t wc_pipe[3];
+  logic wc_pipe_valid[3];
+  ist_pmp_rsp_t pmp_pipe[3];
+  logic pmp_pipe_valid[3];
+
+  // Memory model
+  typedef struct {
+    int walk;
+    longint unsigned addr;
+    longint due;
+  } mem_req_t;
+  mem_req_t mem_pend[$];
+  bit stall_released = 0;
+  int wd_count[NW];
+  longint walk_t_start[NW];
+  int suspects = 0;
+  int hot0_answers = 0;
+  bit walk_late[NW];
+
+  // Tasks and functions are static methods of a class, so that Verilator compiles each one
+  // as its own C++ function instead of inlining all of them into the process that calls them
+  class bench;
+  static function automatic longint unsigned mem_now(input longint unsigned addr);
+    return mem.exists(addr) ? mem[addr] : 64'd0;
+  endfunction
+
+  static function automatic longint unsigned mem_at(input longint unsigned addr, input longint t);
+    longint unsigned v;
+    v = mem_now(addr);
+    for (int i = changes.size() - 1; i >= 0; i--) begin
+      if (changes[i].addr == addr && changes[i].t > t) v = changes[i].old_value;
+    end
+    return v;
+  endfunction
+
+  static function automatic int ctx_of_port(input int port, input int which);
+    return (port + 3 * which) % NCTX;
+  endfunction
+
+  static function automatic bit ctx_used_by(input int c, input int port);
+    return global_mode || ctx_of_port(port, 0) == c || ctx_of_port(port, 1) == c;
+  endfunction
+
+  static function automatic int levels_of(input longint unsigned satp);
+    return satp[63:60] == 4'd9 ? 4 : 3;
+  endfunction
+
+  static function automatic longint unsigned sext_va(input longint unsigned va, input int levels);
+    int top;
+    top = 12 + 9 * levels - 1;
+    for (int b = top + 1; b < 64; b++) va[b] = va[top];
+    return va;
+  endfunction
+
+  static function automatic bit [4:0] page_cause(input ist_access_e a);
     case (a)
       ACC_FETCH: return 5'd12;
       ACC_STORE, ACC_AMO: return 5'd15;
@@ -244,7 +359,7 @@ module tb_walker #(
     endcase
   endfunction
 
-  function automatic bit [4:0] access_cause(input ist_access_e a);
+  static function automatic bit [4:0] access_cause(input ist_access_e a);
     case (a)
       ACC_FETCH: return 5'd1;
       ACC_STORE, ACC_AMO: return 5'd7;
@@ -252,7 +367,7 @@ module tb_walker #(
     endcase
   endfunction
 
-  function automatic model_t model_walk(input longint unsigned va, input longint unsigned satp, input bit pbmte,
+  static function automatic model_t model_walk(input longint unsigned va, input longint unsigned satp, input bit pbmte,
                                         input ist_req_attr_t attr, input bit check_perm, input longint t);
     model_t m;
     int levels;
@@ -336,7 +451,7 @@ module tb_walker #(
     return m;
   endfunction
 
-  function automatic bit [4:0] guest_cause(input ist_access_e a);
+  static function automatic bit [4:0] guest_cause(input ist_access_e a);
     case (a)
       ACC_FETCH: return 5'd20;
       ACC_STORE, ACC_AMO: return 5'd23;
@@ -344,25 +459,11 @@ module tb_walker #(
     endcase
   endfunction
 
-  // Two-stage walk model, written from the hypervisor chapter (two-stage address
-  // translation, guest-page faults) with ADUE taken as clear
-  typedef struct {
-    bit fault;
-    bit access;
-    longint unsigned hpa;
-    bit [43:0] ppn;  // leaf base
-    ist_size_e size;
-    bit napot;
-    ist_gperm_t gperm;
-    bit [1:0] pbmt;
-    bit touches_stall;
-  } gres_t;
-
-  function automatic int g_levels(input longint unsigned hgatp);
+  static function automatic int g_levels(input longint unsigned hgatp);
     return hgatp[63:60] == 4'd9 ? 4 : 3;
   endfunction
 
-  function automatic gres_t g_walk(input longint unsigned gpa, input int c, input longint t, input bit implicit,
+  static function automatic gres_t g_walk(input longint unsigned gpa, input int c, input longint t, input bit implicit,
                                    input bit mxr);
     gres_t g;
     int levels;
@@ -421,7 +522,7 @@ module tb_walker #(
     return g;
   endfunction
 
-  function automatic int size_bits(input ist_size_e s);
+  static function automatic int size_bits(input ist_size_e s);
     case (s)
       SZ_64K: return 4;
       SZ_2M: return 9;
@@ -431,12 +532,12 @@ module tb_walker #(
     endcase
   endfunction
 
-  function automatic ist_stage_e ctx_stage(input int c);
+  static function automatic ist_stage_e ctx_stage(input int c);
     if (!ctxs[c].virt) return STG_S;
     return ist_stage_of(1'b1, ctxs[c].satp, ctxs[c].hgatp);
   endfunction
 
-  function automatic model_t model_walk2(input longint unsigned va, input int c, input ist_req_attr_t attr,
+  static function automatic model_t model_walk2(input longint unsigned va, input int c, input ist_req_attr_t attr,
                                          input bit check_perm, input longint t);
     model_t m;
     gres_t g;
@@ -598,18 +699,18 @@ module tb_walker #(
     return m;
   endfunction
 
-  function automatic model_t model_ctx(input longint unsigned va, input int c, input ist_req_attr_t attr,
+  static function automatic model_t model_ctx(input longint unsigned va, input int c, input ist_req_attr_t attr,
                                        input bit check_perm, input longint t);
     if (ctxs[c].virt) return model_walk2(va, c, attr, check_perm, t);
     return model_walk(va, ctxs[c].satp, ctxs[c].pbmte, attr, check_perm, t);
   endfunction
 
   // Page tables
-  function automatic longint unsigned alloc_table();
+  static function automatic longint unsigned alloc_table();
     return next_table++;
   endfunction
 
-  function automatic longint unsigned rand_leaf(input int level, input bit napot);
+  static function automatic longint unsigned rand_leaf(input int level, input bit napot);
     longint unsigned pte;
     longint unsigned ppn;
     int perm;
@@ -647,7 +748,7 @@ module tb_walker #(
     return pte;
   endfunction
 
-  function automatic void map_page(input int c, input longint unsigned va, input int level, input bit napot);
+  static function automatic void map_page(input int c, input longint unsigned va, input int level, input bit napot);
     longint unsigned table_ppn;
     longint unsigned pa;
     longint unsigned pte;
@@ -696,7 +797,7 @@ module tb_walker #(
     mapped_ctx.push_back(c);
   endfunction
 
-  function automatic longint unsigned pick_index(input int i);
+  static function automatic longint unsigned pick_index(input int i);
     int pool;
     pool = $urandom % 6;
     case (pool)
@@ -708,7 +809,7 @@ module tb_walker #(
     endcase
   endfunction
 
-  function automatic void build_tables();
+  static function automatic void build_tables();
     next_table = TABLE_BASE;
     for (int c = 0; c < NCTX; c++) begin
       bit sv48;
@@ -755,16 +856,11 @@ module tb_walker #(
     end
   endfunction
 
-  // Two-stage tables. VS tables live in guest pages that the G stage maps to fresh host
-  // pages, and VS leaves point into a 1 GiB guest data region at GPA 1 GiB.
-  longint unsigned next_gpage[NCTX];
-  longint unsigned guest_host[longint unsigned];
-
-  function automatic longint unsigned g_index(input longint unsigned gpa, input int i, input int levels);
+  static function automatic longint unsigned g_index(input longint unsigned gpa, input int i, input int levels);
     return (gpa >> (12 + 9 * i)) & (i == levels - 1 ? 64'h7ff : 64'h1ff);
   endfunction
 
-  function automatic void map_g(input int c, input longint unsigned gpa, input int level, input longint unsigned leaf);
+  static function automatic void map_g(input int c, input longint unsigned gpa, input int level, input longint unsigned leaf);
     longint unsigned a;
     longint unsigned pa;
     longint unsigned pte;
@@ -793,7 +889,7 @@ module tb_walker #(
     end
   endfunction
 
-  function automatic longint unsigned g_leaf_pte(input int c, input int level, input bit napot,
+  static function automatic longint unsigned g_leaf_pte(input int c, input int level, input bit napot,
                                                  input longint unsigned host_ppn, input bit table_page);
     longint unsigned pte;
     longint unsigned ppn;
@@ -828,7 +924,7 @@ module tb_walker #(
   endfunction
 
   // A new VS table: a guest page mapped by the G stage onto a new host page
-  function automatic longint unsigned new_vs_table(input int c);
+  static function automatic longint unsigned new_vs_table(input int c);
     longint unsigned gpage;
     longint unsigned hpage;
     hpage = alloc_table();
@@ -839,12 +935,12 @@ module tb_walker #(
     return gpage;
   endfunction
 
-  function automatic longint unsigned vs_host(input int c, input longint unsigned gpa);
+  static function automatic longint unsigned vs_host(input int c, input longint unsigned gpa);
     if (ctxs[c].hgatp[63:60] == 4'd0) return gpa;
     return (guest_host[(longint'(c)<<40)|(gpa>>12)] << 12) | (gpa & 64'hfff);
   endfunction
 
-  function automatic void map_page2(input int c, input longint unsigned va, input int level, input bit napot);
+  static function automatic void map_page2(input int c, input longint unsigned va, input int level, input bit napot);
     longint unsigned table_page;
     longint unsigned ha;
     longint unsigned pte;
@@ -903,7 +999,7 @@ module tb_walker #(
     mapped_ctx.push_back(c);
   endfunction
 
-  function automatic void build_nested();
+  static function automatic void build_nested();
     next_table = TABLE_BASE;
     for (int c = 0; c < NCTX; c++) begin
       int kind;
@@ -965,7 +1061,7 @@ module tb_walker #(
   endfunction
 
   // Is an entry one that a context could have produced
-  function automatic bit ctx_fits_entry(input int c, input ist_entry_t e);
+  static function automatic bit ctx_fits_entry(input int c, input ist_entry_t e);
     ist_stage_e st;
     st = ctx_stage(c);
     if (st != e.stage) return 0;
@@ -975,25 +1071,12 @@ module tb_walker #(
     return 1;
   endfunction
 
-  function automatic longint unsigned ctx_va(input int c, input logic [VPN_W-1:0] vpn);
+  static function automatic longint unsigned ctx_va(input int c, input logic [VPN_W-1:0] vpn);
     if (ctx_stage(c) == STG_G) return {26'd0, vpn, 12'd0};
     return sext_va({26'd0, vpn, 12'd0}, levels_of(ctxs[c].satp));
   endfunction
 
-  // G-stage caches: the GPA-to-HPA cache answers two cycles after a lookup and the
-  // non-leaf cache three, so results come back in either order
-  ist_wcg_fill_t wcg_store[$];
-  ist_gpa_fill_t gpa_store[$];
-  ist_wc_result_t wcg_pipe[3];
-  logic wcg_pipe_valid[3];
-  ist_gpa_result_t gpa_pipe[3];
-  logic gpa_pipe_valid[3];
-  int gpa_hits = 0;
-  int wcg_hits = 0;
-  int guest_faults = 0;
-  int implicit_faults = 0;
-
-  function automatic ist_gpa_result_t gpa_lookup_model(input ist_wcg_lookup_t l);
+  static function automatic ist_gpa_result_t gpa_lookup_model(input ist_wcg_lookup_t l);
     ist_gpa_result_t r;
     r = '0;
     r.walk = l.walk;
@@ -1014,7 +1097,7 @@ module tb_walker #(
     return r;
   endfunction
 
-  function automatic ist_wc_result_t wcg_lookup_model(input ist_wcg_lookup_t l);
+  static function automatic ist_wc_result_t wcg_lookup_model(input ist_wcg_lookup_t l);
     ist_wc_result_t r;
     r = '0;
     r.walk  = l.walk;
@@ -1037,7 +1120,7 @@ module tb_walker #(
     return r;
   endfunction
 
-  function automatic void check_gpa_fill(input ist_gpa_fill_t f);
+  static function automatic void check_gpa_fill(input ist_gpa_fill_t f);
     bit ok;
     ok = 0;
     for (int c = 0; c < NCTX; c++) begin
@@ -1053,7 +1136,7 @@ module tb_walker #(
     checks++;
   endfunction
 
-  function automatic void check_wcg_fill(input ist_wcg_fill_t f);
+  static function automatic void check_wcg_fill(input ist_wcg_fill_t f);
     bit ok;
     ok = 0;
     for (int c = 0; c < NCTX; c++) begin
@@ -1072,49 +1155,8 @@ module tb_walker #(
     checks++;
   endfunction
 
-  // Requesters, one per slot
-  typedef struct {
-    bit              busy;       // holds a request that is not yet answered
-    bit              in_walker;  // accepted and not yet answered
-    bit              reissue;    // answered RETRY, to be sent again
-    longint unsigned va;
-    int              ctx_id;
-    ist_req_attr_t   attr;
-    longint          t_first;
-    longint          t_req;      // acceptance that bounds the answer from below
-    longint          t_accept;   // latest acceptance
-    bit              dropped;    // a broadcast covered it in flight: drop and reissue
-    bit              ever_covered;
-    int              drop_fence;
-    longint          t_ready;    // earliest reissue
-    int              retries;
-  } requester_t;
-  requester_t slot[SLOTS];
-  int issued = 0;
-  int answered = 0;
-  int retries = 0;
-  int outstanding = 0;
-  int max_outstanding = 0;
-  int access_faults = 0;
-  int page_faults = 0;
-  int entries = 0;
-  int fills = 0;
-  int starts = 0;
-  int expiries = 0;
-  int fences = 0;
-  int broadcasts = 0;
-  int stale_answers[int];
-  int stale_total = 0;
-  int answers_chosen[int];  // answers already chosen when each broadcast started
-  int drops = 0;
-  int drv_slot[NS];
-  bit miss_taken[NS];
-  longint unsigned hot_va[4];
-  int hot_ctx[4];
-  int hot_leaf[4];
-
   // Every port answers the context read in the same cycle
-  function automatic void drive_ctx();
+  static function automatic void drive_ctx();
     for (int p = 0; p < NP; p++) begin
       ctx[p] = '0;
       ctx[p].va = slot[p*MQ+int'(ctx_mq)].va;
@@ -1124,7 +1166,7 @@ module tb_walker #(
     end
   endfunction
 
-  function automatic ist_probe_t make_probe(input int s);
+  static function automatic ist_probe_t make_probe(input int s);
     ist_probe_t p;
     longint unsigned satp;
     p = '0;
@@ -1142,7 +1184,7 @@ module tb_walker #(
     return p;
   endfunction
 
-  function automatic void new_request(input int s);
+  static function automatic void new_request(input int s);
     int port;
     int which;
     int pick;
@@ -1214,24 +1256,7 @@ module tb_walker #(
     issued++;
   endfunction
 
-  // Fences
-  typedef struct {
-    longint t;
-    ist_fence_op_t op;
-    longint unsigned va;
-  } fence_rec_t;
-  fence_rec_t fence_log[$];
-  bit fence_active = 0;
-  int fill_shown_t = -1;
-  longint fence_t_start;
-  longint fence_t_next = 200;
-  int fence_pending_change = -1;
-  longint fill_written[$];  // cycle at which each transferred fill is written
-  ist_entry_t fill_written_entry[$];
-  longint walk_fill_due[NW];  // cycle at which each walk's last fill is written
-  longint retry_fill_due[SLOTS];  // the same for the walk a replayed slot waited for
-
-  function automatic bit fence_covers(input fence_rec_t f, input longint unsigned va, input int c);
+  static function automatic bit fence_covers(input fence_rec_t f, input longint unsigned va, input int c);
     model_t m;
     model_t mf;
     ist_req_attr_t attr;
@@ -1254,7 +1279,7 @@ module tb_walker #(
   endfunction
 
   // Candidate times: the last covering fence start before t_req, then every later change
-  function automatic void candidate_times(input longint unsigned va, input int c, input longint t_req,
+  static function automatic void candidate_times(input longint unsigned va, input int c, input longint t_req,
                                           input longint t_now, ref longint times[$]);
     longint lower;
     lower = 0;
@@ -1271,7 +1296,7 @@ module tb_walker #(
     end
   endfunction
 
-  function automatic bit entry_equal(input ist_entry_t got, input ist_entry_t exp, input int port,
+  static function automatic bit entry_equal(input ist_entry_t got, input ist_entry_t exp, input int port,
                                      input bit exact_glob);
     if (got.vpn != exp.vpn || got.ppn != exp.ppn || got.size != exp.size ||
         got.leaf_size != exp.leaf_size || got.napot != exp.napot || got.stage != exp.stage ||
@@ -1285,7 +1310,7 @@ module tb_walker #(
   endfunction
 
   // Checks of one answer
-  function automatic void check_answer(input ist_result_t r);
+  static function automatic void check_answer(input ist_result_t r);
     int s;
     longint times[$];
     bit ok;
@@ -1393,7 +1418,7 @@ module tb_walker #(
     outstanding--;
   endfunction
 
-  function automatic void check_fill(input ist_entry_t e);
+  static function automatic void check_fill(input ist_entry_t e);
     bit ok;
     bit any_ctx;
     ok = 0;
@@ -1434,15 +1459,7 @@ module tb_walker #(
     checks++;
   endfunction
 
-  // Walk-cache model: the deepest cached table for a key
-  typedef struct {ist_wc_fill_t f;} wc_entry_t;
-  wc_entry_t wc_store[$];
-  ist_wc_result_t wc_pipe[3];
-  logic wc_pipe_valid[3];
-  ist_pmp_rsp_t pmp_pipe[3];
-  logic pmp_pipe_valid[3];
-
-  function automatic ist_wc_result_t wc_lookup_model(input ist_wc_lookup_t l);
+  static function automatic ist_wc_result_t wc_lookup_model(input ist_wc_lookup_t l);
     ist_wc_result_t r;
     r = '0;
     r.walk = l.walk;
@@ -1468,7 +1485,7 @@ module tb_walker #(
     return r;
   endfunction
 
-  function automatic void check_wc_fill(input ist_wc_fill_t f);
+  static function automatic void check_wc_fill(input ist_wc_fill_t f);
     bit ok;
     ok = 0;
     for (int c = 0; c < NCTX; c++) begin
@@ -1499,22 +1516,8 @@ module tb_walker #(
     checks++;
   endfunction
 
-  // Memory model
-  typedef struct {
-    int walk;
-    longint unsigned addr;
-    longint due;
-  } mem_req_t;
-  mem_req_t mem_pend[$];
-  bit stall_released = 0;
-  int wd_count[NW];
-  longint walk_t_start[NW];
-  int suspects = 0;
-  int hot0_answers = 0;
-  bit walk_late[NW];
-
   // Per-cycle input drive
-  task automatic drive();
+  static task automatic drive();
     // Answers, fills and reads take backpressure
     res_ready <= ($urandom % 100) < p_res_ready;
     fill_ready <= ($urandom % 100) < p_fill_ready;
@@ -1687,7 +1690,7 @@ module tb_walker #(
   endtask
 
   // Transfers of this cycle
-  task automatic sample ();
+  static task automatic sample ();
     drive_ctx();
     #1;
     // Slice misses
@@ -1861,7 +1864,7 @@ module tb_walker #(
       end
     end
   endtask
-
+  endclass
   // Main
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random_sv39";
@@ -2060,8 +2063,8 @@ module tb_walker #(
       $finish;
     end
     for (int c = 0; c < NCTX; c++) ctxs[c] = '{default: 0};
-    if (nested) build_nested();
-    else build_tables();
+    if (nested) bench::build_nested();
+    else bench::build_tables();
     for (int h = 0; h < 4; h++) begin
       int k;
       if (fences_on) begin
@@ -2072,7 +2075,7 @@ module tb_walker #(
             model_t m;
             ist_req_attr_t attr;
             attr = '0;
-            m = model_ctx(leaf_va[hot_leaf[h]], leaf_ctx[hot_leaf[h]], attr, 0, 0);
+            m = bench::model_ctx(leaf_va[hot_leaf[h]], leaf_ctx[hot_leaf[h]], attr, 0, 0);
             if (!m.walk_fault && m.entry.size == SZ_4K) break;
             hot_leaf[h] = $urandom % leaf_addr.size();
           end
@@ -2094,9 +2097,9 @@ module tb_walker #(
       @(posedge clk);
       #1;
       cycle++;
-      drive();
+      bench::drive();
       #3;
-      sample ();
+      bench::sample ();
       if (debug && cycle < 60)
         $display(
             "c%0d mv0 %0d mr0 %0d arr0 %0d cnt %0d fetch %0d start %0d live %h free %h res %0d wc %0d pmp %0d rd %0d",

@@ -143,41 +143,6 @@ module tb_walker_ad;
   longint unsigned mem[longint unsigned];
   longint unsigned next_page;
 
-  function automatic longint unsigned rd(input longint unsigned addr);
-    return mem.exists(addr) ? mem[addr] : 64'h0;
-  endfunction
-
-  function automatic longint unsigned new_page();
-    longint unsigned p;
-    p = next_page;
-    next_page += 64'h1000;
-    return p;
-  endfunction
-
-  function automatic longint unsigned pte_of(input longint unsigned pa, input longint unsigned flags);
-    return ((pa >> 12) << 10) | flags;
-  endfunction
-
-  // Map one 4 KiB page in a three-level table_pa (Sv39 or Sv39x4). A G-stage root has an
-  // 11-bit index. Returns the address of the leaf PTE.
-  function automatic longint unsigned map4k(input longint unsigned root, input longint unsigned in_addr,
-                                            input longint unsigned out_pa, input longint unsigned flags,
-                                            input bit g_root);
-    longint unsigned table_pa;
-    longint unsigned addr;
-    table_pa = root;
-    for (int level = 2; level > 0; level--) begin
-      longint unsigned index;
-      index = (in_addr >> (12 + 9 * level)) & ((level == 2 && g_root) ? 64'h7ff : 64'h1ff);
-      addr = table_pa + index * 8;
-      if (rd(addr) == 0) mem[addr] = pte_of(new_page(), PV);
-      table_pa = (rd(addr) >> 10) << 12;
-    end
-    addr = table_pa + ((in_addr >> 12) & 64'h1ff) * 8;
-    mem[addr] = pte_of(out_pa, flags);
-    return addr;
-  endfunction
-
   // Requests
   typedef struct {
     bit busy;
@@ -190,33 +155,6 @@ module tb_walker_ad;
     ist_result_t res;
   } req_t;
   req_t slot[NP*MQ];
-
-  always_comb begin
-    for (int p = 0; p < NP; p++) begin
-      ctx[p] = '0;
-      ctx[p].va = slot[p*MQ+int'(ctx_mq)].va;
-      ctx[p].satp = slot[p*MQ+int'(ctx_mq)].satp;
-      ctx[p].vsatp = slot[p*MQ+int'(ctx_mq)].vsatp;
-      ctx[p].hgatp = slot[p*MQ+int'(ctx_mq)].hgatp;
-    end
-  end
-
-  function automatic ist_probe_t probe_of(input int s, input bit force_walk);
-    ist_probe_t p;
-    p = '0;
-    p.port = PORT_W'(s / MQ);
-    p.mq = MQ_W'(s % MQ);
-    p.key.vpn = slot[s].va[49:12];
-    p.key.stage = ist_stage_of(slot[s].attr.virt, slot[s].vsatp, slot[s].hgatp);
-    p.key.s_mode = (slot[s].attr.virt ? slot[s].vsatp[63:60] : slot[s].satp[63:60]) == SATP_SV48;
-    p.key.g_mode = slot[s].hgatp[63:60] == SATP_SV48;
-    p.key.asid = slot[s].attr.virt ? slot[s].vsatp[59:44] : slot[s].satp[59:44];
-    p.key.vmid = slot[s].hgatp[57:44];
-    p.key.core = CORE_W'(s / MQ);
-    p.force_walk = force_walk;
-    p.attr = slot[s].attr;
-    return p;
-  endfunction
 
   // Memory model: reads and AtomicCompares answer in order after a fixed latency, one
   // response per cycle. An AtomicCompare swaps only when memory equals the compare value.
@@ -259,7 +197,82 @@ module tb_walker_ad;
   ist_probe_t miss_q[$];
   bit miss_taken[NS];
 
-  task automatic drive();
+  // First-stage cases, V=0 Sv39
+  localparam longint unsigned VA = 64'h40_2000;
+  localparam longint unsigned PAGE = 64'h7_0000;
+  longint unsigned satp;
+  longint unsigned s_root;
+
+  // Two-stage cases: VS Sv39 over G Sv39x4, every VS table_pa page on its own G leaf
+  localparam longint unsigned GVA = 64'h40_3000;
+  localparam longint unsigned VS_ROOT = 64'h1_0000;  // guest physical
+  localparam longint unsigned FINAL_GPA = 64'h5_0000;
+  longint unsigned hgatp;
+  longint unsigned vsatp;
+  longint unsigned g_root;
+  longint unsigned g_leaf_addr[4];  // G leaves of the VS root, L1 and L0 table_pa pages, and of the final GPA
+  longint unsigned vs_host[3];
+  longint unsigned vs_leaf_addr;
+  longint unsigned final_host;
+
+  localparam longint unsigned G_RW = PV | PR | PW | PU;
+
+  // Tasks and functions are static methods of a class, so that Verilator compiles each one
+  // as its own C++ function instead of inlining all of them into the process that calls them
+  class bench;
+  static function automatic longint unsigned rd(input longint unsigned addr);
+    return mem.exists(addr) ? mem[addr] : 64'h0;
+  endfunction
+
+  static function automatic longint unsigned new_page();
+    longint unsigned p;
+    p = next_page;
+    next_page += 64'h1000;
+    return p;
+  endfunction
+
+  static function automatic longint unsigned pte_of(input longint unsigned pa, input longint unsigned flags);
+    return ((pa >> 12) << 10) | flags;
+  endfunction
+
+  // Map one 4 KiB page in a three-level table_pa (Sv39 or Sv39x4). A G-stage root has an
+  // 11-bit index. Returns the address of the leaf PTE.
+  static function automatic longint unsigned map4k(input longint unsigned root, input longint unsigned in_addr,
+                                            input longint unsigned out_pa, input longint unsigned flags,
+                                            input bit g_root);
+    longint unsigned table_pa;
+    longint unsigned addr;
+    table_pa = root;
+    for (int level = 2; level > 0; level--) begin
+      longint unsigned index;
+      index = (in_addr >> (12 + 9 * level)) & ((level == 2 && g_root) ? 64'h7ff : 64'h1ff);
+      addr = table_pa + index * 8;
+      if (rd(addr) == 0) mem[addr] = pte_of(new_page(), PV);
+      table_pa = (rd(addr) >> 10) << 12;
+    end
+    addr = table_pa + ((in_addr >> 12) & 64'h1ff) * 8;
+    mem[addr] = pte_of(out_pa, flags);
+    return addr;
+  endfunction
+
+  static function automatic ist_probe_t probe_of(input int s, input bit force_walk);
+    ist_probe_t p;
+    p = '0;
+    p.port = PORT_W'(s / MQ);
+    p.mq = MQ_W'(s % MQ);
+    p.key.vpn = slot[s].va[49:12];
+    p.key.stage = ist_stage_of(slot[s].attr.virt, slot[s].vsatp, slot[s].hgatp);
+    p.key.s_mode = (slot[s].attr.virt ? slot[s].vsatp[63:60] : slot[s].satp[63:60]) == SATP_SV48;
+    p.key.g_mode = slot[s].hgatp[63:60] == SATP_SV48;
+    p.key.asid = slot[s].attr.virt ? slot[s].vsatp[59:44] : slot[s].satp[59:44];
+    p.key.vmid = slot[s].hgatp[57:44];
+    p.key.core = CORE_W'(s / MQ);
+    p.force_walk = force_walk;
+    p.attr = slot[s].attr;
+    return p;
+  endfunction
+
+  static task automatic drive();
     mem_amo_ready <= ($urandom % 4) != 0;
 
     // One memory response per cycle
@@ -320,7 +333,7 @@ module tb_walker_ad;
   endtask
 
   // Sampled mid-cycle, so every valid and ready pair shows the transfer of the coming edge
-  task automatic sample();
+  static task automatic sample();
     foreach (miss_taken[k]) miss_taken[k] = miss_valid[k] && miss_ready[k];
     if (res_valid) begin
       int s;
@@ -369,12 +382,8 @@ module tb_walker_ad;
     end
   endtask
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-  end
-
   // Test helpers
-  function automatic ist_req_attr_t attr_of(input ist_access_e access, input ist_priv_e priv, input bit virt,
+  static function automatic ist_req_attr_t attr_of(input ist_access_e access, input ist_priv_e priv, input bit virt,
                                             input bit m_adue, input bit h_adue);
     ist_req_attr_t a;
     a = '0;
@@ -386,7 +395,7 @@ module tb_walker_ad;
     return a;
   endfunction
 
-  function automatic void post(input int s, input longint unsigned va, input longint unsigned satp,
+  static function automatic void post(input int s, input longint unsigned va, input longint unsigned satp,
                                input longint unsigned vsatp, input longint unsigned hgatp, input ist_req_attr_t attr,
                                input bit force_walk);
     slot[s].busy = 1;
@@ -399,7 +408,7 @@ module tb_walker_ad;
     miss_q.push_back(probe_of(s, force_walk));
   endfunction
 
-  task automatic wait_answers(input int limit);
+  static task automatic wait_answers(input int limit);
     longint t0;
     bit all;
     t0 = cycle;
@@ -412,7 +421,7 @@ module tb_walker_ad;
     repeat (20) @(posedge clk);
   endtask
 
-  function automatic void reset_image();
+  static function automatic void reset_image();
     mem.delete();
     amo_log.delete();
     read_log.delete();
@@ -427,11 +436,11 @@ module tb_walker_ad;
     end
   endfunction
 
-  function automatic void expect_amos(input int n);
+  static function automatic void expect_amos(input int n);
     expect_eq("AtomicCompare count", amo_log.size(), n);
   endfunction
 
-  function automatic void expect_amo(input int i, input longint unsigned addr, input longint unsigned set_bits,
+  static function automatic void expect_amo(input int i, input longint unsigned addr, input longint unsigned set_bits,
                                      input bit swapped);
     if (i >= amo_log.size()) begin
       fail($sformatf("AtomicCompare %0d missing", i));
@@ -442,7 +451,7 @@ module tb_walker_ad;
     expect_eq($sformatf("AtomicCompare %0d swapped", i), amo_log[i].swapped, swapped);
   endfunction
 
-  function automatic void expect_entry(input int s, input longint unsigned pa, input bit d);
+  static function automatic void expect_entry(input int s, input longint unsigned pa, input bit d);
     checks++;
     if (!slot[s].answered) return;
     if (slot[s].res.kind != RES_ENTRY) begin
@@ -454,7 +463,7 @@ module tb_walker_ad;
     expect_eq($sformatf("slot %0d D", s), slot[s].res.entry.perm.d, d);
   endfunction
 
-  function automatic void expect_fault(input int s, input logic [4:0] cause);
+  static function automatic void expect_fault(input int s, input logic [4:0] cause);
     checks++;
     if (!slot[s].answered) return;
     if (slot[s].res.kind != RES_FAULT) fail($sformatf("slot %0d: kind %s, expected a fault", s,
@@ -462,13 +471,7 @@ module tb_walker_ad;
     else expect_eq($sformatf("slot %0d cause", s), slot[s].res.cause, cause);
   endfunction
 
-  // First-stage cases, V=0 Sv39
-  localparam longint unsigned VA = 64'h40_2000;
-  localparam longint unsigned PAGE = 64'h7_0000;
-  longint unsigned satp;
-  longint unsigned s_root;
-
-  function automatic longint unsigned s_setup(input longint unsigned flags);
+  static function automatic longint unsigned s_setup(input longint unsigned flags);
     longint unsigned leaf;
     s_root = new_page();
     satp = {4'd8, 16'd1, 44'(s_root >> 12)};
@@ -476,7 +479,7 @@ module tb_walker_ad;
     return leaf;
   endfunction
 
-  task automatic t_s_load_a();
+  static task automatic t_s_load_a();
     longint unsigned leaf;
     leaf = s_setup(PV | PR | PW);
     post(0, VA | 64'h18, satp, 0, 0, attr_of(ACC_LOAD, PRIV_S, 0, 1, 0), 0);
@@ -487,7 +490,7 @@ module tb_walker_ad;
     expect_entry(0, PAGE | 64'h18, 0);
   endtask
 
-  task automatic t_s_store_ad();
+  static task automatic t_s_store_ad();
     longint unsigned leaf;
     leaf = s_setup(PV | PR | PW);
     post(0, VA, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 0), 0);
@@ -497,7 +500,7 @@ module tb_walker_ad;
     expect_entry(0, PAGE, 1);
   endtask
 
-  task automatic t_s_store_d();
+  static task automatic t_s_store_d();
     longint unsigned leaf;
     leaf = s_setup(PV | PR | PW | PA | PU);
     post(0, VA, satp, 0, 0, attr_of(ACC_AMO, PRIV_U, 0, 1, 0), 0);
@@ -508,7 +511,7 @@ module tb_walker_ad;
   endtask
 
   // A store the leaf refuses sets A only, because D must be exact
-  task automatic t_s_store_denied();
+  static task automatic t_s_store_denied();
     longint unsigned leaf;
     leaf = s_setup(PV | PR);
     post(0, VA, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 0), 0);
@@ -519,7 +522,7 @@ module tb_walker_ad;
   endtask
 
   // Svade with ADUE clear: faults and writes nothing
-  task automatic t_svade();
+  static task automatic t_svade();
     longint unsigned leaf;
     leaf = s_setup(PV | PR | PW);
     post(0, VA, satp, 0, 0, attr_of(ACC_LOAD, PRIV_S, 0, 0, 1), 0);
@@ -538,7 +541,7 @@ module tb_walker_ad;
   endtask
 
   // Another agent changes the PTE between the read and the compare: the walk restarts
-  task automatic t_compare_fail();
+  static task automatic t_compare_fail();
     longint unsigned leaf;
     int reads_before;
     leaf = s_setup(PV | PR | PW);
@@ -555,7 +558,7 @@ module tb_walker_ad;
     expect_entry(0, PAGE, 1);
   endtask
 
-  task automatic t_amo_error();
+  static task automatic t_amo_error();
     longint unsigned leaf;
     leaf = s_setup(PV | PR | PW | PX);
     err_addr[leaf] = 1;
@@ -568,7 +571,7 @@ module tb_walker_ad;
   endtask
 
   // Tables in the region without atomics are read, but an update is an access fault
-  task automatic t_no_atomics();
+  static task automatic t_no_atomics();
     longint unsigned leaf;
     next_page = NOATOM_BASE;
     leaf = s_setup(PV | PR | PW);
@@ -585,7 +588,7 @@ module tb_walker_ad;
 
   // A load starts the walk and a store merges: the walk sets A only, and the store gets
   // the clean entry back so that its port walks it again
-  task automatic t_merge_load_store();
+  static task automatic t_merge_load_store();
     longint unsigned leaf;
     leaf = s_setup(PV | PR | PW);
     post(0, VA, satp, 0, 0, attr_of(ACC_LOAD, PRIV_S, 0, 1, 0), 0);
@@ -609,7 +612,7 @@ module tb_walker_ad;
     expect_eq("leaf", rd(leaf), pte_of(PAGE, PV | PR | PW | PA | PD));
   endtask
 
-  task automatic t_merge_store_load();
+  static task automatic t_merge_store_load();
     longint unsigned leaf;
     leaf = s_setup(PV | PR | PW);
     post(0, VA, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 0), 0);
@@ -621,19 +624,7 @@ module tb_walker_ad;
     expect_entry(1, PAGE, 1);
   endtask
 
-  // Two-stage cases: VS Sv39 over G Sv39x4, every VS table_pa page on its own G leaf
-  localparam longint unsigned GVA = 64'h40_3000;
-  localparam longint unsigned VS_ROOT = 64'h1_0000;  // guest physical
-  localparam longint unsigned FINAL_GPA = 64'h5_0000;
-  longint unsigned hgatp;
-  longint unsigned vsatp;
-  longint unsigned g_root;
-  longint unsigned g_leaf_addr[4];  // G leaves of the VS root, L1 and L0 table_pa pages, and of the final GPA
-  longint unsigned vs_host[3];
-  longint unsigned vs_leaf_addr;
-  longint unsigned final_host;
-
-  function automatic void nested_setup(input longint unsigned vs_leaf_flags, input longint unsigned g_table_flags,
+  static function automatic void nested_setup(input longint unsigned vs_leaf_flags, input longint unsigned g_table_flags,
                                        input longint unsigned g_l0_flags, input longint unsigned g_final_flags);
     longint unsigned gpa;
     longint unsigned host;
@@ -656,10 +647,8 @@ module tb_walker_ad;
     mem[vs_leaf_addr] = pte_of(FINAL_GPA, vs_leaf_flags);
   endfunction
 
-  localparam longint unsigned G_RW = PV | PR | PW | PU;
-
   // Every A and D clear: six AtomicCompares in walk order
-  task automatic t_nested_store();
+  static task automatic t_nested_store();
     nested_setup(PV | PR | PW, G_RW, G_RW, G_RW);
     post(0, GVA | 64'h20, 0, vsatp, hgatp, attr_of(ACC_STORE, PRIV_S, 1, 1, 1), 0);
     wait_answers(4000);
@@ -682,7 +671,7 @@ module tb_walker_ad;
 
   // A load needs no D anywhere but still makes the VS table_pa page dirty before the VS
   // leaf gets A
-  task automatic t_nested_load();
+  static task automatic t_nested_load();
     nested_setup(PV | PR | PW | PU, G_RW, G_RW, G_RW);
     post(0, GVA, 0, vsatp, hgatp, attr_of(ACC_LOAD, PRIV_U, 1, 1, 1), 0);
     wait_answers(4000);
@@ -695,7 +684,7 @@ module tb_walker_ad;
 
   // The VS leaf's table_pa page is read-only in the G stage: the implicit store faults and
   // the VS leaf is never written
-  task automatic t_nested_write_protected();
+  static task automatic t_nested_write_protected();
     nested_setup(PV | PR | PW, G_RW, PV | PR | PU | PA | PD, G_RW);
     post(0, GVA | 64'h30, 0, vsatp, hgatp, attr_of(ACC_STORE, PRIV_S, 1, 1, 1), 0);
     wait_answers(4000);
@@ -712,7 +701,7 @@ module tb_walker_ad;
   endtask
 
   // henvcfg.ADUE clear: the VS stage follows Svade while the G stage still updates A
-  task automatic t_nested_vs_svade();
+  static task automatic t_nested_vs_svade();
     nested_setup(PV | PR | PW, G_RW, G_RW, G_RW);
     post(0, GVA, 0, vsatp, hgatp, attr_of(ACC_LOAD, PRIV_S, 1, 1, 0), 0);
     wait_answers(4000);
@@ -722,7 +711,7 @@ module tb_walker_ad;
   endtask
 
   // G-only store, and a cached final G leaf without D that must be read again
-  task automatic t_g_only();
+  static task automatic t_g_only();
     longint unsigned leaf;
     ist_gpa_result_t hit;
     nested_setup(PV | PR | PW, G_RW, G_RW, G_RW | PA);
@@ -745,6 +734,20 @@ module tb_walker_ad;
     expect_entry(1, final_host | 64'h40, 0);
     if (slot[1].answered) expect_eq("G D", slot[1].res.entry.gperm.d, 1);
   endtask
+  endclass
+  always_comb begin
+    for (int p = 0; p < NP; p++) begin
+      ctx[p] = '0;
+      ctx[p].va = slot[p*MQ+int'(ctx_mq)].va;
+      ctx[p].satp = slot[p*MQ+int'(ctx_mq)].satp;
+      ctx[p].vsatp = slot[p*MQ+int'(ctx_mq)].vsatp;
+      ctx[p].hgatp = slot[p*MQ+int'(ctx_mq)].hgatp;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
 
   initial begin
     string test_name;
@@ -766,46 +769,46 @@ module tb_walker_ad;
     mem_amo_ready = 1;
     foreach (amo_open[w]) amo_open[w] = 0;
     foreach (miss_taken[k]) miss_taken[k] = 0;
-    reset_image();
+    bench::reset_image();
     repeat (4) @(posedge clk);
     rst_n = 1;
 
     fork
       forever begin
         @(negedge clk);
-        sample();
+        bench::sample();
       end
       forever begin
         @(posedge clk);
-        #1 drive();
+        #1 bench::drive();
       end
     join_none
 
     if (!ist_cfg_pkg::FULL_BUILD) begin
       // The native build runs the Svade case only, and must issue nothing
-      void'(s_setup(PV | PR | PW));
-      post(0, VA, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 1), 0);
-      wait_answers(2000);
-      expect_fault(0, CAUSE_STORE_PAGE);
-      expect_amos(0);
+      void'(bench::s_setup(PV | PR | PW));
+      bench::post(0, VA, satp, 0, 0, bench::attr_of(ACC_STORE, PRIV_S, 0, 1, 1), 0);
+      bench::wait_answers(2000);
+      bench::expect_fault(0, CAUSE_STORE_PAGE);
+      bench::expect_amos(0);
       expect_eq("PMP write checks", pmp_writes, 0);
     end else begin
       case (test_name)
-        "s_load_a": t_s_load_a();
-        "s_store_ad": t_s_store_ad();
-        "s_store_d": t_s_store_d();
-        "s_store_denied": t_s_store_denied();
-        "svade": t_svade();
-        "compare_fail": t_compare_fail();
-        "amo_error": t_amo_error();
-        "no_atomics": t_no_atomics();
-        "merge_load_store": t_merge_load_store();
-        "merge_store_load": t_merge_store_load();
-        "nested_store": t_nested_store();
-        "nested_load": t_nested_load();
-        "nested_write_protected": t_nested_write_protected();
-        "nested_vs_svade": t_nested_vs_svade();
-        "g_only": t_g_only();
+        "s_load_a": bench::t_s_load_a();
+        "s_store_ad": bench::t_s_store_ad();
+        "s_store_d": bench::t_s_store_d();
+        "s_store_denied": bench::t_s_store_denied();
+        "svade": bench::t_svade();
+        "compare_fail": bench::t_compare_fail();
+        "amo_error": bench::t_amo_error();
+        "no_atomics": bench::t_no_atomics();
+        "merge_load_store": bench::t_merge_load_store();
+        "merge_store_load": bench::t_merge_store_load();
+        "nested_store": bench::t_nested_store();
+        "nested_load": bench::t_nested_load();
+        "nested_write_protected": bench::t_nested_write_protected();
+        "nested_vs_svade": bench::t_nested_vs_svade();
+        "g_only": bench::t_g_only();
         default: fail({"unknown test ", test_name});
       endcase
     end
