@@ -26,7 +26,10 @@ all: ci
 # Verilator's generated makes join the job server of the second make, so CI_JOBS bounds
 # the C++ compilations of the tests and the mutants together. Every generated make also
 # runs one compilation of its own outside that bound, so the count at a time is CI_JOBS
-# less the two recipes, plus one for each Verilator build in progress.
+# less the two recipes, plus one for each Verilator build in progress. With six, at most
+# six top-level compilations of about 2.4 GB each run at once, beside a few smaller
+# unit-bench ones (0.27 GB for the largest walker file), which keeps the total under
+# about 20 GB.
 CI_JOBS ?= 6
 MUTANT_JOBS ?= 3
 

@@ -152,9 +152,56 @@ We then measured single builds while other builds kept the load average between 
 | Walker bench at `-O0` | 147 s |
 
 The walker bench stays at `-O1`, because at `-O0` its `random_sv39` test ran for more
-than 74 CPU seconds without finishing, against 2 at `-O1`. Two walker mutants in different modules left 13
-of the 63 generated files unchanged, among them the testbench's 51,803 lines, so those
-come from the cache.
+than 74 CPU seconds without finishing, against 2 at `-O1`.
+
+Verilator inlined every task and function of the walker and walk-cache benches into the
+process that called them. These benches now keep their tasks and functions in a class
+as static methods, which Verilator compiles as separate C++ functions, and their run
+scripts split long functions (`--output-split-cfuncs 1000`). Verilating each bench
+without compiling it gives these sizes:
+
+| Bench | Generated C++ lines, before | After | Longest function, before | After |
+|---|---:|---:|---:|---:|
+| `tb_walker` (native) | 440,429 | 314,833 | 52,397 | 3,255 |
+| `tb_walker_ad` (native) | 98,724 | 90,110 | 7,032 | 3,255 |
+| `tb_walk_cache` | 323,362 | 43,847 | 13,068 | 1,064 |
+| `tb_walk_cache_g` | 901,990 | 141,160 | 25,405 | 4,747 |
+| `tb_walk_cache_stuck` | 224,092 | 167,435 | 14,459 | 4,804 |
+
+The suites were then run alone, with two compile jobs per build, no ccache and a load
+average of 6 to 8 from other builds:
+
+| Suite | Builds | Build wall time | Build CPU time | Runs | Test wall time |
+|---|---:|---:|---:|---|---:|
+| Walker | 5 | 323 s | 612 s | 126, all pass but the known `native_answer_race_seed1` | 327 s |
+| Walk cache | 3 | 144 s | 260 s | 26 tests in 3 simulations, all pass | 84 s |
+
+The native walker build took 132 s of CPU time against 280 s of user time above. The
+six-port A/D runs now use the native A/D build, which has the same sources, so the
+walker suite makes five builds instead of six.
+
+Each mutant row names the test that kills it wherever its suite can run one test
+(`TESTS`), which the walker, walk-cache and core port suites can. The other suites
+still run from their first test to the first failure. We ran every row of
+`dv/mutants.tsv` in two parts, and each kept its status (45 killed, rows 25 and 49
+survived, rows 39 and 40 waived):
+
+| Rows | Jobs | Wall time |
+|---|---:|---:|
+| 30 rows of the other units, ccache warm for the core port rows only | 1 | 1,758 s |
+| 19 walker and walk-cache rows, each against its one test, ccache warm | 2 | 148 s |
+
+The rumur models left `make ci`, and `make model` took 598 s on its own.
+
+We have not run a clean-clone CI since these changes. Our estimate adds the 6 minutes
+of installation, lint and elaboration of the last clean-clone run to the longer of
+`make test` and `make mutants`. `make test` runs four suites at a time, the two
+top-level suites first, so the unit suites (walker now about 11 minutes, walk cache
+about 4) finish beside them and the slower top-level suite sets its time, 48 minutes in
+the last run. For `make mutants` with a cold cache we count one build per walker or
+walk-cache row (about 90 s and 45 s of wall time) plus the 1,758 s of the other rows, at
+three rows at a time, which gives about 17 minutes. CI therefore fits in 30 minutes
+only once the slower top-level suite takes less than about 24 minutes.
 
 ## Measured results
 
