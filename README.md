@@ -168,17 +168,23 @@ without compiling it gives these sizes:
 | `tb_walk_cache_g` | 901,990 | 141,160 | 25,405 | 4,747 |
 | `tb_walk_cache_stuck` | 224,092 | 167,435 | 14,459 | 4,804 |
 
-The suites were then run alone, with two compile jobs per build, no ccache and a load
-average of 6 to 8 from other builds:
+We ran the old and the new suites alone, with no ccache and a load average of 4 to 10
+from other builds. The walker builds used two compile jobs each, the old walk-cache
+builds eight and the new ones two. Both versions gave the same pass and fail list: every
+walker run passes except the known `native_answer_race_seed1`, and all 26 walk-cache
+tests pass. The nested walker runs (14 of 126) now draw different random tables,
+because a call with several `$urandom` arguments is now a C++ call whose argument order
+is the compiler's.
 
-| Suite | Builds | Build wall time | Build CPU time | Runs | Test wall time |
-|---|---:|---:|---:|---|---:|
-| Walker | 5 | 323 s | 612 s | 126, all pass but the known `native_answer_race_seed1` | 327 s |
-| Walk cache | 3 | 144 s | 260 s | 26 tests in 3 simulations, all pass | 84 s |
+| Suite | Builds, old / new | Build wall time, old / new | Build CPU time, old / new | Test wall time, old / new |
+|---|---:|---:|---:|---:|
+| Walker | 6 / 5 | 608 s / 323 s | 1,066 s / 612 s | 251 s / 327 s |
+| Walk cache | 3 / 3 | 254 s / 144 s | 587 s / 260 s | 82 s / 84 s |
 
-The native walker build took 132 s of CPU time against 280 s of user time above. The
-six-port A/D runs now use the native A/D build, which has the same sources, so the
-walker suite makes five builds instead of six.
+The native walker build went from 255 s to 132 s of CPU time. The six-port A/D runs now
+use the native A/D build, which has the same sources, so the walker suite makes five
+builds instead of six. The new walker tests ran beside a mutant run, which explains
+their longer wall time.
 
 Each mutant row names the test that kills it wherever its suite can run one test
 (`TESTS`), which the walker, walk-cache and core port suites can. The other suites
