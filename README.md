@@ -96,12 +96,13 @@ undriven or multiply driven net), `make test` (every unit testbench, the referen
 cross-check against QEMU, and the top-level tests of both builds), `make mutants` (the
 one-line RTL faults of `dv/mutants.tsv`, deliberate test bugs each applied to a copy of
 `rtl/` and run against its unit testbench until the first failing test; a failure that
-the unmutated suite shows too, listed in `dv/known_failures.txt`, kills nothing) and `make model` (the Murphi models with rumur). `.ci/run` installs
-what these use and calls `make ci`.
+the unmutated suite shows too, listed in `dv/known_failures.txt`, kills nothing).
+`.ci/run` installs what these use and calls `make ci`.
 
-`make ci` runs the six lint and elaboration jobs side by side, then `test`, `mutants` and
-`model` side by side. Every suite, top-level build, mutant and model run prints its wall
-time, and `make test` also prints its CPU time. Verilator's generated
+`make ci` runs the six lint and elaboration jobs side by side, then `test` beside
+`mutants` under a job server of `CI_JOBS` slots (6 by default), which Verilator's
+generated makes join. Every suite, build, mutant and model run prints its wall time,
+and `make test` also prints its CPU time. Verilator's generated
 makefiles compile through ccache (cache in `build/ccache`) where it is installed. The unit
 benches compile each generated file on its own, and every suite, in `make test` and in a
 mutant run, names the RTL by the same relative path, so the generated files that a
@@ -152,7 +153,7 @@ Svadu test adds one AtomicCompare per walk as an allowance for A/D updates. `ran
 takes h = 0.5 because it checks on its own that L1 hits make up at least half its
 answers.
 
-Outside CI: `make campaign` runs the injection campaign of 20,000 injections in each build,
+Outside CI: `make model` runs the Murphi models with rumur, `make campaign` runs the injection campaign of 20,000 injections in each build,
 `make synth` synthesizes each unit of the native build on ASAP7 and times it at the slow
 corner (it needs the OpenROAD flow's platform files in `FLOW_HOME`, and
 `SYN_BUILD=full make synth` takes the full build's file list and configuration package
@@ -198,9 +199,62 @@ We then measured single builds while other builds kept the load average between 
 | Walker bench at `-O0` | 147 s |
 
 The walker bench stays at `-O1`, because at `-O0` its `random_sv39` test ran for more
-than 74 CPU seconds without finishing, against 2 at `-O1`. Two walker mutants in different modules left 13
-of the 63 generated files unchanged, among them the testbench's 51,803 lines, so those
-come from the cache.
+than 74 CPU seconds without finishing, against 2 at `-O1`.
+
+Verilator inlined every task and function of the walker and walk-cache benches into the
+process that called them. These benches now keep their tasks and functions in a class
+as static methods, which Verilator compiles as separate C++ functions, and their run
+scripts split long functions (`--output-split-cfuncs 1000`). Verilating each bench
+without compiling it gives these sizes:
+
+| Bench | Generated C++ lines, before | After | Longest function, before | After |
+|---|---:|---:|---:|---:|
+| `tb_walker` (native) | 440,429 | 314,833 | 52,397 | 3,255 |
+| `tb_walker_ad` (native) | 98,724 | 90,110 | 7,032 | 3,255 |
+| `tb_walk_cache` | 323,362 | 43,847 | 13,068 | 1,064 |
+| `tb_walk_cache_g` | 901,990 | 141,160 | 25,405 | 4,747 |
+| `tb_walk_cache_stuck` | 224,092 | 167,435 | 14,459 | 4,804 |
+
+We ran the old and the new suites alone, with no ccache and a load average of 4 to 10
+from other builds. The walker builds used two compile jobs each, the old walk-cache
+builds eight and the new ones two. Both versions gave the same pass and fail list: every
+walker run passes except the known `native_answer_race_seed1`, and all 26 walk-cache
+tests pass. The nested walker runs (14 of 126) now draw different random tables,
+because a call with several `$urandom` arguments is now a C++ call whose argument order
+is the compiler's.
+
+| Suite | Builds, old / new | Build wall time, old / new | Build CPU time, old / new | Test wall time, old / new |
+|---|---:|---:|---:|---:|
+| Walker | 6 / 5 | 608 s / 323 s | 1,066 s / 612 s | 251 s / 327 s |
+| Walk cache | 3 / 3 | 254 s / 144 s | 587 s / 260 s | 82 s / 84 s |
+
+The native walker build went from 255 s to 132 s of CPU time. The six-port A/D runs now
+use the native A/D build, which has the same sources, so the walker suite makes five
+builds instead of six. The new walker tests ran beside a mutant run, which explains
+their longer wall time.
+
+Each mutant row names the test that kills it wherever its suite can run one test
+(`TESTS`), which the walker, walk-cache and core port suites can. The other suites
+still run from their first test to the first failure. We ran every row of
+`dv/mutants.tsv` in two parts, and each kept its status (45 killed, rows 25 and 49
+survived, rows 39 and 40 waived):
+
+| Rows | Jobs | Wall time |
+|---|---:|---:|
+| 30 rows of the other units, ccache warm for the core port rows only | 1 | 1,758 s |
+| 19 walker and walk-cache rows, each against its one test, ccache warm | 2 | 148 s |
+
+The rumur models left `make ci`, and `make model` took 598 s on its own.
+
+We have not run a clean-clone CI since these changes. Our estimate adds the 6 minutes
+of installation, lint and elaboration of the last clean-clone run to the longer of
+`make test` and `make mutants`. `make test` runs four suites at a time, the two
+top-level suites first, so the unit suites (walker now about 11 minutes, walk cache
+about 4) finish beside them and the slower top-level suite sets its time, 48 minutes in
+the last run. For `make mutants` with a cold cache we count one build per walker or
+walk-cache row (about 90 s and 45 s of wall time) plus the 1,758 s of the other rows, at
+three rows at a time, which gives about 17 minutes. CI therefore fits in 30 minutes
+only once the slower top-level suite takes less than about 24 minutes.
 
 The testbench's helpers and tests have since become methods of classes, one class for
 each test file, and Verilator emits each of them as a function of its own. The generated
@@ -478,8 +532,9 @@ survivors are marked in `dv/mutants.tsv`.
   fence every region.
 - The core's fence channel drives the request channel's ready low in the cycle a blocking
   fence is accepted, so a core model must not derive fence valid from request ready.
-- The rumur run `fence_queue` takes about 400 s on a loaded machine, and `make model`
-  about 18 minutes there.
+- The rumur run `fence_queue` lets a local fence queue only behind another local fence,
+  so a queued local fence that joins a broadcast is not model-checked. With that case
+  the run took about 400 s on a loaded machine.
 - CI takes 50 minutes, far longer than the ten-minute aim and not well within an hour.
   The top-level builds were the limit in that run. With the testbench tasks in classes
   each build took 5 to 9 minutes on a busy machine (see CI time), but a clean-clone run
