@@ -57,7 +57,14 @@ module ist_core_port
     input  ist_inj_t i_itlb_inj,
     input  ist_inj_t i_dtlb_inj,
     output logic     o_itlb_inj_taken,
-    output logic     o_dtlb_inj_taken
+    output logic     o_dtlb_inj_taken,
+
+    // VMID slots: live mappings, slot requests, and the slots that this core uses
+    input  ist_slot_view_t                      i_slot_view,
+    output logic                                o_slot_req_valid,
+    output logic           [        VMID_W-1:0] o_slot_req_vmid,
+    output logic           [NUM_VMID_SLOTS-1:0] o_slot_held,
+    output logic           [NUM_VMID_SLOTS-1:0] o_slot_running
 );
 
   localparam bit FULL = ist_cfg_pkg::FULL_BUILD;
@@ -100,6 +107,10 @@ module ist_core_port
   ist_req_attr_t                 s1_attr;
   ist_core_rsp_t                 s1_direct;
   ist_ctx_t                      s1_ctx;
+  // A miss without a live slot is looked up again in the miss queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  ist_slot_find_t                s1_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Cycle 2 (check and answer)
   logic                          s2_valid_r;
@@ -167,6 +178,12 @@ module ist_core_port
   logic                          ctx_room;
   logic                          fence_done_r;
 
+  // Guest context that the core runs
+  logic                          guest_r;
+  logic          [   SLOT_W-1:0] guest_slot_r;
+  logic          [   VMID_W-1:0] guest_vmid_r;
+  logic          [NUM_VMID_SLOTS-1:0] slot_held;
+
   // Start-up: wait for the slices and for the core to resend its PMP entries
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -214,6 +231,8 @@ module ist_core_port
     s1_key.g_mode = FULL && (s1_stage != STG_S) && (s1_req_r.hgatp[63:60] == SATP_SV48);
     s1_key.asid = (s1_stage == STG_S) ? s1_req_r.satp[59:44] : s1_req_r.vsatp[59:44];
     s1_key.vmid = (s1_stage == STG_S) ? '0 : s1_req_r.hgatp[57:44];
+    s1_slot = ist_slot_find(i_slot_view, s1_key.vmid);
+    s1_key.slot = FULL ? s1_slot.slot : '0;
     s1_key.core = CORE_W'(PORT_ID);
 
     // A guest physical address of a G-only request must fit the G-stage mode
@@ -481,8 +500,32 @@ module ist_core_port
       .i_fence_start(fence_target),
       .i_fence_op(i_fence_op),
       .i_ctx_mq(i_ctx_mq),
-      .o_ctx(o_ctx)
+      .o_ctx(o_ctx),
+      .i_slot_view(i_slot_view),
+      .o_slot_req_valid(o_slot_req_valid),
+      .o_slot_req_vmid(o_slot_req_vmid),
+      .o_slot_held(slot_held)
   );
+
+  // The core runs the VMID of its latest translated request while that was a guest one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      guest_r <= 1'b0;
+      guest_slot_r <= '0;
+      guest_vmid_r <= '0;
+    end else if (s2_valid_r && s2_lookup_r) begin
+      guest_r <= FULL && (s2_key_r.stage != STG_S);
+      guest_slot_r <= s2_key_r.slot;
+      guest_vmid_r <= s2_key_r.vmid;
+    end
+  end
+
+  assign o_slot_held = slot_held;
+
+  always_comb begin
+    o_slot_running = slot_held;
+    if (guest_r && ist_slot_alive(i_slot_view, guest_slot_r, guest_vmid_r)) o_slot_running[guest_slot_r] = 1'b1;
+  end
 
   // Fences finish in the cycle after they start
   always_ff @(posedge i_clk) begin

@@ -6,7 +6,8 @@
 // fence lets its result answer without filling the L1, and a broadcast drops its result
 // and sends the probe again. A broadcast also notes the smallest page that it covers, and
 // only a result at least that large is dropped, so an address in the same region but
-// another page never costs a second walk.
+// another page never costs a second walk. In the full build a guest entry is offered
+// only while its VMID slot is live, and an entry whose VMID has none asks for one.
 module ist_core_port_missq
   import ist_pkg::*;
 #(
@@ -16,7 +17,8 @@ module ist_core_port_missq
     parameter int CTX_ENTRIES = 4,
     parameter int IDX_W = MISSQ_ENTRIES > 1 ? $clog2(MISSQ_ENTRIES) : 1,
     parameter int CNT_W = $clog2(MISSQ_ENTRIES + 1),
-    parameter int CTX_CNT_W = $clog2(CTX_ENTRIES + 1)
+    parameter int CTX_CNT_W = $clog2(CTX_ENTRIES + 1),
+    parameter bit SLOTS = ist_cfg_pkg::FULL_BUILD
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -59,7 +61,13 @@ module ist_core_port_missq
 
     // Context read by the walker pool
     input  logic     [MQ_W-1:0] i_ctx_mq,
-    output ist_ctx_t            o_ctx
+    output ist_ctx_t            o_ctx,
+
+    // VMID slots
+    input  ist_slot_view_t                      i_slot_view,
+    output logic                                o_slot_req_valid,
+    output logic           [        VMID_W-1:0] o_slot_req_vmid,
+    output logic           [NUM_VMID_SLOTS-1:0] o_slot_held
 );
 
   localparam int SLICE_W = NUM_SLICES > 1 ? $clog2(NUM_SLICES) : 1;
@@ -152,6 +160,15 @@ module ist_core_port_missq
   logic          [MISSQ_ENTRIES-1:0] oldest        [   NUM_SLICES];
   logic          [MISSQ_ENTRIES-1:0] accepted;
 
+  // VMID slots
+  logic          [MISSQ_ENTRIES-1:0] mapped;
+  logic          [MISSQ_ENTRIES-1:0] unmapped;
+  logic          [        IDX_W-1:0] resolve_idx;
+  ist_slot_find_t                    resolve_find;
+  logic                              resolve;
+  logic                              slot_req_valid_r;
+  logic          [       VMID_W-1:0] slot_req_vmid_r;
+
   // Fence marks
   cover_t                            fence_cover   [MISSQ_ENTRIES];
   logic          [MISSQ_ENTRIES-1:0] covered;
@@ -191,8 +208,45 @@ module ist_core_port_missq
   assign alloc_hash = ist_slice_hash(i_alloc_key.vpn);
   assign alloc_slice = SLICE_W'(alloc_hash);
 
+  // A guest entry waits for a live slot of its VMID. One entry without one is looked up
+  // each cycle, and asks for a slot when its VMID has none.
+  always_comb begin
+    for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+      mapped[i] = !SLOTS || (key_r[i].stage == STG_S) || ist_slot_alive(i_slot_view, key_r[i].slot, key_r[i].vmid);
+    end
+    unmapped = valid_r & ~issued_r & ~mapped;
+    resolve_idx = '0;
+    for (int i = MISSQ_ENTRIES - 1; i >= 0; i--) begin
+      if (unmapped[i]) resolve_idx = IDX_W'(i);
+    end
+  end
+
+  assign resolve_find = ist_slot_find(i_slot_view, key_r[resolve_idx].vmid);
+  assign resolve = unmapped != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_req_valid_r <= 1'b0;
+      slot_req_vmid_r  <= '0;
+    end else begin
+      slot_req_valid_r <= resolve && !resolve_find.found;
+      slot_req_vmid_r  <= key_r[resolve_idx].vmid;
+    end
+  end
+
+  assign o_slot_req_valid = slot_req_valid_r;
+  assign o_slot_req_vmid  = slot_req_vmid_r;
+
+  // Slots carried by issued guest probes, until the result is consumed
+  always_comb begin
+    o_slot_held = '0;
+    for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+      if (SLOTS && issued_r[i] && (key_r[i].stage != STG_S)) o_slot_held[key_r[i].slot] = 1'b1;
+    end
+  end
+
   // Oldest waiting entry for each slice
-  assign waiting = valid_r & ~issued_r;
+  assign waiting = valid_r & ~issued_r & mapped;
 
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -313,6 +367,7 @@ module ist_core_port_missq
       ctx_r[alloc_idx] <= alloc_ctx;
       if (alloc_ctx_new) roots_r[alloc_ctx] <= alloc_roots;
     end
+    if (resolve && resolve_find.found) key_r[resolve_idx].slot <= resolve_find.slot;
   end
 
   always_comb begin
@@ -367,6 +422,10 @@ module ist_core_port_missq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_probe_accept & ~o_probe_req) == '0);
   a_marks_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((drop_r | no_fill_r) & ~issued_r) == '0);
+  a_probe_slot_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (accepted & ~mapped) == '0);
+  a_resolve_not_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resolve && i_alloc_valid |-> resolve_idx != alloc_idx);
   a_issued_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issued_r & ~valid_r) == '0);
 

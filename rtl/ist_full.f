@@ -29,6 +29,7 @@ ist_walk_cache_gpa.sv
 ist_walk_cache.sv
 ist_mem.sv
 ist_pmp.sv
+ist_shoot_slots.sv
 ist_shoot.sv
 ist_ras.sv
 ist_regs.sv

@@ -291,6 +291,36 @@ package ist_pkg;
     logic [NUM_VMID_SLOTS-1:0][VMID_W-1:0] vmid;
   } ist_slot_view_t;
 
+  typedef struct packed {
+    logic              found;
+    logic [SLOT_W-1:0] slot;
+  } ist_slot_find_t;
+
+  // Fences that retire the VMID's slot in the slices instead of reading them. A guest
+  // address fence is one of them, because a VS superpage over smaller G-stage pages is
+  // kept as pieces in the sets of other addresses.
+  function automatic logic ist_fence_by_slot(input ist_fence_op_t f);
+    return f.has_vmid && ((f.kind == FK_VVMA) || (f.kind == FK_GVMA));
+  endfunction
+
+  function automatic logic ist_slot_alive(input ist_slot_view_t view, input logic [SLOT_W-1:0] slot,
+                                          input logic [VMID_W-1:0] vmid);
+    return view.live[slot] && (view.vmid[slot] == vmid);
+  endfunction
+
+  // Live slot of a VMID. Live VMIDs are unique, so the matches are ORed.
+  function automatic ist_slot_find_t ist_slot_find(input ist_slot_view_t view, input logic [VMID_W-1:0] vmid);
+    ist_slot_find_t res;
+    res = '0;
+    for (int i = 0; i < NUM_VMID_SLOTS; i++) begin
+      if (view.live[i] && (view.vmid[i] == vmid)) begin
+        res.found = 1'b1;
+        res.slot  = res.slot | SLOT_W'(i);
+      end
+    end
+    return res;
+  endfunction
+
   // Walker to memory
   typedef struct packed {
     logic [WALK_W-1:0] walk;

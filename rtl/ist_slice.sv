@@ -4,13 +4,15 @@
 // compares the words in S2 and S3. A running fence takes seven S1 cycles in eight and
 // leaves the eighth to the others, so probes and fills go on during a sweep. A word
 // whose corrected error comes back after its scrub is dropped and reported stuck, and
-// ways that ist_ras lists as retired are never used.
+// ways that ist_ras lists as retired are never used. In the full build a guest word is
+// alive only while its VMID slot is live, and retired slots are swept in the background.
 module ist_slice
   import ist_pkg::*;
   import ist_slice_pkg::*;
 #(
     parameter int SLICE_ID = 0,
-    parameter int NUM_SETS = 256
+    parameter int NUM_SETS = 256,
+    parameter bit SLOTS = ist_cfg_pkg::FULL_BUILD
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -47,6 +49,12 @@ module ist_slice
     input  ist_fence_op_t i_fence_op,
     output logic          o_fence_done,
 
+    // VMID slots
+    input  ist_slot_view_t                      i_slot_view,
+    input  logic           [NUM_VMID_SLOTS-1:0] i_sweep_pending,
+    output logic                                o_sweep_done,
+    output logic           [NUM_VMID_SLOTS-1:0] o_sweep_mask,
+
     // Errors, retire list and injection
     input  ist_retire_list_t i_retire,
     output ist_err_t o_err,
@@ -66,6 +74,11 @@ module ist_slice
   // so we keep the sweep close to its quiet length and give probes one cycle in eight.
   localparam int SWEEP_RUN = 7;
   localparam int TURN_W = 3;
+  // The slot sweep takes every fourth S1 cycle from probes, and any cycle left idle
+  localparam int SLOT_SWEEP_GAP = 3;
+  localparam int SWEEP_Q_DEPTH = 4;
+  localparam int SWEEP_Q_PTR_W = $clog2(SWEEP_Q_DEPTH);
+  localparam int SWEEP_Q_CNT_W = $clog2(SWEEP_Q_DEPTH + 1);
 
   typedef enum logic [3:0] {
     S1_IDLE     = 4'd0,
@@ -76,7 +89,9 @@ module ist_slice
     S1_FILL_WR  = 4'd5,
     S1_FILL_RD  = 4'd6,
     S1_REPAIR   = 4'd7,
-    S1_PROBE    = 4'd8
+    S1_PROBE    = 4'd8,
+    S1_SWEEP_WR = 4'd9,
+    S1_SWEEP_RD = 4'd10
   } s1_op_e;
 
   typedef enum logic [1:0] {
@@ -121,6 +136,32 @@ module ist_slice
   logic                                                       fill_wr;
   logic                                                       err_fenced;
 
+  // Slot sweep
+  logic                                                       slot_fence;
+  logic                                                       sweep_active_r;
+  logic                                                       sweep_done_r;
+  logic             [                  CNT_W-1:0]             sweep_idx_r;
+  logic             [         NUM_VMID_SLOTS-1:0]             sweep_mask_r;
+  logic             [                        1:0]             sweep_turn_r;
+  logic                                                       sweep_in_s2_r;
+  logic                                                       sweep_in_s3_r;
+  logic                                                       sweep_start;
+  logic                                                       sweep_finish;
+  logic                                                       sweep_room;
+  logic                                                       sweep_want_rd;
+  logic                                                       sweep_busy;
+  logic                                                       sweep_open;
+  logic                                                       sweep_wr_valid;
+  logic             [                   WAYS-1:0]             sweep_wr_mask;
+  logic                                                       sweep_rd_busy;
+  logic             [                  IDX_W-1:0]             sweep_q_set_r      [SWEEP_Q_DEPTH];
+  logic             [                   WAYS-1:0]             sweep_q_mask_r     [SWEEP_Q_DEPTH];
+  logic             [          SWEEP_Q_PTR_W-1:0]             sweep_q_head_r;
+  logic             [          SWEEP_Q_PTR_W-1:0]             sweep_q_tail_r;
+  logic             [          SWEEP_Q_CNT_W-1:0]             sweep_q_count_r;
+  logic                                                       sweep_q_valid;
+  logic                                                       sweep_q_pop;
+
   // Fill
   fill_state_e                                                fill_state_r;
   ist_entry_t                                                 fill_r;
@@ -133,6 +174,10 @@ module ist_slice
   logic                                                       fill_group;
   logic             [                  IDX_W-1:0]             fill_set;
   logic                                                       fill_accept;
+  ist_slot_find_t                                             fill_find;
+  logic                                                       fill_unmapped_r;
+  logic                                                       fill_alive;
+  logic                                                       fill_write;
 
   // Scrub and drop slots
   logic             [           REPAIR_SLOTS-1:0]             repair_valid_r;
@@ -209,7 +254,7 @@ module ist_slice
   ist_giant_fix_t                                             giant_fix_r;
 
   // Probe acceptance, from registered state only
-  assign o_probe_ready = init_done_r && fence_open &&
+  assign o_probe_ready = init_done_r && fence_open && sweep_open &&
       (fill_state_r != FILL_READ) && (fill_state_r != FILL_WRITE) && (repair_valid_r == '0) &&
       (res_credit_r != '0) && (miss_credit_r != '0);
   assign probe_go = i_probe_valid && o_probe_ready;
@@ -248,10 +293,14 @@ module ist_slice
       s1_op = S1_FILL_RD;
     end else if (repair_valid_r != '0) begin
       s1_op = S1_REPAIR;
+    end else if (sweep_busy && !sweep_open) begin
+      s1_op = sweep_q_valid ? S1_SWEEP_WR : S1_SWEEP_RD;
     end else if (probe_go) begin
       s1_op = S1_PROBE;
     end else if (fence_busy) begin
       s1_op = (fence_mode_r == FM_BLIND) ? S1_BLIND : fence_q_valid ? S1_FENCE_WR : S1_FENCE_RD;
+    end else if (sweep_busy) begin
+      s1_op = sweep_q_valid ? S1_SWEEP_WR : S1_SWEEP_RD;
     end
   end
 
@@ -309,8 +358,19 @@ module ist_slice
       S1_FILL_WR: begin
         wr_valid = 1'b1;
         wr_addr  = {2{fill_set}};
-        wr_mask  = (WAYS'(fill_placed_r) << fill_way_r) | fill_kill_r;
+        wr_mask  = (WAYS'(fill_write) << fill_way_r) | fill_kill_r;
         wr_word  = fill_word;
+      end
+      S1_SWEEP_WR: begin
+        wr_valid = 1'b1;
+        wr_addr  = {2{sweep_q_set_r[sweep_q_head_r]}};
+        wr_mask  = sweep_q_mask_r[sweep_q_head_r];
+      end
+      S1_SWEEP_RD: begin
+        rd_valid = 1'b1;
+        rd_kind = RD_SWEEP;
+        rd_addr = {2{sweep_idx_r[IDX_W-1:0]}};
+        rd_en = '1;
       end
       S1_FILL_RD: begin
         rd_valid = 1'b1;
@@ -342,7 +402,7 @@ module ist_slice
       .o_check(wr_check)
   );
 
-  assign inj_take = (s1_op == S1_FILL_WR) && fill_placed_r && i_inj.armed && (32'(i_inj.inst) == SLICE_ID);
+  assign inj_take = (s1_op == S1_FILL_WR) && fill_write && i_inj.armed && (32'(i_inj.inst) == SLICE_ID);
   assign inj_flip = (CODE_W'(1) << i_inj.bit0) | (i_inj.two ? (CODE_W'(1) << i_inj.bit1) : '0);
   assign wr_code  = {wr_check, wr_word} ^ (inj_take ? inj_flip : '0);
   assign wr_zero  = (s1_op == S1_FILL_WR) ? fill_kill_r : '0;
@@ -368,7 +428,8 @@ module ist_slice
   ist_slice_lookup #(
       .SLICE_ID(SLICE_ID),
       .NUM_SETS(NUM_SETS),
-      .IDX_W(IDX_W)
+      .IDX_W(IDX_W),
+      .SLOTS(SLOTS)
   ) u_lookup (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -387,6 +448,8 @@ module ist_slice
       .i_fill_word(fill_word),
       .i_fill_group(fill_group),
       .i_fence_op(fence_op_r),
+      .i_slot_view(i_slot_view),
+      .i_sweep_slots(sweep_mask_r),
       .o_res_push(res_push),
       .o_res(res_data),
       .o_miss_push(miss_push),
@@ -408,7 +471,10 @@ module ist_slice
       .o_fence_wr_valid(fence_wr_valid),
       .o_fence_wr_addr(fence_wr_addr),
       .o_fence_wr_mask(fence_wr_mask),
-      .o_fence_rd_busy(fence_rd_busy)
+      .o_fence_rd_busy(fence_rd_busy),
+      .o_sweep_wr_valid(sweep_wr_valid),
+      .o_sweep_wr_mask(sweep_wr_mask),
+      .o_sweep_rd_busy(sweep_rd_busy)
   );
 
   // Initialization
@@ -442,8 +508,20 @@ module ist_slice
     end
   end
 
+  // A guest fill takes its VMID's live slot as it enters, and is written only if that
+  // slot is still live and maps the VMID when the word is written. A fill for a VMID
+  // without a live slot is dropped.
+  assign fill_find = ist_slot_find(i_slot_view, i_fill.vmid);
+  assign fill_alive = !SLOTS || (fill_r.stage == STG_S) ||
+      (!fill_unmapped_r && ist_slot_alive(i_slot_view, fill_r.slot, fill_r.vmid));
+  assign fill_write = fill_placed_r && fill_alive;
+
   always_ff @(posedge i_clk) begin
-    if (fill_accept) fill_r <= i_fill;
+    if (fill_accept) begin
+      fill_r <= i_fill;
+      fill_unmapped_r <= !fill_find.found;
+      if (SLOTS && (i_fill.stage != STG_S)) fill_r.slot <= fill_find.slot;
+    end
     if (fill_done) begin
       fill_way_r    <= fill_way;
       fill_placed_r <= fill_placed;
@@ -454,6 +532,7 @@ module ist_slice
   // Fence
   // A guest address fence sweeps, because a VS superpage over smaller G-stage pages is
   // kept as pieces in the 4 KiB sets of other addresses of its range
+  assign slot_fence = SLOTS && ist_fence_by_slot(i_fence_op);
   assign fence_mode = (fence_op_r.has_addr && (fence_op_r.kind == FK_VMA)) ? FM_ADDR :
       (!fence_op_r.has_addr && !fence_op_r.has_asid) ? FM_BLIND : FM_SWEEP;
   // A fence enters S1 once no fill sits between its read and its write. Fills are held
@@ -471,8 +550,10 @@ module ist_slice
       fence_idx_r    <= '0;
       fence_mode_r   <= FM_ADDR;
     end else begin
-      fence_done_r <= fence_finish;
-      if (i_fence_start) fence_hold_r <= 1'b1;
+      // A fence that retires a slot has nothing to do here, because the retirement kills
+      // the words of the slot at once
+      fence_done_r <= fence_finish || (i_fence_start && slot_fence);
+      if (i_fence_start && !slot_fence) fence_hold_r <= 1'b1;
       else if (fence_finish) fence_hold_r <= 1'b0;
       if (fence_enter) begin
         fence_active_r <= 1'b1;
@@ -543,6 +624,75 @@ module ist_slice
   end
 
   assign o_fence_done = fence_done_r;
+
+  // Slot sweep. A pass reads every set and invalidates the guest words of the slots that
+  // were retired when it started. Writes wait in a short queue, and a read is issued
+  // only with room in it for every read in flight.
+  assign sweep_q_valid = sweep_q_count_r != '0;
+  assign sweep_q_pop = s1_op == S1_SWEEP_WR;
+  assign sweep_room = 32'(sweep_q_count_r) + 32'(sweep_in_s2_r) + 32'(sweep_in_s3_r) < SWEEP_Q_DEPTH;
+  assign sweep_want_rd = sweep_active_r && (sweep_idx_r != CNT_W'(NUM_SETS)) && sweep_room;
+  assign sweep_busy = sweep_q_valid || sweep_want_rd;
+  assign sweep_open = !sweep_busy || (sweep_turn_r != '0);
+  assign sweep_start = SLOTS && init_done_r && !sweep_active_r && !sweep_done_r && (i_sweep_pending != '0);
+  assign sweep_finish = sweep_active_r && (sweep_idx_r == CNT_W'(NUM_SETS)) && !sweep_in_s2_r &&
+      !sweep_in_s3_r && !sweep_q_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_active_r <= 1'b0;
+      sweep_done_r <= 1'b0;
+      sweep_idx_r <= '0;
+      sweep_mask_r <= '0;
+      sweep_turn_r <= '0;
+      sweep_in_s2_r <= 1'b0;
+      sweep_in_s3_r <= 1'b0;
+    end else begin
+      sweep_done_r <= sweep_finish;
+      sweep_in_s2_r <= s1_op == S1_SWEEP_RD;
+      sweep_in_s3_r <= sweep_in_s2_r;
+      if (sweep_start) begin
+        sweep_active_r <= 1'b1;
+        sweep_idx_r <= '0;
+        sweep_mask_r <= i_sweep_pending;
+      end else if (sweep_finish) begin
+        sweep_active_r <= 1'b0;
+      end else if (s1_op == S1_SWEEP_RD) begin
+        sweep_idx_r <= sweep_idx_r + 1'b1;
+      end
+      if (!sweep_busy) sweep_turn_r <= '0;
+      else if (sweep_turn_r == '0) sweep_turn_r <= 2'(SLOT_SWEEP_GAP);
+      else sweep_turn_r <= sweep_turn_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_q_head_r  <= '0;
+      sweep_q_tail_r  <= '0;
+      sweep_q_count_r <= '0;
+    end else begin
+      if (sweep_wr_valid) sweep_q_tail_r <= sweep_q_tail_r + 1'b1;
+      if (sweep_q_pop) sweep_q_head_r <= sweep_q_head_r + 1'b1;
+      sweep_q_count_r <= sweep_q_count_r + SWEEP_Q_CNT_W'(sweep_wr_valid) - SWEEP_Q_CNT_W'(sweep_q_pop);
+    end
+  end
+
+  // A fill written to a queued way after the sweep read it holds a live word
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < SWEEP_Q_DEPTH; i++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (fill_wr && wr_mask[w] && (wr_addr[w/GROUP_WAYS] == sweep_q_set_r[i])) sweep_q_mask_r[i][w] <= 1'b0;
+      end
+    end
+    if (sweep_wr_valid) begin
+      sweep_q_set_r[sweep_q_tail_r]  <= fence_wr_addr[0];
+      sweep_q_mask_r[sweep_q_tail_r] <= sweep_wr_mask;
+    end
+  end
+
+  assign o_sweep_done = sweep_done_r;
+  assign o_sweep_mask = sweep_mask_r;
 
   // Scrub and drop slots
   always_comb begin
@@ -735,7 +885,24 @@ module ist_slice
   a_ready_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_probe_ready || o_fill_ready) |-> init_done_r);
+  a_fill_slot_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s1_op == S1_FILL_WR) && wr_mask[fill_way_r] && !wr_zero[fill_way_r] && SLOTS && (wr_word.stage != STG_S) |->
+      ist_slot_alive(i_slot_view, wr_word.slot, wr_word.vmid));
+  a_sweep_q_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_wr_valid |-> 32'(sweep_q_count_r) < SWEEP_Q_DEPTH);
+  a_sweep_read_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_op == S1_SWEEP_RD) |-> sweep_want_rd);
+  a_sweep_mask_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_active_r && !$past(sweep_start) |-> $stable(sweep_mask_r));
+  a_sweep_reads_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_rd_busy == (sweep_in_s2_r || sweep_in_s3_r));
   a_no_repair_of_fenced_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) repair_push |-> !err_fenced);
+
+  if (!SLOTS) begin : g_no_slot_check
+    a_no_sweep :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !sweep_active_r && (sweep_q_count_r == '0));
+  end
 
 endmodule

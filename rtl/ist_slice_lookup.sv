@@ -11,7 +11,8 @@ module ist_slice_lookup
 #(
     parameter int SLICE_ID = 0,
     parameter int NUM_SETS = 256,
-    parameter int IDX_W = $clog2(NUM_SETS)
+    parameter int IDX_W = $clog2(NUM_SETS),
+    parameter bit SLOTS = 1'b0
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
@@ -38,6 +39,10 @@ module ist_slice_lookup
     input ist_slice_word_t i_fill_word,
     input logic            i_fill_group,
     input ist_fence_op_t   i_fence_op,
+
+    // Live VMID slots and the slots that the running sweep removes
+    input ist_slot_view_t                      i_slot_view,
+    input logic           [NUM_VMID_SLOTS-1:0] i_sweep_slots,
 
     // Probe outcome
     output logic        o_res_push,
@@ -69,7 +74,12 @@ module ist_slice_lookup
     output logic                       o_fence_wr_valid,
     output logic [     1:0][IDX_W-1:0] o_fence_wr_addr,
     output logic [WAYS-1:0]            o_fence_wr_mask,
-    output logic                       o_fence_rd_busy
+    output logic                       o_fence_rd_busy,
+
+    // Slot sweep invalidation
+    output logic            o_sweep_wr_valid,
+    output logic [WAYS-1:0] o_sweep_wr_mask,
+    output logic            o_sweep_rd_busy
 );
 
   // S2 state
@@ -125,6 +135,8 @@ module ist_slice_lookup
   logic                                                   giant_valid;
   logic                                                   giant_ok;
   logic             [         WAYS-1:0]                   covered;
+  logic             [         WAYS-1:0]                   swept;
+  logic                                                   probe_live;
   logic             [         WAYS-1:0]                   err_cand;
   logic             [   GROUP_WAYS-1:0]                   fill_match;
   logic             [   GROUP_WAYS-1:0]                   fill_free;
@@ -135,6 +147,7 @@ module ist_slice_lookup
   logic                                                   s3_probe;
   logic                                                   s3_fill;
   logic                                                   s3_fence;
+  logic                                                   s3_sweep;
   logic                                                   touch;
   logic                                                   touch_group;
   logic             [              1:0]                   touch_way;
@@ -227,16 +240,21 @@ module ist_slice_lookup
   assign s3_probe = s3_valid_r && (s3_kind_r == RD_PROBE);
   assign s3_fill = s3_valid_r && (s3_kind_r == RD_FILL);
   assign s3_fence = s3_valid_r && (s3_kind_r == RD_FENCE);
+  assign s3_sweep = s3_valid_r && (s3_kind_r == RD_SWEEP);
 
   // A word written after its read is stale, so it is neither reported nor repaired
   assign s3_write_hit = write_hits(s3_addr_r);
   assign hazard = s3_hazard_r | s3_write_hit;
   assign fill_hazard = s3_fill_hazard_r | (s3_write_hit & {WAYS{i_wr_fill}});
 
-  // Probe compare
+  // Probe compare. A guest probe hits only while its slot is live and still maps its
+  // VMID, so words of a retired slot are dead before their sweep reaches them.
+  assign probe_live = !SLOTS || (s3_probe_r.key.stage == STG_S) ||
+      ist_slot_alive(i_slot_view, s3_probe_r.key.slot, s3_probe_r.key.vmid);
+
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      clean_hit[w] = s3_en_r[w] && !s3_unc_r[w] && !s3_retired_r[w] && s3_word_r[w].valid &&
+      clean_hit[w] = probe_live && s3_en_r[w] && !s3_unc_r[w] && !s3_retired_r[w] && s3_word_r[w].valid &&
           ist_key_match(ist_slice_entry_of(s3_word_r[w]), s3_probe_r.key, i_global_mode, 1'b1);
     end
   end
@@ -251,9 +269,10 @@ module ist_slice_lookup
   assign way_hit = clean_hit != '0;
   assign giant_valid = s3_giant_data_r[ENTRY_W];
   assign giant_entry = ist_entry_t'(s3_giant_data_r[ENTRY_W-1:0]);
+  // Giant entries carry no slot, and fences compare their VMID
   assign giant_ok = s3_giant_hit_r && !s3_probe_r.force_walk && !s3_giant_unc_r && giant_valid &&
       ist_key_match(
-      giant_entry, s3_probe_r.key, i_global_mode, 1'b1
+      giant_entry, s3_probe_r.key, i_global_mode, 1'b0
   );
 
   // Probe outcome
@@ -327,6 +346,18 @@ module ist_slice_lookup
   assign o_fence_wr_mask  = covered;
   assign o_fence_rd_busy  = (s2_valid_r && (s2_kind_r == RD_FENCE)) || s3_fence;
 
+  // Slot sweep: guest words of the swept slots and every uncorrectable word
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      swept[w] = s3_en_r[w] && !fill_hazard[w] && (s3_unc_r[w] ||
+          (s3_word_r[w].valid && (s3_word_r[w].stage != STG_S) && i_sweep_slots[s3_word_r[w].slot]));
+    end
+  end
+
+  assign o_sweep_wr_valid = s3_sweep && (swept != '0);
+  assign o_sweep_wr_mask  = swept;
+  assign o_sweep_rd_busy  = (s2_valid_r && (s2_kind_r == RD_SWEEP)) || s3_sweep;
+
   // First error. A fence reports only the words that it invalidates and that nothing
   // has rewritten since its read, because a probe reported those. A corrected invalid
   // word is left alone, because it holds nothing and its next fill rewrites it, and that
@@ -334,6 +365,7 @@ module ist_slice_lookup
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       if (s3_fence) err_cand[w] = covered[w] && (s3_corr_r[w] || s3_unc_r[w]) && !hazard[w];
+      else if (s3_sweep) err_cand[w] = swept[w] && (s3_corr_r[w] || s3_unc_r[w]) && !hazard[w];
       else err_cand[w] = s3_valid_r && (s3_unc_r[w] || (s3_corr_r[w] && s3_word_r[w].valid)) && !hazard[w];
       if (s3_retired_r[w]) err_cand[w] = 1'b0;
     end
@@ -347,7 +379,7 @@ module ist_slice_lookup
   end
 
   assign o_err_valid = err_cand != '0;
-  assign o_err_repair = !s3_fence;
+  assign o_err_repair = !s3_fence && !s3_sweep;
   assign o_err_set = s3_addr_r[o_err_way[WAY_W-1]];
   assign o_err_corrected = !s3_unc_r[o_err_way];
   assign o_err_stuck = o_err_corrected && s3_word_r[o_err_way].scrubbed;

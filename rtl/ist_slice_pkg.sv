@@ -38,7 +38,8 @@ package ist_slice_pkg;
   typedef enum logic [1:0] {
     RD_PROBE = 2'd0,
     RD_FILL  = 2'd1,
-    RD_FENCE = 2'd2
+    RD_FENCE = 2'd2,
+    RD_SWEEP = 2'd3
   } ist_slice_read_e;
 
   // Fence schedule inside a slice

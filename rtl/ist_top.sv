@@ -197,6 +197,16 @@ module ist_top
   ist_fence_op_t port_fence_op[NUM_CORES];
   logic [NUM_CORES-1:0] port_fence_done;
 
+  // VMID slots
+  ist_slot_view_t slot_view;
+  logic [NUM_CORES-1:0] slot_req_valid;
+  logic [NUM_CORES-1:0][VMID_W-1:0] slot_req_vmid;
+  logic [NUM_CORES-1:0][NUM_VMID_SLOTS-1:0] slot_held;
+  logic [NUM_CORES-1:0][NUM_VMID_SLOTS-1:0] slot_running;
+  logic [NUM_SLICES-1:0][NUM_VMID_SLOTS-1:0] sweep_pending;
+  logic [NUM_SLICES-1:0] sweep_done;
+  logic [NUM_SLICES-1:0][NUM_VMID_SLOTS-1:0] sweep_mask;
+
   // Errors and injection
   ist_err_t err[NUM_ERR_SRC];
   ist_inj_t inj[NUM_ARRAYS];
@@ -244,7 +254,12 @@ module ist_top
         .i_itlb_inj(inj[ARR_ITLB]),
         .i_dtlb_inj(inj[ARR_DTLB]),
         .o_itlb_inj_taken(inj_taken_src[c]),
-        .o_dtlb_inj_taken(inj_taken_src[NUM_CORES+c])
+        .o_dtlb_inj_taken(inj_taken_src[NUM_CORES+c]),
+        .i_slot_view(slot_view),
+        .o_slot_req_valid(slot_req_valid[c]),
+        .o_slot_req_vmid(slot_req_vmid[c]),
+        .o_slot_held(slot_held[c]),
+        .o_slot_running(slot_running[c])
     );
   end
 
@@ -319,6 +334,10 @@ module ist_top
         .i_fence_start(array_fence_start),
         .i_fence_op(fence_op),
         .o_fence_done(slice_fence_done[s]),
+        .i_slot_view(slot_view),
+        .i_sweep_pending(sweep_pending[s]),
+        .o_sweep_done(sweep_done[s]),
+        .o_sweep_mask(sweep_mask[s]),
         .i_retire(retire[ARR_SLICE]),
         .o_err(err[ERR_SLICE0+s]),
         .i_inj(inj[ARR_SLICE]),
@@ -526,6 +545,33 @@ module ist_top
       .i_ctrl_global_mode(ctrl_global_mode),
       .o_global_mode(global_mode)
   );
+
+  // VMID slot table, full build only
+  if (ist_cfg_pkg::FULL_BUILD) begin : g_slots
+    ist_shoot_slots #(
+        .NUM_PORTS (NUM_CORES),
+        .NUM_SLICES(NUM_SLICES)
+    ) u_slots (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_req_valid(slot_req_valid),
+        .i_req_vmid(slot_req_vmid),
+        .i_port_held(slot_held),
+        .i_port_running(slot_running),
+        .i_fence_start(array_fence_start),
+        .i_fence_op(fence_op),
+        .o_sweep_pending(sweep_pending),
+        .i_sweep_done(sweep_done),
+        .i_sweep_mask(sweep_mask),
+        .o_view(slot_view)
+    );
+  end else begin : g_no_slots
+    // Native ports and slices leave these idle
+    logic unused_slots;
+    assign unused_slots = ^{slot_req_valid, slot_req_vmid, slot_held, slot_running, sweep_done, sweep_mask};
+    assign slot_view = '0;
+    assign sweep_pending = '0;
+  end
 
   // Error logs, injection and watchdog
   for (genvar a = 0; a < NUM_ARRAYS; a++) begin : g_inj_taken
