@@ -252,8 +252,8 @@ Pipeline
 The pipeline takes a new probe every cycle and never stalls. A slice accepts a probe
 only when its outcome queue has room for the result, hit or miss, counting the probes
 already in S2 and S3. Writes take the S1 slot from a new probe, in the priority
-initialization, fill, scrub and drop, slot sweep, probe. A running fence sits outside
-this order and shares S1 with it, as described below.
+initialization, fill, scrub and drop, probe. A running fence and the VMID slot sweep
+sit outside this order and share S1 with it, as described below and under VMID slots.
 
 A fill passes the pipeline as a read and then a write. The read finds a way that holds
 the same page, else an invalid way, else the pseudo-LRU victim (skipping retired
@@ -480,8 +480,9 @@ waits for all of their done pulses.
    fence once and writes the matches. A fence with neither address nor ASID writes
    every word invalid without reading (256 cycles), and a fence with an ASID and no
    address reads and writes every set (at most 512 cycles). Probes and fills go on
-   during these sweeps (see Fences in a slice). A fence limited to one VMID retires
-   that VMID's slot instead (see below).
+   during these sweeps (see Fences in a slice). In the full build a guest fence with
+   a VMID, with or without an address, retires that VMID's slot instead, and the
+   slices acknowledge in the next cycle (see VMID slots).
 3. **Ports.** The covered L1s invalidate, which is the L1 of every core whose fence
    the operation carries for a local fence and every L1 for a broadcast. Each target port marks its covered miss-queue
    entries that have a probe out. After a local fence a marked entry still answers
@@ -579,17 +580,56 @@ VMID slots
 
 A fence limited to one VMID would otherwise be a read-and-write sweep of every set,
 far beyond the 60-cycle target. This includes HFENCE.GVMA with a GPA, because
-two-stage entries are not tagged by GPA. Instead, slice words carry a 5-bit VMID slot.
-ist_shoot keeps 32 slots, each free, live (holding a VMID) or retired, and every port
-keeps a copy of the live mappings. A port asks for a slot when its core runs a VMID
-that has none. Retiring a slot unmaps it in every copy at once, so no new probe
-carries it, and the VMID gets a new slot on its next request. Each slice then sweeps
-the retired slot in the background. A fill that carries a retired slot is discarded,
-and a slot is freed only when no walk, parked request, probe or miss-queue entry
-carries it, so a late fill can never land in a reused slot. When no slot is free, the
-least recently used slot that no core is running is retired and the asking port
-waits. An address fence on a slot that holds split superpages (entries whose VS leaf
-is larger than their size) becomes a slot retirement too.
+two-stage entries are not tagged by GPA, and HFENCE.VVMA with an address, because a VS
+superpage over smaller G-stage pages is kept as pieces in the sets of other addresses.
+Instead, slice words of the full build carry a 5-bit VMID slot beside the VMID.
+
+``ist_shoot_slots`` keeps 32 slots, each free, live (mapping one VMID) or retired, and
+drives the live mappings to every port and slice. All of them read the same flops, so
+a retirement reaches every copy in the same cycle. A port looks up the VMID of each
+guest request as it looks in its L1, and the miss carries that slot in its probe. A
+miss whose VMID has no live slot waits in the miss queue, and the port asks the table
+for a slot. The table maps a free one, or, when none is free, retires the least
+recently used live slot that no core is running, and the port keeps waiting until the
+slot has been swept and freed. A core runs the slots of its misses in flight and the
+VMID of its latest request.
+
+A fence of one VMID (HFENCE.VVMA or HFENCE.GVMA with a VMID, local or broadcast, with
+or without an address or ASID) retires that VMID's slot on its phase-2 start, and the
+slices acknowledge in the next cycle. From then on no probe or fill can use the slot.
+A slice answers a guest probe only while the probe's slot is live and still maps the
+probe's VMID, and it compares the whole VMID of the word as well. So a word of a
+retired slot is dead the moment the slot is retired, long before the sweep reaches
+it. The next miss of that VMID asks for a new slot.
+
+Each slice then sweeps in the background, in passes that read every set and invalidate
+the guest words of the slots that were retired when the pass started. The sweep takes
+one S1 cycle in four, and any cycle left idle, so probes keep three quarters of the
+slice while it runs. A retired slot is freed once every slice has finished a pass that
+started after the retirement, and no port holds an issued probe that carries it. We
+can stop there for these reasons:
+
+* Probes carry a slot only between the port and the slice, and a probe's result is
+  consumed before its miss-queue entry is freed or issues again. While a port holds
+  such an entry, it reports the slot to the table.
+* Walks and parked requests never hold a slot. The walker builds its key from the
+  request's context, and it fills and answers with the VMID only.
+* A fill takes the live slot of its VMID when the slice accepts it, and its word is
+  written only if that slot is still live and maps the VMID in the cycle of the write.
+  A word with a slot is therefore only ever written while the slot is live, and a pass
+  that starts after the retirement finds every word that the slot was written with.
+
+Take the late fill of the design review. A nested walk of VMID A waits on a held read
+while a broadcast HFENCE.GVMA of A retires A's slot 3, and a burst of new VMIDs then
+wants slots. Slot 3 stays retired as long as A's miss is in flight, because A's port
+holds it. When the walk fills at last, A has no live slot, or a new one. The word is
+dropped, or written under A's new slot with A's VMID, which is a clean copy because
+phase 1 of the fence marked every walk of A that read old memory. It can never land
+under another VMID, and the VMID compare in the slice word would stop it if it did.
+
+A local fence in hart-local mode that retires a slot also drops the slice entries of
+other cores that run the same VMID. That is allowed over-invalidation, and it costs no
+more than the sweep it replaces.
 
 Errors and recovery
 -------------------

@@ -56,11 +56,13 @@ Faults found in the plan
        VMID, which is a 512-cycle sweep against the 60-cycle target. A guest fence of
        every ASID of one VMID is the same sweep against 400 cycles.
      - missed target
-     - VMID slots. Slice words carry a 5-bit slot, a VMID-wide fence retires the slot
-       at once, and the slices sweep it in the background.
-     - ``top:bcast_latency_addr``, ``top:bcast_latency_all``; VMID slots are not built,
-       so ``top:bcast_latency_gpa``, ``top:bcast_latency_vmid``, ``top:vmid_slot_reuse``
-       and ``top:vmid_slot_exhaustion`` are not written
+     - VMID slots in the full build. Slice words carry a 5-bit slot beside the VMID, a
+       guest fence of one VMID retires the slot at once, and the slices sweep it in the
+       background.
+     - ``top:bcast_latency_addr``, ``top:bcast_latency_all``,
+       ``top_full:bcast_latency_gvma_addr``, ``top_full:bcast_latency_vvma_addr``,
+       ``top_full:bcast_latency_vmid``, ``top_full:vmid_many`` (more VMIDs than slots),
+       ``unit:slots:retire_fence``, ``unit:slots:exhaust``
    * - R5
      - An L1 hit and a miss response fall due in the same cycle on the core's one
        answer slot. One is lost, or the miss waits for ever behind a stream of hits.
@@ -182,20 +184,23 @@ Faults found in the second review
        pieces of it. An HFENCE.VVMA for another address in the 2 MiB page misses the
        pieces that do not hold that address.
      - data corruption
-     - Entries keep the VS leaf size (``leaf_size``) and address fences compare at it.
-       In slices, an address fence of a VMID slot that holds split superpages becomes
-       a slot retirement. Entries keep ``leaf_size`` in the full build. VMID slots are
-       not built, so a guest address fence sweeps every slice set and compares the
-       leaf size instead of retiring a slot.
-     - ``top_full:split_superpage``, ``unit:slice:split_superpage_fence``
+     - Entries keep the VS leaf size (``leaf_size``) and address fences compare at it
+       in the L1s, the walks and the giant array. In the slices every guest address
+       fence with a VMID retires the VMID's slot, so the pieces in other sets go with
+       it. A guest address fence without a VMID still sweeps every set and compares
+       the leaf size.
+     - ``top_full:split_superpage``, ``unit:slice:split_superpage_fence``,
+       ``unit:slots:fence_kinds``
    * - S2
      - A walk for a VMID whose slot is retired and then reused fills late, and its
        entry lands under the slot's new VMID.
      - data corruption
-     - Fills that carry a retired slot are discarded, and a slot is freed only when no
-       walk, parked request, probe or miss-queue entry carries it. VMID slots are not
-       built, so there is no slot to reuse yet.
-     - ``top:vmid_slot_late_fill`` is not written
+     - A fill takes its slot in the slice from the live mappings and is written only
+       if that slot still maps its VMID, so it can never land under another VMID. A
+       retired slot is freed only after a sweep in every slice that started after the
+       retirement, and once no port holds a probe that carried it. Walks and parked
+       requests hold no slot. The full VMID in the slice word is a second guard.
+     - ``top_full:vmid_late_fill``, ``unit:slots:late_fill``, ``unit:slots:held``
    * - S3
      - Software makes a 4 KiB page part of a 2 MiB superpage. The L1 keeps the 4 KiB
        entry, a miss on the same region fills the 2 MiB entry, and two entries then

@@ -498,15 +498,41 @@ returned. A walk restarts once for each covering command, and no command or fenc
 waits for a walk to end. Phase 2 reads and writes the 4 KiB and 2 MiB sets of a
 first-stage address command once in each slice, writes every word invalid without reading for a
 command with neither address nor ASID (256 cycles), and reads and writes every set for
-an ASID or VMID command and for a VVMA or GVMA command with an address (up to 512
-cycles). A guest address needs the sweep because a VS superpage over smaller G-stage
-pages is kept as pieces in the 4 KiB sets of the other addresses of its range. VMID
-slots are not built, so a VMID command takes the ASID sweep. Local fences use the same
+a first-stage ASID command and for a VVMA or GVMA command without a VMID (up to 512
+cycles). A VVMA or GVMA command with a VMID, with or without an address or ASID, reads
+no slice in the full build. It retires the VMID's slot (see VMID slots below), and the
+slices acknowledge in the next cycle, so its phase 2 takes no longer than that of a
+first-stage address command. Local fences use the same
 slice operations. A slice keeps answering probes and taking fills while it sweeps, at
 one cycle in eight, so with a probe for it in every cycle a sweep takes at most 589
 cycles and a blind sweep at most 296. Phase 3 invalidates the covered entries of every
 L1, and every covered miss in flight at any port drops its response, whenever it
 arrives, and probes again. Each request is still answered exactly once.
+
+VMID slots
+~~~~~~~~~~
+
+The full build tags guest translations in the slices with one of 32 VMID slots, so
+that a fence of one VMID can drop all of them at once. Slots are invisible to software
+and to the cores except in timing. Every response is the one that the same requests
+and fences would get without them, and a VMID keeps its translations as long as no
+fence covers them and its slot is not taken for another VMID.
+
+The timing effects are these:
+
+* An HFENCE.VVMA or HFENCE.GVMA of one VMID, local or broadcast, with or without an
+  address, completes within the bound of a first-stage address fence. The slice entries
+  of that VMID are dropped whatever the address, which is allowed over-invalidation.
+* A guest miss whose VMID has no slot waits for one before it looks in the slices. A
+  free slot is mapped within a few cycles. When all 32 are live, the least recently
+  used slot that no core is running is taken, and its slice entries are dropped. The
+  miss then waits until every slice has swept that slot, which takes 256 sweep reads
+  per slice and, with a probe for the slice in every cycle, about four times as long.
+* A slot that a fence retired is reused only after every slice has swept it and
+  every miss in flight that carried it has been answered.
+
+With more than 32 VMIDs in use at once, guests therefore walk more often, but no
+request is refused or answered for another VMID.
 
 Sharing the sequencer with local fences
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

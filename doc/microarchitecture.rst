@@ -274,12 +274,16 @@ from the first start pulse until the last done.
    pulses ``o_fence_done`` once no fill of its own is pending and ``i_fill_idle`` is
    high. The walk cache invalidates what the fence covers, and every entry whose check
    bits show an error, and pulses its done.
-2. ``o_array_fence_start`` goes to the router and the slices. The router invalidates the
-   covered giant entries and every giant entry with a check-bit error. A slice first
-   lets its pipeline drain of fills, then holds probes and fills and invalidates the
-   covered words (one read and one write of the 4 KiB and 2 MiB sets for an address
-   fence, a blind write of every word for a fence without address or ASID, and a read
-   and write of every set for a fence with an ASID and no address).
+2. ``o_array_fence_start`` goes to the router, the slices and, in the full build, the
+   slot table. The router invalidates the covered giant entries and every giant entry
+   with a check-bit error. A fence for which ``ist_fence_by_slot`` holds (HFENCE.VVMA
+   or HFENCE.GVMA of one VMID, with or without an address or ASID) retires the VMID's
+   slot in the slot table on the start pulse, and each slice pulses its done in the
+   next cycle without reading anything. For any other fence a slice first lets its
+   pipeline drain of fills, then holds probes and fills and invalidates the covered
+   words (one read and one write of the 4 KiB and 2 MiB sets for an address fence, a
+   blind write of every word for a fence without address or ASID, and a read and write
+   of every set for a fence with an ASID and no address).
 3. ``o_port_fence_start`` goes to every port. A port invalidates its covered L1 entries
    when the fence is a broadcast or was issued by its own core, and marks every
    miss-queue entry in flight that the fence could cover. After a broadcast the entry
@@ -319,6 +323,74 @@ permission fault, and 512 GiB otherwise), and a miss-queue entry marked by a bro
 drops its result only when that size is at least the one it kept. A stream of commands
 for other pages in the same region therefore never costs a walk a restart or a
 second walk.
+
+VMID slots
+----------
+
+In the full build ``ist_shoot_slots`` keeps 32 slots, each free, live or retired, and
+drives the live mappings to every port and slice as ``ist_slot_view_t`` (a live bit
+and a VMID per slot). Live VMIDs are unique, and ``ist_slot_find`` returns the live
+slot of a VMID. The native build has no slot table, drives the view and every
+pending sweep to zero, and leaves the slot logic of the ports and slices idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``i_req_valid[p]``, ``i_req_vmid[p]``
+     - port to table
+     - port ``p`` has a guest miss whose VMID has no live slot
+   * - ``i_port_held[p]``
+     - port to table
+     - slots carried by issued guest probes of port ``p`` whose results are not yet
+       consumed
+   * - ``i_port_running[p]``
+     - port to table
+     - ``i_port_held[p]`` and the slot of the VMID of the core's latest translated
+       request, when that was a guest request
+   * - ``o_view``
+     - table to ports and slices
+     - live mappings
+   * - ``o_sweep_pending[s]``
+     - table to slice
+     - retired slots that slice ``s`` has still to sweep
+   * - ``i_sweep_done[s]``, ``i_sweep_mask[s]``
+     - slice to table
+     - one-cycle pulse at the end of a sweep pass, with the slots that the pass swept
+
+The table takes one port request per cycle in round-robin order. When the VMID is
+already live it does nothing, because the request is registered at the port and the
+VMID may have been mapped for another port meanwhile. Otherwise it maps the lowest
+free slot. With no slot free it retires the least recently used live slot that no
+port runs, but only while fewer slots are retired than ports ask, so one waiting
+port never empties the table. Use order is kept as a 32 by 32 matrix, and every slot
+that a port runs moves ahead of the others in every cycle. The port keeps asking until
+its VMID is live.
+
+A slot is retired on the array start pulse of a fence for its VMID, or as a victim.
+A retired slot sets a pending sweep for every slice, and it becomes free in the first
+cycle in which no slice has its sweep pending and no port holds it.
+
+A port looks up the VMID of every guest request in its lookup cycle and keeps the
+slot in the miss-queue entry's key. A guest entry is offered to the router only while
+its slot is live and maps its VMID. One entry without such a slot is looked up again
+each cycle, and if its VMID has no live slot the port asks for one. A slice compares
+the probe's slot and VMID with the word, and answers a guest hit only while the
+probe's slot is live and maps the probe's VMID. A fill takes the live slot of its
+VMID when the slice accepts it, and its word is written only when that slot is still
+live and maps the VMID in the cycle of the write. Otherwise only the overlapping words
+that the fill would have replaced are cleared.
+
+A slice sweeps in passes. A pass starts when the slice is idle in its sweep and some
+slot is pending, and it takes the pending slots as its mask. It reads both groups of
+every set and invalidates each guest word whose slot is in the mask, and every word
+with an uncorrectable error. Invalidations wait in a four-entry queue, and a read is
+issued only when the queue has room for every sweep read in flight. The sweep takes one
+S1 cycle in four from probes and any S1 cycle that nothing else wants. A fill written
+to a queued way after its read holds a live word and is taken out of the queued write.
 
 Errors and injection
 --------------------
