@@ -21,15 +21,15 @@ rtl=(
   "$rtl_dir/ist_shoot_slots.sv"
 )
 
-# Test name, sets, seed
+# Test name and sets. The tests are directed, so they take no seed.
 tests=(
-  "alloc 16 1"
-  "retire_fence 16 1" "retire_fence 256 1"
-  "fence_kinds 16 1"
-  "exhaust 16 1" "exhaust 256 1"
-  "late_fill 16 1" "late_fill 256 1"
-  "held 16 1"
-  "reset_mid 16 1" "reset_mid 256 1"
+  "alloc 16"
+  "retire_fence 16" "retire_fence 256"
+  "fence_kinds 16"
+  "exhaust 16" "exhaust 256"
+  "late_fill 16" "late_fill 256"
+  "held 16"
+  "reset_mid 16" "reset_mid 256"
 )
 
 pass=0
@@ -53,15 +53,15 @@ for sets in 16 256; do
 done
 
 for t in "${tests[@]}"; do
-  read -r name sets seed <<< "$t"
-  id="${name}_s${sets}_seed${seed}"
+  read -r name sets <<< "$t"
+  id="${name}_s${sets}"
   if [[ ${built[$sets]} != 1 ]]; then
     echo "FAIL: $id (no build)"
     fail=$((fail + 1))
     continue
   fi
   log="$build/$id.log"
-  timeout 600 "$build/sets$sets/tb_slots" +test="$name" +seed="$seed" > "$log" 2>&1
+  timeout 600 "$build/sets$sets/tb_slots" +test="$name" > "$log" 2>&1
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q "^PASS $name" "$log" && ! grep -qE "^ERROR|%Error|Assertion failed" "$log"; then
     echo "PASS: $id"

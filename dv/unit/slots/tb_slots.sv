@@ -108,7 +108,6 @@ module tb_slots
   always #5 clk = !clk;
 
   string test_name;
-  int seed;
   int errors;
   longint cycle;
   int sweeps_seen[NUM_SLICES];
@@ -609,7 +608,6 @@ module tb_slots
     inj = '0;
     was_retired = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "alloc";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     do_reset();
     case (test_name)
       "alloc": test_alloc();
