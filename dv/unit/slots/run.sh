@@ -20,8 +20,21 @@ rtl=(
   "$rtl_dir/ist_slice.sv"
   "$rtl_dir/ist_shoot_slots.sv"
 )
+port_rtl=(
+  "$rtl_dir/ist_cfg_full_pkg.sv"
+  "$rtl_dir/ist_pkg.sv"
+  "$rtl_dir/ist_ecc_syn.sv"
+  "$rtl_dir/ist_ecc_enc.sv"
+  "$rtl_dir/ist_fifo.sv"
+  "$rtl_dir/ist_plru.sv"
+  "$rtl_dir/ist_rr_arb.sv"
+  "$rtl_dir/ist_core_port_l1.sv"
+  "$rtl_dir/ist_core_port_missq.sv"
+  "$rtl_dir/ist_core_port.sv"
+  "$rtl_dir/ist_shoot_slots.sv"
+)
 
-# Test name and sets. The tests are directed, so they take no seed.
+# Test name and build. The tests are directed, so they take no seed.
 tests=(
   "alloc 16"
   "retire_fence 16" "retire_fence 256"
@@ -30,38 +43,47 @@ tests=(
   "late_fill 16" "late_fill 256"
   "held 16"
   "reset_mid 16" "reset_mid 256"
+  "port_request port" "port_retire_waiting port" "port_held port"
 )
 
 pass=0
 fail=0
 declare -A built
+# A build is named by its slice size, or "port" for the port testbench
 build_one() {
-  local sets=$1
+  local name=$1
+  local top=tb_slots
+  local srcs=("${rtl[@]}" "$root/dv/unit/slots/tb_slots.sv")
+  local params=(-GNUM_SETS="$name")
+  if [[ $name == port ]]; then
+    top=tb_slots_port
+    srcs=("${port_rtl[@]}" "$root/dv/unit/slots/tb_slots_port.sv")
+    params=()
+  fi
   verilator --binary -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" --timing --assert \
-    -Wno-fatal -Wno-lint -Wno-style \
-    -GNUM_SETS="$sets" --top-module tb_slots -Mdir "$build/sets$sets" -o tb_slots \
-    "${rtl[@]}" "$root/dv/unit/slots/tb_slots.sv" > "$build/build_sets$sets.log" 2>&1
+    -Wno-fatal -Wno-lint -Wno-style "${params[@]}" --top-module "$top" -Mdir "$build/$name" -o tb \
+    "${srcs[@]}" > "$build/build_$name.log" 2>&1
 }
-for sets in 16 256; do
-  if build_one "$sets"; then
-    built[$sets]=1
+for b in 16 256 port; do
+  if build_one "$b"; then
+    built[$b]=1
   else
-    echo "BUILD FAILED: $sets sets, see $build/build_sets$sets.log"
-    tail -n 20 "$build/build_sets$sets.log"
-    built[$sets]=0
+    echo "BUILD FAILED: $b, see $build/build_$b.log"
+    tail -n 20 "$build/build_$b.log"
+    built[$b]=0
   fi
 done
 
 for t in "${tests[@]}"; do
   read -r name sets <<< "$t"
-  id="${name}_s${sets}"
+  id="${name}_$sets"
   if [[ ${built[$sets]} != 1 ]]; then
     echo "FAIL: $id (no build)"
     fail=$((fail + 1))
     continue
   fi
   log="$build/$id.log"
-  timeout 600 "$build/sets$sets/tb_slots" +test="$name" > "$log" 2>&1
+  timeout 600 "$build/$sets/tb" +test="$name" > "$log" 2>&1
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q "^PASS $name" "$log" && ! grep -qE "^ERROR|%Error|Assertion failed" "$log"; then
     echo "PASS: $id"
