@@ -523,7 +523,7 @@ module ist_core_port
   assign o_slot_held = slot_held;
 
   always_comb begin
-    o_slot_running = slot_held;
+    o_slot_running = '0;
     if (guest_r && ist_slot_alive(i_slot_view, guest_slot_r, guest_vmid_r)) o_slot_running[guest_slot_r] = 1'b1;
   end
 

@@ -163,6 +163,7 @@ module ist_core_port_missq
   // VMID slots
   logic          [MISSQ_ENTRIES-1:0] mapped;
   logic          [MISSQ_ENTRIES-1:0] unmapped;
+  logic          [MISSQ_ENTRIES-1:0] unmapped_oldest;
   logic          [        IDX_W-1:0] resolve_idx;
   ist_slot_find_t                    resolve_find;
   logic                              resolve;
@@ -208,16 +209,22 @@ module ist_core_port_missq
   assign alloc_hash = ist_slice_hash(i_alloc_key.vpn);
   assign alloc_slice = SLICE_W'(alloc_hash);
 
-  // A guest entry waits for a live slot of its VMID. One entry without one is looked up
-  // each cycle, and asks for a slot when its VMID has none.
+  // A guest entry waits for a live slot of its VMID. The oldest entry without one is
+  // looked up each cycle, and asks for a slot when its VMID has none.
   always_comb begin
     for (int i = 0; i < MISSQ_ENTRIES; i++) begin
       mapped[i] = !SLOTS || (key_r[i].stage == STG_S) || ist_slot_alive(i_slot_view, key_r[i].slot, key_r[i].vmid);
     end
     unmapped = valid_r & ~issued_r & ~mapped;
+    for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+      unmapped_oldest[i] = unmapped[i];
+      for (int j = 0; j < MISSQ_ENTRIES; j++) begin
+        if (unmapped[j] && older_r[j][i]) unmapped_oldest[i] = 1'b0;
+      end
+    end
     resolve_idx = '0;
-    for (int i = MISSQ_ENTRIES - 1; i >= 0; i--) begin
-      if (unmapped[i]) resolve_idx = IDX_W'(i);
+    for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+      if (unmapped_oldest[i]) resolve_idx = resolve_idx | IDX_W'(i);
     end
   end
 
@@ -424,6 +431,8 @@ module ist_core_port_missq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((drop_r | no_fill_r) & ~issued_r) == '0);
   a_probe_slot_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (accepted & ~mapped) == '0);
+  a_one_unmapped_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(unmapped_oldest) && ((unmapped != '0) == (unmapped_oldest != '0)));
   a_resolve_not_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resolve && i_alloc_valid |-> resolve_idx != alloc_idx);
   a_issued_valid :

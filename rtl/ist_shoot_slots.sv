@@ -127,8 +127,11 @@ module ist_shoot_slots
   assign alloc = pick_valid && (pick_match == '0) && (free != '0);
   assign alloc_onehot = alloc ? free_first : '0;
 
-  // Victim: the least recently used live slot that no core runs
-  assign eligible = live & ~running_any & ~fence_retire;
+  // Victim: the least recently used live slot that no core runs. Slots that no probe
+  // carries go first, because a held slot stays retired until its probes are answered,
+  // which can take several walks.
+  assign eligible = ((live & ~running_any & ~held_any & ~fence_retire) != '0) ?
+      (live & ~running_any & ~held_any & ~fence_retire) : (live & ~running_any & ~fence_retire);
 
   always_comb begin
     for (int i = 0; i < NUM_VMID_SLOTS; i++) begin
@@ -139,10 +142,13 @@ module ist_shoot_slots
     end
   end
 
-  // A new retirement only while fewer slots are on their way to free than ports wait
+  // A new retirement only while fewer slots are on their way to free than ports wait.
+  // A retired slot that a probe still carries is not counted, because its walk may wait
+  // on memory for as long as the system likes, for example until the waiting port has
+  // been served.
   always_comb begin
     retired_count = '0;
-    for (int i = 0; i < NUM_VMID_SLOTS; i++) retired_count = retired_count + COUNT_W'(retired[i]);
+    for (int i = 0; i < NUM_VMID_SLOTS; i++) retired_count = retired_count + COUNT_W'(retired[i] && !held_any[i]);
     asking_count = '0;
     for (int p = 0; p < NUM_PORTS; p++) asking_count = asking_count + COUNT_W'(i_req_valid[p]);
   end
@@ -185,9 +191,9 @@ module ist_shoot_slots
     end
   end
 
-  // Use order. Every slot that a core runs this cycle, and a new mapping, moves ahead of
-  // the rest and keeps its order among them.
-  assign touched = running_any | alloc_onehot;
+  // Use order. Every slot that a core runs or a probe carries this cycle, and a new
+  // mapping, moves ahead of the rest and keeps its order among them.
+  assign touched = running_any | held_any | alloc_onehot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
