@@ -41,7 +41,7 @@ tests=(
   "fence_kinds 16"
   "exhaust 16" "exhaust 256"
   "late_fill 16" "late_fill 256"
-  "held 16"
+  "held 16" "held_full 16"
   "reset_mid 16" "reset_mid 256"
   "port_request port" "port_retire_waiting port" "port_held port"
 )

@@ -578,6 +578,27 @@ module tb_slots
     if (free_cycles > 2) fail($sformatf("slot freed %0d cycles after the port let go", free_cycles));
   endtask
 
+  // A full table with one slot retired and held for good still serves a new VMID. The
+  // walk behind the held slot may wait until this port has been served, as in the late
+  // fill case at the top level.
+  task automatic test_held_full();
+    int slot;
+    int held_slot;
+    int waited;
+    int cycles;
+    for (int v = 1; v <= NUM_VMID_SLOTS; v++) map_vmid(0, 14'(v + 800), slot, waited);
+    held_slot = slot_of(14'd801);
+    held[0][held_slot] = 1'b1;
+    array_fence(vmid_fence(FK_GVMA, 14'd801, 1'b0, '0), cycles);
+    step(NUM_SETS * 8 + 50);
+    map_vmid(1, 14'd900, slot, waited);
+    if (slot < 0) fail("new VMID not served while a retired slot is held");
+    else if (slot == held_slot) fail("held slot was reused");
+    if (u_slots.state_r[held_slot] != STATE_RETIRED) fail("held slot left the retired state");
+    held[0][held_slot] = 1'b0;
+    $display("INFO new VMID mapped %0d cycles after its request with a held slot retired", waited);
+  endtask
+
   // Reset in the middle of sweeps empties the table and the slices
   task automatic test_reset_mid();
     int slot;
@@ -616,6 +637,7 @@ module tb_slots
       "exhaust": test_exhaust();
       "late_fill": test_late_fill();
       "held": test_held();
+      "held_full": test_held_full();
       "reset_mid": test_reset_mid();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
