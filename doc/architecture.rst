@@ -591,8 +591,8 @@ guest request as it looks in its L1, and the miss carries that slot in its probe
 miss whose VMID has no live slot waits in the miss queue, and the port asks the table
 for a slot. The table maps a free one, or, when none is free, retires the least
 recently used live slot that no core is running, and the port keeps waiting until the
-slot has been swept and freed. A core runs the slots of its misses in flight and the
-VMID of its latest request.
+slot has been swept and freed. A core runs the VMID of its latest request, and a slot
+with misses in flight counts as recently used but can still be retired.
 
 A fence of one VMID (HFENCE.VVMA or HFENCE.GVMA with a VMID, local or broadcast, with
 or without an address or ASID) retires that VMID's slot on its phase-2 start, and the

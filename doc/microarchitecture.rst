@@ -349,8 +349,8 @@ pending sweep to zero, and leaves the slot logic of the ports and slices idle.
        consumed
    * - ``i_port_running[p]``
      - port to table
-     - ``i_port_held[p]`` and the slot of the VMID of the core's latest translated
-       request, when that was a guest request
+     - slot of the VMID of the core's latest translated request, when that was a guest
+       request
    * - ``o_view``
      - table to ports and slices
      - live mappings
@@ -365,10 +365,13 @@ The table takes one port request per cycle in round-robin order. When the VMID i
 already live it does nothing, because the request is registered at the port and the
 VMID may have been mapped for another port meanwhile. Otherwise it maps the lowest
 free slot. With no slot free it retires the least recently used live slot that no
-port runs, but only while fewer slots are retired than ports ask, so one waiting
-port never empties the table. Use order is kept as a 32 by 32 matrix, and every slot
-that a port runs moves ahead of the others in every cycle. The port keeps asking until
-its VMID is live.
+port runs, preferring slots that no port holds. It does so only while fewer unheld
+slots are retired than ports ask, so one waiting port never empties the table. A
+retired slot that a port holds is not counted, because the walk behind it may wait on
+memory until the asking port has been served (the late-fill case of the design review
+does exactly that). Use order is kept as a 32 by 32 matrix, and every slot that a port
+runs or holds moves ahead of the others in every cycle. The port keeps asking until
+its VMID is live, and each port asks for the VMID of its oldest miss without a slot.
 
 A slot is retired on the array start pulse of a fence for its VMID, or as a victim.
 A retired slot sets a pending sweep for every slice, and it becomes free in the first
@@ -376,8 +379,8 @@ cycle in which no slice has its sweep pending and no port holds it.
 
 A port looks up the VMID of every guest request in its lookup cycle and keeps the
 slot in the miss-queue entry's key. A guest entry is offered to the router only while
-its slot is live and maps its VMID. One entry without such a slot is looked up again
-each cycle, and if its VMID has no live slot the port asks for one. A slice compares
+its slot is live and maps its VMID. The oldest entry without such a slot is looked up
+again each cycle, and if its VMID has no live slot the port asks for one. A slice compares
 the probe's slot and VMID with the word, and answers a guest hit only while the
 probe's slot is live and maps the probe's VMID. A fill takes the live slot of its
 VMID when the slice accepts it, and its word is written only when that slot is still
