@@ -61,8 +61,9 @@ Faults found in the plan
        background.
      - ``top:bcast_latency_addr``, ``top:bcast_latency_all``,
        ``top_full:bcast_latency_gvma_addr``, ``top_full:bcast_latency_vvma_addr``,
-       ``top_full:bcast_latency_vmid``, ``top_full:vmid_many`` (more VMIDs than slots),
-       ``unit:slots:retire_fence``, ``unit:slots:exhaust``
+       ``top_full:bcast_latency_vmid``, ``top_full:vmid_many`` (more VMIDs than slots,
+       fails its coverage floors), ``unit:slots:retire_fence``, ``unit:slots:exhaust``,
+       ``unit:slots:held_full``
    * - R5
      - An L1 hit and a miss response fall due in the same cycle on the core's one
        answer slot. One is lost, or the miss waits for ever behind a stream of hits.

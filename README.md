@@ -30,6 +30,7 @@ directed tests, but its random tests do not work yet (see the known issues).
   again to report its GPA. Passing full-build top tests: `two_stage_smoke`,
   `two_stage_sizes`, `guest_faults`, `r1_merge`, `split_superpage`, `ctx_many`, `smoke`,
   `bcast_latency_addr`, `bcast_latency_all`, `bcast_latency_nested`, `bcast_latency_vmid`,
+  `bcast_latency_gvma_addr`, `bcast_latency_vvma_addr`, `vmid_late_fill`,
   `bcast_queue_full`, `bcast_during_gstage_read`, `fence_storm`, `fence_stream_unrelated`,
   `local_fence_latency`, `stuck_slice_word`, `stuck_giant_word`, `bus_error_levels` and
   `campaign`, and for A/D updating `svadu_r2_d_both`,
@@ -66,6 +67,12 @@ directed tests, but its random tests do not work yet (see the known issues).
   misses at every port. A walk or miss is restarted or reissued only when the command
   covers its page, judged at the page size once the walk has found it. Broadcasts take
   turns with local fences and also take the queued local fences that they cover.
+- Full build: VMID slots. Slice words carry one of 32 VMID slots beside the VMID. An
+  HFENCE.VVMA or HFENCE.GVMA of one VMID, local or broadcast, with or without an address,
+  retires that VMID's slot instead of reading the slices, and the slices sweep retired
+  slots in the background at one cycle in four. A guest miss whose VMID has no slot waits
+  for one, and when all 32 are live the least recently used slot that no core runs is
+  retired. The slot unit suite (`dv/unit/slots`) passes.
 - Hart-local mode (the reset state) and global mode. A CTRL write that sets global mode
   first runs a flush of every entry of every core and stage, and global mode takes effect
   when that flush completes.
@@ -169,9 +176,9 @@ come from the cache.
 | Broadcast of every ASID, full build | at most 400 cycles | 287 cycles (met) | `make test` (full-build top test `bcast_latency_all`) |
 | Broadcast of one address, full build, nested walks in flight | at most 60 cycles | 22 cycles (met) | `make test` (full-build top test `bcast_latency_nested`) |
 | Broadcast of every ASID, full build, nested walks in flight | at most 400 cycles | 275 cycles (met) | `make test` (full-build top test `bcast_latency_nested`) |
-| HFENCE.GVMA broadcast of one guest physical address, nested walks in flight | at most 60 cycles | 277 cycles (missed) | `make test` (full-build top test `bcast_latency_gvma_addr`) |
-| HFENCE.VVMA broadcast of one guest address, nested walks in flight | at most 60 cycles | 277 cycles (missed) | `make test` (full-build top test `bcast_latency_vvma_addr`) |
-| Broadcast of one VMID, nested walks in flight | at most 400 cycles | 275 cycles (met) | `make test` (full-build top test `bcast_latency_vmid`) |
+| HFENCE.GVMA broadcast of one guest physical address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_gvma_addr`) |
+| HFENCE.VVMA broadcast of one guest address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vvma_addr`) |
+| Broadcast of one VMID, nested walks in flight | at most 400 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vmid`) |
 | Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.26 to 0.28 | `make test` (top test `campaign`, seeds 1 to 3) |
 | Walks per recovery, 2,000 injections, full build | at most 1 | 1 (met), mean 0.17 | `make test` (full-build top test `campaign`, seed 1) |
 | Walks per recovery, 20,000 injections, native build | at most 1 | 1 (met), mean 0.23 | `make campaign` |
@@ -185,9 +192,10 @@ Local fences, from acceptance to done with sixteen walks in flight, worst of the
 | SFENCE.VMA, address | 17 | 21 |
 | SFENCE.VMA, ASID | 283 | 276 |
 | SFENCE.VMA, address and ASID | 17 | 21 |
-| HFENCE.VVMA, every form | none | 274 to 277 |
-| HFENCE.GVMA, no operands or VMID only | none | 274 |
-| HFENCE.GVMA, address with or without VMID | none | 277 |
+| HFENCE.VVMA, every form | none | 16 |
+| HFENCE.GVMA, no operands | none | 276 |
+| HFENCE.GVMA, address without VMID | none | 277 |
+| HFENCE.GVMA, VMID with or without address | none | 16 |
 
 The figures are from the native build unless the row names the full build. In the rows
 without "nested", the walks in flight are first-stage walks. The VMID row is counted
@@ -226,18 +234,16 @@ old port is missing because the mapper crashed on it).
 Failing tests stay in the suites and are named in `dv/known_failures.txt`, so CI reports
 them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
 
-- In the previous release `vmid_many` (48 guests that map the same guest addresses to
-  different host pages, seeds 1 and 2) and `vmid_late_fill` (seeds 1 to 3) saw V=1
-  answers from the L1s or the slices with the host page of another guest. Slice words
-  carried a VMID slot in place of the VMID and, with VMID slots not built, every slot was
-  0, so a slice lookup did not tell guests with the same guest address and ASID apart.
-  Slice words now hold the whole 14-bit VMID beside the slot, and slice lookups, fill
-  overlaps and fences compare it (the slice unit suite passes, with guest words of two
-  VMIDs). Since that change `vmid_late_fill` seed 1 passes, and `vmid_many` seed 1 sees
-  no wrong translation but fails two coverage checks: it answers 14 VMIDs within one
-  epoch where it wants more than 32, and too few V=1 answers are checked for their host
-  page, because without VMID slots every guest fence sweeps the slices. The other seeds
-  have not been run, so all five runs stay listed.
+- `vmid_many` (48 guests that map the same guest addresses to different host pages,
+  seeds 1 and 2) sees no wrong translation but fails two coverage checks: it answers at
+  most 12 (seed 1) and 15 (seed 2) VMIDs within one epoch where it wants more than 32, and
+  476 and 506 V=1 answers are checked for their host page where it wants more than 1,000.
+  With VMID slots built the guest fences take 16 cycles, so they no longer limit it. The
+  test is bound by walks: every core sees 0 to 4 L1 hits in the whole run, about 5,300
+  page-table reads serve under 510 answers, and the mean latency is 4,000 to 5,500 cycles
+  with each core refused in about 15,000 of 21,000 cycles. An epoch of about 700 cycles
+  therefore answers about 16 requests, so the floor of 33 VMIDs per epoch cannot be
+  reached by this traffic. Why so few requests hit the L1s has not been traced.
 - `random` and `fence_race` (native, seeds 1 to 10) fail their coverage floor of more
   than 5,000 answers, with 1,522 to 1,992 and 1,241 to 1,380 answers in the last
   clean-clone run. No request is lost and no wrong translation is seen. Local fences in
@@ -248,29 +254,28 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   in six hit, and each core was refused in most cycles with a mean latency near 1,600
   cycles. Why so few requests hit has not been traced.
 - `two_stage_random` (full build, seeds 1 to 3) and `svadu_two_stage_random` (seeds 1
-  and 2) fail their answer floors. This is not a hang: every guest fence sweeps the
-  slices (about 275 cycles) because VMID slots are not built, the test offers about five
-  times the fences that the sequencer can carry out, and cores have a blocking fence open
-  for most of the run. Even without fences, first-touch nested walks keep the V=1 answers
-  under the floor. Svadu has therefore not been checked under long random traffic.
+  and 2) fail their answer floors. This is not a hang. With VMID slots a guest fence of
+  one VMID takes 16 cycles, but in `two_stage_random` seed 1 (1,426 answers, the only
+  seed run since slots were built) the sequencer is still busy in 16,238 of 22,560
+  cycles: 62 fences without address or ASID write every slice word and 18 ASID fences
+  sweep every set, and cores have a blocking fence open in 37% of the cycles. Even
+  without fences, first-touch nested walks keep the V=1 answers under the floor. Svadu
+  has therefore not been checked under long random traffic.
 - `random` on the full build fails the 5,000-answer floor (2,635) for the reasons given
   above.
 - `bcast_random` of the full build (seed 1) fails its coverage floor of broadcast
   commands carried out again, after passing in the previous release. Its cause is not
   traced.
-- `fence_stream_covering` of the full build (seed 1) fails its walk count again (5 leaf
-  reads for 3 covering commands), after passing in the previous release. The likely cause
-  is the double count described below.
+- `fence_stream_covering` of the full build (seed 1) fails its walk count again: 5 leaf
+  reads for 3 covering commands before VMID slots were built, and 9 leaf reads (19 PTE
+  reads) for 6 covering commands with them. The likely cause is the double count
+  described below. Whether the slots change the count has not been traced.
 - `error_log` (native) failed in the previous release: after RAS_CLEAR.LOG, LOG_STATUS
   still read CORRECTED (4), while the register map says that the write clears the log.
   The RAS unit now clears every log field on that write, and the RAS and register unit
   suites check all three log registers after a clear, and the top-level test now passes
   (seed 1). Its line stays in the known-failures list, which excuses a listed test that
   passes, until a clean-clone run confirms it.
-- A single-address HFENCE.GVMA or HFENCE.VVMA broadcast takes 277 cycles with nested
-  walks in flight against the 60-cycle target (`bcast_latency_gvma_addr` and
-  `bcast_latency_vvma_addr` fail), because without VMID slots a guest address command
-  sweeps the slices.
 - In hart-local mode a fence of every entry still writes every slice word, so it removes
   the slice entries of every core, which is allowed over-invalidation. Whether a sweep that
   compares the core would pay for its longer run has not been measured. The rumur fence
@@ -307,14 +312,16 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   run on a copy without the rule to show that it fails there, no test covers the marking
   at the leaf, and the rumur fence model does not include the rule. A walk is still
   restarted for an ASID command when its leaf turns out to be global.
-- VMID slots are not built. A VMID-wide fence or broadcast sweeps every slice set, and a
-  guest address fence sweeps too, because a VS superpage over smaller G-stage pages is kept
-  as pieces in other sets. A single-address HFENCE.VVMA or HFENCE.GVMA broadcast therefore
-  takes a sweep (up to 589 cycles under full probe load) against the 60-cycle target, which
-  is measured in `bcast_latency_gvma_addr` and `bcast_latency_vvma_addr` (277 cycles).
-  `vmid_many` (more live VMIDs than slots) and `vmid_late_fill` (a late fill meeting a
-  reused slot) are written for review rows S1 and S2 and fail on this design, as
-  described above.
+- VMID slots: a guest fence or broadcast without a VMID, and HFENCE.GVMA of a GPA for
+  every VMID, still sweep every slice set (276 and 277 cycles in `local_fence_latency`).
+  A slot is retired for one VMID only. The slot sweep takes one slice cycle in four from
+  probes, but while a slice runs an ordinary fence sweep it can get very few cycles, so a
+  VMID that waits for a slot can wait for the whole fence. A walk does not carry its
+  slot. A fill takes the live slot of its VMID in the slice, which is safe because phase
+  1 marks every walk that a fence covers, but a fill from a walk that started under a
+  retired slot therefore lands under the VMID's new slot. The slot unit suite drives the
+  table's ports directly except in its three port tests, and the rumur models do not
+  include slots.
 - The campaign bounds the walks of each readback request, as the interface specification
   states the bound, and sends a page's two readbacks one after the other. Two misses of
   one page that meet one error can each walk once: the second waits in the walker's start
