@@ -307,6 +307,8 @@ module ist_core_port_l1
       .i_rst_n(i_rst_n),
       .i_touch(fill_go || o_hit),
       .i_touch_idx(fill_go ? write_slot_r : chosen_idx),
+      .i_ahead_valid(write_valid_r),
+      .i_ahead_idx(write_slot_r),
       .o_victim(victim)
   );
 

@@ -401,6 +401,8 @@ module ist_router_giant
       .i_rst_n(i_rst_n),
       .i_touch(touch),
       .i_touch_idx(touch_idx),
+      .i_ahead_valid(1'b0),
+      .i_ahead_idx('0),
       .o_victim(plru_victim)
   );
 

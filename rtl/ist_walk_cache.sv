@@ -310,6 +310,8 @@ module ist_walk_cache
       .i_rst_n(i_rst_n),
       .i_touch(fill_write || result_hit),
       .i_touch_idx(fill_write ? fill_idx : s1_idx_r),
+      .i_ahead_valid(1'b0),
+      .i_ahead_idx('0),
       .o_victim(victim)
   );
 

@@ -371,11 +371,13 @@ task automatic test_hit_under_miss();
 endtask
 
 // Misses under many root contexts at once. Each request names its own ASID, so each
-// brings a new context, and the port must take them all while its miss queue has room.
+// brings a new set of root pointers. The port holds four sets, so it must take the first
+// four before any answer and never hold a fifth.
 task automatic test_ctx_many();
   page_t           p[$];
   longint unsigned first_answer;
-  int unsigned     late;
+  int unsigned     early;
+  int unsigned     over;
   setup_tables();
   for (int i = 0; i < 12; i++) p.push_back(map_page(root39, 3, SZ_4K, LEAF_RWX, 0));
   start_block();
@@ -393,11 +395,21 @@ task automatic test_ctx_many();
   // have been taken
   first_answer = '1;
   foreach (rsp_log[0][i]) if (rsp_log[0][i].answer < first_answer) first_answer = rsp_log[0][i].answer;
-  late = 0;
-  foreach (rsp_log[0][i]) if (rsp_log[0][i].accept >= first_answer) late++;
+  early = 0;
+  foreach (rsp_log[0][i]) if (rsp_log[0][i].accept < first_answer) early++;
+  over = 0;
+  foreach (rsp_log[0][i]) begin
+    int unsigned open;
+    open = 0;
+    foreach (rsp_log[0][j]) begin
+      if (j != i && rsp_log[0][j].accept <= rsp_log[0][i].accept && rsp_log[0][j].answer > rsp_log[0][i].accept) open++;
+    end
+    if (open >= 4) over++;
+  end
   require(rsp_log[0].size() == p.size(), "every request answered", "ctx_answered");
-  require(late == 0, $sformatf("%0d of %0d requests with their own contexts taken only after the first answer", late,
-                               p.size()), "ctx_taken_late");
+  require(early == 4, $sformatf("%0d of %0d requests with their own contexts taken before the first answer, expected 4",
+                                early, p.size()), "ctx_taken_late");
+  require(over == 0, $sformatf("%0d requests taken while four other sets were open", over), "ctx_fifth_taken");
 endtask
 
 task automatic test_l1_evict();
