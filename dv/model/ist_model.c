@@ -249,6 +249,7 @@ typedef struct {
   uint32_t asid;
   int has_vmid;
   uint32_t vmid;
+  int broadcast;
 } fence_t;
 
 typedef struct {
@@ -381,6 +382,7 @@ void ist_model_broadcast_vmid(int form, int has_addr, uint64_t addr, int has_asi
   f.asid = (uint32_t)asid & 0xffff;
   f.has_vmid = has_vmid && f.kind != FK_VMA;
   f.vmid = (uint32_t)vmid & 0x3fff;
+  f.broadcast = 1;
   fence_push(&bcast_fences, &f, completed);
 }
 
@@ -406,6 +408,7 @@ typedef struct {
   uint32_t asid;
   uint32_t vmid;
   int virt;       // IT_PMP: state cached for a V=1 translation
+  int nested;     // IT_VS: the G stage is not Bare
 } cover_t;
 
 static int fence_covers(const fence_t *f, const cover_t *c) {
@@ -419,6 +422,10 @@ static int fence_covers(const fence_t *f, const cover_t *c) {
       if (f->kind != FK_VMA) return 0;
       break;
     case IT_VS:
+      // A FORM 2 broadcast without an address also removes the VS leaf of every
+      // two-stage translation of its VMID. VS table entries hold GPAs and stay.
+      if (f->kind == FK_GVMA && f->broadcast && !f->has_addr && c->leaf && c->nested)
+        return !f->has_vmid || f->vmid == c->vmid;
       if (f->kind != FK_VVMA || (f->has_vmid && f->vmid != c->vmid)) return 0;
       break;
     default:
@@ -617,6 +624,7 @@ static uint64_t item_lo(walk_t *w, int stage, int leaf, uint64_t vpn, int size, 
   c.asid = w->asid;
   c.vmid = w->vmid;
   c.virt = w->virt;
+  c.nested = w->virt && w->g_levels != 0;
   return last_cover(w->core, w->accept, w->resp, &c);
 }
 

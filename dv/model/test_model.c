@@ -637,6 +637,10 @@ static void test_guest_faults(void) {
   ist_mem_write(gslot, ist_mem_peek(gslot) & ~PTE_A, 0);
   gpa = table + ((va >> 12) & 0x1ff) * 8;
   expect_vfault("leaf table page A clear", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 21, gpa, 1, 0);
+  ist_mem_write(gslot, pte_of(ist_mem_peek(gslot) >> PTE_PPN_SHIFT, PTE_V | PTE_X | PTE_U | PTE_A), 0);
+  expect_vfault("execute-only leaf table page", va, ACC_FETCH, PRIV_S, vsatp, hgatp, GSTATUS, 20, gpa, 1, 0);
+  expect_vfault("execute-only leaf table page with MXR", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS | ST_MXR, 21,
+                gpa, 1, 0);
   ist_mem_write(gslot, 0, 0);
   expect_vfault("leaf table page unmapped", va, ACC_STORE, PRIV_U, vsatp, hgatp, GSTATUS, 23, gpa, 1, 0);
 
@@ -864,7 +868,7 @@ static void test_broadcast_vmid(void) {
   ist_mem_write(vleaf, pte_of(0x4000, LEAF_RWX), 100);
   ist_model_broadcast_vmid(0, 1, va, 0, 0, 0, 0, 110, 120);
   ist_model_broadcast_vmid(1, 1, va, 0, 0, 1, 4, 130, 140);
-  ist_model_broadcast_vmid(2, 0, 0, 0, 0, 1, 5, 150, 160);
+  ist_model_broadcast_vmid(2, 0, 0, 0, 0, 1, 4, 150, 160);
   expect_vcheck("vs old after other commands", 1, va, vsatp, hgatp, 90, 200, 0, 0, 0x100000ull, SZ_4K, 0);
   ist_model_broadcast_vmid(1, 1, va, 1, 6, 1, 5, 210, 240);
   expect_vcheck("vs old before completion", 1, va, vsatp, hgatp, 90, 239, 0, 0, 0x100000ull, SZ_4K, 0);
@@ -878,6 +882,20 @@ static void test_broadcast_vmid(void) {
   ist_model_broadcast_vmid(2, 1, 0x4000000ull, 0, 0, 1, 5, 410, 430);
   expect_vcheck("g old after gvma", 0, va, vsatp, hgatp, 290, 440, 0, 0, 0x200000ull, SZ_4K, 0);
   expect_vcheck("g new after gvma", 1, va, vsatp, hgatp, 290, 440, 0, 0, 0x300000ull, SZ_4K, 0);
+
+  // VS leaf change and FORM 2: only a VMID-wide command without address removes the VS leaf
+  ist_mem_write(vleaf, pte_of(0x3000, LEAF_RWX), 500);
+  ist_model_broadcast_vmid(2, 1, 0x3000000ull, 0, 0, 1, 5, 510, 520);
+  ist_model_broadcast_vmid(2, 0, 0, 0, 0, 1, 4, 530, 540);
+  expect_vcheck("vs old after gvma of the new gpa", 1, va, vsatp, hgatp, 490, 600, 0, 0, 0x300000ull, SZ_4K, 0);
+  ist_model_broadcast_vmid(2, 0, 0, 0, 0, 1, 5, 610, 620);
+  expect_vcheck("vs old before gvma completion", 1, va, vsatp, hgatp, 490, 619, 0, 0, 0x300000ull, SZ_4K, 0);
+  expect_vcheck("vs old after vmid gvma", 0, va, vsatp, hgatp, 490, 620, 0, 0, 0x300000ull, SZ_4K, 0);
+  expect_vcheck("vs new after vmid gvma", 1, va, vsatp, hgatp, 490, 620, 0, 0, 0x100000ull, SZ_4K, 0);
+  ist_mem_write(vleaf, pte_of(0x4000, LEAF_RWX), 700);
+  ist_model_broadcast_vmid(2, 0, 0, 0, 0, 0, 0, 710, 720);
+  expect_vcheck("vs old after gvma of every vmid", 0, va, vsatp, hgatp, 690, 730, 0, 0, 0x100000ull, SZ_4K, 0);
+  expect_vcheck("vs new after gvma of every vmid", 1, va, vsatp, hgatp, 690, 730, 0, 0, 0x300000ull, SZ_4K, 0);
 }
 
 // Svadu access faults: a PTE outside the memory with atomics, and an AtomicCompare error
