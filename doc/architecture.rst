@@ -371,11 +371,11 @@ In a nested walk every VS table address is a GPA. Before each VS read the walk l
 the GPA up in the GPA-to-HPA cache and the G-stage non-leaf cache at once. A hit in the
 first gives the host page directly. Otherwise the walk reads the G-stage tables from
 the deepest table the second cache holds, or from the hgatp root, filling both caches
-on the way. The G-stage leaf of a table page must allow a user-mode load (R, or X with
-mstatus.MXR). The final GPA of the VS leaf goes through the same step, and a G-only
-walk is that step alone, applied to the guest VA. All G-stage reads use the same PMP,
-memory and PTE-check stages as first-stage reads, so native and nested walks share
-the pipeline.
+on the way. The G-stage leaf of a table page must allow a user-mode load, which needs R
+because MXR does not apply to implicit accesses. The final GPA of the VS leaf goes
+through the same step, and a G-only walk is that step alone, applied to the guest VA.
+All G-stage reads use the same PMP, memory and PTE-check stages as first-stage reads,
+so native and nested walks share the pipeline.
 
 The G-stage non-leaf cache (32 entries) keeps G-stage table addresses by GPA, and the
 GPA-to-HPA cache (64 entries) keeps G-stage leaves with U and A set, with their size,
@@ -408,9 +408,7 @@ A fault in the G stage is a guest-page fault of the original access type. The an
 carries the GPA (the exact PTE address for an implicit VS table access, which also
 sets ``implicit_access``, or the final GPA with the requester's own page offset). A
 G-only request whose VA does not fit the G-stage mode faults without a walk and
-reports a GPA of zero, which the privileged specification allows. The walker uses the
-mstatus.MXR of the requester that started the walk for the implicit loads of that
-walk.
+reports a GPA of zero, which the privileged specification allows.
 
 In the full build the walker updates A and D in memory wherever menvcfg.ADUE (S and G
 stages) or henvcfg.ADUE (VS stage) of the request that started the walk is set, and

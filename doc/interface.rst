@@ -126,7 +126,11 @@ stage (Bare, Sv39x4 or Sv48x4, VMID ``hgatp.VMID``). The root of the G stage is
 ``hgatp.PPN`` with its two low bits taken as zero, because the root table is 16 KiB.
 
 * Every VS table address is a GPA and is translated by the G stage before it is read.
-  The G stage checks that access as a U-mode load. The G-stage rules are those of the
+  The G stage checks that access as an implicit U-mode load, which needs R in the
+  G-stage leaf. MXR does not apply, because the hypervisor chapter of the privileged
+  specification makes execute-only pages readable through MXR for explicit loads only.
+  A VS table page whose G-stage leaf has X without R therefore takes a guest-page fault
+  (``implicit_access`` = 1) whatever mstatus.MXR holds. The G-stage rules are those of the
   first stage above, except that the G bit is ignored, every leaf needs U = 1, PBMT is
   enabled by menvcfg.PBMTE, and a load may use X only through sstatus.MXR (vsstatus.MXR
   does not apply). VS-stage PBMT is enabled by henvcfg.PBMTE, and VS-stage SUM and MXR
@@ -210,7 +214,7 @@ process for the own access:
   without R, reserved bits, PBMT, NAPOT encoding, superpage alignment, and U = 1 in the
   G stage). The R, W, X, U and SUM permissions of the own access do not matter for A,
   because the specification allows A to be set speculatively. A G-stage leaf of a VS
-  table page must also allow the implicit load (R, or X with mstatus.MXR). Otherwise
+  table page must also allow the implicit load (R, as described above). Otherwise
   the walk takes its guest-page fault and writes nothing.
 * D is set exactly. The S or VS leaf gets D when the own access is a store or AMO that
   the leaf permits (W, and the U and SUM rules of its privilege). The G-stage leaf of
@@ -464,10 +468,20 @@ and a command with none of them covers everything of its form.
      - non-global translations of one guest ASID
      - one VMID, otherwise every VMID
    * - 2 (HFENCE.GVMA)
-     - G-stage translations, and every two-stage translation of the VMID
+     - G-stage translations, and without ADDR the VS leaves of two-stage translations
      - one guest physical page
      - ignored
      - one VMID, otherwise every VMID
+
+A FORM 2 command goes further than HFENCE.GVMA, because the slices keep two-stage
+translations whole. Without ADDR it also covers the VS leaf of every two-stage
+translation (G stage not Bare) of its VMID, or of every VMID, so a changed VS leaf is
+read again after its completion as it would be after a FORM 1 command. VS-stage table
+entries hold guest physical addresses and are not covered. A changed VS non-leaf PTE
+needs FORM 1. With ADDR, FORM 2 covers only the G-stage translations of that guest
+physical page. For example, software that remaps a guest page by changing its VS leaf
+and then sends FORM 2 with VMID 5 and no ADDR gets the new page on every core from the
+completion on.
 
 The common cases are one address (FORM 0 with ADDR), one ASID (FORM 0 with ASID), one
 address in one ASID (FORM 0 with ADDR and ASID), one VMID (FORM 1 or 2 with VMID) and

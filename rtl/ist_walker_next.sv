@@ -189,8 +189,8 @@ module ist_walker_next
         {{(PPN_W - VPN_W) {1'b0}}, w.gpa[49:12] & ~g_mask};
     n.gphase = 1'b0;
     if (!w.gfinal) begin
-      // Implicit VS table read, checked as a load
-      if (!(w.gperm.r || (w.gperm.x && w.mxr))) begin
+      // Implicit VS table read. MXR applies to explicit loads only, so the page needs R.
+      if (!w.gperm.r) begin
         n.implicit = 1'b1;
         n = decide(n, OUT_GUEST);
       end else begin
@@ -343,7 +343,7 @@ module ist_walker_next
             walk.g_pbmt = i_pte_pbmt;
             walk.pte = i_rsp_data;
             // The implicit read and write of a VS table page are checked before any update
-            if (!i_walk.gfinal && (!(gperm.r || (gperm.x && i_walk.mxr)) ||
+            if (!i_walk.gfinal && (!gperm.r ||
                                    (i_walk.tbl_write && (!gperm.w || (!gperm.d && !ist_adue_g(i_walk.own)))))) begin
               walk.implicit = 1'b1;
               walk = decide(walk, OUT_GUEST);
@@ -474,7 +474,6 @@ module ist_walker_next
       walk.g_root_ppn = i_start.g_root_ppn;
       walk.pbmte = i_start.pbmte;
       walk.g_pbmte = i_start.g_pbmte;
-      walk.mxr = i_start.mxr;
       walk.own = i_start.own;
       walk = from_root(walk);
       restart = 1'b1;

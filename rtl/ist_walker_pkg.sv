@@ -57,7 +57,6 @@ package ist_walker_pkg;
     logic [PPN_W-1:0] g_root_ppn;
     logic             pbmte;
     logic             g_pbmte;
-    logic             mxr;
     ist_req_attr_t    own;  // request that started the walk
   } ist_walk_start_t;
 
@@ -75,7 +74,6 @@ package ist_walker_pkg;
     logic [PPN_W-1:0]   g_root_ppn;
     logic               pbmte;
     logic               g_pbmte;
-    logic               mxr;
     logic [LEVEL_W-1:0] level;
     logic [PPN_W-1:0]   table_ppn;
     logic               glob;

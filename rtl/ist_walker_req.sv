@@ -307,7 +307,6 @@ module ist_walker_req
   assign o_start.pbmte = (start_key.stage == STG_S) ? slot_attr_r[start_slot_r].status.m_pbmte :
       slot_attr_r[start_slot_r].status.h_pbmte;
   assign o_start.g_pbmte = slot_attr_r[start_slot_r].status.m_pbmte;
-  assign o_start.mxr = slot_attr_r[start_slot_r].status.mxr;
   assign o_start.own = slot_attr_r[start_slot_r];
 
   // Waiting queue

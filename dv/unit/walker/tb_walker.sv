@@ -404,7 +404,7 @@ module tb_walker #(
     if (i > 0 && (ppn & ((44'd1 << (9 * i)) - 1)) != 0) return g;
     if (pte[63] && (i != 0 || ppn[3:0] != 4'b1000)) return g;
     if (!pte[6] || !pte[4]) return g;
-    if (implicit && !(pte[1] || (pte[3] && mxr))) return g;
+    if (implicit && !pte[1]) return g;
     g.fault = 0;
     if (pte[63]) begin
       g.size = SZ_64K;
