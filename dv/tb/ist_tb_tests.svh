@@ -584,6 +584,7 @@ endtask
 `include "ist_tb_tests_errors.svh"
 `include "ist_tb_tests_svadu.svh"
 `include "ist_tb_tests_vmid.svh"
+`include "ist_tb_tests_open.svh"
 
 // Test selection. Every test has its own initial block, which keeps each generated
 // simulator function small enough for the C++ compiler.
@@ -701,6 +702,11 @@ end
 `IST_TEST("ce_threshold", test_ce_threshold())
 `IST_TEST("bus_error_levels", test_bus_error_levels())
 `IST_TEST("watchdog_late", test_watchdog_late())
+`IST_TEST("bcast_gvma_vs_leaf", test_bcast_gvma_vs_leaf())
+`IST_TEST("mxr_table_page", test_mxr_table_page())
+`IST_TEST("wc_ue_shared_s1", test_wc_ue_shared(ARR_WC_S1))
+`IST_TEST("wc_ue_shared_g", test_wc_ue_shared(ARR_WC_G))
+`IST_TEST("wc_ue_shared_gpa", test_wc_ue_shared(ARR_WC_GPA))
 
 `undef IST_TEST
 

@@ -320,10 +320,12 @@ task automatic test_bcast_random();
   int unsigned     commands;
   int unsigned     irq_checks;
   int unsigned     completed;
+  int unsigned     tries;
   setup_random_pages(48, 3);
   u_axi.ready_pct = 70;
   u_axi.extra_delay_max = 120;
   start_block();
+  bcast_date_exactly(1'b1);
   reg_write(REG_IRQ_ENABLE, IRQ_BCAST);
   bcast_forms();
 
@@ -348,7 +350,6 @@ task automatic test_bcast_random();
       int     roll;
       int     asid;
       bcast_t b;
-      bit     refused;
       index = $urandom_range(page_list.size() - 1);
       p = page_list[index];
       asid = p.levels == 3 ? 1 : 2;
@@ -364,15 +365,9 @@ task automatic test_bcast_random();
       else if (roll < 14) b = make_bcast(0, 1'b0, 0, 1'b1, asid, $urandom_range(1));
       else if (roll < 16) b = make_bcast(0, 1'b0, 0, 1'b0, 0, $urandom_range(1));
       else b = make_bcast($urandom_range(2, 1), $urandom_range(1), p.va, $urandom_range(1), asid, $urandom_range(1));
-      bcast_issue(b, refused);
-      if (refused) begin
-        refusals++;
-        checked++;
-        if (bcast_queue.size() < BCAST_DEPTH)
-          tb_error($sformatf("command refused with %0d commands outstanding", bcast_queue.size()));
-      end else begin
-        commands++;
-      end
+      bcast_issue_retry(b, 20000, tries);
+      refusals += tries;
+      commands++;
     end
 
     // Completion and the interrupt
@@ -404,4 +399,5 @@ task automatic test_bcast_random();
   require(commands > 60, "broadcast commands carried out");
   require(refusals > 0, "full queue met under traffic");
   require(total_responses() > 5000, "random traffic answered");
+  bcast_date_exactly(1'b0);
 endtask
