@@ -225,18 +225,9 @@ task automatic test_mxr_table_page();
     n = logged_answers(c, cases[i].req.va, last);
     checked++;
     if (n != 1 || !last.fault || last.cause != m.cause || !last.implicit_access || last.gpa != m.gpa)
-      tb_error($sformatf(
-               "X-only table page, %s, va %h: %0d answers, fault %0d cause %0d gpa %h implicit %0d, expected cause %0d gpa %h",
-               cases[i].what,
-               cases[i].req.va,
-               n,
-               last.fault,
-               last.cause,
-               last.gpa,
-               last.implicit_access,
-               m.cause,
-               m.gpa
-               ));
+      tb_error($sformatf("X-only table page, %s, va %h: %0d answers, fault %0d cause %0d gpa %h implicit %0d%s",
+                         cases[i].what, cases[i].req.va, n, last.fault, last.cause, last.gpa, last.implicit_access,
+                         $sformatf(", expected cause %0d gpa %h", m.cause, m.gpa)));
   end
 
   // MXR still applies to the explicit load of the final GPA
