@@ -255,9 +255,14 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   under the floor. Svadu has therefore not been checked under long random traffic.
 - `random` on the full build fails the 5,000-answer floor (2,635) for the reasons given
   above.
-- `bcast_random` of the full build (seed 1) fails its coverage floor of broadcast
-  commands carried out again, after passing in the previous release. Its cause is not
-  traced.
+- `bcast_random` of the full build (seed 1) failed its floor of more than 60 broadcast
+  commands carried out, with exactly 60, because the test dropped every command that the
+  full queue refused (132 of 192 BCAST_CMD writes in that run). Its bursts offer
+  commands faster than the sequencer carries out sweeps of about 280 cycles, so most
+  writes met eight commands outstanding, and the sequencer was busy for the whole
+  traffic phase. The test now writes a refused command again until the queue takes it,
+  and hands each completion to the model in the cycle in which BCAST_COMPLETED takes its
+  number. This version has not been run yet, so the line stays in the known failures.
 - `fence_stream_covering` of the full build (seed 1) fails its walk count again (5 leaf
   reads for 3 covering commands), after passing in the previous release. The likely cause
   is the double count described below.
@@ -278,9 +283,23 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   of local fences nor the flush that runs before global mode takes effect. The native
   build's shortcut for the H forms (done in the next cycle) has no unit test, because the
   sequencer testbench runs with the H forms enabled.
-- The interface specification says that a broadcast of form 2 covers every two-stage
-  translation of the VMID. The C model applies it to G-stage items only, so a change of a
-  VS leaf followed by a form 2 command is not checked.
+- A FORM 2 broadcast without ADDR covers the VS leaf of every two-stage translation of its
+  VMID (interface specification, what a command covers), and the C model now checks
+  that (model unit cases pass). The top-level test `bcast_gvma_vs_leaf` (full build) has
+  not been run yet. VS-stage table entries are not covered by FORM 2, and a FORM 2
+  command with ADDR covers only the G-stage translations of that page.
+- Implicit VS table reads need R in the G-stage leaf whatever mstatus.MXR holds, as the
+  interface specification now states, because the hypervisor chapter gives MXR to
+  explicit loads only. The walker, the walker testbench's reference line and the C model
+  follow this rule, and `make lint` passes with it. The walker unit suite and the
+  top-level test `mxr_table_page` (full build, X-only G leaves over leaf, level-1 and
+  root table pages, with MXR set and clear) have not been run on it yet.
+- `wc_ue_shared_s1` (both builds), `wc_ue_shared_g` and `wc_ue_shared_gpa` (full build)
+  put a double-bit error into a walk-cache entry that the walks of three cores share in
+  global mode, in four rounds each (three pages under the entry, or one page from three
+  cores). They check every answer, the UE count and log, a new read of the entry's PTE,
+  at most one leaf read per request, and a clean hit on the refilled entry. They have
+  not been run yet.
 - The walker unit test `answer_race` (native, seed 1, a broadcast every few dozen cycles
   aimed at the busy pages) leaves one requester unanswered for 40,000 cycles, and the
   testbench's reuse of that slot then trips the slot assertion. The requester is not
@@ -343,8 +362,6 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   was just set is not placed in the GPA-to-HPA cache. The walker's A/D unit tests are
   directed only, and the Svadu top-level tests have not been run against RTL without A/D
   updating to show that they fail there.
-- The C model checks the G-stage leaf of a VS table page with R only, while the interface
-  specification also allows X under mstatus.MXR. No test builds an X-only G leaf.
 - `no_aw_native` checks an answer floor of 1,000 over 20,000 cycles; the floor was set
   after its first runs (591 answers in 5,000 cycles against a floor of 2,000), from the
   walkers' rate on its fault-heavy mix.
@@ -376,13 +393,8 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   tag compare, so an entry filled under Sv39 also answers a Sv48 lookup with the same
   VPN bits. A core port test that fills a page under Sv39, switches the same ASID to
   Sv48 and looks up the same address, which must miss, would kill it.
-- `bcast_random` dates a completion by polling BCAST_COMPLETED, so responses between the
-  true completion and the poll are checked without the broadcast rule, and it does not
-  retry refused commands.
-- The model assumes that MXR does not apply to the implicit G-stage read of a VS table
-  page, and applies the NAPOT-sibling rule to first-stage NAPOT leaves only. A GPA wider
+- The model applies the NAPOT-sibling rule to first-stage NAPOT leaves only. A GPA wider
   than 56 bits is compared in its low 56 bits.
-- Implicit VS-table loads use the mstatus.MXR of the requester that started the walk.
 - Two injected words written one after the other into one L1 entry, with no clean lookup
   between them, are taken for a stuck entry and retire it. An L1 multiple match is
   reported with a zero syndrome.
