@@ -262,7 +262,13 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   writes met eight commands outstanding, and the sequencer was busy for the whole
   traffic phase. The test now writes a refused command again until the queue takes it,
   and hands each completion to the model in the cycle in which BCAST_COMPLETED takes its
-  number. This version has not been run yet, so the line stays in the known failures.
+  number. With the queue kept full this way it fails differently, on seeds 1, 2 and 3 of
+  the full build: 32 to 40 requests of several cores, accepted within about a thousand
+  cycles of each other (seed 1 from cycle 32,899, core 5 tag 44), get no response within
+  20,000 cycles, and the reuse of their tags then trips the port's `a_tag_fresh`
+  assertion. No wrong translation is reported before that. Whether the sequencer, the
+  walks or the ports stop, and whether covering broadcasts alone can delay every one of
+  these requests that long, has not been traced. The native build has not run it.
 - `fence_stream_covering` of the full build (seed 1) fails its walk count again (5 leaf
   reads for 3 covering commands), after passing in the previous release. The likely cause
   is the double count described below.
@@ -285,21 +291,25 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   sequencer testbench runs with the H forms enabled.
 - A FORM 2 broadcast without ADDR covers the VS leaf of every two-stage translation of its
   VMID (interface specification, what a command covers), and the C model now checks
-  that (model unit cases pass). The top-level test `bcast_gvma_vs_leaf` (full build) has
-  not been run yet. VS-stage table entries are not covered by FORM 2, and a FORM 2
-  command with ADDR covers only the G-stage translations of that page.
+  that. The model unit cases and the top-level test `bcast_gvma_vs_leaf` (full build,
+  seed 1, every core and both L1s, with and without VMID) pass. VS-stage table entries
+  are not covered by FORM 2, and a FORM 2 command with ADDR covers only the G-stage
+  translations of that page, which no test checks.
 - Implicit VS table reads need R in the G-stage leaf whatever mstatus.MXR holds, as the
   interface specification now states, because the hypervisor chapter gives MXR to
   explicit loads only. The walker, the walker testbench's reference line and the C model
-  follow this rule, and `make lint` passes with it. The walker unit suite and the
-  top-level test `mxr_table_page` (full build, X-only G leaves over leaf, level-1 and
-  root table pages, with MXR set and clear) have not been run on it yet.
+  follow this rule, and `make lint` passes with it. The top-level test `mxr_table_page`
+  (full build, seed 1, X-only G leaves over leaf, level-1 and root table pages, with MXR
+  set and clear) passes, as do `guest_faults`, `two_stage_smoke` and `svadu_r2_d_both`
+  on the changed walker. The walker unit suite has not been run on the change.
 - `wc_ue_shared_s1` (both builds), `wc_ue_shared_g` and `wc_ue_shared_gpa` (full build)
   put a double-bit error into a walk-cache entry that the walks of three cores share in
   global mode, in four rounds each (three pages under the entry, or one page from three
   cores). They check every answer, the UE count and log, a new read of the entry's PTE,
-  at most one leaf read per request, and a clean hit on the refilled entry. They have
-  not been run yet.
+  at most one leaf read per request, and a clean hit on the refilled entry. All three
+  pass in the full build on seed 1. In every round the three requests for one page
+  shared one walk, and with three pages each walk read the entry's PTE again (three
+  reads, one UE report). `wc_ue_shared_s1` has not been run in the native build.
 - The walker unit test `answer_race` (native, seed 1, a broadcast every few dozen cycles
   aimed at the busy pages) leaves one requester unanswered for 40,000 cycles, and the
   testbench's reuse of that slot then trips the slot assertion. The requester is not
