@@ -263,7 +263,7 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   traffic phase. The test now writes a refused command again until the queue takes it,
   and hands each completion to the model in the cycle in which BCAST_COMPLETED takes its
   number. With the queue kept full this way it fails differently, on seeds 1, 2 and 3 of
-  the full build: 32 to 40 requests of several cores, accepted within about a thousand
+  the full build: 38 to 40 requests of several cores, accepted within about a thousand
   cycles of each other (seed 1 from cycle 32,899, core 5 tag 44), get no response within
   20,000 cycles, and the reuse of their tags then trips the port's `a_tag_fresh`
   assertion. No wrong translation is reported before that. Whether the sequencer, the
