@@ -370,8 +370,15 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   compare that fails restarts the walk with no limit other than the watchdog. Updating a
   nested VS leaf adds up to five reads to the 24 of a nested walk. A G-stage leaf whose A
   was just set is not placed in the GPA-to-HPA cache. The walker's A/D unit tests are
-  directed only, and the Svadu top-level tests have not been run against RTL without A/D
-  updating to show that they fail there.
+  directed only.
+- The Svadu top-level tests were run (seed 1, and seed 2 of `svadu_two_stage_random`) on
+  a copy of the RTL with a deliberate test bug: the walker's ADUE functions return 0, so
+  it never asks for an update and takes the Svade fault. Every one of them fails there.
+  `svadu_off` passes all its Svade checks there, as it should, and fails only in its
+  last part, where menvcfg.ADUE alone must give the final G leaf its D bit.
+  `svadu_merged_load_store` and `svadu_no_atomic_region` also leave requests unanswered
+  on that copy, because the port still treats the stage as updated and sends the store
+  back to the walker again and again.
 - `no_aw_native` checks an answer floor of 1,000 over 20,000 cycles; the floor was set
   after its first runs (591 answers in 5,000 cycles against a floor of 2,000), from the
   walkers' rate on its fault-heavy mix.
