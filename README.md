@@ -373,7 +373,9 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   directed only.
 - The Svadu top-level tests were run (seed 1, and seed 2 of `svadu_two_stage_random`) on
   a copy of the RTL with a deliberate test bug: the walker's ADUE functions return 0, so
-  it never asks for an update and takes the Svade fault. Every one of them fails there.
+  it never asks for an update and takes the Svade fault. Every one of them fails there,
+  `svadu_two_stage_random` with model mismatches (299 and 134 errors) rather than only
+  the answer floor that it misses on the real RTL.
   `svadu_off` passes all its Svade checks there, as it should, and fails only in its
   last part, where menvcfg.ADUE alone must give the final G leaf its D bit.
   `svadu_merged_load_store` and `svadu_no_atomic_region` also leave requests unanswered
