@@ -268,7 +268,9 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   20,000 cycles, and the reuse of their tags then trips the port's `a_tag_fresh`
   assertion. No wrong translation is reported before that. Whether the sequencer, the
   walks or the ports stop, and whether covering broadcasts alone can delay every one of
-  these requests that long, has not been traced. The native build has not run it.
+  these requests that long, has not been traced. The native build's `bcast_random`
+  (seed 1), which passed before, now fails the same way (40 requests from cycle 32,663,
+  core 7 tag 27), so it is listed as a known failure too.
 - `fence_stream_covering` of the full build (seed 1) fails its walk count again (5 leaf
   reads for 3 covering commands), after passing in the previous release. The likely cause
   is the double count described below.
@@ -309,7 +311,7 @@ them without failing. Mutant survivors are marked in `dv/mutants.tsv`.
   at most one leaf read per request, and a clean hit on the refilled entry. All three
   pass in the full build on seed 1. In every round the three requests for one page
   shared one walk, and with three pages each walk read the entry's PTE again (three
-  reads, one UE report). `wc_ue_shared_s1` has not been run in the native build.
+  reads, one UE report). `wc_ue_shared_s1` also passes in the native build (seed 1).
 - The walker unit test `answer_race` (native, seed 1, a broadcast every few dozen cycles
   aimed at the busy pages) leaves one requester unanswered for 40,000 cycles, and the
   testbench's reuse of that slot then trips the slot assertion. The requester is not
