@@ -39,7 +39,60 @@ always @(posedge clk) begin
   end
 end
 
+// Broadcast completions dated by the register
+
+// Commands go to the model in the cycle in which BCAST_COMPLETED first reads their
+// number. We sample on the falling edge, after the register has taken its new value
+// and before the core monitors check the responses of that cycle.
+bit bcast_dated = 1'b0;
+
+always @(negedge clk) begin
+  if (bcast_dated && rst_n) begin
+    int unsigned completed;
+    completed = u_dut.u_shoot.completed_r;
+    while (bcast_queue.size() > 0 && int'(completed - bcast_queue[0].seq) >= 0) begin
+      bcast_t b;
+      b = bcast_queue.pop_front();
+      ist_model_broadcast_vmid(b.form, b.has_addr, b.addr, b.has_asid, b.asid, b.has_vmid, b.vmid, b.issued, cycle);
+    end
+  end
+end
+
 class ist_tb_tests_bcast extends ist_tb_tests_fence;
+
+function automatic void bcast_date_exactly(bit on);
+  bcast_dated = on;
+endfunction
+
+// Queue a command, trying again while the queue refuses it
+task automatic bcast_issue_retry(inout bcast_t b, input int unsigned limit, output int unsigned refusals);
+  bit              refused;
+  longint unsigned start;
+  start = cycle;
+  refusals = 0;
+  forever begin
+    bcast_issue(b, refused);
+    if (!refused) return;
+    refusals++;
+    checked++;
+    if (bcast_queue.size() < BCAST_DEPTH)
+      tb_error($sformatf("command refused with %0d commands outstanding", bcast_queue.size()), "bcast_refused_not_full");
+    if (cycle - start > limit) begin
+      tb_error($sformatf("command refused for %0d cycles", limit), "bcast_refused_long");
+      return;
+    end
+    tick($urandom_range(40, 10));
+  end
+endtask
+
+task automatic bcast_wait_dated(int unsigned seq, int unsigned limit);
+  longint unsigned start;
+  start = cycle;
+  while (bcast_queue.size() > 0 && int'(bcast_queue[0].seq - seq) <= 0 && cycle - start < limit) tick(1);
+  if (bcast_queue.size() > 0 && int'(bcast_queue[0].seq - seq) <= 0)
+    tb_error($sformatf("broadcast %0d not complete after %0d cycles", seq, limit), "bcast_dated_late");
+endtask
+
 
 function automatic bcast_t make_bcast(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid, bit irq);
   bcast_t b;
@@ -327,10 +380,12 @@ task automatic test_bcast_random();
   int unsigned     commands;
   int unsigned     irq_checks;
   int unsigned     completed;
+  int unsigned     tries;
   setup_random_pages(48, 3);
   u_axi.ready_pct = 70;
   u_axi.extra_delay_max = 120;
   start_block();
+  bcast_date_exactly(1'b1);
   reg_write(REG_IRQ_ENABLE, IRQ_BCAST);
   bcast_forms();
 
@@ -355,7 +410,6 @@ task automatic test_bcast_random();
       int     roll;
       int     asid;
       bcast_t b;
-      bit     refused;
       index = $urandom_range(page_list.size() - 1);
       p = page_list[index];
       asid = p.levels == 3 ? 1 : 2;
@@ -371,16 +425,9 @@ task automatic test_bcast_random();
       else if (roll < 14) b = make_bcast(0, 1'b0, 0, 1'b1, asid, $urandom_range(1));
       else if (roll < 16) b = make_bcast(0, 1'b0, 0, 1'b0, 0, $urandom_range(1));
       else b = make_bcast($urandom_range(2, 1), $urandom_range(1), p.va, $urandom_range(1), asid, $urandom_range(1));
-      bcast_issue(b, refused);
-      if (refused) begin
-        refusals++;
-        checked++;
-        if (bcast_queue.size() < BCAST_DEPTH)
-          tb_error($sformatf("command refused with %0d commands outstanding", bcast_queue.size()),
-                   "bcast_random_refused");
-      end else begin
-        commands++;
-      end
+      bcast_issue_retry(b, 20000, tries);
+      refusals += tries;
+      commands++;
     end
 
     // Completion and the interrupt
@@ -413,6 +460,7 @@ task automatic test_bcast_random();
   require(commands > 60, "broadcast commands carried out", "bcast_random_commands");
   require(refusals > 0, "full queue met under traffic", "bcast_random_queue_full");
   require(total_responses() > 5000, "random traffic answered", "bcast_random_answers");
+  bcast_date_exactly(1'b0);
 endtask
 
 endclass
