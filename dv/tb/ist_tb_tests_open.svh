@@ -50,7 +50,7 @@ task automatic test_bcast_gvma_vs_leaf();
 
     // Every L1 and the slices hold the translation
     expect_old = model_now(0, make_vreq(0, gi, va, ACC_LOAD, PRIV_S, ST_GUEST));
-    require(!expect_old.fault, $sformatf("round %0d: guest page mapped before the change", round));
+    require(!expect_old.fault, $sformatf("round %0d: guest page mapped before the change", round), "vs_leaf_setup");
     pa_old = expect_old.pa;
     for (int c = 0; c < NUM_CORES; c++) begin
       push_vreq(c, gi, va + 8, ACC_LOAD);
@@ -67,7 +67,7 @@ task automatic test_bcast_gvma_vs_leaf();
     vs_write(gi, va, SZ_4K, vs_pte_of(round == 0 ? gpa_new : gpa_old, SZ_4K, LEAF_RWX, 0));
     expect_new = model_now(0, make_vreq(0, gi, va, ACC_LOAD, PRIV_S, ST_GUEST));
     require(!expect_new.fault && expect_new.pa != pa_old, $sformatf(
-            "round %0d: the new VS leaf gives another page (%h, was %h)", round, expect_new.pa, pa_old));
+            "round %0d: the new VS leaf gives another page (%h, was %h)", round, expect_new.pa, pa_old), "vs_leaf_changed");
     b = '{default: 0};
     b.form = 2;
     b.has_vmid = round == 0;
@@ -88,7 +88,7 @@ task automatic test_bcast_gvma_vs_leaf();
       checked++;
       if (n != 1 || last.fault || last.pa[55:12] != expect_new.pa[55:12])
         tb_error($sformatf("round %0d core %0d: %0d answers, fault %0d pa %h after FORM 2, expected pa %h (old %h)",
-                           round, c, n, last.fault, last.pa, expect_new.pa, pa_old));
+                           round, c, n, last.fault, last.pa, expect_new.pa, pa_old), "vs_leaf_after_form2");
     end
   end
   bcast_date_exactly(1'b0);
@@ -168,7 +168,7 @@ task automatic test_mxr_table_page();
     require(m.fault && m.implicit_access && m.cause == (cases[i].req.access == ACC_FETCH ? 20 :
             cases[i].req.access == ACC_STORE ? 23 : 21), $sformatf(
             "setup of case %0d (%s): model gives fault %0d cause %0d implicit %0d", i, cases[i].what, m.fault,
-            m.cause, m.implicit_access));
+            m.cause, m.implicit_access), "mxr_table_fault");
     rsp_log[c].delete();
     directed_req[c].push_back(cases[i].req);
     settle();
@@ -177,7 +177,7 @@ task automatic test_mxr_table_page();
     if (n != 1 || !last.fault || last.cause != m.cause || !last.implicit_access || last.gpa != m.gpa)
       tb_error($sformatf("X-only table page, %s, va %h: %0d answers, fault %0d cause %0d gpa %h implicit %0d%s",
                          cases[i].what, cases[i].req.va, n, last.fault, last.cause, last.gpa, last.implicit_access,
-                         $sformatf(", expected cause %0d gpa %h", m.cause, m.gpa)));
+                         $sformatf(", expected cause %0d gpa %h", m.cause, m.gpa)), "mxr_table_answer");
   end
 
   // MXR still applies to the explicit load of the final GPA
@@ -188,7 +188,7 @@ task automatic test_mxr_table_page();
     int unsigned    n;
     r = make_vreq(4, gi, final_va + 8, ACC_LOAD, PRIV_S, ST_GUEST | ST_MXR);
     m = model_now(4, r);
-    require(!m.fault, "setup: explicit load of an X-only final GPA with mstatus.MXR");
+    require(!m.fault, "setup: explicit load of an X-only final GPA with mstatus.MXR", "mxr_final_setup");
     rsp_log[4].delete();
     directed_req[4].push_back(r);
     settle();
@@ -196,7 +196,7 @@ task automatic test_mxr_table_page();
     checked++;
     if (n != 1 || last.fault || last.pa != m.pa)
       tb_error($sformatf("X-only final GPA with MXR: %0d answers, fault %0d cause %0d pa %h, expected pa %h", n,
-                         last.fault, last.cause, last.pa, m.pa));
+                         last.fault, last.cause, last.pa, m.pa), "mxr_final_answer");
   end
 endtask
 
@@ -222,7 +222,7 @@ function automatic longint unsigned near_va(longint unsigned va, int k);
       return candidate;
     end
   end
-  tb_error("no free page left in the 2 MiB region");
+  tb_error("no free page left in the 2 MiB region", "open_page_exhausted");
   return va;
 endfunction
 
@@ -306,10 +306,10 @@ task automatic shared_entry_round(int array, shared_set_t s, bit merged);
   entry_reads = leaf_reads_of(s.entry_slot);
   push_shared(0, s, 0, 0);
   wait_leaf_read(s.entry_slot, entry_reads, 8000, seen);
-  if (!seen) tb_error($sformatf("%s: the filler walk did not read %h", name, s.entry_slot));
+  if (!seen) tb_error($sformatf("%s: the filler walk did not read %h", name, s.entry_slot), "wc_shared_filler_read");
   arm_injection(array, 0, 1'b1, bit0, bit1);
   drain();
-  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("%s: injection taken by the filler walk", name));
+  reg_expect(REG_INJ_PENDING, 32'h1 << array, 32'h0, $sformatf("%s: injection taken by the filler walk", name), "wc_shared_injection_taken");
   error_counts(array, ce_before, ue_before);
 
   // Three cores miss at once
@@ -336,13 +336,13 @@ task automatic shared_entry_round(int array, shared_set_t s, bit merged);
     n = logged_answers(c, s.va[merged ? 1 : c], last);
     checked++;
     if (n != 1 || last.fault) tb_error($sformatf("%s: core %0d got %0d answers, fault %0d cause %0d", name, c, n,
-                                                 last.fault, last.cause));
+                                                 last.fault, last.cause), "wc_shared_answer");
   end
   require(ue_after > ue_before && ce_after == ce_before, $sformatf(
           "%s: double-bit error reported as uncorrectable (CE %0d to %0d, UE %0d to %0d)", name, ce_before, ce_after,
-          ue_before, ue_after));
-  require(data[2:0] == 3'(array), $sformatf("%s: error log names array %0d (%0d)", name, array, data[2:0]));
-  require(leaf_reads_of(s.entry_slot) > entry_reads, $sformatf("%s: entry PTE read again after the drop", name));
+          ue_before, ue_after), "wc_shared_ue_counted");
+  require(data[2:0] == 3'(array), $sformatf("%s: error log names array %0d (%0d)", name, array, data[2:0]), "wc_shared_log_array");
+  require(leaf_reads_of(s.entry_slot) > entry_reads, $sformatf("%s: entry PTE read again after the drop", name), "wc_shared_entry_reread");
 
   // At most one walk for each request: one leaf read for each page, or for the one page
   // at most one for each of its three requests
@@ -352,10 +352,10 @@ task automatic shared_entry_round(int array, shared_set_t s, bit merged);
     require(leaf_reads_of(s.leaf_slot[k]) - leaf_reads[k] >= 1 &&
             leaf_reads_of(s.leaf_slot[k]) - leaf_reads[k] <= requests, $sformatf(
             "%s: page %0d walked %0d times for %0d requests", name, k, leaf_reads_of(s.leaf_slot[k]) - leaf_reads[k],
-            requests));
+            requests), "wc_shared_leaf_walked");
   end
   require(leaf_reads_of(s.entry_slot) - entry_reads <= 3, $sformatf(
-          "%s: entry PTE read %0d times by three requests", name, leaf_reads_of(s.entry_slot) - entry_reads));
+          "%s: entry PTE read %0d times by three requests", name, leaf_reads_of(s.entry_slot) - entry_reads), "wc_shared_entry_reads");
 
   // The refilled entry serves the next walk without an error
   reg_write(REG_RAS_CLEAR, 32'h037f_7f7f);
@@ -364,11 +364,11 @@ task automatic shared_entry_round(int array, shared_set_t s, bit merged);
   push_shared(1, s, 4, 0);
   drain();
   error_counts(array, ce_before, ue_before);
-  require(ue_before == 0 && ce_before == 0, $sformatf("%s: no error after the refill", name));
+  require(ue_before == 0 && ce_before == 0, $sformatf("%s: no error after the refill", name), "wc_shared_refill_clean");
   require(leaf_reads_of(s.entry_slot) == entry_reads, $sformatf(
           "%s: the walk after the refill uses the cached entry (%0d reads of its PTE)", name,
-          leaf_reads_of(s.entry_slot) - entry_reads));
-  require(leaf_reads_of(s.leaf_slot[4]) - leaf_reads[4] == 1, $sformatf("%s: one walk after the refill", name));
+          leaf_reads_of(s.entry_slot) - entry_reads), "wc_shared_refill_hit");
+  require(leaf_reads_of(s.leaf_slot[4]) - leaf_reads[4] == 1, $sformatf("%s: one walk after the refill", name), "wc_shared_refill_walk");
 endtask
 
 // Three cores share one walk-cache entry in global mode, so the caches compare no core
@@ -383,7 +383,7 @@ task automatic test_wc_ue_shared(int array);
   start_block();
   reg_write(REG_CTRL, 32'h1);
   tick(1000);
-  reg_expect(REG_CTRL, 32'h1, 32'h1, "global mode set");
+  reg_expect(REG_CTRL, 32'h1, 32'h1, "global mode set", "wc_shared_global_mode");
   gi = array == ARR_WC_S1 ? -1 : new_guest(3, 3, 17, 5);
   for (int round = 0; round < 4; round++) shared_entry_round(array, shared_pages(array, gi), round % 2 == 1);
 endtask
