@@ -45,6 +45,7 @@ module ist_tb_core
 
   // Outstanding requests by tag
   bit              busy             [NUM_TAGS];
+  bit              overdue          [NUM_TAGS];
   ist_core_req_t   held             [NUM_TAGS];
   longint unsigned accepted_at      [NUM_TAGS];
   bit              from_directed    [NUM_TAGS];
@@ -312,6 +313,7 @@ module ist_tb_core
         int t;
         t = int'(o_req.tag);
         busy[t] = 1'b1;
+        overdue[t] = 1'b0;
         held[t] = o_req;
         accepted_at[t] = now;
         from_directed[t] = next_directed;
@@ -416,7 +418,7 @@ module ist_tb_core
       // Answer bound
       if (now % 64 == 0) begin
         for (int t = 0; t < NUM_TAGS; t++) begin
-          if (busy[t] && now - accepted_at[t] > answer_bound) begin
+          if (busy[t] && !overdue[t] && now - accepted_at[t] > answer_bound) begin
             tb_error($sformatf(
                      "core %0d tag %0d va %h accepted %0d: no response within %0d cycles",
                      CORE,
@@ -425,7 +427,9 @@ module ist_tb_core
                      accepted_at[t],
                      answer_bound
                      ), "answer_bound");
-            busy[t] = 1'b0;
+            // The tag stays busy, because the port may still answer it and a reused tag
+            // breaks the interface; the end-of-test drain then shows whether it was lost
+            overdue[t] = 1'b1;
           end
         end
       end
