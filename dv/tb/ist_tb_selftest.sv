@@ -391,12 +391,16 @@ module ist_tb_selftest
     if (axi_returned < 500 || axi_reordered == 0) tb_error("selftest: AXI model not exercised", "selftest_axi_unused");
     if (core_stats[0].responses < 1000 || core_stats[0].reissued == 0) tb_error("selftest: core model not exercised",
                                                                                 "selftest_core_unused");
-    if (outstanding[0] != 0) tb_error("selftest: requests left unanswered", "selftest_unanswered");
     if (drop_every != 0) begin
-      // Every dropped answer must trip the answer bound
-      $display("selftest: %0d answers dropped, %0d errors reported", dropped, errors);
-      if (dropped > 0 && errors == dropped) $display("RESULT selftest_drop seed %0d PASS", seed);
+      // Every dropped answer must trip the answer bound and stay outstanding
+      $display("selftest: %0d answers dropped, %0d errors reported, %0d still outstanding", dropped, errors,
+               outstanding[0]);
+      if (dropped > 0 && errors == dropped && outstanding[0] == dropped)
+        $display("RESULT selftest_drop seed %0d PASS", seed);
       else $display("RESULT selftest_drop seed %0d FAIL", seed);
+    end else if (outstanding[0] != 0) begin
+      tb_error("selftest: requests left unanswered", "selftest_unanswered");
+      $display("RESULT %s seed %0d FAIL", corrupt_every != 0 ? "selftest_corrupt" : "selftest", seed);
     end else if (corrupt_every != 0) begin
       // Every falsified answer must have been caught, and nothing else
       $display("selftest: %0d answers falsified, %0d errors reported", corrupted, errors);
