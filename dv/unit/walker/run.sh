@@ -109,11 +109,17 @@ for cfg in native full ports6; do
 
     limit=600
     [ $bench = tb_walker_ad ] && limit=120
+    # Runs go side by side, RUN_JOBS at a time, and are judged in list order
     while read -r t s name; do
       [ -z "$name" ] && continue
       seen[$name]=1
+      timeout $limit "$obj/$bench" +test=$t +seed=$s >"$build/$name.log" 2>&1 &
+      while [ "$(jobs -rp | wc -l)" -ge "${RUN_JOBS:-3}" ]; do wait -n; done
+    done <<<"$runs"
+    wait
+    while read -r t s name; do
+      [ -z "$name" ] && continue
       log=$build/$name.log
-      timeout $limit "$obj/$bench" +test=$t +seed=$s >"$log" 2>&1
       if grep -q "^PASS" "$log" && ! grep -qi "assert\|%Error" "$log"; then
         passed=$((passed + 1))
         echo "PASS $name"

@@ -787,29 +787,29 @@ module tb_walker_ad;
 
     if (!ist_cfg_pkg::FULL_BUILD) begin
       // The native build runs the Svade case only, and must issue nothing
-      void'(s_setup(PV | PR | PW));
-      post(0, VA, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 1), 0);
-      wait_answers(2000);
-      expect_fault(0, CAUSE_STORE_PAGE);
-      expect_amos(0);
+      void'(bench::s_setup(PV | PR | PW));
+      bench::post(0, VA, satp, 0, 0, bench::attr_of(ACC_STORE, PRIV_S, 0, 1, 1), 0);
+      bench::wait_answers(2000);
+      bench::expect_fault(0, CAUSE_STORE_PAGE);
+      bench::expect_amos(0);
       expect_eq("PMP write checks", "pmp_write_checks_native", pmp_writes, 0);
     end else begin
       case (test_name)
-        "s_load_a": t_s_load_a();
-        "s_store_ad": t_s_store_ad();
-        "s_store_d": t_s_store_d();
-        "s_store_denied": t_s_store_denied();
-        "svade": t_svade();
-        "compare_fail": t_compare_fail();
-        "amo_error": t_amo_error();
-        "no_atomics": t_no_atomics();
-        "merge_load_store": t_merge_load_store();
-        "merge_store_load": t_merge_store_load();
-        "nested_store": t_nested_store();
-        "nested_load": t_nested_load();
-        "nested_write_protected": t_nested_write_protected();
-        "nested_vs_svade": t_nested_vs_svade();
-        "g_only": t_g_only();
+        "s_load_a": bench::t_s_load_a();
+        "s_store_ad": bench::t_s_store_ad();
+        "s_store_d": bench::t_s_store_d();
+        "s_store_denied": bench::t_s_store_denied();
+        "svade": bench::t_svade();
+        "compare_fail": bench::t_compare_fail();
+        "amo_error": bench::t_amo_error();
+        "no_atomics": bench::t_no_atomics();
+        "merge_load_store": bench::t_merge_load_store();
+        "merge_store_load": bench::t_merge_store_load();
+        "nested_store": bench::t_nested_store();
+        "nested_load": bench::t_nested_load();
+        "nested_write_protected": bench::t_nested_write_protected();
+        "nested_vs_svade": bench::t_nested_vs_svade();
+        "g_only": bench::t_g_only();
         default: fail({"unknown test ", test_name}, "unknown_test");
       endcase
     end
