@@ -61,7 +61,7 @@ excused() {
   case $suite in
     top) log=${TOP_LOGS:-$root/build/top/logs}/${test}_$seed.log ;;
     top_full) log=${TOP_FULL_LOGS:-$root/build/top_full/logs}/${test}_$seed.log ;;
-    walker) log=${WALKER_LOGS:-$root/build/walker}/${test}_$seed.log ;;
+    walker) log=${WALKER_LOGS:-$root/build/walker}/${test}_seed$seed.log ;;
     *) return 1 ;;
   esac
   result="^RESULT $test seed $seed FAIL \(([0-9]+) errors\)"

@@ -294,6 +294,7 @@ module tb_walker #(
   ist_entry_t fill_written_entry[$];
   longint walk_fill_due[NW];  // cycle at which each walk's last fill is written
   longint retry_fill_due[SLOTS];  // the same for the walk a replayed slot waited for
+  bit slot_overdue[SLOTS];  // reported unanswered, kept busy so that it is never reused
 
   // Walk-cache model: the deepest cached table for a key
   typedef struct {ist_wc_fill_t f;} wc_entry_t;
@@ -1246,6 +1247,7 @@ module tb_walker #(
       slot[s].attr.status.h_pbmte = ctxs[slot[s].ctx_id].h_pbmte;
     end
     slot[s].busy = 1;
+    slot_overdue[s] = 0;
     slot[s].in_walker = 0;
     slot[s].reissue = 1;
     slot[s].t_first = -1;
@@ -1859,9 +1861,9 @@ module tb_walker #(
       if (answer_limit > 0 && slot[s].busy && slot[s].t_first >= 0 && !slot[s].ever_covered &&
           cycle - slot[s].t_first == answer_limit)
         fail($sformatf("slot %0d va %h unanswered %0d cycles after acceptance", s, slot[s].va, answer_limit), "answer_limit");
-      if (slot[s].busy && slot[s].t_first >= 0 && cycle - slot[s].t_first > 40000) begin
+      if (slot[s].busy && !slot_overdue[s] && slot[s].t_first >= 0 && cycle - slot[s].t_first > 40000) begin
         fail($sformatf("slot %0d unanswered for %0d cycles", s, cycle - slot[s].t_first), "slot_unanswered");
-        slot[s].busy = 0;
+        slot_overdue[s] = 1;
       end
     end
   endtask
