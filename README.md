@@ -444,10 +444,9 @@ survivors are marked in `dv/mutants.tsv`.
   reads, one UE report). `wc_ue_shared_s1` also passes in the native build (seed 1).
 - The walker unit test `answer_race` (native, seed 1, a broadcast every few dozen cycles
   aimed at the busy pages) leaves one requester unanswered for 40,000 cycles
-  (`slot_unanswered`), and the testbench's reuse of that slot then trips the assertion
-  `a_accept_free` of ist_walker_req. A run that ends on an assertion cannot be excused,
-  so it has left the known-failures list and fails the walker suite (seeds 2 to 4 pass).
-  The requester is not lost. In those 40,000 cycles it is answered 49 times and sent back 4 times, and the
+  (`slot_unanswered`, listed; seeds 2 to 4 pass). The testbench used to reuse that slot,
+  which tripped the assertion `a_accept_free` of ist_walker_req, and now keeps an overdue
+  slot busy. The requester is not lost. In those 40,000 cycles it is answered 49 times and sent back 4 times, and the
   testbench drops every answer and sends the miss again, as a port must, because one of
   the roughly 140 broadcasts that cover its page arrived while it was in flight. Each attempt
   spends about 380 cycles waiting for a walker (all sixteen are busy with walks that the
@@ -457,12 +456,12 @@ survivors are marked in `dv/mutants.tsv`.
   flight. Tagging each walker answer with the broadcasts that the walker had seen when it
   chose the answer, and dropping only older answers at the port, would leave only the
   walk itself exposed, not the wait for a walker.
-- `fence_stream_covering` runs seed 1 in each build, and both pass. Before the merge that
-  brought fence merging and probes during slice fences, native seeds 1 and 2 saw more
-  walks than covering broadcasts (6 walks for 3 commands), likely because one covering
-  broadcast was counted twice: the walker restarts the walk in the walk phase, and the
-  port phase then drops the restarted result and reissues the miss. Results carry no
-  broadcast count that would prevent this, and seeds 2 and 3 are not in the suite.
+- `fence_stream_covering` runs seed 1 in each build. The native run passes and the full
+  run fails, as listed above. Native seeds 1 and 2 once saw 6 walks for 3 commands too.
+  The likely cause is that one covering broadcast is counted twice: the walker restarts
+  the walk in the walk phase, and the port phase then drops the restarted result and
+  reissues the miss. Results carry no broadcast count that would prevent this (the
+  corrected rule of review row N4 is not built), and seeds 2 and 3 are not in the suite.
 - A walk that a broadcast may cover, because the command names another page in the region
   that the walk is reading, keeps running and is marked once its leaf shows that the
   command covers it. The walker test `bcast_region` (broadcasts for the page next to a hot
