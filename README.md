@@ -35,11 +35,15 @@ directed tests, but its random tests do not work yet (see the known issues).
   `local_fence_latency`, `stuck_slice_word`, `stuck_giant_word`, `bus_error_levels` and
   `campaign`, and for A/D updating `svadu_r2_d_both`,
   `svadu_r2_gstage_wp`, `svadu_merged_load_store`, `svadu_compare_fail`,
-  `svadu_atomic_slverr`, `svadu_atomic_decerr`, `svadu_no_atomic_region` and `svadu_off`.
+  `svadu_atomic_slverr`, `svadu_atomic_decerr`, `svadu_no_atomic_region` and `svadu_off`,
+  and `two_stage_random`, `svadu_two_stage_random`, `vmid_many`, `vmid_late_fill`,
+  `bcast_latency_gvma_addr`, `bcast_latency_vvma_addr`, `bcast_gvma_vs_leaf`,
+  `mxr_table_page` and `wc_ue_shared_s1`, `wc_ue_shared_g` and `wc_ue_shared_gpa`.
 - L1 ITLB and DTLB per core (fully associative, tree pseudo-LRU, SEC-DED check bits used
   for detection with one codeword check per lookup), hits answered two cycles after
   acceptance, hits under misses from a 16-entry miss queue, and an answer slot that lets
-  misses stream at one per cycle per port.
+  misses stream at one per cycle per port. Each port keeps the root pointers of its open
+  requests once per distinct set, in a four-entry table with use counts.
 - Eight L2 slices of 8 ways by 256 sets in single-port RAM wrappers, with two way groups so
   that the 4 KiB and 2 MiB probes of one address are read in the same cycle, a three-stage
   lookup pipeline, SEC-DED with correction and scrub, and a 16-entry giant-page array.
