@@ -1862,8 +1862,13 @@ module tb_walker #(
           cycle - slot[s].t_first == answer_limit)
         fail($sformatf("slot %0d va %h unanswered %0d cycles after acceptance", s, slot[s].va, answer_limit), "answer_limit");
       if (slot[s].busy && !slot_overdue[s] && slot[s].t_first >= 0 && cycle - slot[s].t_first > 40000) begin
+        // The run ends here, because the bench would have to reuse the slot or leave it out
         fail($sformatf("slot %0d unanswered for %0d cycles", s, cycle - slot[s].t_first), "slot_unanswered");
         slot_overdue[s] = 1;
+        $display("requests %0d answers %0d fences %0d broadcasts %0d drops %0d checks %0d", issued, answered, fences,
+                 broadcasts, drops, checks);
+        $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
+        $finish;
       end
     end
   endtask
