@@ -180,101 +180,31 @@ QEMU's `qemu-system-riscv64` from Debian, stands in for it (`dv/xcheck/`).
 
 ### CI time
 
-The last clean-clone `.ci/run` with an empty HOME, on a machine running nothing else,
-took 50 minutes. Installing packages, lint and elaboration took about 6 minutes, then
-`make test` 48 minutes beside `make mutants` (45 rows, 37.5 minutes) and `make model`
-(20 minutes).
+A clean clone of this release ran `.ci/run` with an empty HOME in 29 minutes (1,738 s)
+on an 8-CPU machine whose packages were already installed, while one long simulation
+(the full build's 20,000-injection campaign) ran beside it. Installation, lint and
+elaboration took about 100 s, then `make test` took 1,635 s (6,064 s of CPU time) beside
+`make mutants` (1,317 s). A machine that must first install the packages adds the
+download and installation time. The run before this one, with tasks inlined and the
+rumur models inside CI, took 50 minutes.
 
-| Stage inside `make test` | Wall time |
+| Suite inside `make test` | Wall time |
 |---|---:|
-| Native top-level suite, build and 70 tests | 44.5 min |
-| Full top-level suite, build and 47 tests | 48.3 min |
-| Walker unit suite | 37.3 min |
-| Walk-cache unit suite | 20.0 min |
-| Other unit suites and the QEMU cross-check | 0.5 to 9.2 min each |
+| Native top-level suite (build 847 s, then 81 runs) | 1,395 s |
+| Full top-level suite (build 826 s, then 55 runs) | 1,464 s |
+| Walker unit suite | 1,380 s |
+| Router unit suite | 695 s |
+| Walk-cache unit suite | 595 s |
+| Slice unit suite | 309 s |
+| Other unit suites and the QEMU cross-check | 18 s to 156 s each |
 
-The two top-level builds took about 37 minutes each in that run, most of it in a few
-generated C++ files of the testbench, each compiled alone for more than ten minutes.
-Verilator inlines every module task into its caller, so each test's initial block had
-become one generated function of up to 94,000 lines.
-
-We then measured single builds while other builds kept the load average between 25 and
-55. We compare user CPU time, because the system time grew with the load.
-
-| Build | User CPU time |
-|---|---:|
-| Verilator's runtime library, compiled in every build | about 23 s |
-| pmp bench, built again unchanged through ccache | 10 s instead of 54 s |
-| pmp mutant built after another pmp mutant (12 of 16 compilations from the cache) | 12 s |
-| Walker bench at `-O1` | 280 s |
-| Walker bench at `-O0` | 147 s |
-
-The walker bench stays at `-O1`, because at `-O0` its `random_sv39` test ran for more
-than 74 CPU seconds without finishing, against 2 at `-O1`.
-
-Verilator inlined every task and function of the walker and walk-cache benches into the
-process that called them. These benches now keep their tasks and functions in a class
-as static methods, which Verilator compiles as separate C++ functions, and their run
-scripts split long functions (`--output-split-cfuncs 1000`). Verilating each bench
-without compiling it gives these sizes:
-
-| Bench | Generated C++ lines, before | After | Longest function, before | After |
-|---|---:|---:|---:|---:|
-| `tb_walker` (native) | 440,429 | 314,833 | 52,397 | 3,255 |
-| `tb_walker_ad` (native) | 98,724 | 90,110 | 7,032 | 3,255 |
-| `tb_walk_cache` | 323,362 | 43,847 | 13,068 | 1,064 |
-| `tb_walk_cache_g` | 901,990 | 141,160 | 25,405 | 4,747 |
-| `tb_walk_cache_stuck` | 224,092 | 167,435 | 14,459 | 4,804 |
-
-We ran the old and the new suites alone, with no ccache and a load average of 4 to 10
-from other builds. The walker builds used two compile jobs each, the old walk-cache
-builds eight and the new ones two. Both versions gave the same pass and fail list: every
-walker run passes except the known `native_answer_race_seed1`, and all 26 walk-cache
-tests pass. The nested walker runs (14 of 126) now draw different random tables,
-because a call with several `$urandom` arguments is now a C++ call whose argument order
-is the compiler's.
-
-| Suite | Builds, old / new | Build wall time, old / new | Build CPU time, old / new | Test wall time, old / new |
-|---|---:|---:|---:|---:|
-| Walker | 6 / 5 | 608 s / 323 s | 1,066 s / 612 s | 251 s / 327 s |
-| Walk cache | 3 / 3 | 254 s / 144 s | 587 s / 260 s | 82 s / 84 s |
-
-The native walker build went from 255 s to 132 s of CPU time. The six-port A/D runs now
-use the native A/D build, which has the same sources, so the walker suite makes five
-builds instead of six. The new walker tests ran beside a mutant run, which explains
-their longer wall time.
-
-Each mutant row names the test that kills it wherever its suite can run one test
-(`TESTS`), which the walker, walk-cache and core port suites can. The other suites
-still run from their first test to the first failure. We ran every row of
-`dv/mutants.tsv` in two parts, and each kept its status (45 killed, rows 25 and 49
-survived, rows 39 and 40 waived):
-
-| Rows | Jobs | Wall time |
-|---|---:|---:|
-| 30 rows of the other units, ccache warm for the core port rows only | 1 | 1,758 s |
-| 19 walker and walk-cache rows, each against its one test, ccache warm | 2 | 148 s |
-
-The rumur models left `make ci`, and `make model` took 598 s on its own.
-
-We have not run a clean-clone CI since these changes. Our estimate adds the 6 minutes
-of installation, lint and elaboration of the last clean-clone run to the longer of
-`make test` and `make mutants`. `make test` runs four suites at a time, the two
-top-level suites first, so the unit suites (walker now about 11 minutes, walk cache
-about 4) finish beside them and the slower top-level suite sets its time, 48 minutes in
-the last run. For `make mutants` with a cold cache we count one build per walker or
-walk-cache row (about 90 s and 45 s of wall time) plus the 1,758 s of the other rows, at
-three rows at a time, which gives about 17 minutes. CI therefore fits in 30 minutes
-only once the slower top-level suite takes less than about 24 minutes.
-
-The testbench's helpers and tests have since become methods of classes, one class for
-each test file, and Verilator emits each of them as a function of its own. The generated
-code is compiled in eight groups. We measured the top-level builds
-(`BUILD_ONLY=1 dv/run_top.sh` and `BUILD_ONLY=1 dv/run_top_full.sh`) before and after
-that change. The times cover Verilator and its C++ compilations, and the memory is the
-largest total over the build's processes, sampled every second. The earlier builds ran
-side by side with four compile jobs each, and the later ones with eight jobs while other
-builds ran.
+The top-level testbench keeps its helpers and tests as methods of classes, one class for
+each test file, and the walker and walk-cache benches keep theirs as static methods of a
+class. Verilator compiles every method as a C++ function of its own. With module tasks it
+inlined every task into its caller, so each top-level test had become one generated
+function of up to 94,000 lines. We measured the top-level builds
+(`BUILD_ONLY=1 dv/run_top.sh` and `BUILD_ONLY=1 dv/run_top_full.sh`) before and after the
+change, with other builds running:
 
 | Build | Wall time | CPU time | Largest generated file | Peak memory | Load average |
 |---|---:|---:|---:|---:|---:|
@@ -283,9 +213,15 @@ builds ran.
 | Full, tasks inlined | 11.1 min | 28.2 min | 94,163 lines | 6.7 GB | about 5 |
 | Full, class methods | 8.5 min | 12.2 min | 15,048 lines | 5.9 GB | 9 to 17 |
 
-On the same seeds, both default test lists gave the same results with both testbenches,
-and the logs differ only in run times and in the source line that Verilator names for
-`$finish`.
+On the same seeds both default lists gave the same results with both testbenches. The
+walker and walk-cache suites also kept their pass and fail lists, and their builds went
+from 608 s to 323 s and from 254 s to 144 s of wall time. Inside CI the top-level builds
+take longer (about 14 minutes), because `CI_JOBS` bounds the C++ compilations of every
+build and mutant together.
+
+Each mutant row names the test that kills it wherever its suite can run one test
+(`TESTS`), which the walker, walk-cache and core port suites can. The other suites run
+from their first test to the first failure.
 
 ## Measured results
 
@@ -306,7 +242,7 @@ and the logs differ only in run times and in the source line that Verilator name
 | Broadcast of one VMID, nested walks in flight | at most 400 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vmid`) |
 | Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.26 to 0.28 | `make test` (top test `campaign`, seeds 1 to 3) |
 | Walks per recovery, 2,000 injections, full build | at most 1 | 1 (met), mean 0.17 | `make test` (full-build top test `campaign`, seed 1) |
-| Walks per recovery, 20,000 injections, native build | at most 1 | 1 (met), mean 0.23 | `make campaign` |
+| Walks per recovery, 20,000 injections, native build | at most 1 | 1 (met), mean 0.25 | `make campaign` |
 
 Local fences, from acceptance to done with sixteen walks in flight, worst of the samples
 (reported, no target, `make test`, top test `local_fence_latency` of each build):
@@ -561,8 +497,10 @@ survivors are marked in `dv/mutants.tsv`.
   merging, probes during slice fences, the walker's A/D updates and ist_mem's atomics had
   landed, so the draw did not aim at those lines. None of the ten falls in ist_shoot or
   ist_mem. Rows 41 to 47, 49 and 50 are killed.
-- Mutant row 48 has left `dv/mutants.tsv` because its line is gone: slice words now hold
-  the whole VMID and slice fences compare it, which was the row's mutation.
+- Mutant rows 3 and 48 have left `dv/mutants.tsv` because their lines are gone. Row 3
+  mutated the miss queue's set of waiting entries, which now also needs a live VMID
+  slot for a guest entry, and row 48 the slice fence's VMID compare, which now compares
+  the whole VMID. The table keeps 48 rows.
 - Mutant row 49 sits in the L1 fill's overlap test, not in the lookup compare. It drops
   the first-stage mode there, so a fill under Sv48 also clears the Sv39 entry of the same
   address and ASID. The port test `mode_switch` kills it: it fills a page under Sv39,
@@ -588,11 +526,8 @@ survivors are marked in `dv/mutants.tsv`.
 - The rumur run `fence_queue` lets a local fence queue only behind another local fence,
   so a queued local fence that joins a broadcast is not model-checked. With that case
   the run took about 400 s on a loaded machine.
-- CI takes 50 minutes, far longer than the ten-minute aim and not well within an hour.
-  The top-level builds were the limit in that run. With the testbench tasks in classes
-  each build took 5 to 9 minutes on a busy machine (see CI time), but a clean-clone run
-  of `make ci` has not been timed since. Note also that Verilator's generated makes join
-  the job server of `make ci`, so the `-j3` of its second line bounds every C++
-  compilation of the tests and mutants together, the eight groups of a top-level build
-  included. Compiling the top-level benches one generated file at a time
-  (`--output-groups 0`) under that bound was far slower in a clean-clone run.
+- CI took 29 minutes in the last clean-clone run, within the half hour that the
+  requirements aim at once every unit runs at the top level, but far from the ten-minute
+  aim for lint, test and elaboration alone. The top-level suites and the walker suite set it, each
+  about 23 minutes of wall time under CI load. No coverage or formal target is in CI yet,
+  and each will add to it.
