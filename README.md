@@ -184,7 +184,8 @@ A clean clone of this release ran `.ci/run` with an empty HOME in 29 minutes (1,
 on an 8-CPU machine whose packages were already installed, while one long simulation
 (the full build's 20,000-injection campaign) ran beside it. Installation, lint and
 elaboration took about 100 s, then `make test` took 1,635 s (6,064 s of CPU time) beside
-`make mutants` (1,317 s). A machine that must first install the packages adds the
+`make mutants` (1,317 s). A second clean-clone run, with the campaign and a synthesis at
+the lowest priority beside it, took 30 minutes (1,816 s), with `make test` at 1,734 s. A machine that must first install the packages adds the
 download and installation time. The run before this one, with tasks inlined and the
 rumur models inside CI, took 50 minutes.
 
@@ -243,6 +244,7 @@ from their first test to the first failure.
 | Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.26 to 0.28 | `make test` (top test `campaign`, seeds 1 to 3) |
 | Walks per recovery, 2,000 injections, full build | at most 1 | 1 (met), mean 0.17 | `make test` (full-build top test `campaign`, seed 1) |
 | Walks per recovery, 20,000 injections, native build | at most 1 | 1 (met), mean 0.25 | `make campaign` |
+| Walks per recovery, 20,000 injections, full build | at most 1 | 1 (met), mean 0.17 | `make campaign` |
 
 Local fences, from acceptance to done with sixteen walks in flight, worst of the samples
 (reported, no target, `make test`, top test `local_fence_latency` of each build):
@@ -429,10 +431,11 @@ survivors are marked in `dv/mutants.tsv`.
   GPA-to-HPA caches) runs 2,000 injections on one seed in CI. Each G-stage or GPA-to-HPA
   episode walks a guest page whose last fill of that cache is known, arms the injection
   once that read is issued and tries a new page when a fence kept the walk from filling,
-  and every codeword width is taken from the interface specification. `make campaign`
-  now runs 20,000 injections in each build, but has not been run since these changes, so
-  the full build's 20,000 have never run and the native row above dates from the
-  earlier testbench.
+  and every codeword width is taken from the interface specification. The 20,000
+  injections of `make campaign` (its simulator arguments, run on this release's builds)
+  pass in both builds (seed 1, about
+  4,000 injections into each native array and 2,857 into each of the seven full-build
+  arrays), with at most one walk per recovery.
 - The campaign counts an injection that another core's fill takes, or that makes a word
   unmatchable, as not detected, and cannot tell the two apart.
 - `stuck_slice_word` and `stuck_giant_word` model a stuck cell by a testbench force on
@@ -526,7 +529,7 @@ survivors are marked in `dv/mutants.tsv`.
 - The rumur run `fence_queue` lets a local fence queue only behind another local fence,
   so a queued local fence that joins a broadcast is not model-checked. With that case
   the run took about 400 s on a loaded machine.
-- CI took 29 minutes in the last clean-clone run, within the half hour that the
+- CI took 29 and 30 minutes in the last two clean-clone runs, at the half hour that the
   requirements aim at once every unit runs at the top level, but far from the ten-minute
   aim for lint, test and elaboration alone. The top-level suites and the walker suite set it, each
   about 23 minutes of wall time under CI load. No coverage or formal target is in CI yet,
