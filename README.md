@@ -291,6 +291,24 @@ previous figure, 112,851 cells, 15,935 flops and 190.0 ps, predates the context 
 the two-cycle fill). The other rows are from the earlier order and have not been run
 again.
 
+The full build, every unit synthesized with the current RTL and the simple-cells-first
+library order (`SYN_BUILD=full make synth`, plus `ist_shoot_slots` named on the command
+line, same corner and clock):
+
+| Unit | Cells | Flops | Cell area (µm²) | Worst slack (ps) | Worst path |
+|---|---:|---:|---:|---:|---|
+| ist_core_port | 145,167 | 17,490 | 19,659.2 | 54.8 | DTLB fill slot through the pseudo-LRU victim to the next fill slot |
+| ist_router | 149,231 | 9,978 | 18,147.0 | 698.9 | giant-array data to its check bits |
+| ist_slice | 47,365 | 5,252 | 6,315.7 (plus 8 macros of 256x256) | 701.1 | fence queue count to repair valid |
+| ist_walker | 239,614 | 16,643 | 27,432.9 | 558.9 | into a requester slot's state |
+| ist_walk_cache | 130,862 | 15,907 | 19,475.8 | 349.0 | GPA-to-HPA pseudo-LRU tree to entry data |
+| ist_mem | 5,222 | 1,016 | 753.5 | 1,624.5 | ID used to ID error |
+| ist_pmp | 33,523 | 7,524 | 5,418.5 | 775.5 | request to match flags |
+| ist_shoot | 22,154 | 3,291 | 3,186.6 | 1,449.7 | into a core's fence queue count |
+| ist_shoot_slots | 10,907 | 1,768 | 1,544.8 | 929.9 | victim pick mask to slot age |
+| ist_ras | 18,483 | 2,247 | 2,482.5 | 721.1 | error register to error hit count |
+| ist_regs | 2,709 | 396 | 384.3 | 1,761.1 | APB address to threshold |
+
 Before the one-check L1 change a port held 145,813 generic cells and 16,130 flops before
 technology mapping, and 118,208 cells and 15,935 flops after it (the mapped count of the
 old port is missing because the mapper crashed on it).
@@ -375,7 +393,8 @@ survivors are marked in `dv/mutants.tsv`.
   follow this rule, and `make lint` passes with it. The top-level test `mxr_table_page`
   (full build, seed 1, X-only G leaves over leaf, level-1 and root table pages, with MXR
   set and clear) passes, as do `guest_faults`, `two_stage_smoke` and `svadu_r2_d_both`
-  on the changed walker. The walker unit suite has not been run on the change.
+  on the changed walker, and the walker unit suite passes with it (except the listed
+  `answer_race` seed 1).
 - `wc_ue_shared_s1` (both builds), `wc_ue_shared_g` and `wc_ue_shared_gpa` (full build)
   put a double-bit error into a walk-cache entry that the walks of three cores share in
   global mode, in four rounds each (three pages under the entry, or one page from three
@@ -464,22 +483,20 @@ survivors are marked in `dv/mutants.tsv`.
   walkers' rate on its fault-heavy mix.
 - Each walker answer takes one cycle more since the answer select was pipelined. The
   walker testbench's stale-answer limit and replay check read internal signals.
-- The nested-walk logic of the full build has not been synthesized, and no layout has
-  been run. The synthesis rows other than the walker's date from before the library order
-  was fixed, and the core port's row is from before the four-entry context table, the
-  two-cycle L1 fill and the miss queue's drop size. `SYN_BUILD=full make synth` has not
-  been run.
-- ist_core_port has 106.1 ps of slack before placement (`make synth`, native build),
-  against the 375 ps that we keep on every unit, on the path from the DTLB's fill slot
+- No layout has been run. The native synthesis rows other than the walker's and the core
+  port's date from before the library order was fixed.
+- Two units are under the 375 ps of slack that we keep before placement. ist_walk_cache
+  has 349.0 ps in the full build, on the GPA-to-HPA cache's pseudo-LRU victim into the
+  entry data, and the core port is described below.
+- ist_core_port has 106.1 ps of slack before placement in the native build and 54.8 ps
+  in the full build (`make synth`), against the 375 ps that we keep on every unit, on the path from the DTLB's fill slot
   register through the pseudo-LRU victim to the next fill's slot. The L1 fill takes two
   cycles, so the victim no longer drives the entry write enables, and the victim of a
   fill is chosen with the fill ahead of it already touched in the tree. Without that
   touch, back-to-back fills kept picking the sibling of the slot being written, and
   60 fills left 10 of 16 older DTLB entries in place (`perf_latency` failed). The port
   had 190 ps before these changes. A victim select that decodes every tree path at once
-  would shorten the path, and has not been tried. The other units have not been
-  synthesized since their rows below were measured, and `SYN_BUILD=full make synth` has
-  not been run.
+  would shorten the path, and has not been tried.
 - The four-entry context table refuses a request with a fifth set of root pointers until
   one of the four has no open request. `ctx_many` (both builds) checks that the port
   takes the first four contexts before any answer and never holds a fifth. The port now
