@@ -19,7 +19,8 @@ endif
 
 all: ci
 
-# The six lint and elaboration runs go side by side, then the tests beside the mutants.
+# The tests and the mutants start first, and the six lint and elaboration runs go beside
+# them while the top-level builds are still in Verilator's single-threaded conversion.
 # Each one's output is printed whole when it ends, and every one runs to its end even when
 # another fails. The rumur models run outside CI (make model).
 #
@@ -34,8 +35,7 @@ CI_JOBS ?= 6
 MUTANT_JOBS ?= 3
 
 ci:
-	$(MAKE) --no-print-directory -k -j6 --output-sync=target lint elab
-	$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target test mutants
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target test mutants lint elab
 
 lint: lint-verilator lint-slang
 
