@@ -157,7 +157,8 @@ module ist_tb_core
     for (int k = 0; k < 8; k++) if (((core_cfg[CORE].fence_mix >> k) & 1) != 0) kinds.push_back(k);
     f = '0;
     if (kinds.size() == 0) return f;
-    f.insn = ist_fence_insn_e'(kinds[$urandom_range(kinds.size()-1)]);
+    if (fence_deck_on) f.insn = ist_fence_insn_e'(deal_fence_kind(core_cfg[CORE].fence_mix));
+    else f.insn = ist_fence_insn_e'(kinds[$urandom_range(kinds.size()-1)]);
     count = pages[CORE].size();
     f.has_addr = $urandom_range(3) != 0 && count > 0;
     if (f.has_addr) f.addr = pages[CORE][$urandom_range(count-1)] + 64'({$urandom_range(255), 12'h0});

@@ -341,6 +341,27 @@ package ist_tb_pkg;
     int              vmid;
   } guest_gpa_t;
 
+  // Shared deck of fence kinds for the random fences of every core. A test that sets
+  // fence_deck_on gets each kind of the mix once per round of the deck, in an order that
+  // the seed shuffles, so that a short run still carries out every kind.
+  bit fence_deck_on = 1'b0;
+  int fence_deck[$];
+
+  function automatic int deal_fence_kind(int mix);
+    if (fence_deck.size() == 0) begin
+      for (int k = 0; k < 8; k++) if (((mix >> k) & 1) != 0) fence_deck.push_back(k);
+      for (int i = fence_deck.size() - 1; i > 0; i--) begin
+        int j;
+        int t;
+        j = $urandom_range(i);
+        t = fence_deck[i];
+        fence_deck[i] = fence_deck[j];
+        fence_deck[j] = t;
+      end
+    end
+    return fence_deck.pop_front();
+  endfunction
+
   guest_piece_t guest_pieces[8][$];
   guest_gpa_t guest_gpas[8][$];
   longint unsigned page_span[8][$];

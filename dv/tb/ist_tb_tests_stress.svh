@@ -157,6 +157,8 @@ task automatic test_random(bit fence_heavy);
   int unsigned kinds[8];
   int unsigned answers_floor;
   setup_random_pages(48, 3);
+  fence_deck_on = 1'b1;
+  fence_deck.delete();
   for (int c = 0; c < NUM_CORES; c++) begin
     core_cfg[c].fence_rate = fence_heavy ? 6 : 2;
     core_cfg[c].fence_mix  = 8'hff;
