@@ -27,7 +27,7 @@ default_tests=(
   fence_stream_unrelated:1 fence_stream_covering:1 stuck_bit_retire:1 napot_fence_every_region:1 bcast_irq_reset:1
   no_aw_native:1 local_fence_latency:1
   stuck_slice_word:1 stuck_giant_word:1 error_log:1 ce_threshold:1 bus_error_levels:1 watchdog_late:1
-  wc_ue_shared_s1:1
+  wc_ue_shared_s1:1 r6_asid_flip:1
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 
