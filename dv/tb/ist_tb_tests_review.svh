@@ -317,6 +317,11 @@ task automatic unrelated_round(victim_t v, inout stream_stats_t stats);
   int unsigned     leaf;
   int unsigned     all;
   int unsigned     latency;
+
+  // Commands of the previous round complete first. One that left its own victim alone
+  // can still cover this one, as FORM 0 without operands does for every V = 0 walk.
+  review_wait_all(20000);
+
   leaf_before = slot_reads(v, 1'b1);
   all_before = slot_reads(v, 1'b0);
   answered_before = directed_answered[v.core];

@@ -367,13 +367,6 @@ survivors are marked in `dv/mutants.tsv`.
   (`covering_restarts`): 9 leaf reads (19 PTE reads) for 6 covering commands, where at
   most one walk per covering command plus the first is allowed. The likely cause is the
   double count described below.
-- `fence_stream_unrelated` of the full build (seed 1) fails its restart check
-  (`unrelated_no_restart`) since VMID slots were built: in 7 rounds a faulting
-  single-stage walk of core 0 reads its leaf twice while unrelated fences and broadcasts
-  arrive. The same test passes on the same seed without the slots. Whether a slot
-  retirement or sweep restarts the walk, or the faster guest fences only let more
-  commands meet each walk (an ASID command still restarts a walk whose leaf is global),
-  has not been traced. It costs a walk and gives no wrong answer.
 - In hart-local mode a fence of every entry still writes every slice word, so it removes
   the slice entries of every core, which is allowed over-invalidation. Whether a sweep that
   compares the core would pay for its longer run has not been measured. The rumur fence
@@ -423,6 +416,11 @@ survivors are marked in `dv/mutants.tsv`.
   the walk in the walk phase, and the port phase then drops the restarted result and
   reissues the miss. Results carry no broadcast count that would prevent this (the
   corrected rule of review row N4 is not built), and seeds 2 and 3 are not in the suite.
+  A trace of the full build's `fence_stream_unrelated` (seed 1, from before its rounds
+  waited for the command queue to empty) shows this double count. A FORM 0 command
+  without operands, left over from a nested round, marked a core-4 walk in phase 1, and
+  its phase 3 dropped the answer of the restarted walk, so one command cost two more
+  walks (six PTE reads where four were needed).
 - A walk that a broadcast may cover, because the command names another page in the region
   that the walk is reading, keeps running and is marked once its leaf shows that the
   command covers it. The walker test `bcast_region` (broadcasts for the page next to a hot
