@@ -87,6 +87,7 @@ run_one() {
   local name=${1%%:*}
   local seed=${1##*:}
   local log=$logs/${name}_$seed.log
+  local start=$SECONDS
   # shellcheck disable=SC2086
   timeout "${TIMEOUT:-1800}" "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
     +verilator+rand+reset+2 ${PLUSARGS:-} >"$log" 2>&1
@@ -96,6 +97,7 @@ run_one() {
   else
     echo fail >"$log.status"
   fi
+  echo $((SECONDS - start)) >"$log.secs"
   return 0
 }
 
@@ -123,6 +125,10 @@ for t in "${order[@]}"; do
 done
 wait
 echo "tests: $((SECONDS - tests_start)) s wall"
+# The ten longest runs, to see where the suite's time goes
+for t in "${tests[@]}"; do
+  echo "$(cat "$logs/${t%%:*}_${t##*:}.log.secs" 2>/dev/null || echo 0) $t"
+done | sort -rn | head -n 10 | awk '{print "slowest: " $2 " " $1 " s"}'
 
 for t in "${tests[@]}"; do
   log=$logs/${t%%:*}_${t##*:}.log
