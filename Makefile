@@ -14,7 +14,7 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign synth mutants clean
+.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign synth mutants formal clean
 .PHONY: lint-verilator-native lint-verilator-full lint-slang-native lint-slang-full elab-native elab-fullbuild
 
 all: ci
@@ -106,6 +106,11 @@ synth:
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+
+# SymbiYosys proofs at reduced sizes, one task at a time, and the Verilator run of the
+# same properties
+formal:
+	formal/run.sh $(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)

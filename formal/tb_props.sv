@@ -1,0 +1,256 @@
+// Random stimulus for the formal property modules, run in Verilator with their concurrent assertions
+module tb_props;
+  import ist_pkg::*;
+
+  localparam int CYCLES = 200_000;
+  localparam int RESET_ODDS = 5_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // Reset at the start and now and then in mid-traffic
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle < 4) rst_n <= 1'b0;
+    else if ($urandom_range(RESET_ODDS - 1) == 0) rst_n <= 1'b0;
+    else rst_n <= 1'b1;
+  end
+
+  // FIFO
+  logic       fifo_push_valid;
+  logic [3:0] fifo_push_data;
+  logic       fifo_pop_ready;
+  logic       fifo_tag;
+
+  ist_fifo_props #(
+      .WIDTH(4),
+      .DEPTH(3)
+  ) u_fifo (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_push_valid(fifo_push_valid),
+      .i_push_data(fifo_push_data),
+      .i_pop_ready(fifo_pop_ready),
+      .i_tag(fifo_tag)
+  );
+
+  always @(negedge clk) begin
+    fifo_push_valid <= $urandom_range(99) < 60;
+    fifo_push_data <= 4'($urandom);
+    fifo_pop_ready <= $urandom_range(99) < 50;
+    fifo_tag <= $urandom_range(99) < 10;
+  end
+
+  // Arbiter
+  localparam int ARB_N = 5;
+
+  logic [ARB_N-1:0] arb_req;
+  logic             arb_advance;
+
+  ist_rr_arb_props #(
+      .N(ARB_N)
+  ) u_arb (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_req(arb_req),
+      .i_advance(arb_advance)
+  );
+
+  // Requesters keep asking until granted, and a few drop out
+  always @(negedge clk) begin
+    for (int i = 0; i < ARB_N; i++) begin
+      if (!rst_n || u_arb.grant[i] && arb_advance) arb_req[i] <= $urandom_range(99) < 40;
+      else if (!arb_req[i]) arb_req[i] <= $urandom_range(99) < 40;
+      else if ($urandom_range(99) < 2) arb_req[i] <= 1'b0;
+    end
+    arb_advance <= $urandom_range(99) < 80;
+  end
+
+  // Memory
+  localparam int MEM_WALKERS = 4;
+
+  logic                mem_rd_valid;
+  logic [  WALK_W-1:0] mem_rd_walk;
+  logic [    PA_W-1:0] mem_rd_addr;
+  logic                mem_amo_valid;
+  logic [  WALK_W-1:0] mem_amo_walk;
+  logic [    PA_W-1:0] mem_amo_addr;
+  logic [        63:0] mem_amo_compare;
+  logic [        63:0] mem_amo_swap;
+  logic                mem_arready;
+  logic                mem_awready;
+  logic                mem_wready;
+  logic                mem_rvalid;
+  logic [AXI_ID_W-1:0] mem_rid;
+  logic [        63:0] mem_rdata;
+  logic [         1:0] mem_rresp;
+  logic                mem_bvalid;
+  logic [AXI_ID_W-1:0] mem_bid;
+  logic [         1:0] mem_bresp;
+  logic [AXI_ID_W-1:0] mem_track_id;
+  int                  mem_phase;
+
+  ist_mem_props #(
+      .NUM_WALKERS(MEM_WALKERS),
+      .AMO_SLOTS  (2)
+  ) u_mem (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_rd_valid(mem_rd_valid),
+      .i_rd_walk(mem_rd_walk),
+      .i_rd_addr(mem_rd_addr),
+      .i_amo_valid(mem_amo_valid),
+      .i_amo_walk(mem_amo_walk),
+      .i_amo_addr(mem_amo_addr),
+      .i_amo_compare(mem_amo_compare),
+      .i_amo_swap(mem_amo_swap),
+      .i_arready(mem_arready),
+      .i_awready(mem_awready),
+      .i_wready(mem_wready),
+      .i_rvalid(mem_rvalid),
+      .i_rid(mem_rid),
+      .i_rdata(mem_rdata),
+      .i_rresp(mem_rresp),
+      .i_bvalid(mem_bvalid),
+      .i_bid(mem_bid),
+      .i_bresp(mem_bresp),
+      .i_track_id(mem_track_id)
+  );
+
+  // Slow responses in some phases fill every ID. A response names a random ID, which the
+  // property module drops unless that ID waits for it.
+  always @(negedge clk) begin
+    if (cycle % 500 == 0) mem_phase <= $urandom_range(2);
+    mem_rd_valid <= $urandom_range(99) < 50;
+    mem_rd_walk <= WALK_W'($urandom);
+    mem_rd_addr <= PA_W'({$urandom, $urandom});
+    mem_amo_valid <= $urandom_range(99) < 15;
+    mem_amo_walk <= WALK_W'($urandom);
+    mem_amo_addr <= PA_W'({$urandom, $urandom});
+    mem_amo_compare <= {$urandom, $urandom};
+    mem_amo_swap <= {$urandom, $urandom};
+    mem_arready <= $urandom_range(99) < 70;
+    mem_awready <= $urandom_range(99) < 70;
+    mem_wready <= $urandom_range(99) < 70;
+    mem_rvalid <= $urandom_range(99) < (mem_phase == 0 ? 5 : 80);
+    mem_rid <= AXI_ID_W'($urandom);
+    mem_rdata <= {$urandom, $urandom};
+    mem_rresp <= $urandom_range(99) < 10 ? 2'($urandom) : 2'b00;
+    mem_bvalid <= $urandom_range(99) < (mem_phase == 0 ? 5 : 80);
+    mem_bid <= AXI_ID_W'($urandom);
+    mem_bresp <= $urandom_range(99) < 10 ? 2'($urandom) : 2'b00;
+    mem_track_id <= AXI_ID_W'($urandom);
+  end
+
+  // VMID slots
+  localparam int SLOT_PORTS = 2;
+  localparam int SLOT_SLICES = 2;
+  localparam int SLOT_VMIDS = 48;
+
+  logic          [ SLOT_PORTS-1:0]                     slot_req_valid;
+  logic          [ SLOT_PORTS-1:0][        VMID_W-1:0] slot_req_vmid;
+  logic          [ SLOT_PORTS-1:0][NUM_VMID_SLOTS-1:0] slot_held = '0;
+  logic          [ SLOT_PORTS-1:0][NUM_VMID_SLOTS-1:0] slot_running;
+  logic                                                slot_fence_start;
+  ist_fence_op_t                                       slot_fence_op;
+  logic          [SLOT_SLICES-1:0]                     slot_sweep_done;
+  logic          [SLOT_SLICES-1:0][NUM_VMID_SLOTS-1:0] slot_sweep_mask;
+
+  ist_shoot_slots_props #(
+      .NUM_PORTS (SLOT_PORTS),
+      .NUM_SLICES(SLOT_SLICES)
+  ) u_slots (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_req_valid(slot_req_valid),
+      .i_req_vmid(slot_req_vmid),
+      .i_port_held(slot_held),
+      .i_port_running(slot_running),
+      .i_fence_start(slot_fence_start),
+      .i_fence_op(slot_fence_op),
+      .i_sweep_done(slot_sweep_done),
+      .i_sweep_mask(slot_sweep_mask)
+  );
+
+  // A port asks for one VMID until it is live. A held slot stays held for a while, and the
+  // property module keeps new held bits to slots that were live.
+  always @(negedge clk) begin
+    for (int p = 0; p < SLOT_PORTS; p++) begin
+      if (!slot_req_valid[p] || ist_slot_find(u_slots.view, slot_req_vmid[p]).found) begin
+        slot_req_valid[p] <= $urandom_range(99) < 30;
+        slot_req_vmid[p]  <= VMID_W'($urandom_range(SLOT_VMIDS - 1));
+      end
+      slot_held[p] <= (slot_held[p] & ~(NUM_VMID_SLOTS'($urandom_range(
+          99
+      ) < 10) << $urandom_range(
+          NUM_VMID_SLOTS - 1
+      ))) | (NUM_VMID_SLOTS'($urandom_range(
+          99
+      ) < 20) << $urandom_range(
+          NUM_VMID_SLOTS - 1
+      ));
+      slot_running[p] <= $urandom_range(99) < 50 ? NUM_VMID_SLOTS'(1 << $urandom_range(NUM_VMID_SLOTS - 1)) : '0;
+    end
+    slot_fence_start <= $urandom_range(99) < 3;
+    slot_fence_op <= '0;
+    slot_fence_op.kind <= ist_fence_kind_e'($urandom_range(3));
+    slot_fence_op.has_vmid <= $urandom_range(99) < 70;
+    slot_fence_op.vmid <= VMID_W'($urandom_range(SLOT_VMIDS - 1));
+    for (int s = 0; s < SLOT_SLICES; s++) begin
+      slot_sweep_done[s] <= $urandom_range(99) < 10;
+      slot_sweep_mask[s] <= $urandom >> $urandom_range(31);
+    end
+  end
+
+  // Events that the assertions must have seen
+  int fifo_second_seen = 0;
+  int arb_longest_seen = 0;
+  int mem_answers = 0;
+  int mem_amo_b_last = 0;
+  int mem_all_ids = 0;
+  int mem_id_reused = 0;
+  int slot_fence_retired = 0;
+  int slot_victims = 0;
+  int slot_reused = 0;
+  logic [NUM_VMID_SLOTS-1:0] slot_was_retired = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_fifo.b_out && u_fifo.a_data_r != u_fifo.b_data_r) fifo_second_seen++;
+      for (int i = 0; i < ARB_N; i++) begin
+        if (u_arb.grant[i] && u_arb.passed_r[i] == 3'(ARB_N - 1)) arb_longest_seen++;
+      end
+      if (u_mem.rsp_valid) mem_answers++;
+      if (u_mem.b_answer && u_mem.bid == u_mem.track_id_r) mem_amo_b_last++;
+      if (u_mem.open_r == '1) mem_all_ids++;
+      if (u_mem.ar_fire && u_mem.answered_once_r[u_mem.arid]) mem_id_reused++;
+      for (int i = 0; i < NUM_VMID_SLOTS; i++) begin
+        if (u_slots.retired_now[i] && u_slots.fence_hit_r[i]) slot_fence_retired++;
+        if (u_slots.retired_now[i] && !u_slots.fence_hit_r[i]) slot_victims++;
+        if (u_slots.raised[i] && slot_was_retired[i]) slot_reused++;
+        if (u_slots.retired_now[i]) slot_was_retired[i] = 1'b1;
+      end
+    end else begin
+      slot_was_retired = '0;
+    end
+  end
+
+  initial begin
+    wait (cycle == CYCLES);
+    $display("fifo second entry out: %0d", fifo_second_seen);
+    $display("arbiter grants after the longest wait: %0d", arb_longest_seen);
+    $display("memory answers: %0d, followed atomics with B last: %0d, cycles with every ID open: %0d, IDs reused: %0d",
+             mem_answers, mem_amo_b_last, mem_all_ids, mem_id_reused);
+    $display("slots retired by a fence: %0d, as victims: %0d, mapped again: %0d", slot_fence_retired, slot_victims,
+             slot_reused);
+    if (fifo_second_seen > 0 && arb_longest_seen > 0 && mem_answers > 0 && mem_amo_b_last > 0 && mem_all_ids > 0 && mem_id_reused > 0 &&
+        slot_fence_retired > 0 && slot_victims > 0 && slot_reused > 0)
+      $display("PASS props %0d cycles", CYCLES);
+    else $display("FAIL props: an event that the assertions check was never reached");
+    $finish;
+  end
+
+endmodule
