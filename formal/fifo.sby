@@ -5,6 +5,7 @@ prove_depth4 prove depth4
 cover_depth3 cover depth3
 
 [options]
+timeout 900
 prove: mode prove
 cover: mode cover
 cover: depth 16

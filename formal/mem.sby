@@ -3,6 +3,7 @@ bmc
 cover
 
 [options]
+timeout 900
 bmc: mode bmc
 bmc: depth 9
 cover: mode cover

@@ -5,6 +5,7 @@ prove_n16 prove n16
 cover_n8 cover n8
 
 [options]
+timeout 900
 prove: mode prove
 cover: mode cover
 cover: depth 20

@@ -3,6 +3,7 @@ bmc
 cover
 
 [options]
+timeout 900
 bmc: mode bmc
 bmc: depth 8
 cover: mode cover

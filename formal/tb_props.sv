@@ -205,6 +205,74 @@ module tb_props;
     end
   end
 
+  // Miss queue
+  localparam int MQ_SLICES = 2;
+  localparam int MQ_ENTRIES = 4;
+
+  logic                          mq_request;
+  logic                          mq_request_hits;
+  logic          [          1:0] mq_root_pick;
+  ist_key_t                      mq_key;
+  logic                          mq_force_walk;
+  ist_req_attr_t                 mq_attr;
+  logic          [     XLEN-1:0] mq_va;
+  logic          [MQ_SLICES-1:0] mq_accept;
+  logic                          mq_done;
+  logic          [          1:0] mq_done_pick;
+  logic                          mq_done_free;
+  logic                          mq_done_force_walk;
+  logic                          mq_fence_start;
+  ist_fence_op_t                 mq_fence_op;
+  logic          [     MQ_W-1:0] mq_look_mq;
+  ist_size_e                     mq_look_size;
+  logic          [     MQ_W-1:0] mq_ctx_mq;
+
+  ist_core_port_missq_props #(
+      .NUM_SLICES   (MQ_SLICES),
+      .MISSQ_ENTRIES(MQ_ENTRIES),
+      .CTX_ENTRIES  (2)
+  ) u_missq (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_request(mq_request),
+      .i_request_hits(mq_request_hits),
+      .i_root_pick(mq_root_pick),
+      .i_key(mq_key),
+      .i_force_walk(mq_force_walk),
+      .i_attr(mq_attr),
+      .i_va(mq_va),
+      .i_accept(mq_accept),
+      .i_done(mq_done),
+      .i_done_pick(mq_done_pick),
+      .i_done_free(mq_done_free),
+      .i_done_force_walk(mq_done_force_walk),
+      .i_fence_start(mq_fence_start),
+      .i_fence_op(mq_fence_op),
+      .i_look_mq(mq_look_mq),
+      .i_look_size(mq_look_size),
+      .i_ctx_mq(mq_ctx_mq)
+  );
+
+  always @(negedge clk) begin
+    mq_request <= $urandom_range(99) < 60;
+    mq_request_hits <= $urandom_range(99) < 30;
+    mq_root_pick <= 2'($urandom);
+    mq_key <= ist_key_t'({$urandom, $urandom, $urandom, $urandom});
+    mq_force_walk <= $urandom_range(99) < 10;
+    mq_attr <= ist_req_attr_t'($urandom);
+    mq_va <= {$urandom, $urandom};
+    mq_accept <= MQ_SLICES'($urandom);
+    mq_done <= $urandom_range(99) < 40;
+    mq_done_pick <= 2'($urandom);
+    mq_done_free <= $urandom_range(99) < 70;
+    mq_done_force_walk <= $urandom_range(99) < 20;
+    mq_fence_start <= $urandom_range(99) < 3;
+    mq_fence_op <= ist_fence_op_t'({$urandom, $urandom, $urandom, $urandom});
+    mq_look_mq <= MQ_W'($urandom);
+    mq_look_size <= ist_size_e'($urandom_range(4));
+    mq_ctx_mq <= MQ_W'($urandom);
+  end
+
   // Events that the assertions must have seen
   int fifo_second_seen = 0;
   int arb_longest_seen = 0;
@@ -215,6 +283,7 @@ module tb_props;
   int slot_fence_retired = 0;
   int slot_victims = 0;
   int slot_reused = 0;
+  int mq_full_reissue = 0;
   logic [NUM_VMID_SLOTS-1:0] slot_was_retired = '0;
 
   always @(posedge clk) begin
@@ -223,6 +292,7 @@ module tb_props;
       for (int i = 0; i < ARB_N; i++) begin
         if (u_arb.grant[i] && u_arb.passed_r[i] == 3'(ARB_N - 1)) arb_longest_seen++;
       end
+      if (u_missq.used_r == 3'(MQ_ENTRIES) && u_missq.done && !mq_done_free) mq_full_reissue++;
       if (u_mem.rsp_valid) mem_answers++;
       if (u_mem.b_answer && u_mem.bid == u_mem.track_id_r) mem_amo_b_last++;
       if (u_mem.open_r == '1) mem_all_ids++;
@@ -244,10 +314,11 @@ module tb_props;
     $display("arbiter grants after the longest wait: %0d", arb_longest_seen);
     $display("memory answers: %0d, followed atomics with B last: %0d, cycles with every ID open: %0d, IDs reused: %0d",
              mem_answers, mem_amo_b_last, mem_all_ids, mem_id_reused);
+    $display("miss queue results sent back with every entry in use: %0d", mq_full_reissue);
     $display("slots retired by a fence: %0d, as victims: %0d, mapped again: %0d", slot_fence_retired, slot_victims,
              slot_reused);
     if (fifo_second_seen > 0 && arb_longest_seen > 0 && mem_answers > 0 && mem_amo_b_last > 0 && mem_all_ids > 0 && mem_id_reused > 0 &&
-        slot_fence_retired > 0 && slot_victims > 0 && slot_reused > 0)
+        slot_fence_retired > 0 && slot_victims > 0 && slot_reused > 0 && mq_full_reissue > 0)
       $display("PASS props %0d cycles", CYCLES);
     else $display("FAIL props: an event that the assertions check was never reached");
     $finish;

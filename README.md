@@ -168,15 +168,80 @@ Outside CI: `make model` runs the Murphi models with rumur, `make campaign` runs
 `make synth` synthesizes each unit of the native build on ASAP7 and times it at the slow
 corner (it needs the OpenROAD flow's platform files in `FLOW_HOME`, and
 `SYN_BUILD=full make synth` takes the full build's file list and configuration package
-instead), and `make elab-full` elaborates the default sizes.
+instead), `make elab-full` elaborates the default sizes, and `make formal` runs the
+formal proofs described below.
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, OpenSTA, gcc, Python 3, and from
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with ABC, Yices and
+Boolector, OpenSTA, gcc, Python 3, and from
 Debian ccache, gcc-riscv64-unknown-elf, picolibc-riscv64-unknown-elf, qemu-system-riscv
 and rumur.
 
 The requirements name Spike for the cross-check of the reference model. No package
 registry that these machines reach serves Spike, so the nearest served ISA simulator,
 QEMU's `qemu-system-riscv64` from Debian, stands in for it (`dv/xcheck/`).
+
+### Formal proofs
+
+`make formal` runs every SymbiYosys task in `formal/`, one at a time, and then a
+Verilator run of the same properties. Each proved unit sits in a property module
+(`formal/ist_<unit>_props.sv`) that drives it through a legal environment and keeps its
+own expected state, built only from what it sees at the unit's ports. Yosys reads the
+unit with the unit's own assertions left out, because its SystemVerilog front end does
+not take implications, and reads the property module on its own, so the proofs see the
+unit's ports only. Every property is written twice: as a one-expression assertion for
+SymbiYosys, and as a concurrent assertion (with an implication where that reads
+naturally) that `formal/tb_props.sv` runs in Verilator. A task passes only when
+SymbiYosys reports PASS, so a time-out, an undecided proof or a tool error fails the
+target.
+
+| Unit | Properties | Sizes | Proof |
+|---|---|---|---|
+| ist_fifo | Count, ready and valid follow the pushes and pops, and each of two tagged entries leaves exactly once, in order, with its data. | 4 bits wide, depths 2, 3 and 4 | unbounded (abc pdr) |
+| ist_rr_arb | The grant is one-hot or zero, goes only to a requester, never lapses while a request is up, and agrees with its index. A requester that keeps asking is passed over by at most N - 1 advancing grants. | N = 3, 8 and 16 | unbounded (abc pdr) |
+| ist_mem | No AR or AW carries an ID whose transaction is open. AR and AW leave in acceptance order with the accepted address. Every accepted read and atomic is answered exactly once, in the cycle that the rules below give, with its walk, data, error and atomic flag. `o_busy` of a walk is high from the acceptance of its request through the cycle of its answer, at most `AMO_SLOTS` atomics are open, and one request is accepted per cycle. | full build, 4 walks, 2 atomic slots, 16 IDs, at most 3 requests open | bounded, 9 cycles (abc bmc3) |
+| ist_shoot_slots | Live VMIDs are unique and a live slot keeps its VMID. Every pending sweep is as expected. A slot is mapped only when free, the lowest free one first, one per cycle. A slot is retired only by a fence of its VMID, which always retires it, or as a victim that no core runs while a port asks and no slot is free. | 2 ports, 2 slices, 32 slots | bounded, 8 cycles (smtbmc with Boolector) |
+| ist_core_port_missq | An entry is offered only while allocated and not issued, to the slice of its page and to one slice at a time, so each entry has at most one probe and one result in flight. Every slice with a waiting entry is offered one, and `o_used` and `o_look_issued` follow the allocations, accepts and consumed results. | 2 slices, 4 entries, 2 contexts, no VMID slots | unbounded (abc pdr) |
+
+The ist_mem check expects a read's answer in the cycle after its R beat. An atomic whose
+R beat comes last, or together with its B, is answered in the cycle after that beat, and
+one whose B comes last two cycles after the B. At most one answer is due in a cycle. The
+slot check takes a slot that leaves the live set as retired, and as free from the cycle
+after one in which no slice has its sweep pending and no port holds it. The miss-queue
+check takes an allocation into the lowest free entry.
+
+Cover tasks show that the bounds reach the cases of interest: an atomic answered after
+its B (step 5 of 12), an ID reused after its answer (step 6), and a VMID slot retired,
+swept and mapped again (step 7 of 10). The Verilator run drives all five property modules
+with random stimulus for 200,000 cycles, with a reset now and then in mid-traffic. It
+fails on any assertion, the units' own included, and unless each of these cases, the
+arbiter's longest wait and a full miss queue sending a result back occurred. In it,
+ist_mem uses all 16 IDs and its checks compare every data and address bit.
+
+We ran each proof and the Verilator run on a copy of the RTL with one deliberate test bug
+per unit, and each failed:
+
+| Deliberate test bug | Proof | Verilator run |
+|---|---|---|
+| FIFO read pointer stops at a count of three | `a_first` | `a_first` |
+| Arbiter mask keeps the winner | `a_bound` | `a_bound` |
+| ist_mem frees an atomic's ID at its R beat | `a_busy` (step 5) | `a_amo_slots` |
+| Slot table frees a slot that a port holds | `a_map_free` (step 7) | the unit's `a_free_not_held` |
+| Miss queue offers issued entries again | `a_offer_waiting` | `a_offer_waiting` |
+
+`make formal` took 2.7 minutes of wall time and 2.6 minutes of CPU time with an empty
+compiler cache, on the 8-CPU machine with other builds running (load average about 21).
+Its proof tasks took:
+
+| Tasks | Wall time | CPU time of the engines |
+|---|---:|---:|
+| ist_core_port_missq proof and cover | 4 s and 3 s | 2 s and 2 s |
+| ist_fifo proofs at three depths and cover | 7 s and 1 s | 3 s and 0 s |
+| ist_rr_arb proofs at three sizes and cover | 4 s and 1 s | 2 s and 0 s |
+| ist_mem bounded proof and cover | 12 s and 2 s | 9 s and 2 s |
+| ist_shoot_slots bounded proof and cover | 38 s and 28 s | 32 s and 23 s |
+
+The Verilator build and run took the rest. abc pdr did not finish the miss-queue proof at
+8 slices, 16 entries and 4 contexts within 400 s.
 
 ### CI time
 
@@ -537,7 +602,26 @@ survivors are marked in `dv/mutants.tsv`.
 - `make elab` elaborates the whole design at reduced sizes (two cores, two slices, four
   entries per structure), because Yosys needs far more than ten minutes at the default
   sizes. `make elab-full` has not finished here.
-- No coverage or formal targets exist yet.
+- No coverage target exists yet. `make formal` is outside CI, because its Verilator run
+  fails (see the `a_free_not_held` item below).
+- The ist_mem and ist_shoot_slots proofs are bounded, to 9 and 8 cycles after reset.
+  abc pdr did not finish on either within ten minutes, nor did k-induction on the unique
+  live VMIDs of the slot table. Closing them by induction would need invariants that tie
+  each property module's own tables to the unit's registers, which a property module read
+  apart from the RTL cannot see.
+- The ist_mem proof keeps at most three transactions open, so its IDs never run out, and
+  it compares answer data in bits 63 and 0 and addresses in bits 55 and 3. No property
+  checks the AtomicCompare's W data or the fixed AXI attribute fields.
+- The slot proof does not check the victim's use order, nor the rule that a retirement
+  waits while enough unheld slots are already retired.
+- The miss-queue proof runs without VMID slots and does not check which waiting entry a
+  slice is offered (the oldest), the fence marks or the context table.
+- The Verilator run of `make formal` fails on ist_shoot_slots's own `a_free_not_held`
+  after a reset of one cycle in mid-traffic. Its `$past` values then come from the cycle
+  before the reset, in which the slot was retired and held, while the reset itself has
+  made it free. Every one of its 193 failures in a 200,000-cycle run follows such a
+  reset, a run with two-cycle resets has none, and every assertion of the property
+  modules holds in both. The assertion needs `$past(i_rst_n)` in its antecedent.
 - A NAPOT piece in another 4 KiB region of a 64 KiB page survives an address fence of one
   region. The Svnapot extension allows this, and the specification requires software to
   fence every region.
@@ -549,5 +633,5 @@ survivors are marked in `dv/mutants.tsv`.
 - CI took 29 and 30 minutes in the last two clean-clone runs, at the half hour that the
   requirements aim at once every unit runs at the top level, but far from the ten-minute
   aim for lint, test and elaboration alone. The top-level suites and the walker suite set it, each
-  about 23 minutes of wall time under CI load. No coverage or formal target is in CI yet,
-  and each will add to it.
+  about 23 minutes of wall time under CI load. Neither the formal target nor a coverage
+  target is in CI yet, and each will add to it.
