@@ -5,7 +5,7 @@ cover
 [options]
 timeout 900
 bmc: mode bmc
-bmc: depth 9
+bmc: depth 10
 cover: mode cover
 cover: depth 12
 

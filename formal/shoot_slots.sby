@@ -5,7 +5,7 @@ cover
 [options]
 timeout 900
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 9
 cover: mode cover
 cover: depth 10
 

@@ -198,8 +198,8 @@ target.
 |---|---|---|---|
 | ist_fifo | Count, ready and valid follow the pushes and pops, and each of two tagged entries leaves exactly once, in order, with its data. | 4 bits wide, depths 2, 3 and 4 | unbounded (abc pdr) |
 | ist_rr_arb | The grant is one-hot or zero, goes only to a requester, never lapses while a request is up, and agrees with its index. A requester that keeps asking is passed over by at most N - 1 advancing grants. | N = 3, 8 and 16 | unbounded (abc pdr) |
-| ist_mem | No AR or AW carries an ID whose transaction is open. AR and AW leave in acceptance order with the accepted address. Every accepted read and atomic is answered exactly once, in the cycle that the rules below give, with its walk, data, error and atomic flag. `o_busy` of a walk is high from the acceptance of its request through the cycle of its answer, at most `AMO_SLOTS` atomics are open, and one request is accepted per cycle. | full build, 4 walks, 2 atomic slots, 16 IDs, at most 3 requests open | bounded, 9 cycles (abc bmc3) |
-| ist_shoot_slots | Live VMIDs are unique and a live slot keeps its VMID. Every pending sweep is as expected. A slot is mapped only when free, the lowest free one first, one per cycle. A slot is retired only by a fence of its VMID, which always retires it, or as a victim that no core runs while a port asks and no slot is free. | 2 ports, 2 slices, 32 slots | bounded, 8 cycles (smtbmc with Boolector) |
+| ist_mem | No AR or AW carries an ID whose transaction is open. AR and AW leave in acceptance order with the accepted address. Every accepted read and atomic is answered exactly once, in the cycle that the rules below give, with its walk, data, error and atomic flag. `o_busy` of a walk is high from the acceptance of its request through the cycle of its answer, at most `AMO_SLOTS` atomics are open, and one request is accepted per cycle. | full build, 4 walks, 2 atomic slots, 16 IDs, at most 3 requests open | bounded, 10 cycles (abc bmc3) |
+| ist_shoot_slots | Live VMIDs are unique and a live slot keeps its VMID. Every pending sweep is as expected. A slot is mapped only when free, the lowest free one first, one per cycle. A slot is retired only by a fence of its VMID, which always retires it, or as a victim that no core runs while a port asks and no slot is free. | 2 ports, 2 slices, 32 slots | bounded, 9 cycles (smtbmc with Boolector) |
 | ist_core_port_missq | An entry is offered only while allocated and not issued, to the slice of its page and to one slice at a time, so each entry has at most one probe and one result in flight. Every slice with a waiting entry is offered one, and `o_used` and `o_look_issued` follow the allocations, accepts and consumed results. | 2 slices, 4 entries, 2 contexts, no VMID slots | unbounded (abc pdr) |
 
 The ist_mem check expects a read's answer in the cycle after its R beat. An atomic whose
@@ -228,17 +228,17 @@ per unit, and each failed:
 | Slot table frees a slot that a port holds | `a_map_free` (step 7) | the unit's `a_free_not_held` |
 | Miss queue offers issued entries again | `a_offer_waiting` | `a_offer_waiting` |
 
-`make formal` took 2.7 minutes of wall time and 2.6 minutes of CPU time with an empty
-compiler cache, on the 8-CPU machine with other builds running (load average about 21).
+`make formal` took 2.6 minutes of wall time and 2.4 minutes of CPU time with an empty
+compiler cache, on the 8-CPU machine with other builds running (load average about 13).
 Its proof tasks took:
 
 | Tasks | Wall time | CPU time of the engines |
 |---|---:|---:|
 | ist_core_port_missq proof and cover | 4 s and 3 s | 2 s and 2 s |
-| ist_fifo proofs at three depths and cover | 7 s and 1 s | 3 s and 0 s |
-| ist_rr_arb proofs at three sizes and cover | 4 s and 1 s | 2 s and 0 s |
-| ist_mem bounded proof and cover | 12 s and 2 s | 9 s and 2 s |
-| ist_shoot_slots bounded proof and cover | 38 s and 28 s | 32 s and 23 s |
+| ist_fifo proofs at three depths and cover | 6 s and 1 s | 3 s and 0 s |
+| ist_rr_arb proofs at three sizes and cover | 6 s and 1 s | 2 s and 0 s |
+| ist_mem bounded proof and cover | 40 s and 3 s | 37 s and 2 s |
+| ist_shoot_slots bounded proof and cover | 59 s and 28 s | 56 s and 25 s |
 
 The Verilator build and run took the rest. abc pdr did not finish the miss-queue proof at
 8 slices, 16 entries and 4 contexts within 400 s.
@@ -604,11 +604,13 @@ survivors are marked in `dv/mutants.tsv`.
   sizes. `make elab-full` has not finished here.
 - No coverage target exists yet. `make formal` is outside CI, because its Verilator run
   fails (see the `a_free_not_held` item below).
-- The ist_mem and ist_shoot_slots proofs are bounded, to 9 and 8 cycles after reset.
-  abc pdr did not finish on either within ten minutes, nor did k-induction on the unique
-  live VMIDs of the slot table. Closing them by induction would need invariants that tie
-  each property module's own tables to the unit's registers, which a property module read
-  apart from the RTL cannot see.
+- The ist_mem and ist_shoot_slots proofs are bounded, to 10 and 9 cycles after reset.
+  abc pdr ran for about nine minutes on ist_mem and seven on the slot table without
+  finishing, and k-induction of the slot table's unique live VMIDs ran for ten minutes
+  without a result. Closing them by induction would need invariants that tie each
+  property module's own tables to the unit's registers, which a property module read
+  apart from the RTL cannot see. One more cycle of bound costs ist_mem about four times
+  the CPU time (131 s at 11 cycles).
 - The ist_mem proof keeps at most three transactions open, so its IDs never run out, and
   it compares answer data in bits 63 and 0 and addresses in bits 55 and 3. No property
   checks the AtomicCompare's W data or the fixed AXI attribute fields.
