@@ -251,6 +251,8 @@ module ist_shoot_slots
     assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[i] == SLOT_FREE |-> sweep_left_r[i] == '0);
     a_free_not_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && $past(
         state_r[i]
     ) == SLOT_RETIRED && state_r[i] == SLOT_FREE |-> $past(
         held_any[i]
