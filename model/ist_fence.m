@@ -9,6 +9,8 @@ const
   GIANT   : 0;  -- 1: the page is a 1 GiB leaf held in the giant array
   QUEUE   : 0;  -- 1: local fences queue while the sequencer runs, and join at the start
   QBCAST  : 1;  -- 0: with QUEUE, a local fence does not queue while a broadcast runs
+  BOUND   : 0;  -- 1: check each request's walks against the broadcasts during it
+  CREDIT  : 2;  -- most walks a request may have in hand (BOUND only)
 
   -- Design rules, each cleared alone by run.sh to show the fault it prevents
   FIX_MARK_RESTART : 1;  -- a broadcast-marked walk neither fills nor answers, and restarts
@@ -25,12 +27,20 @@ const
   FIX_JOIN_START   : 1;  -- a local fence joins a merged fence only at its start
   FIX_MERGE_PORTS  : 1;  -- phase 3 of a merged fence covers the port of every member
   FIX_SWEEP_SPARE  : 1;  -- a fill written between the sweep's read and write is not erased
+  FIX_ANSWER_COUNT : 1;  -- a broadcast mark drops only a result read before that broadcast
+  FIX_COUNT_AGE    : 1;  -- the count compare holds however many broadcasts a result outlives
 
 type
   port_t : scalarset(NP);
   ver_t  : 0..MAXV;
   way_t  : 0..NWAY-1;
   nerr_t : 0..MAXERR;
+  credit_t : 0..CREDIT;
+
+  -- A broadcast count, held as its age: the number of broadcasts started since, and 2
+  -- for two or more. With FIX_COUNT_AGE = 0 it is instead a bare two-bit count that
+  -- wraps, compared as a signed difference.
+  count_t : 0..3;
 
   -- E_HIDE is a corrected error that hides a flop-array entry from stored-bit
   -- compares. In a slice word it is a correctable error that a probe scrubs.
@@ -53,10 +63,12 @@ type
   mq_state_t : enum { M_IDLE, M_WAIT, M_ISSUED };
   mq_t : record
     st     : mq_state_t;
-    marked : boolean;  -- drop the next result and reissue
+    marked : boolean;  -- drop a result read before the mark, and reissue
     nol1   : boolean;  -- answer the core without filling the L1
     local  : boolean;  -- the drop mark came from a local fence (FIX_LOCAL_GENTLE = 0 only)
+    mark   : count_t;  -- count of the newest broadcast that set the drop mark
     floor  : ver_t;
+    credit : credit_t; -- walks still allowed, one plus the covering broadcasts less the walks
   end;
 
   l1_t : record
@@ -69,6 +81,7 @@ type
     valid : boolean;
     kind  : res_kind_t;
     ver   : ver_t;
+    count : count_t;  -- count of the state the result was read from
   end;
 
   rq_t : enum { Q_NONE, Q_WAIT, Q_MERGED, Q_PARKED };
@@ -85,6 +98,7 @@ type
     local     : boolean;  -- a local fence set the mark (FIX_LOCAL_GENTLE = 0 only)
     restarted : boolean;  -- restarted by a fence (FIX_REMARK = 0 only)
     awaited   : boolean;  -- the running fence waits for its answer (FIX_REMARK = 0 only)
+    count     : count_t;  -- pool's count at the walk's start or latest restart
   end;
 
   fill_t : record
@@ -151,6 +165,8 @@ var
 
   nerr : nerr_t;
 
+  count_wrap : count_t;  -- broadcast count modulo 4 (FIX_COUNT_AGE = 0 only)
+
 -- Helpers
 
 procedure clear_word(var w : word_t);
@@ -186,6 +202,7 @@ begin
   res[p].valid := false;
   undefine res[p].kind;
   undefine res[p].ver;
+  undefine res[p].count;
 end;
 
 procedure clear_mq(p : port_t);
@@ -194,10 +211,93 @@ begin
   mq[p].marked := false;
   mq[p].nol1 := false;
   mq[p].local := false;
+  undefine mq[p].mark;
   undefine mq[p].floor;
+  undefine mq[p].credit;
 end;
 
-procedure send_res(p : port_t; k : res_kind_t; v : ver_t);
+-- Broadcast counts
+
+-- The pool counts a broadcast at its start, the slice and the giant array once their
+-- phase 2 is done, and a port at its phase 3.
+function count_now() : count_t;
+begin
+  if FIX_COUNT_AGE = 1 then
+    return 0;
+  end;
+  return count_wrap;
+end;
+
+function array_count() : count_t;
+begin
+  if fphase = F_IDLE | !f_bcast | fphase = F_P3 | (fphase = F_P2 & !f_arr_pend) then
+    return count_now();
+  end;
+  if FIX_COUNT_AGE = 1 then
+    return 1;
+  end;
+  return (count_wrap + 3) % 4;
+end;
+
+function older(c : count_t; than : count_t) : boolean;
+begin
+  if FIX_COUNT_AGE = 1 then
+    return c > than;
+  end;
+  return (c + 4 - than) % 4 >= 2;
+end;
+
+procedure age(var c : count_t);
+begin
+  if c < 2 then
+    c := c + 1;
+  end;
+end;
+
+procedure count_broadcast();
+begin
+  if FIX_COUNT_AGE = 0 then
+    count_wrap := (count_wrap + 1) % 4;
+  else
+    if wk.st != W_IDLE & !isundefined(wk.count) then
+      age(wk.count);
+    end;
+    for p : port_t do
+      if mq[p].marked & !mq[p].local then
+        age(mq[p].mark);
+      end;
+      -- A result's age matters only against its entry's mark, so without a mark
+      -- from before this broadcast, ages 1 and 2 compare alike
+      if res[p].valid then
+        age(res[p].count);
+        if res[p].count = 2 & !(mq[p].marked & !mq[p].local) then
+          res[p].count := 1;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- Walk and broadcast accounting of the answer bound
+
+procedure count_walk(p : port_t);
+begin
+  if BOUND = 1 then
+    if mq[p].credit = 0 then
+      error "a request walks more than once for each covering broadcast";
+    end;
+    mq[p].credit := mq[p].credit - 1;
+  end;
+end;
+
+procedure count_covering(p : port_t);
+begin
+  if BOUND = 1 & mq[p].credit < CREDIT then
+    mq[p].credit := mq[p].credit + 1;
+  end;
+end;
+
+procedure send_res(p : port_t; k : res_kind_t; v : ver_t; c : count_t);
 begin
   if res[p].valid then
     error "second result for one miss-queue entry";
@@ -207,6 +307,7 @@ begin
   end;
   res[p].valid := true;
   res[p].kind := k;
+  res[p].count := c;
   if k = R_ENTRY then
     res[p].ver := v;
   else
@@ -226,6 +327,7 @@ begin
   wk.local := false;
   wk.restarted := false;
   wk.awaited := false;
+  undefine wk.count;
 end;
 
 -- Every read after the restart samples memory written before the fences that
@@ -243,8 +345,14 @@ begin
   wk.marked := false;
   wk.nofill := false;
   wk.local := false;
+  wk.count := count_now();
   if FIX_REMARK = 0 then
     wk.restarted := true;
+  end;
+  for p : port_t do
+    if rq[p] = Q_MERGED then
+      count_walk(p);
+    end;
   end;
 end;
 
@@ -297,6 +405,10 @@ begin
     rq[p] := Q_WAIT;
   elsif wk.st = W_NL | wk.st = W_LF then
     rq[p] := Q_MERGED;
+    -- a merge into a marked walk pays with the restart
+    if !wk.marked then
+      count_walk(p);
+    end;
   else
     rq[p] := Q_PARKED;
   end;
@@ -352,6 +464,7 @@ begin
     s_filled[w] := false;
   end;
   nerr := 0;
+  count_wrap := 0;
 end;
 
 -- Software
@@ -409,6 +522,14 @@ ruleset c : port_t; b : boolean do
       end;
     end;
     f_floor := mem_cur;
+    if b then
+      count_broadcast();
+      for p : port_t do
+        if mq[p].st != M_IDLE then
+          count_covering(p);
+        end;
+      end;
+    end;
 
     -- Phase 1: marks, walk cache and the fill hold start in the same cycle
     if wk.st != W_IDLE then
@@ -422,6 +543,10 @@ ruleset c : port_t; b : boolean do
       else
         wk.nofill := true;
       end;
+    end;
+    if walk_stopped() then
+      -- the restart sets a new count
+      undefine wk.count;
     end;
     if wc.valid & (wc.ecc = E_OK | wc.ecc = E_UE | FIX_ERR_FENCE = 1) then
       wc.valid := false;
@@ -532,6 +657,11 @@ ruleset p : port_t do
           if FIX_PORT_MARK = 1 then
             mq[p].marked := true;
             mq[p].local := mq[p].local | !f_bcast;
+            if mq[p].local then
+              undefine mq[p].mark;
+            else
+              mq[p].mark := count_now();
+            end;
           end;
         elsif FIX_PORT_NOL1 = 1 then
           mq[p].nol1 := true;
@@ -589,6 +719,12 @@ ruleset p : port_t do
   begin
     mq[p].st := M_WAIT;
     mq[p].floor := core_floor[p];
+    if BOUND = 1 then
+      mq[p].credit := 1;
+      if fphase != F_IDLE & f_bcast then
+        count_covering(p);
+      end;
+    end;
   end;
 
   -- Probe crosses the router (giant compare) and is looked up in its slice
@@ -632,7 +768,7 @@ ruleset p : port_t do
       end;
     end;
     if hit then
-      send_res(p, R_ENTRY, hv);
+      send_res(p, R_ENTRY, hv, array_count());
     else
       to_walker(p);
     end;
@@ -645,16 +781,22 @@ ruleset p : port_t do
     if mq[p].st != M_ISSUED then
       error "result for an idle miss-queue entry";
     end;
-    if mq[p].marked then
+    if mq[p].marked &
+       (mq[p].local | FIX_ANSWER_COUNT = 0 | older(res[p].count, mq[p].mark)) then
       if mq[p].local then
         error "a local fence reissues a probe";
       end;
-      -- The reissued probe follows the fences' completion, so no mark is kept
+      -- The reissued probe follows the marking broadcasts, so no mark is kept
       mq[p].marked := false;
+      undefine mq[p].mark;
       mq[p].nol1 := false;
       mq[p].st := M_WAIT;
     elsif res[p].kind = R_RETRY then
+      -- The probe goes out again after the marking broadcast reached this port, so it
+      -- needs no mark
       mq[p].st := M_WAIT;
+      mq[p].marked := false;
+      undefine mq[p].mark;
     else
       if res[p].ver < mq[p].floor then
         error "response older than the last covering fence before the request";
@@ -678,9 +820,11 @@ begin
   for p : port_t do
     if rq[p] = Q_WAIT then
       rq[p] := Q_MERGED;
+      count_walk(p);
     end;
   end;
   wk.st := W_NL;
+  wk.count := count_now();
 end;
 
 rule "non-leaf step: walk cache hit"
@@ -772,7 +916,7 @@ ruleset p : port_t do
     wk.st = W_ANS & rq[p] = Q_MERGED & !walk_stopped()
   ==>
   begin
-    send_res(p, R_ENTRY, wk.ver);
+    send_res(p, R_ENTRY, wk.ver, wk.count);
     rq[p] := Q_NONE;
   end;
 
@@ -781,7 +925,7 @@ ruleset p : port_t do
     !(exists q : port_t do rq[q] = Q_MERGED end) & !walk_stopped()
   ==>
   begin
-    send_res(p, R_RETRY, 0);
+    send_res(p, R_RETRY, 0, count_now());
     rq[p] := Q_NONE;
   end;
 end;

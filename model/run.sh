@@ -80,6 +80,7 @@ ecc=(NP=1 NWAY=2 MAXV=1 MAXERR=1 GIANT=0)
 giant=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=1)
 giant_ecc=(NP=1 NWAY=1 MAXV=1 MAXERR=1 GIANT=1)
 queue=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 QUEUE=1 QBCAST=0)
+bound=(NP=1 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 BOUND=1)
 
 # Any report of an old translation after a fence
 stale='older than|old translation'
@@ -93,6 +94,7 @@ run slice_pipe ist_slice_pipe.m pass
 # Local fences queue only behind other local fences, because queueing behind broadcasts
 # too took this run past five minutes on a loaded machine
 run fence_queue ist_fence.m pass "${queue[@]}"
+run fence_bound ist_fence.m pass "${bound[@]}"
 
 # Each rule removed alone must break a property. These runs are small, so they build
 # and run four at a time, each on one thread so that the first error found is always
@@ -132,6 +134,10 @@ removal fence_no_scrub_cancel ist_fence.m "$stale" \
   "${ecc[@]}" FIX_SCRUB_CANCEL=0
 removal fence_no_sweep_spare ist_fence.m "erases a fill" \
   "${small[@]}" FIX_SWEEP_SPARE=0
+removal fence_drop_every_answer ist_fence.m "walks more than once" \
+  "${bound[@]}" FIX_ANSWER_COUNT=0
+removal fence_count_wraps ist_fence.m "$stale" \
+  "${bound[@]}" FIX_COUNT_AGE=0
 removal slice_no_sweep_spare ist_slice_pipe.m "erases a fill" \
   FIX_SWEEP_SPARE=0
 removal slice_spare_any_write ist_slice_pipe.m "covered" \
