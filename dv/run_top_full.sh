@@ -28,6 +28,7 @@ default_tests=(
   local_fence_latency:1
   stuck_slice_word:1 stuck_giant_word:1 bus_error_levels:1
   bcast_gvma_vs_leaf:1 mxr_table_page:1 wc_ue_shared_s1:1 wc_ue_shared_g:1 wc_ue_shared_gpa:1
+  bcast_answer_kept:1 bcast_answer_stream:1 bcast_answer_stream:2
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 

@@ -594,9 +594,10 @@ endclass
 `include "ist_tb_tests_svadu.svh"
 `include "ist_tb_tests_vmid.svh"
 `include "ist_tb_tests_open.svh"
+`include "ist_tb_tests_answer.svh"
 
 // Every test, for the test selection
-class ist_tb_program extends ist_tb_tests_open;
+class ist_tb_program extends ist_tb_tests_answer;
 endclass
 
 ist_tb_program test_program = new;
@@ -722,6 +723,8 @@ end
 `IST_TEST("wc_ue_shared_s1", test_wc_ue_shared(ARR_WC_S1))
 `IST_TEST("wc_ue_shared_g", test_wc_ue_shared(ARR_WC_G))
 `IST_TEST("wc_ue_shared_gpa", test_wc_ue_shared(ARR_WC_GPA))
+`IST_TEST("bcast_answer_kept", test_bcast_answer_kept())
+`IST_TEST("bcast_answer_stream", test_bcast_answer_stream())
 
 `undef IST_TEST
 
