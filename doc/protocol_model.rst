@@ -50,11 +50,12 @@ never restarts a walk or reissues a probe, and only a broadcast does.
    then sends ``RES_RETRY`` to each parked requester.
 #. In phase 3 of a local fence the issuing port marks each miss-queue entry that has a
    probe out not to fill the L1. Its response still answers the core. In phase 3 of a
-   broadcast every port marks each entry that has a probe out to drop the next result
-   it consumes, whatever its kind, and to issue its probe again. A reissue clears the
-   no-L1 mark, because the new probe meets the slices after both fences. An entry that
-   is still waiting to issue needs no mark, because its probe meets the slices after
-   phase 2 and cannot merge into a marked walk.
+   broadcast every port marks each entry that has a probe out with the broadcast's
+   number. The entry drops a result that was read before that broadcast (rule 18) and
+   issues its probe again, and it answers the core with any other result. A reissue
+   clears both marks, because the new probe meets the slices after both fences. An
+   entry that is still waiting to issue needs no mark, because its probe meets the
+   slices after phase 2 and cannot merge into a marked walk.
 #. A slice holds new fills from its fence start pulse until the fence's entry into
    S1, so that the drain of fills always ends. From the entry on, probes, fills, scrubs
    and drops share S1 with the fence and run between its read of a set and its write.
@@ -80,11 +81,25 @@ never restarts a walk or reissues a probe, and only a broadcast does.
    that operation starts. A fence that arrives later waits for the next operation.
 #. Phase 3 of an operation that carries the local fences of several cores treats the
    port of every one of those cores as the issuing port.
+#. The walker pool counts a broadcast at its phase 1 start, the slice and the giant
+   array when their phase 2 is done, and a port at its phase 3. A walk takes the pool's
+   count at its start and at every restart, and every answer of the walk carries it. A
+   slice or giant hit carries the array's count at its read, and a retry the pool's
+   count. A result is older than a mark when its count is below the mark's number, and
+   that compare must stay exact however many broadcasts the result has outlived.
 
 A probe that reads a set before the fence writes it may answer the old translation.
 The models check that this never outlives the fence: the port phase runs after the
 slices, so the issuing core of a local fence fills no L1 from a covered miss, and a
-broadcast drops and reissues every covered miss in flight (rule 8).
+broadcast drops and reissues every covered miss in flight whose result was read before
+it (rules 8 and 18).
+
+Dropping every covered result, which was the earlier form of rule 8, also drops the
+answer of a walk that the same broadcast restarted. That answer is new, and when it is
+a page fault or its fill has not reached the slice, the reissued probe walks once more.
+The broadcast then costs the request two walks, and a stream of covering broadcasts
+can keep it from ever being answered. Rule 18 keeps that answer, so each covering
+broadcast costs a request at most one walk.
 
 What we had to decide
 ~~~~~~~~~~~~~~~~~~~~~
@@ -106,8 +121,25 @@ The architecture leaves a few points open, and the model settles them as follows
   of the model in which a broadcast marks walks no-fill like a local fence, and they
   answer but take no merges, passes every property at the ``fence_base`` size
   (1,605,745 states), because phase 3 drops every answer that such a walk gives a
-  port. We keep the restart because the restarted walk fills the slice, so the
-  reissued probe usually hits instead of starting a second walk.
+  port. That run predates rule 18 and has not been repeated with it. We keep the
+  restart because the restarted walk fills the slice, so the reissued probe usually
+  hits instead of starting a second walk.
+
+* The pool counts a broadcast at its start pulse rather than at its done. A walk that
+  the broadcast restarts in phase 1, before the pool's done, then carries the new
+  count, and its answer is kept.
+* A slice hit read in phase 1 or 2 of a broadcast carries the count from before it,
+  even when it reads a word that the restarted walk has just filled, and it is dropped
+  if phase 3 then marks its entry. That costs the request a probe and at most one walk,
+  which the bound allows.
+* A retry that is not dropped clears the entry's broadcast mark as a dropped result
+  does, because the probe goes out again after the mark.
+* The model compares counts exactly. The RTL counts modulo a fixed width, flags a walk
+  that has outlived many broadcasts as older than any mark, and stops comparing an old
+  mark, which is exact only while results spend fewer broadcasts in its queues than
+  that limit. A result in the model can wait in the crossbar through any number of
+  fences, so the model cannot check that limit and relies on the microarchitecture
+  for it. The run ``fence_count_wraps`` shows what happens without it.
 
 The fence model
 ---------------
@@ -128,9 +160,7 @@ round. The fence's floor is the memory version when it is issued, since software
 changes the page before it fences. With ``QUEUE`` set, a local fence can also arrive
 while another operation runs. It then blocks its core and waits in the queue, and
 every queued fence joins the next operation that starts, because in the model every
-fence covers the one page. With ``QBCAST`` cleared, a local fence queues only behind
-another local fence, and one that arrives during a broadcast waits until the broadcast
-completes. A joined fence takes the floor of that start, which is at
+fence covers the one page. A joined fence takes the floor of that start, which is at
 least its own. When a fence completes, the floor of every covered
 core rises to it, and a request accepted later must be answered with a version at or
 above its core's floor. A broadcast also raises the floor of every request still in
@@ -142,16 +172,17 @@ flight.
    * - Unit
      - Held in the model
    * - Core ports
-     - per port one L1 entry, one miss-queue entry (state, drop mark, no-L1 mark,
-       floor) and one result on its way from the response crossbar
+     - per port one L1 entry, one miss-queue entry (state, drop mark with the number
+       of its broadcast, no-L1 mark, floor, and with ``BOUND`` the walks it may still
+       take) and one result with its count on its way from the response crossbar
    * - ist_shoot
      - the phase, the kind of fence, each target's pending done, the cores whose local
        fences the running operation carries, each core's queued fence, and the cores
        blocked by a local fence
    * - Walker pool
-     - one walk context with its restart and no-fill marks, one requester slot per
-       port (waiting, merged, parked), the fill hold, and the fill presented to the
-       router
+     - one walk context with its restart and no-fill marks and its count, one
+       requester slot per port (waiting, merged, parked), the fill hold, and the fill
+       presented to the router
    * - Walk cache
      - one non-leaf entry with its error state
    * - Router and slice
@@ -168,6 +199,11 @@ Phase 2 in the slice is two steps, the sweep's read of the set and its write of 
 ways it found covered. Probes, fills, scrubs and drops can happen between them, so a
 probe can still find the old translation after the read, and a fill can land in a way
 the sweep has judged.
+
+A count is held as its age, the number of broadcasts started since it was taken. A
+mark is never more than one broadcast old while its entry waits, because every
+broadcast marks the entry again, so ages of two and more compare alike and are held as
+two. A result without such an old mark keeps an age of at most one.
 
 A correctable error in a flop-array entry is modelled as the worst case, an error in a
 compared field that hides the entry from a fence's stored-bit compare while a lookup,
@@ -202,12 +238,19 @@ Properties
        out, and a requester slot that outlives its miss are errors
    * - One key never has two usable copies that differ
      - an invariant over the slice words
+   * - A request walks at most once more than the broadcasts that cover it
+     - with ``BOUND`` set, each miss-queue entry starts with one walk in hand and
+       gains one for a broadcast that runs when it is accepted and for each broadcast
+       that starts while it is outstanding. A walk start, a merge into an unmarked walk
+       and each restart of a walk that holds it as a merged requester take one, and an
+       error is reported when none is left. A merge into a marked walk is paid for by
+       the restart.
 
-The third property stands in for the answer bound. The liveness check cannot see the
-fence storm of the design review, a stream of local fences that keeps a request from
-ever being answered, because it only asks that some path leads to completion. The
-property makes sure instead that a request is redone at most once for each broadcast
-that covers it.
+The liveness check cannot see a stream of fences that keeps a request from ever being
+answered, because it only asks that some path leads to completion. The third property
+rules out the local form of that stream, the fence storm of the design review, and the
+walk bound rules out the broadcast form of design review row N4. The walks a request
+holds in hand are capped at ``CREDIT`` (two), which can only make the check stricter.
 
 Left out
 ~~~~~~~~
@@ -225,19 +268,26 @@ page, and the shoot unit testbench checks that choice against its own copy of th
 rule. The clean runs other than ``fence_queue`` issue local fences only while the
 sequencer is idle, because queued fences triple the state count.
 
-``fence_queue`` clears ``QBCAST``, so it checks local fences that merge with other
-local fences but not a queued local fence that joins a broadcast, which no model run
-checks. With that case the run came to 18,810,836 states and took 409 s on the loaded
-machine, and without it the run explores 10,075,821 states.
+``fence_queue`` clears ``BCAST`` and runs no broadcasts, so it checks local fences that
+merge with other local fences but not a queued local fence that joins a broadcast, nor
+a broadcast against entries that local fences marked while queued. No model run checks
+those cases. With broadcasts, but with local fences queued only behind other local
+fences, the run came to 12,706,570 states and took 750 s on the loaded machine with
+four threads, and with queueing behind broadcasts too it came to 18,810,836 states
+before rule 18 was added.
 
 The runs are cut to stay under five minutes. The two-port runs keep one slice way,
 because two ways with two ports came to 5,118,300 states and 296 s on the loaded
-machine. The check that one page never has two differing slice words therefore runs
-with one port, as do the errors in slice words. The giant page is checked with two
-ports and no error, and with one port and one error, because two ports with an error
-explored about 9.5 million states and did not finish its liveness check in five
-minutes. The models check that every request and fence can finish, not the cycle
-bound on the answer, which the top-level tests measure.
+machine, before rule 18 was added. The check that one page never has two differing
+slice words therefore runs with one port, as do the errors in slice words. The giant
+page is checked with two ports and no error, and with one port and one error, because
+two ports with an error explored about 9.5 million states and did not finish its
+liveness check in five minutes. The walk bound is checked with one port
+(``fence_bound``), the smallest size at which the race of review row N4 happens, so no
+run checks the bound for a requester merged into another port's walk. With two ports
+the bound run found no error in the about 10.5 million states that it explored in
+147 s, but its liveness check did not finish in five minutes. The models bound the
+walks of a request, not the cycles to its answer, which the top-level tests measure.
 
 The slice pipeline model
 ------------------------
@@ -309,18 +359,17 @@ per run, and initialization takes one cycle.
 Results
 -------
 
-Every run below is made by ``model/run.sh`` on rumur v2025.02.02 with eight threads.
-The runs that clear a rule stop at their first error, so their state count is the
-count explored when the error was found. The script runs them on one thread, so each
-one always reports the same property; the counts in the table were taken with eight
-threads. Times were taken on a shared machine under heavy load (a load average near 30
-on eight cores) and vary with it. The whole of ``make model`` took 17 min 39 s there.
-The six clean runs take about 780 s of that and the rest goes into compiling the
-twenty-six verifiers, which is why the script builds and runs the removal runs four at
-a time. Each run has a limit of 900 s (``MODEL_TIMEOUT``), which only guards against a
-run that does not end. ``make model`` is not part of ``make ci``. The ``fence_queue``
-row was measured later, with the cut described above, in a whole ``make model`` run
-that took 598 s at a load average near 10 on eight cores.
+Every run below was made by one whole ``make model`` with ``THREADS=4`` on rumur
+v2025.02.02, on a shared machine under heavy load (a load average between 30 and 35
+on eight cores), and its times vary with that load. The runs that clear a rule stop at
+their first error, so their state count is the count explored when the error was
+found. The script runs them on one thread, so each one always reports the same
+property. The whole of ``make model`` took 1,453 s. The seven clean runs took 911 s of
+that, and the rest went into compiling the twenty-nine verifiers and into the removal
+runs, which the script builds and runs four at a time. ``slice_pipe`` took 328 s in
+this run, past the five-minute limit, and 144 s in the run before it at a similar
+load. Each run has a limit of 900 s (``MODEL_TIMEOUT``), which only guards against a
+run that does not end. ``make model`` is not part of ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -334,133 +383,148 @@ that took 598 s at a load average near 10 on eight cores.
    * - ``fence_base``
      - 2 ports, 1 way, 2 versions, no errors, slice page
      - no error
-     - 3,964,874
-     - 215 s
+     - 5,166,149
+     - 197 s
    * - ``fence_ecc``
      - 1 port, 2 ways, 2 versions, 1 error, slice page
      - no error
-     - 719,637
-     - 30 s
+     - 681,250
+     - 18 s
    * - ``fence_giant``
      - 2 ports, 2 versions, no errors, giant page
      - no error
-     - 2,589,404
-     - 101 s
+     - 3,522,151
+     - 149 s
    * - ``fence_giant_ecc``
      - 1 port, 2 versions, 1 error, giant page
      - no error
-     - 221,065
-     - 7 s
+     - 238,215
+     - 8 s
    * - ``slice_pipe``
      - 1 set, 2 ways, 2 pages, 1 error, outcome queue of 2
      - no error
      - 159,121
-     - 130 s
+     - 328 s
    * - ``fence_queue``
-     - as fence_base, with local fences queued behind local fences
+     - as fence_base, with local fences queued and joined, and no broadcasts
      - no error
-     - 10,075,821
-     - 223 s
+     - 1,314,167
+     - 206 s
+   * - ``fence_bound``
+     - 1 port, 1 way, 2 versions, no errors, slice page, walk bound
+     - no error
+     - 134,712
+     - 5 s
    * - ``fence_no_mark_restart``
      - as fence_base, rule 3 cleared
      - fails as expected: "response older than the last covering fence before the request"
-     - 33,267
-     - 1 s
+     - 50,470
+     - 2 s
    * - ``fence_no_mark_nowc``
      - as fence_base, rule 1 (walk-cache fill) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 2,253
+     - 7,591
      - 0 s
    * - ``fence_no_local_nofill``
      - as fence_base, rule 1 (slice fill) cleared
      - fails as expected: "no walk that may still fill carries an old translation after a fence"
-     - 20,661
-     - 1 s
+     - 14,367
+     - 0 s
    * - ``fence_no_nofill_merge``
      - as fence_base, rule 2 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
-     - 86,433
-     - 0 s
+     - 46,789
+     - 1 s
    * - ``fence_no_fill_idle``
      - as fence_base, rule 6 cleared
      - fails as expected: "no fill in flight is older than the last fence"
-     - 111,675
+     - 29,348
      - 1 s
    * - ``fence_no_port_mark``
      - as fence_base, rule 8 (broadcast drop) cleared
      - fails as expected: "response older than the last covering fence before the request"
-     - 27,713
-     - 0 s
+     - 53,172
+     - 1 s
    * - ``fence_no_port_nol1``
      - as fence_base, rule 8 (local no-L1 mark) cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
-     - 155,711
+     - 27,531
      - 2 s
    * - ``fence_no_remark``
      - as fence_base, rule 4 cleared
      - fails as expected: "deadlock"
-     - 24,555
-     - 1 s
+     - 54,419
+     - 3 s
    * - ``fence_local_redo``
      - as fence_base, local fences restart and reissue
      - fails as expected: "a local fence restarts a walk"
-     - 164
+     - 290
      - 0 s
    * - ``fence_no_err_fence``
      - as fence_ecc, rule 12 cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 13,714
+     - 3,652
      - 0 s
    * - ``fence_no_scrub_cancel``
      - as fence_ecc, rule 11 (fence cancel) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
-     - 231,738
-     - 3 s
+     - 125,655
+     - 5 s
    * - ``fence_late_join``
      - as fence_base, rule 16 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
-     - 201,621
-     - 4 s
+     - 69,364
+     - 3 s
    * - ``fence_merge_one_port``
      - as fence_queue, rule 17 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
-     - 329,716
-     - 4 s
+     - 183,208
+     - 9 s
+   * - ``fence_drop_every_answer``
+     - as fence_bound, rule 18 cleared (every marked result dropped)
+     - fails as expected: "a request walks more than once for each covering broadcast"
+     - 11,681
+     - 0 s
+   * - ``fence_count_wraps``
+     - as fence_bound, rule 18 with a two-bit wrapping count
+     - fails as expected: "response older than the last covering fence before the request"
+     - 104,095
+     - 3 s
    * - ``slice_no_fence_nofill``
      - as slice_pipe, rule 10 (fence entry) cleared
      - fails as expected: "a covered word never survives the fence"
-     - 1,250
+     - 1,550
      - 1 s
    * - ``slice_no_one_fill``
      - as slice_pipe, rule 10 (one fill) cleared
      - fails as expected: "one key never has two usable words"
-     - 17,567
-     - 4 s
+     - 35,808
+     - 22 s
    * - ``slice_no_cancel_write``
      - as slice_pipe, rule 11 (write cancel) cleared
      - fails as expected: "scrub rewrites a word changed after its read"
-     - 13,634
-     - 2 s
+     - 15,746
+     - 8 s
    * - ``slice_no_credit``
      - as slice_pipe, rule 13 cleared
      - fails as expected: "outcome queue full at S3, the pipeline would stall"
-     - 1,414
-     - 0 s
+     - 1,774
+     - 1 s
    * - ``fence_no_sweep_spare``
      - as fence_base, rule 14 cleared
      - fails as expected: "the sweep erases a fill written after its read"
-     - 37,169
-     - 0 s
+     - 104,734
+     - 4 s
    * - ``slice_no_sweep_spare``
      - as slice_pipe, rule 14 cleared
      - fails as expected: "the fence write erases a fill written after its read"
-     - 19,272
-     - 3 s
+     - 37,969
+     - 36 s
    * - ``slice_spare_any_write``
      - as slice_pipe, rule 15 cleared (every write spares its way)
      - fails as expected: "a covered word never survives the fence"
-     - 26,661
-     - 8 s
+     - 39,931
+     - 36 s
 
 Counterexamples
 ---------------
@@ -595,9 +659,26 @@ the simulation testbench, under the name in the last column.
        whose scrub lands in an open cycle before the fence write. If the scrub spared
        the way, the old word of A would survive the done. Fixed by rule 15.
      - ``sweep_repair_race``
+   * - ``fence_drop_every_answer``
+     - A miss starts a walk, and a broadcast marks the walk and completes before the
+       walk's first read returns. The walk restarts, reads the new translation, sends
+       its fill and answers. Phase 3 marked the entry, so the port drops that new
+       answer and probes again, and the probe reaches the slice ahead of the fill and
+       misses. The request walks a third time for one broadcast. Fixed by rule 18.
+     - ``bcast_answer_kept``, ``bcast_answer_stream``
+   * - ``fence_count_wraps``
+     - A walk answers the old translation and the result waits in the response
+       crossbar. Software moves the PTE, and three broadcasts run in turn, each
+       marking the entry. With a two-bit count that wraps, the result's count then
+       reads as newer than the third mark, and the port answers the core with the old
+       translation after all three have completed. Fixed by rule 18, whose compare
+       must not wrap.
+     - none, because the testbench cannot hold a result inside the block. The RTL
+       keeps its compare exact within limits that the microarchitecture describes.
 
 The fence cases run at the top level, with the memory model's latency and the fence's
-start chosen to reproduce the order of events above, and they check the scoreboard's
+start chosen to reproduce the order of events above (``bcast_answer_kept`` sweeps the
+command's issue cycle over the walk instead), and they check the scoreboard's
 floor rule on every response. For a broadcast the floor of a request still in flight
 rises at completion. The slice cases run in the slice testbench, driving fills,
 probes, fence starts and injections in the cycles above.

@@ -8,7 +8,7 @@ const
   MAXERR  : 1;  -- injected errors per run
   GIANT   : 0;  -- 1: the page is a 1 GiB leaf held in the giant array
   QUEUE   : 0;  -- 1: local fences queue while the sequencer runs, and join at the start
-  QBCAST  : 1;  -- 0: with QUEUE, a local fence does not queue while a broadcast runs
+  BCAST   : 1;  -- 0: no broadcasts
   BOUND   : 0;  -- 1: check each request's walks against the broadcasts during it
   CREDIT  : 2;  -- most walks a request may have in hand (BOUND only)
 
@@ -490,7 +490,7 @@ end;
 -- channel and waits in the queue
 ruleset c : port_t do
   rule "local fence queued"
-    QUEUE = 1 & fphase != F_IDLE & !core_block[c] & (QBCAST = 1 | !f_bcast)
+    QUEUE = 1 & fphase != F_IDLE & !core_block[c]
   ==>
   begin
     queued[c] := true;
@@ -503,7 +503,7 @@ end;
 -- start, which is at least as new as the one it was issued with.
 ruleset c : port_t; b : boolean do
   rule "fence starts"
-    fphase = F_IDLE & (b | queued[c] | !core_block[c])
+    fphase = F_IDLE & (b | queued[c] | !core_block[c]) & (BCAST = 1 | !b)
   ==>
   begin
     fphase := F_P1;

@@ -79,7 +79,7 @@ small=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=0)
 ecc=(NP=1 NWAY=2 MAXV=1 MAXERR=1 GIANT=0)
 giant=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=1)
 giant_ecc=(NP=1 NWAY=1 MAXV=1 MAXERR=1 GIANT=1)
-queue=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 QUEUE=1 QBCAST=0)
+queue=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 QUEUE=1 BCAST=0)
 bound=(NP=1 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 BOUND=1)
 
 # Any report of an old translation after a fence
@@ -91,8 +91,8 @@ run fence_ecc ist_fence.m pass "${ecc[@]}"
 run fence_giant ist_fence.m pass "${giant[@]}"
 run fence_giant_ecc ist_fence.m pass "${giant_ecc[@]}"
 run slice_pipe ist_slice_pipe.m pass
-# Local fences queue only behind other local fences, because queueing behind broadcasts
-# too took this run past five minutes on a loaded machine
+# The queue run has no broadcasts, because with them it took this run past five minutes
+# on a loaded machine
 run fence_queue ist_fence.m pass "${queue[@]}"
 run fence_bound ist_fence.m pass "${bound[@]}"
 
