@@ -258,7 +258,8 @@ task automatic test_bcast_answer_stream();
   longint unsigned stop;
   if (ist_cfg_pkg::FULL_BUILD) full_setup();
   else setup_tables();
-  c = $urandom_range(NUM_CORES - 1);
+  // Odd seeds take an Sv39 core, even seeds an Sv48 core
+  c = seed % 2 == 1 ? $urandom_range(3) : $urandom_range(NUM_CORES - 1, 4);
   for (int k = 0; k < NUM_CORES; k++) core_cfg[k].log_responses = 1'b1;
   asid = int'(core_cfg[c].satp[59:44]);
   for (int i = 0; i < 6; i++) begin
