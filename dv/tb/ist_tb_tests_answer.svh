@@ -213,7 +213,6 @@ typedef struct {
   bit              waiting;
   longint unsigned queued;
   int unsigned     reads_at_queue;
-  int unsigned     log_at_queue;
 } stream_page_t;
 
 function automatic bit stream_covers(stream_command_t s, longint unsigned va);
