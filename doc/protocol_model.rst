@@ -240,11 +240,11 @@ Properties
      - an invariant over the slice words
    * - A request walks at most once more than the broadcasts that cover it
      - with ``BOUND`` set, each miss-queue entry starts with one walk in hand and
-       gains one for a broadcast that runs when it is accepted and for each broadcast
-       that starts while it is outstanding. A walk start, a merge into an unmarked walk
-       and each restart of a walk that holds it as a merged requester take one, and an
-       error is reported when none is left. A merge into a marked walk is paid for by
-       the restart.
+       gains one for each broadcast that starts while it is outstanding. A broadcast
+       that is already running when the request is accepted gives nothing. A walk
+       start, a merge into an unmarked walk and each restart of a walk that holds it
+       as a merged requester take one, and an error is reported when none is left. A
+       merge into a marked walk is paid for by the restart.
 
 The liveness check cannot see a stream of fences that keeps a request from ever being
 answered, because it only asks that some path leads to completion. The third property
@@ -283,11 +283,12 @@ slice words therefore runs with one port, as do the errors in slice words. The g
 page is checked with two ports and no error, and with one port and one error, because
 two ports with an error explored about 9.5 million states and did not finish its
 liveness check in five minutes. The walk bound is checked with one port
-(``fence_bound``), the smallest size at which the race of review row N4 happens, so no
-run checks the bound for a requester merged into another port's walk. With two ports
-the bound run found no error in the about 10.5 million states that it explored in
-147 s, but its liveness check did not finish in five minutes. The models bound the
-walks of a request, not the cycles to its answer, which the top-level tests measure.
+(``fence_bound``), the smallest size at which the race of review row N4 happens, so
+``make model`` does not check the bound for a requester merged into another port's
+walk. The same run with two ports passed every property, liveness included, once by
+hand, with 12,383,510 states in 392 s on two threads, which is past the five-minute
+limit. The models bound the walks of a request, not the cycles to its answer, which
+the top-level tests measure.
 
 The slice pipeline model
 ------------------------
@@ -360,16 +361,17 @@ Results
 -------
 
 Every run below was made by one whole ``make model`` with ``THREADS=4`` on rumur
-v2025.02.02, on a shared machine under heavy load (a load average between 30 and 35
-on eight cores), and its times vary with that load. The runs that clear a rule stop at
-their first error, so their state count is the count explored when the error was
-found. The script runs them on one thread, so each one always reports the same
-property. The whole of ``make model`` took 1,453 s. The seven clean runs took 911 s of
-that, and the rest went into compiling the twenty-nine verifiers and into the removal
-runs, which the script builds and runs four at a time. ``slice_pipe`` took 328 s in
-this run, past the five-minute limit, and 144 s in the run before it at a similar
-load. Each run has a limit of 900 s (``MODEL_TIMEOUT``), which only guards against a
-run that does not end. ``make model`` is not part of ``make ci``.
+v2025.02.02, on a shared machine under load (a load average between 15 and 19 on eight
+cores), and its times vary with that load. The runs that clear a rule stop at their
+first error, so their state count is the count explored when the error was found. The
+script runs them on one thread, so each one always reports the same property. The
+whole of ``make model`` took 547 s. The seven clean runs took 350 s of that, and the
+rest went into compiling the twenty-nine verifiers and into the removal runs, which
+the script builds and runs four at a time. At a load average near 33 an earlier whole
+run of the same model, with a looser walk bound, took 1,453 s, and ``slice_pipe``
+alone took 328 s there, past the five-minute limit. Each run has a limit of 900 s
+(``MODEL_TIMEOUT``), which only guards against a run that does not end. ``make model``
+is not part of ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -384,7 +386,7 @@ run that does not end. ``make model`` is not part of ``make ci``.
      - 2 ports, 1 way, 2 versions, no errors, slice page
      - no error
      - 5,166,149
-     - 197 s
+     - 140 s
    * - ``fence_ecc``
      - 1 port, 2 ways, 2 versions, 1 error, slice page
      - no error
@@ -394,32 +396,32 @@ run that does not end. ``make model`` is not part of ``make ci``.
      - 2 ports, 2 versions, no errors, giant page
      - no error
      - 3,522,151
-     - 149 s
+     - 84 s
    * - ``fence_giant_ecc``
      - 1 port, 2 versions, 1 error, giant page
      - no error
      - 238,215
-     - 8 s
+     - 4 s
    * - ``slice_pipe``
      - 1 set, 2 ways, 2 pages, 1 error, outcome queue of 2
      - no error
      - 159,121
-     - 328 s
+     - 83 s
    * - ``fence_queue``
      - as fence_base, with local fences queued and joined, and no broadcasts
      - no error
      - 1,314,167
-     - 206 s
+     - 20 s
    * - ``fence_bound``
      - 1 port, 1 way, 2 versions, no errors, slice page, walk bound
      - no error
-     - 134,712
-     - 5 s
+     - 147,576
+     - 1 s
    * - ``fence_no_mark_restart``
      - as fence_base, rule 3 cleared
      - fails as expected: "response older than the last covering fence before the request"
      - 50,470
-     - 2 s
+     - 0 s
    * - ``fence_no_mark_nowc``
      - as fence_base, rule 1 (walk-cache fill) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
@@ -429,7 +431,7 @@ run that does not end. ``make model`` is not part of ``make ci``.
      - as fence_base, rule 1 (slice fill) cleared
      - fails as expected: "no walk that may still fill carries an old translation after a fence"
      - 14,367
-     - 0 s
+     - 1 s
    * - ``fence_no_nofill_merge``
      - as fence_base, rule 2 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
@@ -449,12 +451,12 @@ run that does not end. ``make model`` is not part of ``make ci``.
      - as fence_base, rule 8 (local no-L1 mark) cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
      - 27,531
-     - 2 s
+     - 0 s
    * - ``fence_no_remark``
      - as fence_base, rule 4 cleared
      - fails as expected: "deadlock"
      - 54,419
-     - 3 s
+     - 1 s
    * - ``fence_local_redo``
      - as fence_base, local fences restart and reissue
      - fails as expected: "a local fence restarts a walk"
@@ -469,42 +471,42 @@ run that does not end. ``make model`` is not part of ``make ci``.
      - as fence_ecc, rule 11 (fence cancel) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
      - 125,655
-     - 5 s
+     - 3 s
    * - ``fence_late_join``
      - as fence_base, rule 16 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
      - 69,364
-     - 3 s
+     - 1 s
    * - ``fence_merge_one_port``
      - as fence_queue, rule 17 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
      - 183,208
-     - 9 s
+     - 4 s
    * - ``fence_drop_every_answer``
      - as fence_bound, rule 18 cleared (every marked result dropped)
      - fails as expected: "a request walks more than once for each covering broadcast"
-     - 11,681
+     - 7,697
      - 0 s
    * - ``fence_count_wraps``
      - as fence_bound, rule 18 with a two-bit wrapping count
      - fails as expected: "response older than the last covering fence before the request"
-     - 104,095
-     - 3 s
+     - 107,426
+     - 2 s
    * - ``slice_no_fence_nofill``
      - as slice_pipe, rule 10 (fence entry) cleared
      - fails as expected: "a covered word never survives the fence"
      - 1,550
-     - 1 s
+     - 0 s
    * - ``slice_no_one_fill``
      - as slice_pipe, rule 10 (one fill) cleared
      - fails as expected: "one key never has two usable words"
      - 35,808
-     - 22 s
+     - 14 s
    * - ``slice_no_cancel_write``
      - as slice_pipe, rule 11 (write cancel) cleared
      - fails as expected: "scrub rewrites a word changed after its read"
      - 15,746
-     - 8 s
+     - 4 s
    * - ``slice_no_credit``
      - as slice_pipe, rule 13 cleared
      - fails as expected: "outcome queue full at S3, the pipeline would stall"
@@ -514,17 +516,17 @@ run that does not end. ``make model`` is not part of ``make ci``.
      - as fence_base, rule 14 cleared
      - fails as expected: "the sweep erases a fill written after its read"
      - 104,734
-     - 4 s
+     - 2 s
    * - ``slice_no_sweep_spare``
      - as slice_pipe, rule 14 cleared
      - fails as expected: "the fence write erases a fill written after its read"
      - 37,969
-     - 36 s
+     - 19 s
    * - ``slice_spare_any_write``
      - as slice_pipe, rule 15 cleared (every write spares its way)
      - fails as expected: "a covered word never survives the fence"
      - 39,931
-     - 36 s
+     - 21 s
 
 Counterexamples
 ---------------
@@ -660,11 +662,13 @@ the simulation testbench, under the name in the last column.
        the way, the old word of A would survive the done. Fixed by rule 15.
      - ``sweep_repair_race``
    * - ``fence_drop_every_answer``
-     - A miss starts a walk, and a broadcast marks the walk and completes before the
-       walk's first read returns. The walk restarts, reads the new translation, sends
-       its fill and answers. Phase 3 marked the entry, so the port drops that new
-       answer and probes again, and the probe reaches the slice ahead of the fill and
-       misses. The request walks a third time for one broadcast. Fixed by rule 18.
+     - A broadcast has passed phase 2 when a request misses, and phase 3 marks the
+       entry while its probe is out. The walk for it starts after the broadcast did,
+       reads the new translation, sends its fill and answers, and the port drops that
+       answer because of the mark. The reissued probe reaches the slice ahead of the
+       fill and misses, so the request walks twice for a broadcast that arrived before
+       it. Fixed by rule 18, which keeps the answer of a walk that started after the
+       broadcast. A walk that the broadcast restarts meets the same drop.
      - ``bcast_answer_kept``, ``bcast_answer_stream``
    * - ``fence_count_wraps``
      - A walk answers the old translation and the result waits in the response

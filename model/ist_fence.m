@@ -721,9 +721,6 @@ ruleset p : port_t do
     mq[p].floor := core_floor[p];
     if BOUND = 1 then
       mq[p].credit := 1;
-      if fphase != F_IDLE & f_bcast then
-        count_covering(p);
-      end;
     end;
   end;
 
