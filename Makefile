@@ -35,7 +35,7 @@ CI_JOBS ?= 6
 MUTANT_JOBS ?= 3
 
 ci:
-	$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target test mutants lint elab
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target test mutants formal lint elab
 
 lint: lint-verilator lint-slang
 

@@ -595,9 +595,10 @@ endclass
 `include "ist_tb_tests_vmid.svh"
 `include "ist_tb_tests_open.svh"
 `include "ist_tb_tests_r6.svh"
+`include "ist_tb_tests_answer.svh"
 
 // Every test, for the test selection
-class ist_tb_program extends ist_tb_tests_r6;
+class ist_tb_program extends ist_tb_tests_answer;
 endclass
 
 ist_tb_program test_program = new;
@@ -725,6 +726,8 @@ end
 `IST_TEST("wc_ue_shared_gpa", test_wc_ue_shared(ARR_WC_GPA))
 `IST_TEST("r6_vmid_flip", test_r6_vmid_flip())
 `IST_TEST("r6_asid_flip", test_r6_asid_flip())
+`IST_TEST("bcast_answer_kept", test_bcast_answer_kept())
+`IST_TEST("bcast_answer_stream", test_bcast_answer_stream())
 
 `undef IST_TEST
 
