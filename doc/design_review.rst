@@ -303,3 +303,19 @@ Review of the native build as built
        Clearing GLOBAL takes effect at once. The shoot unit test passes, and the
        top-level test has not been run yet.
      - ``top:global_switch``, ``unit:shoot:mode_switch``
+   * - N6
+     - A broadcast covers a page that a request waits on. Phase 1 restarts the walk, the
+       restarted walk answers before phase 3 reaches the port, and phase 3 then drops
+       that fresh answer and reissues the probe, so the broadcast costs two walks. Under
+       a stream of covering broadcasts a request in the walker test was answered 49
+       times in 40,000 cycles and every answer was dropped.
+     - hang under broadcast streams, answer bound broken
+     - The walker pool, the slices, the giant array and the ports count broadcasts.
+       Every result carries the count of the state it was read from (the walk's start
+       or latest restart, or the slice and giant reads of a hit), and a port drops a
+       marked entry's result only when it is older than the marking broadcast. Narrow
+       counts are compared modulo their width, a walk that outlives eight broadcasts
+       gives results older than any broadcast, and a port mark older than 24 broadcasts
+       drops only those.
+     - ``top:fence_stream_covering`` (seeds 1 to 3, both builds),
+       ``unit:walker:answer_race``, ``unit:walker:bcast_late_port``

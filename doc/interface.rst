@@ -528,8 +528,11 @@ first-stage address command. Local fences use the same
 slice operations. A slice keeps answering probes and taking fills while it sweeps, at
 one cycle in eight, so with a probe for it in every cycle a sweep takes at most 589
 cycles and a blind sweep at most 296. Phase 3 invalidates the covered entries of every
-L1, and every covered miss in flight at any port drops its response, whenever it
-arrives, and probes again. Each request is still answered exactly once.
+L1, and every covered miss in flight at any port drops a response that was read before
+the command reached the state it came from, whenever that response arrives, and probes
+again. A response from a walk that started or restarted after phase 1 began, or from a
+slice read after that slice finished phase 2, is kept. Each request is still
+answered exactly once.
 
 VMID slots
 ~~~~~~~~~~
@@ -608,7 +611,12 @@ Where a command meets other work
      - It restarts from the root, once per covering command, and answers only from
        the restarted walk. No fence or command waits for it.
    * - A covered miss whose response is on its way
-     - The response is dropped and the probe reissued. The request is answered once.
+     - The response is dropped and the probe reissued when it was read before the
+       command reached its source, and kept otherwise. The request is answered once.
+   * - A covered walk restarted by the command answers before phase 3 reaches the
+       port
+     - The answer is kept, because the restarted walk read memory after the
+       BCAST_CMD write. The command costs the request this one walk.
    * - A walk fill presented before the command
      - It is written before phase 2 and removed there, so it never survives the
        completion.
@@ -629,7 +637,10 @@ Where a command meets other work
        BCAST_COMPLETED and BCAST_STATUS read zero.
 
 Each covering command can add one walk to the time a request waits for its answer,
-which the answer bound below allows for.
+which the answer bound below allows for. A request makes at most one walk for each
+covering command that arrives while it is outstanding, plus its first walk (and one more
+for a store that sets D). A command that arrives while the request waits for a walker
+costs it no walk.
 
 Core PMP channel
 ----------------

@@ -270,7 +270,7 @@ from the first start pulse until the last done.
    every walk that the fence could cover. A marked walk neither fills nor answers and
    restarts from the root once its outstanding memory responses have returned. Every
    covering fence marks a walk again, so a walk restarts once for each covering fence.
-   The pool holds back every fill from the start pulse until its done pulse, and it
+   The pool counts a broadcast in the cycle of its start pulse. The pool holds back every fill from the start pulse until its done pulse, and it
    pulses ``o_fence_done`` once no fill of its own is pending and ``i_fill_idle`` is
    high. The walk cache invalidates what the fence covers, and every entry whose check
    bits show an error, and pulses its done.
@@ -283,13 +283,16 @@ from the first start pulse until the last done.
    pipeline drain of fills, then holds probes and fills and invalidates the covered
    words (one read and one write of the 4 KiB and 2 MiB sets for an address fence, a
    blind write of every word for a fence without address or ASID, and a read and write
-   of every set for a fence with an ASID and no address).
+   of every set for a fence with an ASID and no address). The giant array counts a
+   broadcast in the cycle of its done pulse, and a slice in the cycle in which it sets
+   its done pulse, which is after its last fence write.
 3. ``o_port_fence_start`` goes to every port. A port invalidates its covered L1 entries
    when the fence is a broadcast or was issued by its own core, and marks every
-   miss-queue entry in flight that the fence could cover. After a broadcast the entry
-   also keeps the smallest page size that the broadcast covers, and it drops its result
-   and issues its probe again only when the result answers for a page at least that
-   large. Ports that are not targets pulse done at once.
+   miss-queue entry in flight that the fence could cover. A local fence mark stops the
+   L1 fill of the result. A broadcast mark drops the result and issues the probe again
+   only when the result is older than the broadcast, as described under broadcast
+   counts below. Every port counts a broadcast in the cycle of its start pulse. Ports
+   that are not targets pulse done at once.
 
 The operation's ``cores`` field holds the cores whose fences it carries, and
 ``by_core`` is set for a local operation that started in hart-local mode. With
@@ -319,10 +322,98 @@ whose pages are smaller. Guest-page and access faults count as the largest page.
 
 The ports apply the same rule to results. A fault result carries the size of the page
 that it answers for in ``entry.leaf_size`` (the level of a page fault, the leaf of a
-permission fault, and 512 GiB otherwise), and a miss-queue entry marked by a broadcast
-drops its result only when that size is at least the one it kept. A stream of commands
-for other pages in the same region therefore never costs a walk a restart or a
-second walk.
+permission fault, and 512 GiB otherwise), and a broadcast mark applies to a result only
+when that size is at least the smallest one at which the broadcast covers the entry. A
+stream of commands for other pages in the same region therefore never costs a walk a
+restart or a second walk.
+
+Broadcast counts
+----------------
+
+A broadcast that covers a page must drop a result only when that result was read
+before the broadcast reached the state it came from. Dropping every covered result in
+flight would also drop the answer of a walk that the same broadcast had already
+restarted, so one broadcast could cost a request two walks, and a steady stream of
+covering broadcasts could starve it. Each result therefore says how many broadcasts
+its source had finished when it was read, and the port compares that count with the
+broadcast that marked the entry.
+
+The walker pool, every slice, the giant array and every port count broadcasts modulo
+``2**SEEN_W`` from reset, each at the point given in the phase list above. Only one
+fence runs at a time, so the pool's count is at most one ahead of a slice's or the
+giant array's, and theirs at most one ahead of a port's. ``ist_result_t.seen``
+(``ist_seen_t``) carries the count and a ``too_old`` flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Result
+     - ``seen``
+   * - Walk answer (leaf or fault)
+     - The pool's count at the walk's start or latest restart, including a broadcast
+       whose start pulse is in that cycle. Every merged requester gets the walk's
+       value. A walk restarts from the root with nothing outstanding and the walk
+       caches invalidate on the start pulse, so nothing the walk uses is older.
+   * - Slice hit
+     - The older of the slice's count in the S1 cycle of the probe and the giant
+       array's count in the cycle that the probe crossed the router.
+   * - Giant hit, answered by the slice
+     - The same value as a slice hit.
+   * - Retry, bad address and watchdog faults
+     - The pool's count when the answer is chosen, because no translation was read.
+
+``too_old`` is set for a walk that has outlived ``SEEN_WALK_LIMIT`` broadcasts since
+its start or restart, that is when the pool's count reaches the walk's count plus the
+limit. It makes the result older than any broadcast, which can only drop a result that
+could have been kept. The port also stops comparing a mark once ``SEEN_MARK_LIMIT``
+broadcasts have followed it, and the mark then drops only ``too_old`` results. Results
+spend a few dozen cycles at most in the walker's answer queue, the slice result queues,
+the crossbar and the port buffer, while every broadcast takes at least eight cycles, so
+a result that is not ``too_old`` reaches the port with a count between one ahead of the
+port's and ``SEEN_MARK_LIMIT - 1`` behind it. Within that window a modular compare of
+``SEEN_W`` bits is exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Parameter (``ist_pkg``)
+     - Value
+     - Use
+   * - ``SEEN_W``
+     - 6
+     - Width of every broadcast count
+   * - ``SEEN_WALK_LIMIT``
+     - 8
+     - Broadcasts after which a walk's results are ``too_old``
+   * - ``SEEN_MARK_LIMIT``
+     - 24
+     - Broadcasts after which a port mark drops only ``too_old`` results
+
+A port keeps, for each miss-queue entry and each page size (4 KiB, 64 KiB, 2 MiB,
+1 GiB, 512 GiB), the number of the newest broadcast that covers the entry at that size
+or a smaller one. The number of the marking broadcast is the port's count after it is
+counted. A result for a page of size z is dropped, and the probe issued again, when the
+mark for z is set and the result is ``too_old``, or the mark is still compared and the
+result's count is older than the mark (the difference of the two counts, taken as a
+signed ``SEEN_W``-bit number, is negative). A result at the head of the port buffer in
+the cycle of the port start pulse meets the new mark in that cycle. A local fence never
+drops a result, so counts play no part in it.
+
+Take a walk for page P that broadcast 5 restarts in phase 1 while the slice sweep of
+that broadcast runs for 200 cycles. The restarted walk takes count 5, answers, and its
+result waits in the port buffer when phase 3 marks the entry with number 5. The result
+is not older than the mark, so the port keeps it. A slice hit on P read before the
+slice's phase 2 carries count 4 and is dropped, and its reissued probe either hits a
+word filled after the sweep (count 5) or walks.
+
+The following invariants carry assertions. The walker pool checks that no walk's count
+is ahead of the pool's and that an answer that is not ``too_old`` is less than
+``SEEN_WALK_LIMIT`` behind. A slice checks that its count changes only with its done
+pulse of a broadcast. A port checks that every result that is not ``too_old`` arrives
+with a count in the window above, and that a mark that is still compared is less than
+``SEEN_MARK_LIMIT`` behind the port's count.
 
 VMID slots
 ----------
