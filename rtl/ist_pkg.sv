@@ -212,6 +212,26 @@ package ist_pkg;
   } ist_probe_t;
 
 
+  // Broadcast counts. Every unit counts broadcasts modulo 2**SEEN_W, and each result
+  // carries the count of the state it was read from. A walk that outlives
+  // SEEN_WALK_LIMIT broadcasts gives too_old results, which count as older than any
+  // broadcast, and a port mark stops comparing after SEEN_MARK_LIMIT broadcasts.
+  localparam int SEEN_W = 6;
+  localparam int SEEN_WALK_LIMIT = 8;
+  localparam int SEEN_MARK_LIMIT = 24;
+
+  typedef struct packed {
+    logic              too_old;
+    logic [SEEN_W-1:0] count;
+  } ist_seen_t;
+
+  // Is count a older than count b, both within half the count range of each other
+  function automatic logic ist_seen_older(input logic [SEEN_W-1:0] a, input logic [SEEN_W-1:0] b);
+    logic [SEEN_W-1:0] diff;
+    diff = a - b;
+    return diff[SEEN_W-1];
+  endfunction
+
   // Giant-array word: valid and entry, with SEC-DED check bits
   localparam int GIANT_DATA_W = ENTRY_W + 1;
   localparam int GIANT_CHECK_W = ist_ecc_check_w(GIANT_DATA_W);
@@ -223,6 +243,7 @@ package ist_pkg;
     logic [GIANT_W-1:0] giant_idx;
     logic [GIANT_DATA_W-1:0] giant_data;  // stored bits, not yet corrected
     logic [GIANT_CHECK_W-1:0] giant_check;
+    ist_seen_t          seen;         // giant-array count at the lookup, then the older slice count
   } ist_slice_probe_t;
 
   // Repair of a giant entry, found by a slice in S2 and S3
@@ -248,6 +269,7 @@ package ist_pkg;
     logic [PA_W-1:0]   gpa;
     logic              implicit_access;
     logic              implicit_write;
+    ist_seen_t         seen;
   } ist_result_t;
 
   // Full request context, read by the walker from the port when a walk starts

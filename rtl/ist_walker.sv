@@ -97,6 +97,7 @@ module ist_walker
   logic             [NUM_WALKERS-1:0] walk_free;
   ist_walk_answer_t                   walk_answer     [NUM_WALKERS];
   logic             [NUM_WALKERS-1:0] merged_any;
+  logic             [     SEEN_W-1:0] seen_count;
 
   ist_walker_req #(
       .NUM_PORTS(NUM_PORTS),
@@ -126,6 +127,7 @@ module ist_walker
       .i_walk_answer(walk_answer),
       .o_merged_any(merged_any),
       .i_fence_start(i_fence_start),
+      .i_seen_count(seen_count),
       .o_res_valid(o_res_valid),
       .o_res(o_res),
       .i_res_ready(i_res_ready)
@@ -185,6 +187,7 @@ module ist_walker
       .i_fence_start(i_fence_start),
       .i_fence_op(i_fence_op),
       .o_fence_done(o_fence_done),
+      .o_seen_count(seen_count),
       .o_walk_active(o_walk_active),
       .o_walk_restart(o_walk_restart),
       .i_watchdog_expire(i_watchdog_expire)

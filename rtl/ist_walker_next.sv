@@ -57,6 +57,10 @@ module ist_walker_next
     input logic      i_fence_broadcast,
     input ist_size_e i_fence_size,
 
+    // Pool count of broadcasts, including one whose start is in this cycle
+    input logic [SEEN_W-1:0] i_seen_count,
+    input logic              i_seen_step,
+
     // New walk
     input logic            i_start_valid,
     input ist_walk_start_t i_start,
@@ -69,10 +73,13 @@ module ist_walker_next
     return mode ? LEVEL_W'(3) : LEVEL_W'(2);
   endfunction
 
-  // Back to the root, keeping the key and roots
-  function automatic ist_walk_t from_root(input ist_walk_t w);
+  // Back to the root, keeping the key and roots. Nothing of the walk is outstanding
+  // here, so everything that it reads from now on is as new as the pool's count.
+  function automatic ist_walk_t from_root(input ist_walk_t w, input logic [SEEN_W-1:0] count);
     ist_walk_t n;
     n = w;
+    n.seen.count = count;
+    n.seen.too_old = 1'b0;
     n.decided = 1'b0;
     n.marked = 1'b0;
     n.suspect = 1'b0;
@@ -228,6 +235,11 @@ module ist_walker_next
     gperm = '0;
     set_a = 1'b0;
     set_d = 1'b0;
+
+    // Age of the walk's count, in broadcasts
+    if (i_seen_step && (SEEN_W'(i_seen_count - i_walk.seen.count) == SEEN_W'(SEEN_WALK_LIMIT))) begin
+      walk.seen.too_old = 1'b1;
+    end
 
     // Issued steps
     if (i_wc_grant) begin
@@ -400,7 +412,7 @@ module ist_walker_next
       if (i_walk.state == WS_AMO_WAIT) begin
         if (i_walk.marked) restart = 1'b1;
         else if (i_rsp_err) walk = decide(walk, OUT_ACCESS);
-        else if (i_rsp_data != i_walk.pte) walk = from_root(walk);
+        else if (i_rsp_data != i_walk.pte) walk = from_root(walk, i_seen_count);
         else begin
           walk.amo = 1'b0;
           walk.pte = i_walk.pte | {56'd0, i_walk.amo_d, i_walk.amo_a, 6'd0};
@@ -422,7 +434,7 @@ module ist_walker_next
                           (i_walk.state == WS_ANSWER) || ((i_walk.state == WS_FILL) && !i_fill_shown))) begin
       restart = 1'b1;
     end
-    if (restart) walk = from_root(walk);
+    if (restart) walk = from_root(walk, i_seen_count);
 
     // Answered
     if (i_end) walk.state = WS_IDLE;
@@ -475,7 +487,7 @@ module ist_walker_next
       walk.pbmte = i_start.pbmte;
       walk.g_pbmte = i_start.g_pbmte;
       walk.own = i_start.own;
-      walk = from_root(walk);
+      walk = from_root(walk, i_seen_count);
       restart = 1'b1;
     end
 

@@ -67,6 +67,7 @@ package ist_walker_pkg;
     logic               suspect;   // broadcast that covers the walk only for a page of suspect_size or more
     ist_size_e          suspect_size;
     logic               no_fill;   // local fence: answer but fill nothing
+    ist_seen_t          seen;      // pool count at the start or latest restart
     logic               decided;
     ist_walk_outcome_e  outcome;
     ist_walk_key_t      key;
@@ -121,6 +122,7 @@ package ist_walker_pkg;
     logic              implicit;
     logic              implicit_write;
     logic              vs_leaf;   // decided after the first-stage leaf was read
+    ist_seen_t         seen;
   } ist_walk_answer_t;
 
   // Does a probe key ask for the page that a walk translates. Slice words keep a VMID

@@ -44,7 +44,8 @@ module ist_walker_req
     input  ist_walk_answer_t                   i_walk_answer    [NUM_WALKERS],
     output logic             [NUM_WALKERS-1:0] o_merged_any,
 
-    input logic i_fence_start,
+    input logic              i_fence_start,
+    input logic [SEEN_W-1:0] i_seen_count,
 
     // Answers
     output logic        o_res_valid,
@@ -435,6 +436,10 @@ module ist_walker_req
     sel_res.port = slot_port(sel_slot_r);
     sel_res.mq = slot_mq(sel_slot_r);
     sel_res.kind = RES_FAULT;
+
+    // A walk answer carries the walk's count. The other answers read no translation.
+    sel_res.seen.count = i_seen_count;
+    if (sel_state_r == SLOT_MERGED) sel_res.seen = walk.seen;
 
     // A fault carries the page size that it answers for, so that a port drops it only for
     // a broadcast that covers that page. Faults that are not tied to a page take the largest.

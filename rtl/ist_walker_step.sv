@@ -77,6 +77,7 @@ module ist_walker_step
     input  logic          i_fence_start,
     input  ist_fence_op_t i_fence_op,
     output logic          o_fence_done,
+    output logic [SEEN_W-1:0] o_seen_count,
 
     // Watchdog
     output logic [NUM_WALKERS-1:0] o_walk_active,
@@ -165,6 +166,11 @@ module ist_walker_step
   logic            [            1:0] pte_pbmt;
   logic                              pte_glob;
 
+  // Broadcast count
+  logic            [     SEEN_W-1:0] seen_count_r;
+  logic            [     SEEN_W-1:0] seen_count_nxt;
+  logic                              seen_step;
+
   // Fence handshake
   logic                              fence_busy_r;
   logic                              fence_wait_r;
@@ -235,6 +241,7 @@ module ist_walker_step
       o_walk_answer[w].implicit = walk_r[w].implicit;
       o_walk_answer[w].implicit_write = walk_r[w].implicit && walk_r[w].tbl_write;
       o_walk_answer[w].vs_leaf = walk_r[w].vs_seen;
+      o_walk_answer[w].seen = walk_r[w].seen;
     end
   end
 
@@ -558,6 +565,8 @@ module ist_walker_step
         .i_fence_mark(i_fence_start && live[w] && covered[w]),
         .i_fence_broadcast(i_fence_op.broadcast),
         .i_fence_size(cover_size[w]),
+        .i_seen_count(seen_count_nxt),
+        .i_seen_step(seen_step),
         .i_start_valid(i_start_valid && (32'(i_start_walk) == w)),
         .i_start(i_start),
         .o_walk(walk_nxt[w]),
@@ -579,6 +588,18 @@ module ist_walker_step
     if (!i_rst_n) restart_r <= '0;
     else restart_r <= restart_nxt;
   end
+
+  // A broadcast counts from its start pulse, the cycle in which its marks and the walk
+  // caches' invalidation take effect
+  assign seen_step = i_fence_start && i_fence_op.broadcast;
+  assign seen_count_nxt = seen_count_r + SEEN_W'(seen_step);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) seen_count_r <= '0;
+    else seen_count_r <= seen_count_nxt;
+  end
+
+  assign o_seen_count = seen_count_r;
 
   // Fence done waits one cycle for the router to show a fill handed over before the start
   always_ff @(posedge i_clk) begin
@@ -645,6 +666,12 @@ module ist_walker_step
       o_fill_valid && !fill_shown_r |-> (walk_r[fill_walk_r].state == WS_FILL));
 
   for (genvar w = 0; w < NUM_WALKERS; w++) begin : g_walk_chk
+    a_seen_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live[w] && !walk_r[w].seen.too_old |-> 32'(SEEN_W'(seen_count_r - walk_r[w].seen.count)) < SEEN_WALK_LIMIT);
+    a_seen_restart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        restart_r[w] |-> (walk_r[w].seen.count == seen_count_r) && !walk_r[w].seen.too_old);
     a_drain_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (walk_r[w].state == WS_IDLE) |-> !walk_r[w].mem_pend && !walk_r[w].wc_pend &&
