@@ -73,6 +73,7 @@ module ist_router
   logic             [GIANT_CHECK_W-1:0] giant_check      [ NUM_SLICES];
   logic             [   NUM_SLICES-1:0] probe_valid_r;
   ist_slice_probe_t                     probe_r          [ NUM_SLICES];
+  logic             [       SEEN_W-1:0] giant_seen_count;
 
   // Fill path
   logic                                 hold_valid_r;
@@ -138,6 +139,7 @@ module ist_router
       .i_fence_start(i_fence_start),
       .i_fence_op(i_fence_op),
       .o_fence_done(o_fence_done),
+      .o_seen_count(giant_seen_count),
       .i_retire(i_giant_retire),
       .o_err(o_giant_err),
       .i_inj(i_giant_inj),
@@ -164,6 +166,8 @@ module ist_router
         probe_r[s].giant_idx <= giant_idx[s];
         probe_r[s].giant_data <= giant_data[s];
         probe_r[s].giant_check <= giant_check[s];
+        probe_r[s].seen.too_old <= 1'b0;
+        probe_r[s].seen.count <= giant_seen_count;
       end
     end
   end

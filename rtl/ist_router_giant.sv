@@ -37,6 +37,7 @@ module ist_router_giant
     input  logic          i_fence_start,
     input  ist_fence_op_t i_fence_op,
     output logic          o_fence_done,
+    output logic [SEEN_W-1:0] o_seen_count,
 
     // Errors, retire list and injection
     input  ist_retire_list_t i_retire,
@@ -177,6 +178,16 @@ module ist_router_giant
   end
 
   assign o_fence_done = fence_busy_r;
+
+  // Broadcast count, stepping with the drops so that a lookup in the next cycle is newer
+  logic [SEEN_W-1:0] seen_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) seen_count_r <= '0;
+    else if (fence_busy_r && i_fence_op.broadcast) seen_count_r <= seen_count_r + 1'b1;
+  end
+
+  assign o_seen_count = seen_count_r;
 
   // Fill placement: overlapping words go, then a free word or the victim, never a retired
   // entry. With every entry retired the fill is taken and not written.

@@ -193,6 +193,10 @@ module ist_slice
   logic                                                       repair_push;
   logic                                                       report;
 
+  // Broadcast count
+  logic             [                 SEEN_W-1:0]             seen_count_r;
+  ist_slice_probe_t                                           rd_probe;
+
   // S1
   s1_op_e                                                     s1_op;
   logic                                                       probe_go;
@@ -439,7 +443,7 @@ module ist_slice
       .i_rd_kind(rd_kind),
       .i_rd_addr(rd_addr),
       .i_rd_en(rd_en),
-      .i_rd_probe(i_probe),
+      .i_rd_probe(rd_probe),
       .i_rdata(rdata),
       .i_wr_valid(wr_valid),
       .i_wr_addr(wr_addr),
@@ -569,6 +573,22 @@ module ist_slice
 
   always_ff @(posedge i_clk) begin
     if (i_fence_start) fence_op_r <= i_fence_op;
+  end
+
+  // Broadcast count. It steps with the done pulse, after the last fence write, so a probe
+  // that S1 reads in a later cycle sees every word that the broadcast removed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_count_r <= '0;
+    end else if ((fence_finish && fence_op_r.broadcast) || (i_fence_start && slot_fence && i_fence_op.broadcast)) begin
+      seen_count_r <= seen_count_r + 1'b1;
+    end
+  end
+
+  // Probe as read, with the older of the giant array's count and ours
+  always_comb begin
+    rd_probe = i_probe;
+    if (!ist_seen_older(i_probe.seen.count, seen_count_r)) rd_probe.seen.count = seen_count_r;
   end
 
   // Fence write queue. A fill written to a queued way after the sweep read it holds a
@@ -818,6 +838,11 @@ module ist_slice
   assign o_init_done = init_done_r;
 
   // Checks
+  a_seen_with_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_count_r != $past(seen_count_r) |-> fence_done_r);
+  a_seen_no_write_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fence_done_r && !fence_hold_r |-> !(s1_op inside {S1_BLIND, S1_FENCE_WR, S1_FENCE_RD}));
   a_probe_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_probe_valid && !o_probe_ready |=> i_probe_valid && $stable(

@@ -97,6 +97,7 @@ module ist_slice_lookup
   ist_probe_t                                             s3_probe_r;
   logic                                                   s3_giant_hit_r;
   logic             [      GIANT_W-1:0]                   s3_giant_idx_r;
+  ist_seen_t                                              s3_seen_r;
   ist_slice_word_t  [         WAYS-1:0]                   s3_word_r;
   logic             [         WAYS-1:0]                   s3_corr_r;
   logic             [         WAYS-1:0]                   s3_unc_r;
@@ -223,6 +224,7 @@ module ist_slice_lookup
       s3_probe_r      <= s2_probe_r.probe;
       s3_giant_hit_r  <= s2_probe_r.giant_hit;
       s3_giant_idx_r  <= s2_probe_r.giant_idx;
+      s3_seen_r       <= s2_probe_r.seen;
       s3_word_r       <= dec_data;
       s3_corr_r       <= dec_corr & s2_en_r;
       s3_unc_r        <= dec_unc & s2_en_r;
@@ -286,6 +288,7 @@ module ist_slice_lookup
     o_res.mq = s3_probe_r.mq;
     o_res.kind = RES_ENTRY;
     o_res.entry = way_hit ? ist_slice_answer_of(s3_word_r[hit_way]) : giant_entry;
+    o_res.seen = s3_seen_r;
   end
 
   // A corrected giant word is used and rewritten, a bad or stale one is dropped

@@ -225,13 +225,19 @@ module tb_router
   endfunction
 
   int giant_checks = 0;
+  longint bcast_done_t[$];  // cycles of the broadcast done pulses since reset
   int giant_hits_seen = 0;
   int giant_must_hits = 0;
 
   task automatic check_lookup(input ist_key_t k, input longint t, input ist_slice_probe_t sp);
     bit found = 0;
     bit must = 0;
+    int bcasts = 0;
     giant_checks++;
+    // The probe carries the giant array's broadcast count of its lookup cycle
+    foreach (bcast_done_t[i]) if (bcast_done_t[i] < t) bcasts++;
+    if (sp.seen.too_old || (sp.seen.count != SEEN_W'(bcasts)))
+      fail($sformatf("probe looked up at %0d carries count %0d, expected %0d", t, sp.seen.count, SEEN_W'(bcasts)));
     foreach (vers[i]) begin
       if (possible_at(vers[i], t) && key_hits(vers[i].data, k)) begin
         if (sp.giant_hit && vers[i].data == sp.giant_data && vers[i].check == sp.giant_check)
@@ -585,6 +591,7 @@ module tb_router
     fence_active = 0;
     inj_armed = 0;
     fix_log.delete();
+    bcast_done_t.delete();
   endtask
 
   bit walk_fill_pending = 0;
@@ -761,6 +768,7 @@ module tb_router
       else begin
         model_fence(fence_op_r, fence_s, cyc);
         fences_done++;
+        if (fence_op_r.broadcast) bcast_done_t.push_back(cyc);
       end
       fence_active = 0;
     end else if (fence_active && cyc - fence_s > 3) begin
@@ -878,6 +886,7 @@ module tb_router
         ) < 10 * p_fence))) begin
       fence_op_r = fence_req ? fence_req_op : random_fence();
       if ($urandom_range(0, 9) == 0 && !fence_req) fence_op_r.has_addr = 0;
+      if (!fence_req) fence_op_r.broadcast = $urandom_range(0, 1);
       if ($urandom_range(0, 19) == 0 && !fence_req) begin
         fence_op_r.has_asid = 0;
         fence_op_r.has_vmid = 0;

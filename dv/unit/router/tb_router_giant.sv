@@ -53,6 +53,7 @@ module tb_router_giant
       .i_fence_start(fence_start),
       .i_fence_op(fence_op),
       .o_fence_done(fence_done),
+      .o_seen_count(),
       .i_retire(retire),
       .o_err(err),
       .i_inj(inj),
