@@ -3,11 +3,11 @@
 // until its result is consumed. Each slice is offered the oldest waiting entry for it,
 // found with an age matrix. Root pointers are kept once per distinct context in a small
 // table that counts the uses of each entry, taken when the port accepts a request and given
-// back when it hits or its miss is freed. A fence marks every issued entry that it could cover: a local
-// fence lets its result answer without filling the L1, and a broadcast drops its result
-// and sends the probe again. A broadcast also notes the smallest page that it covers, and
-// only a result at least that large is dropped, so an address in the same region but
-// another page never costs a second walk. In the full build a guest entry is offered
+// back when it hits or its miss is freed. A fence marks every issued entry that it could
+// cover: a local fence lets its result answer without filling the L1, and a broadcast
+// drops a result read before the broadcast reached its source and sends the probe again.
+// Broadcast marks are kept per page size, so an address in the same region but another
+// page never costs a second walk. In the full build a guest entry is offered
 // only while its VMID slot is live, and an entry whose VMID has none asks for one.
 module ist_core_port_missq
   import ist_pkg::*;
@@ -56,7 +56,9 @@ module ist_core_port_missq
     output logic          [TAG_W-1:0] o_look_tag,
     output ist_req_attr_t             o_look_attr,
     output logic                      o_look_issued,
+    input  logic                      i_look_valid,
     input  ist_size_e                 i_look_size,
+    input  ist_seen_t                 i_look_seen,
     output logic                      o_look_drop,
     output logic                      o_look_no_fill,
 
@@ -84,6 +86,7 @@ module ist_core_port_missq
   localparam int SLICE_W = NUM_SLICES > 1 ? $clog2(NUM_SLICES) : 1;
   // Every miss-queue entry and the two lookup cycles can hold a use
   localparam int REF_W = $clog2(MISSQ_ENTRIES + 3);
+  localparam int SIZES = int'(SZ_512G) + 1;
 
   // Root pointers that one context holds
   typedef struct packed {
@@ -131,10 +134,13 @@ module ist_core_port_missq
   logic          [MISSQ_ENTRIES-1:0] valid_nxt;
   logic          [MISSQ_ENTRIES-1:0] issued_r;
   logic          [MISSQ_ENTRIES-1:0] issued_nxt;
-  logic          [MISSQ_ENTRIES-1:0] drop_r;
-  logic          [MISSQ_ENTRIES-1:0] drop_nxt;
-  ist_size_e                         drop_size_r     [MISSQ_ENTRIES];
-  ist_size_e                         drop_size_nxt   [MISSQ_ENTRIES];
+  logic          [        SIZES-1:0] mark_valid_r    [MISSQ_ENTRIES];
+  logic          [        SIZES-1:0] mark_valid_nxt  [MISSQ_ENTRIES];
+  logic          [        SIZES-1:0] mark_aged_r     [MISSQ_ENTRIES];
+  logic          [        SIZES-1:0] mark_aged_nxt   [MISSQ_ENTRIES];
+  logic          [       SEEN_W-1:0] mark_count_r    [MISSQ_ENTRIES] [SIZES];
+  logic          [       SEEN_W-1:0] mark_count_nxt  [MISSQ_ENTRIES] [SIZES];
+  logic          [MISSQ_ENTRIES-1:0] marked;
   logic          [MISSQ_ENTRIES-1:0] no_fill_r;
   logic          [MISSQ_ENTRIES-1:0] no_fill_nxt;
   logic          [MISSQ_ENTRIES-1:0] force_r;
@@ -187,6 +193,11 @@ module ist_core_port_missq
   logic          [MISSQ_ENTRIES-1:0] covered_drop;
   logic          [MISSQ_ENTRIES-1:0] covered_no_fill;
   logic          [MISSQ_ENTRIES-1:0] done_onehot;
+
+  // Broadcast count
+  logic          [       SEEN_W-1:0] seen_count_r;
+  logic          [       SEEN_W-1:0] seen_count_nxt;
+  logic                              seen_step;
 
   // Free entry and context slot
   always_comb begin
@@ -309,9 +320,28 @@ module ist_core_port_missq
       fence_cover[i] = fence_could_cover(key_r[i], i_fence_op);
       covered[i] = i_fence_start && valid_r[i] && issued_r[i] && fence_cover[i].hit;
     end
-    // Local fences stop the fill, broadcasts drop the result
+    // Local fences stop the fill, broadcasts drop an older result
     covered_drop = i_fence_op.broadcast ? covered : '0;
     covered_no_fill = i_fence_op.broadcast ? '0 : covered;
+  end
+
+  // A broadcast is numbered by our count once it is counted
+  assign seen_step = i_fence_start && i_fence_op.broadcast;
+  assign seen_count_nxt = seen_count_r + SEEN_W'(seen_step);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) seen_count_r <= '0;
+    else seen_count_r <= seen_count_nxt;
+  end
+
+  // Does a mark drop a result with this count
+  function automatic logic mark_drops(input logic valid, input logic aged, input logic [SEEN_W-1:0] count,
+                                      input ist_seen_t seen);
+    return valid && (seen.too_old || (!aged && ist_seen_older(seen.count, count)));
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < MISSQ_ENTRIES; i++) marked[i] = mark_valid_r[i] != '0;
   end
 
   // Kept apart from the fence marks, which the head result's drop reads, because the
@@ -325,14 +355,26 @@ module ist_core_port_missq
   always_comb begin
     valid_nxt = (valid_r | alloc_onehot) & ~(done_onehot &{MISSQ_ENTRIES{i_done_free}});
     issued_nxt = (issued_r | accepted) & ~done_onehot & ~alloc_onehot;
-    drop_nxt = (drop_r | covered_drop) & ~done_onehot & ~alloc_onehot;
     no_fill_nxt = (no_fill_r | covered_no_fill) & ~done_onehot & ~alloc_onehot;
     force_nxt = force_r;
+    // Broadcast marks. The mark of each size is the newest broadcast that covers the
+    // entry at that size or a smaller one, and it stops being compared once it is
+    // SEEN_MARK_LIMIT broadcasts old.
     for (int i = 0; i < MISSQ_ENTRIES; i++) begin
-      drop_size_nxt[i] = drop_size_r[i];
-      if (covered_drop[i] && (!drop_r[i] || (fence_cover[i].size < drop_size_r[i]))) begin
-        drop_size_nxt[i] = fence_cover[i].size;
+      mark_valid_nxt[i] = mark_valid_r[i];
+      mark_aged_nxt[i]  = mark_aged_r[i];
+      mark_count_nxt[i] = mark_count_r[i];
+      for (int z = 0; z < SIZES; z++) begin
+        if (seen_step && (SEEN_W'(seen_count_nxt - mark_count_r[i][z]) == SEEN_W'(SEEN_MARK_LIMIT))) begin
+          mark_aged_nxt[i][z] = 1'b1;
+        end
+        if (covered_drop[i] && (z >= int'(fence_cover[i].size))) begin
+          mark_valid_nxt[i][z] = 1'b1;
+          mark_aged_nxt[i][z]  = 1'b0;
+          mark_count_nxt[i][z] = seen_count_nxt;
+        end
       end
+      if (done_onehot[i] || alloc_onehot[i]) mark_valid_nxt[i] = '0;
     end
     for (int i = 0; i < MISSQ_ENTRIES; i++) begin
       if (alloc_onehot[i]) force_nxt[i] = i_alloc_force_walk;
@@ -359,20 +401,22 @@ module ist_core_port_missq
     if (!i_rst_n) begin
       valid_r <= '0;
       issued_r <= '0;
-      drop_r <= '0;
+      for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+        mark_valid_r[i] <= '0;
+        mark_aged_r[i]  <= '0;
+      end
       no_fill_r <= '0;
       force_r <= '0;
       used_r <= '0;
-      for (int i = 0; i < MISSQ_ENTRIES; i++) drop_size_r[i] <= SZ_4K;
       for (int i = 0; i < MISSQ_ENTRIES; i++) older_r[i] <= '0;
       for (int c = 0; c < CTX_ENTRIES; c++) ref_r[c] <= '0;
     end else begin
       valid_r <= valid_nxt;
       issued_r <= issued_nxt;
-      drop_r <= drop_nxt;
+      mark_valid_r <= mark_valid_nxt;
+      mark_aged_r <= mark_aged_nxt;
       no_fill_r <= no_fill_nxt;
       force_r <= force_nxt;
-      drop_size_r <= drop_size_nxt;
       used_r <= used_r + CNT_W'(i_alloc_valid) - CNT_W'(i_done_valid && i_done_free);
       older_r <= older_nxt;
       ref_r <= ref_nxt;
@@ -395,6 +439,10 @@ module ist_core_port_missq
     if (i_ctx_take && alloc_ctx_new) roots_r[alloc_ctx] <= alloc_roots;
   end
 
+  always_ff @(posedge i_clk) begin
+    mark_count_r <= mark_count_nxt;
+  end
+
   assign o_used = used_r;
 
   // Entry of the buffered result
@@ -410,8 +458,13 @@ module ist_core_port_missq
       o_look_tag = tag_r[i_look_mq];
       o_look_attr = attr_r[i_look_mq];
       o_look_issued = valid_r[i_look_mq] && issued_r[i_look_mq];
-      o_look_drop = (drop_r[i_look_mq] && (i_look_size >= drop_size_r[i_look_mq])) ||
-          (covered_drop[i_look_mq] && (i_look_size >= fence_cover[i_look_mq].size));
+      if (32'(i_look_size) < SIZES) begin
+        o_look_drop = mark_drops(mark_valid_r[i_look_mq][i_look_size], mark_aged_r[i_look_mq][i_look_size],
+                                 mark_count_r[i_look_mq][i_look_size], i_look_seen);
+      end
+      if (covered_drop[i_look_mq] && (i_look_size >= fence_cover[i_look_mq].size)) begin
+        o_look_drop = o_look_drop || mark_drops(1'b1, 1'b0, seen_count_nxt, i_look_seen);
+      end
       o_look_no_fill = no_fill_r[i_look_mq] || covered_no_fill[i_look_mq];
     end
   end
@@ -445,7 +498,17 @@ module ist_core_port_missq
   a_accept_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_probe_accept & ~o_probe_req) == '0);
   a_marks_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((drop_r | no_fill_r) & ~issued_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((marked | no_fill_r) & ~issued_r) == '0);
+
+  // A result that is not too old arrives at most one broadcast ahead of our count and
+  // less than SEEN_MARK_LIMIT behind it, where the modular compare is exact
+  logic [SEEN_W-1:0] look_age;
+
+  assign look_age = seen_count_r - i_look_seen.count;
+
+  a_seen_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_look_valid && !i_look_seen.too_old |-> (look_age == '1) || (32'(look_age) < SEEN_MARK_LIMIT));
   a_probe_slot_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (accepted & ~mapped) == '0);
   a_one_unmapped_oldest :
@@ -479,6 +542,18 @@ module ist_core_port_missq
     end
   end
 `endif
+
+  for (genvar i = 0; i < MISSQ_ENTRIES; i++) begin : g_mark_check
+    for (genvar z = 0; z < SIZES; z++) begin : g_size
+      a_mark_window :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          mark_valid_r[i][z] && !mark_aged_r[i][z] |->
+          32'(SEEN_W'(seen_count_r - mark_count_r[i][z])) < SEEN_MARK_LIMIT);
+    end
+    // A mark at one size is a mark at every larger size, because cover grows with the size
+    a_marks_grow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ((mark_valid_r[i] << 1) & ~mark_valid_r[i]) == '0);
+  end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_check
     a_one_oldest :
