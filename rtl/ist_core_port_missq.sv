@@ -365,7 +365,8 @@ module ist_core_port_missq
       mark_aged_nxt[i]  = mark_aged_r[i];
       mark_count_nxt[i] = mark_count_r[i];
       for (int z = 0; z < SIZES; z++) begin
-        if (seen_step && (SEEN_W'(seen_count_nxt - mark_count_r[i][z]) == SEEN_W'(SEEN_MARK_LIMIT))) begin
+        if (mark_valid_r[i][z] && seen_step &&
+            (SEEN_W'(seen_count_nxt - mark_count_r[i][z]) == SEEN_W'(SEEN_MARK_LIMIT))) begin
           mark_aged_nxt[i][z] = 1'b1;
         end
         if (covered_drop[i] && (z >= int'(fence_cover[i].size))) begin
