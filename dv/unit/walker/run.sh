@@ -6,7 +6,7 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build/walker}
 mkdir -p "$build"
 
-native_tests="random_sv39 random_sv48 nocache global merge errors fence fence_bcast fence_mix fence_storm answer_race bcast_region
+native_tests="random_sv39 random_sv48 nocache global merge errors fence fence_bcast fence_mix fence_storm answer_race bcast_late_port bcast_region
   pmp_fair watchdog full"
 full_tests="nested nested_nocache nested_global nested_errors nested_fence random_sv48 fence_mix"
 # Six ports give 96 requester slots, so the table's pointers wrap at a count that is not a power of two

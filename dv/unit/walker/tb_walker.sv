@@ -150,6 +150,7 @@ module tb_walker #(
   int    decide_limit;  // cycles from a walk's start to its leaf or fault, 0 for none
   bit    region_bcast;  // broadcasts name the neighbour page of hot page 0
   int    answer_limit;  // cycles from acceptance to the answer of a request no broadcast covered
+  bit    late_port;     // the port phase of a broadcast comes later, and answers wait before the port
   bit    debug;
   int    stale_picks = 0;
 
@@ -248,9 +249,10 @@ module tb_walker #(
     longint          t_first;
     longint          t_req;      // acceptance that bounds the answer from below
     longint          t_accept;   // latest acceptance
-    bit              dropped;    // a broadcast covered it in flight: drop and reissue
+    bit              dropped;    // a broadcast covered it in flight: drop an older answer
     bit              ever_covered;
     int              drop_fence;
+    logic [SEEN_W-1:0] drop_count;  // the marking broadcast's number
     longint          t_ready;    // earliest reissue
     int              retries;
   } requester_t;
@@ -271,7 +273,21 @@ module tb_walker #(
   int stale_answers[int];
   int stale_total = 0;
   int answers_chosen[int];  // answers already chosen when each broadcast started
+  int old_answers[int];  // answers older than the broadcast that marked their slot
   int drops = 0;
+  int late_kept = 0;  // answers of a restarted walk that waited for the port phase and were kept
+  int bcasts_counted = 0;  // broadcasts since reset, the pool's own count
+
+  // Answers held on their way to the port, and the port phase of the running broadcast
+  typedef struct {
+    ist_result_t r;
+    longint      t_rx;
+    longint      due;
+  } held_answer_t;
+  held_answer_t held[$];
+  longint answer_rx_t;
+  longint port_mark_t = -1;
+  longint port_mark_done_t = -1;
   int drv_slot[NS];
   bit miss_taken[NS];
   longint unsigned hot_va[4];
@@ -1343,11 +1359,22 @@ module tb_walker #(
       end
       return;
     end
-    // Like the port, drop the answer of a miss that a broadcast covered and send it again.
-    // Only the answers already chosen when the broadcast started (in the answer FIFO or
-    // the selected-answer stage) may still show the old memory.
+    // Like the port, drop the answer of a miss that a broadcast covered when the answer is
+    // older than that broadcast, and send the miss again. Only the answers already chosen
+    // when the broadcast started (in the answer FIFO, the selected-answer stage or on
+    // their way to the port) may be older. A newer answer is checked against memory as it
+    // stood after the broadcast.
+    if (slot[s].dropped && !r.seen.too_old && !ist_seen_older(r.seen.count, slot[s].drop_count)) begin
+      if (answer_rx_t > fence_log[slot[s].drop_fence].t && answer_rx_t <= port_mark_done_t) late_kept++;
+      slot[s].t_req = fence_log[slot[s].drop_fence].t;
+      slot[s].dropped = 0;
+    end
     if (slot[s].dropped) begin
       bit fresh;
+      old_answers[slot[s].drop_fence]++;
+      if (old_answers[slot[s].drop_fence] > answers_chosen[slot[s].drop_fence])
+        fail($sformatf("slot %0d answered with count %0d, older than broadcast %0d that marked it", s,
+                       r.seen.count, slot[s].drop_count), "answer_count_old");
       // A later local fence may still let the restarted walk answer from memory as it
       // stood after the broadcast, so the broadcast itself is the lower bound
       times.delete();
@@ -1576,7 +1603,7 @@ module tb_walker #(
     // Broadcasts for the page next to hot page 0, in the region that its walk reads above
     // the leaf. They cover no requested page, so they must never hold that walk back.
     fence_start <= 1'b0;
-    if (region_bcast && !fence_active && cycle >= fence_t_next) begin
+    if (region_bcast && !fence_active && port_mark_t < 0 && cycle >= fence_t_next) begin
       fence_rec_t f;
       f.t = cycle;
       f.va = hot_va[0] ^ 64'h1000;
@@ -1599,7 +1626,8 @@ module tb_walker #(
     end
 
     // Fences, each after a change of one leaf PTE
-    if (fences_on && !region_bcast && !fence_active && cycle >= fence_t_next && leaf_addr.size() > 0) begin
+    if (fences_on && !region_bcast && !fence_active && port_mark_t < 0 && cycle >= fence_t_next &&
+        leaf_addr.size() > 0) begin
       if (fence_pending_change < 0) begin
         int k;
         longint unsigned v;
@@ -1719,18 +1747,40 @@ module tb_walker #(
     if (dut.u_req.pick_valid_r && !dut.u_req.pick_ok &&
         (dut.u_req.slot_state_r[dut.u_req.pick_slot_r] == ist_walker_pkg::SLOT_MERGED))
       stale_picks++;
-    if (res_valid && res_ready) check_answer(res);
+    if (res_valid && res_ready) begin
+      if (late_port) held.push_back('{r: res, t_rx: cycle, due: cycle + $urandom % 48});
+      else begin
+        answer_rx_t = cycle;
+        check_answer(res);
+      end
+    end
+    while (held.size() > 0 && held[0].due <= cycle) begin
+      held_answer_t h;
+      h = held.pop_front();
+      answer_rx_t = h.t_rx;
+      check_answer(h.r);
+    end
     if (fence_start && fence_op.broadcast) begin
+      bcasts_counted++;
       answers_chosen[fence_log.size()-1] = int'(dut.u_req.out_count) + int'(dut.u_req.sel_valid_r) -
-          int'(res_valid && res_ready);
+          int'(res_valid && res_ready) + held.size();
+      old_answers[fence_log.size()-1] = 0;
+      // The port phase follows the slices' phase, which can take hundreds of cycles
+      if (late_port) port_mark_t = cycle + 20 + $urandom % 300;
+      else port_mark_t = cycle;
+    end
+    if (port_mark_t >= 0 && cycle >= port_mark_t) begin
       for (int s = 0; s < SLOTS; s++) begin
         if (slot[s].busy && slot[s].in_walker && fence_covers(fence_log[$], slot[s].va, slot[s].ctx_id))
         begin
           slot[s].dropped = 1;
           slot[s].ever_covered = 1;
           slot[s].drop_fence = fence_log.size() - 1;
+          slot[s].drop_count = SEEN_W'(bcasts_counted);
         end
       end
+      port_mark_done_t = cycle;
+      port_mark_t = -1;
     end
     if (fill_valid && !fill_ready && fill_shown_t < 0) fill_shown_t = cycle;
     if (fill_valid && fill_ready) begin
@@ -1901,6 +1951,7 @@ module tb_walker #(
     mem_in_order = 0;
     decide_limit = 0;
     region_bcast = 0;
+    late_port = 0;
     answer_limit = 0;
     global_mode = 1'b0;
     case (test_name)
@@ -1944,6 +1995,20 @@ module tb_walker #(
         n_requests = 3000;
         fence_gap = 50;
         p_broadcast = 100;
+      end
+      // Broadcasts whose port phase comes 20 to 320 cycles after the walk phase, and
+      // answers that take up to 48 cycles to reach the port, so a walk restarted by a
+      // broadcast often answers before its port phase
+      "bcast_late_port": begin
+        fences_on = 1;
+        global_mode = 1'b1;
+        p_hot = 60;
+        p_fill_ready = 25;
+        p_res_ready = 50;
+        n_requests = 3000;
+        fence_gap = 50;
+        p_broadcast = 100;
+        late_port = 1;
       end
       "fence_storm": begin
         fences_on = 1;
@@ -2131,7 +2196,7 @@ module tb_walker #(
         $fflush();
       end
       if (stall_on && !stall_released && cycle > 20000) stall_released = 1;
-      if (issued >= n_requests && answered == issued && !fence_active && cycle > 100) break;
+      if (issued >= n_requests && answered == issued && !fence_active && port_mark_t < 0 && cycle > 100) break;
       if (cycle > 400000) begin
         fail($sformatf("cycle limit reached with %0d of %0d answered", answered, issued), "cycle_limit");
         break;
@@ -2147,6 +2212,7 @@ module tb_walker #(
     if (full_check && max_outstanding != SLOTS) fail($sformatf("only %0d misses outstanding at most", max_outstanding), "outstanding_max");
     if (test_name == "merge" && (retries == 0 || 2 * starts >= issued)) fail("no merge or park seen", "merge_seen");
     if (test_name == "answer_race" && stale_picks == 0) fail("no held answer pick lost its walk", "stale_pick_seen");
+    if (late_port && late_kept == 0) fail("no answer of a restarted walk was kept at a later port phase", "late_kept_seen");
     if (test_name == "errors" && access_faults == 0) fail("no access fault seen", "access_fault_seen");
     if (test_name == "watchdog" && (expiries == 0 || access_faults == 0)) fail("no watchdog expiry seen", "expiry_seen");
     if (fences_on && fences == 0) fail("no fence ran", "fence_seen");
@@ -2156,9 +2222,9 @@ module tb_walker #(
     if (nested && (guest_faults == 0 || implicit_faults == 0)) fail("no guest-page fault or none from an implicit access", "guest_fault_seen");
     if (nested && wc_on && (gpa_hits == 0 || wcg_hits == 0)) fail("no G-stage cache hit", "g_cache_hit_seen");
     $display(
-        "requests %0d answers %0d entries %0d page faults %0d access faults %0d retries %0d fills %0d walks %0d expiries %0d guest faults %0d implicit %0d G hits %0d %0d fences %0d broadcasts %0d drops %0d stale %0d stale picks %0d max outstanding %0d checks %0d",
+        "requests %0d answers %0d entries %0d page faults %0d access faults %0d retries %0d fills %0d walks %0d expiries %0d guest faults %0d implicit %0d G hits %0d %0d fences %0d broadcasts %0d drops %0d stale %0d stale picks %0d late kept %0d max outstanding %0d checks %0d",
         issued, answered, entries, page_faults, access_faults, retries, fills, starts, expiries, guest_faults, implicit_faults, gpa_hits, wcg_hits, fences,
-        broadcasts, drops, stale_total, stale_picks, max_outstanding, checks);
+        broadcasts, drops, stale_total, stale_picks, late_kept, max_outstanding, checks);
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
     $finish;
