@@ -24,7 +24,8 @@ default_tests=(
   reset_traffic:1 reset_traffic:2 regs:1 watchdog:1 inject:1 inject_random:1 inject_l1:1 campaign:1 campaign:2 campaign:3 campaign_fence:1
   bcast_latency_addr:1 bcast_latency_all:1 bcast_random:1 bcast_queue_full:1
   perf_latency:1 perf_tput_4k:1 perf_tput_mix:1
-  fence_stream_unrelated:1 fence_stream_covering:1 stuck_bit_retire:1 napot_fence_every_region:1 bcast_irq_reset:1
+  fence_stream_unrelated:1 fence_stream_covering:1 fence_stream_covering:2 fence_stream_covering:3
+  stuck_bit_retire:1 napot_fence_every_region:1 bcast_irq_reset:1
   no_aw_native:1 local_fence_latency:1
   stuck_slice_word:1 stuck_giant_word:1 error_log:1 ce_threshold:1 bus_error_levels:1 watchdog_late:1
   wc_ue_shared_s1:1

@@ -212,7 +212,7 @@ endtask
   if (u_dut.g_port[C].u_port.u_missq.valid_r[i]) \
     $display("  port %0d mq %0d: tag %0d va %h issued %0d drop %0d no_fill %0d force %0d", C, i, \
              u_dut.g_port[C].u_port.u_missq.tag_r[i], u_dut.g_port[C].u_port.u_missq.va_r[i], \
-             u_dut.g_port[C].u_port.u_missq.issued_r[i], u_dut.g_port[C].u_port.u_missq.drop_r[i], \
+             u_dut.g_port[C].u_port.u_missq.issued_r[i], u_dut.g_port[C].u_port.u_missq.marked[i], \
              u_dut.g_port[C].u_port.u_missq.no_fill_r[i], u_dut.g_port[C].u_port.u_missq.force_r[i]);
 `define IST_DUMP_SLICE(S) \
   $display("  slice %0d: fence hold %0d active %0d idx %0d fill state %0d", S, \
