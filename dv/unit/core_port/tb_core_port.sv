@@ -42,6 +42,15 @@ module tb_core_port;
   logic fence_start = 1'b0;
   ist_fence_op_t fence_op = '0;
   logic fence_done;
+
+  // Broadcasts that the port has counted. The router model reads its translation when
+  // it accepts a probe, so a result carries the count of that cycle.
+  int bcasts_counted = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) bcasts_counted <= 0;
+    else if (fence_start && fence_op.broadcast) bcasts_counted <= bcasts_counted + 1;
+  end
   ist_err_t itlb_err;
   ist_err_t dtlb_err;
   ist_retire_list_t itlb_retire = '0;
@@ -360,6 +369,7 @@ module tb_core_port;
     walk_t w;
     r.port = PORT_W'(PORT_ID);
     r.mq = p.mq;
+    r.seen.count = SEEN_W'(bcasts_counted);
     answers = 1;
     if ($urandom_range(99) < retry_pct) begin
       r.kind  = RES_RETRY;

@@ -101,6 +101,7 @@ module tb_slice
     longint           t_accept;
     bit               giant_usable;
     ist_entry_t       giant_entry;
+    logic [SEEN_W-1:0] seen_exp;
   } pending_t;
   typedef struct {
     bit                 drop;
@@ -173,6 +174,7 @@ module tb_slice
 
     // Counters
     int n_probes, n_hits, n_misses, n_fills, n_fences, n_reports, n_fixes, n_inj;
+    int n_bcasts;  // broadcast done pulses since reset, the slice's own count
 
     function void fail(input string msg);
       errors++;
@@ -339,6 +341,7 @@ module tb_slice
       pend.delete();
       fix_expect.delete();
       fill_rec = -1;
+      n_bcasts = 0;
     endfunction
 
     function int probe_id(input ist_probe_t p);
@@ -360,6 +363,8 @@ module tb_slice
       pend.delete(id);
       n_hits++;
       if (r.kind != RES_ENTRY) fail("hit is not RES_ENTRY");
+      if (r.seen.too_old || (r.seen.count != pd.seen_exp))
+        fail($sformatf("hit carries broadcast count %0d, expected %0d", r.seen.count, pd.seen_exp));
       if (pd.p.probe.force_walk) fail("force_walk probe hit");
       ok = pd.giant_usable && (r.entry == pd.giant_entry);
       for (int i = 0; i < recs.size() && !ok; i++) begin
@@ -584,6 +589,8 @@ module tb_slice
         drv_giant_entry = g;
         drv_giant_usable = (drv_giant_flips < 2) && ist_key_match(g, p.probe.key, gm, 1'b1);
       end
+      // A giant count from two behind to one ahead of ours, as the router can give
+      p.seen.count = SEEN_W'(n_bcasts + rnd_below(4) - 2);
       drv_probe = p;
       drv_probe_valid = 1'b1;
     endfunction
@@ -605,6 +612,7 @@ module tb_slice
       end
       op.asid = ASID_W'(rnd_below(k.asids));
       op.core = 3'(rnd());
+      op.broadcast = chance(50);
       return op;
     endfunction
 
@@ -652,6 +660,9 @@ module tb_slice
       pd.t_accept = m.cyc;
       pd.giant_usable = m.drv_giant_usable && !probe.probe.force_walk;
       pd.giant_entry = m.drv_giant_entry;
+      // The slice samples its count in S1, which already counts a done pulse of this cycle
+      pd.seen_exp = SEEN_W'(m.n_bcasts + int'(fence_done && running_op.broadcast));
+      if (ist_seen_older(probe.seen.count, pd.seen_exp)) pd.seen_exp = probe.seen.count;
       id = m.probe_id(probe.probe);
       if (m.pend.exists(id)) m.fail("probe id reused while outstanding");
       m.pend[id] = pd;
@@ -718,6 +729,7 @@ module tb_slice
       fence_dones++;
       fence_cycles_last = m.cyc - fence_t_start;
       m.model_fence_done(running_op, fence_t_start);
+      if (running_op.broadcast) m.n_bcasts++;
       m.last_fence_or_reset = m.cyc;
       fence_running = 0;
     end
