@@ -275,7 +275,8 @@ module tb_walker #(
   int answers_chosen[int];  // answers already chosen when each broadcast started
   int old_answers[int];  // answers older than the broadcast that marked their slot
   int drops = 0;
-  int late_kept = 0;  // answers of a restarted walk that waited for the port phase and were kept
+  int late_kept = 0;
+  int bcast_marks = 0;  // misses in flight that a broadcast covered  // answers of a restarted walk that waited for the port phase and were kept
   int bcasts_counted = 0;  // broadcasts since reset, the pool's own count
 
   // Answers held on their way to the port, and the port phase of the running broadcast
@@ -1290,6 +1291,9 @@ module tb_walker #(
     endcase
     m = model_ctx(va, c, attr, 0, cycle);
     if (f.op.has_asid && (f.op.asid != ctxs[c].satp[59:44] || (!m.walk_fault && m.entry.glob))) return 0;
+    // An address that is not canonical in the context's mode names no page of it, and
+    // the fence compares address bits 49:12, so it removes none of its translations
+    if (f.op.has_addr && st == STG_S && sext_va(f.va, levels_of(ctxs[c].satp)) != f.va) return 0;
     if (f.op.has_addr) begin
       mf = model_ctx(sext_va(f.va, levels_of(ctxs[c].satp)), c, attr, 0, cycle);
       return mf.final_pte == m.final_pte;
@@ -1373,8 +1377,11 @@ module tb_walker #(
       bit fresh;
       old_answers[slot[s].drop_fence]++;
       if (old_answers[slot[s].drop_fence] > answers_chosen[slot[s].drop_fence])
-        fail($sformatf("slot %0d answered with count %0d, older than broadcast %0d that marked it", s,
-                       r.seen.count, slot[s].drop_count), "answer_count_old");
+        fail($sformatf(
+             "slot %0d va %h ctx %0d accepted %0d answered at %0d (kind %0d cause %0d size %0d) with count %0d, older than broadcast %0d at %0d (%p va %h) that marked it",
+             s, slot[s].va, slot[s].ctx_id, slot[s].t_accept, answer_rx_t, r.kind, r.cause, r.entry.leaf_size,
+             r.seen.count, slot[s].drop_count, fence_log[slot[s].drop_fence].t, fence_log[slot[s].drop_fence].op,
+             fence_log[slot[s].drop_fence].va), "answer_count_old");
       // A later local fence may still let the restarted walk answer from memory as it
       // stood after the broadcast, so the broadcast itself is the lower bound
       times.delete();
@@ -1777,6 +1784,7 @@ module tb_walker #(
           slot[s].ever_covered = 1;
           slot[s].drop_fence = fence_log.size() - 1;
           slot[s].drop_count = SEEN_W'(bcasts_counted);
+          bcast_marks++;
         end
       end
       port_mark_done_t = cycle;
@@ -2216,7 +2224,7 @@ module tb_walker #(
     if (test_name == "errors" && access_faults == 0) fail("no access fault seen", "access_fault_seen");
     if (test_name == "watchdog" && (expiries == 0 || access_faults == 0)) fail("no watchdog expiry seen", "expiry_seen");
     if (fences_on && fences == 0) fail("no fence ran", "fence_seen");
-    if (p_broadcast > 0 && (broadcasts == 0 || drops == 0)) fail("no broadcast covered a miss in flight", "bcast_drop_seen");
+    if (p_broadcast > 0 && (broadcasts == 0 || bcast_marks == 0)) fail("no broadcast covered a miss in flight", "bcast_drop_seen");
     if (region_bcast && (suspects == 0 || hot0_answers == 0)) fail("no walk kept running under a neighbour broadcast", "region_bcast_seen");
     if (entries == 0 || page_faults == 0) fail("no entries or no page faults", "entries_faults_seen");
     if (nested && (guest_faults == 0 || implicit_faults == 0)) fail("no guest-page fault or none from an implicit access", "guest_fault_seen");
