@@ -31,7 +31,8 @@ directed tests, but its random tests do not work yet (see the known issues).
   `two_stage_sizes`, `guest_faults`, `r1_merge`, `split_superpage`, `ctx_many`, `smoke`,
   `bcast_latency_addr`, `bcast_latency_all`, `bcast_latency_nested`, `bcast_latency_vmid`,
   `bcast_latency_gvma_addr`, `bcast_latency_vvma_addr`, `vmid_late_fill`,
-  `bcast_queue_full`, `bcast_during_gstage_read`, `fence_storm`, `fence_stream_unrelated`,
+  `bcast_queue_full`, `bcast_during_gstage_read`, `fence_storm`, `fence_stream_covering`,
+  `bcast_random`,
   `local_fence_latency`, `stuck_slice_word`, `stuck_giant_word`, `bus_error_levels` and
   `campaign`, and for A/D updating `svadu_r2_d_both`,
   `svadu_r2_gstage_wp`, `svadu_merged_load_store`, `svadu_compare_fail`,
@@ -67,10 +68,14 @@ directed tests, but its random tests do not work yet (see the known issues).
   In the native build the H forms finish in the cycle after they are accepted.
 - Broadcast invalidation: an eight-command queue behind APB with sequence numbers, a
   completion interrupt, a refusal count and a hold bit. A broadcast restarts the covered
-  walks, invalidates every L1, slice, giant entry and walk cache, and reissues the covered
-  misses at every port. A walk or miss is restarted or reissued only when the command
-  covers its page, judged at the page size once the walk has found it. Broadcasts take
-  turns with local fences and also take the queued local fences that they cover.
+  walks, invalidates every L1, slice, giant entry and walk cache, and at every port drops
+  the result of a covered miss when that result was read before the broadcast reached its
+  source, and reissues the miss. The walker pool, the slices, the giant array and the
+  ports count broadcasts, and every result carries the count of the walk start or restart
+  or the slice and giant reads that it came from, so a walk that a broadcast restarted
+  answers without a second walk. A walk or miss is restarted or reissued only when the
+  command covers its page, judged at the page size once the walk has found it. Broadcasts
+  take turns with local fences and also take the queued local fences that they cover.
 - Full build: VMID slots. Slice words carry one of 32 VMID slots beside the VMID. An
   HFENCE.VVMA or HFENCE.GVMA of one VMID, local or broadcast, with or without an address,
   retires that VMID's slot instead of reading the slices, and the slices sweep retired
@@ -351,26 +356,15 @@ survivors are marked in `dv/mutants.tsv`.
   16,238 of 22,560 cycles, because fences without address or ASID write every slice
   word and ASID fences sweep every set.
 - `bcast_random` (native seed 1 and full seed 1) retries every command that the full
-  queue refuses, so it keeps the queue full of broadcasts for the whole traffic phase,
-  and hands each completion to the model in the cycle in which the completed sequence
-  number changes. It fails the answer bound (`answer_bound`): 53 and 54 requests of
-  several cores, accepted within a few dozen cycles of each other (native from cycle
-  32,708), are answered more than 20,000 cycles later. They are answered in the end and
-  each answer agrees with the model, and the test's final drain, which would fail with
-  its own check for a lost request, passes. Why these requests wait so long has not been
-  traced. A port drops every covered answer in flight and sends the miss again, so a
-  stream of covering broadcasts can hold a request back (see `answer_race` below), but
-  that does not explain why the requests of one short window all wait. Before the
-  retries the full build's run failed only its floor of broadcasts carried out, because
-  the test dropped the refused commands (132 of 192 writes in one run).
-- `fence_stream_covering` of the full build (seed 1) fails its walk count
-  (`covering_restarts`): 9 leaf reads (19 PTE reads) for 6 covering commands, where at
-  most one walk per covering command plus the first is allowed. The likely cause is the
-  double count described below.
+  queue refuses, so it keeps the queue full of broadcasts for the whole traffic phase.
+  Both runs used to fail the answer bound (`answer_bound`), with about 50 requests of
+  one short window answered more than 20,000 cycles after acceptance. Both pass since
+  results carry broadcast counts, but why the requests of one window all waited was not
+  traced, so the link between the two is not shown.
 - `fence_stream_unrelated` of the full build (seed 1) fails its restart check
-  (`unrelated_no_restart`) since VMID slots were built: in 7 rounds a faulting
-  single-stage walk of core 0 reads its leaf twice while unrelated fences and broadcasts
-  arrive. The same test passes on the same seed without the slots. Whether a slot
+  (`unrelated_no_restart`) since VMID slots were built: in some rounds (7 before results
+  carried broadcast counts, 2 since) a faulting single-stage walk of core 0 reads its
+  leaf twice while unrelated fences and broadcasts arrive. The same test passes on the same seed without the slots. Whether a slot
   retirement or sweep restarts the walk, or the faster guest fences only let more
   commands meet each walk (an ASID command still restarts a walk whose leaf is global),
   has not been traced. It costs a walk and gives no wrong answer.
@@ -403,26 +397,28 @@ survivors are marked in `dv/mutants.tsv`.
   pass in the full build on seed 1. In every round the three requests for one page
   shared one walk, and with three pages each walk read the entry's PTE again (three
   reads, one UE report). `wc_ue_shared_s1` also passes in the native build (seed 1).
-- The walker unit test `answer_race` (native, seed 1, a broadcast every few dozen cycles
-  aimed at the busy pages) leaves one requester unanswered for 40,000 cycles
-  (`slot_unanswered`, listed; seeds 2 to 4 pass). The testbench used to reuse that slot,
-  which tripped the assertion `a_accept_free` of ist_walker_req, and now keeps an overdue
-  slot busy. The requester is not lost. In those 40,000 cycles it is answered 49 times and sent back 4 times, and the
-  testbench drops every answer and sends the miss again, as a port must, because one of
-  the roughly 140 broadcasts that cover its page arrived while it was in flight. Each attempt
-  spends about 380 cycles waiting for a walker (all sixteen are busy with walks that the
-  same broadcasts restart) and about 350 in its walk, against a covering broadcast every
-  290 cycles. The interface bound allows this, since it adds one walk for each covering
-  broadcast. No walker rule can do better while ports drop every covered answer in
-  flight. Tagging each walker answer with the broadcasts that the walker had seen when it
-  chose the answer, and dropping only older answers at the port, would leave only the
-  walk itself exposed, not the wait for a walker.
-- `fence_stream_covering` runs seed 1 in each build. The native run passes and the full
-  run fails, as listed above. Native seeds 1 and 2 once saw 6 walks for 3 commands too.
-  The likely cause is that one covering broadcast is counted twice: the walker restarts
-  the walk in the walk phase, and the port phase then drops the restarted result and
-  reissues the miss. Results carry no broadcast count that would prevent this (the
-  corrected rule of review row N4 is not built), and seeds 2 and 3 are not in the suite.
+- Results carry the broadcast count of the state they were read from (review row N6).
+  The walker unit tests `answer_race` (seeds 1 to 4) and `bcast_late_port` (seeds 1 and
+  2, with the port phase 20 to 320 cycles after the walk phase and answers held up to 48
+  cycles on their way to the port) pass, and `fence_stream_covering` passes on seeds 1
+  to 3 in both builds. On a copy of the RTL with a deliberate test bug, in which a
+  restarted walk keeps the count of its first start, `answer_race` seed 1 and
+  `bcast_late_port` seeds 1 and 2 fail with `answer_count_old` (2,360, 412 and 461
+  answers older than their mark). The top-level tests were not run on that copy.
+- The count compare is exact only while every result that is not too old reaches its
+  port less than 24 broadcasts behind the port's count. The queues between a walk answer
+  or a slice read and the port are short, so this holds by a wide margin, but it rests on
+  the assertion `a_seen_window` of the port's miss queue and not on a proof. A walk that
+  outlives eight broadcasts gives results that every broadcast mark drops.
+- Each port keeps a broadcast mark (a six-bit count and two flags) for each of five page
+  sizes in each of its sixteen miss-queue entries, 640 flops a port, and compares every
+  set mark with its count when a broadcast is counted. The port has not been synthesized
+  with the marks, so their area and timing are not known.
+- The walker testbench's cover check `bcast_drop_seen` counts misses that a broadcast
+  covered instead of dropped answers, because most covered answers are now kept (full
+  `nested_fence` seed 3 dropped none). The testbench also treats an address fence that
+  is not canonical in a context's mode as covering nothing of that context, as the
+  fence's compare of address bits 49:12 does.
 - A walk that a broadcast may cover, because the command names another page in the region
   that the walk is reading, keeps running and is marked once its leaf shows that the
   command covers it. The walker test `bcast_region` (broadcasts for the page next to a hot
