@@ -367,12 +367,13 @@ giant array's, and theirs at most one ahead of a port's. ``ist_result_t.seen``
 its start or restart, that is when the pool's count reaches the walk's count plus the
 limit. It makes the result older than any broadcast, which can only drop a result that
 could have been kept. The port also stops comparing a mark once ``SEEN_MARK_LIMIT``
-broadcasts have followed it, and the mark then drops only ``too_old`` results. Results
-spend a few dozen cycles at most in the walker's answer queue, the slice result queues,
-the crossbar and the port buffer, while every broadcast takes at least eight cycles, so
-a result that is not ``too_old`` reaches the port with a count between one ahead of the
-port's and ``SEEN_MARK_LIMIT - 1`` behind it. Within that window a modular compare of
-``SEEN_W`` bits is exact.
+broadcasts have followed it, and the mark then drops only ``too_old`` results. A result
+waits only in short queues (the walker's answer queue, a slice result queue, the
+crossbar and the port buffer), while the sequencer needs at least eight cycles for each
+broadcast, so a result that is not ``too_old`` reaches the port with a count between one
+ahead of the port's and ``SEEN_MARK_LIMIT - 1`` behind it. Within that window a modular
+compare of ``SEEN_W`` bits is exact. The window rests on these queue lengths rather than
+on a proof, and the port asserts it for every result.
 
 .. list-table::
    :header-rows: 1
@@ -408,9 +409,10 @@ is not older than the mark, so the port keeps it. A slice hit on P read before t
 slice's phase 2 carries count 4 and is dropped, and its reissued probe either hits a
 word filled after the sweep (count 5) or walks.
 
-The following invariants carry assertions. The walker pool checks that no walk's count
-is ahead of the pool's and that an answer that is not ``too_old`` is less than
-``SEEN_WALK_LIMIT`` behind. A slice checks that its count changes only with its done
+The following invariants carry assertions. The walker pool checks that the count of a
+live walk that is not ``too_old`` is neither ahead of the pool's nor
+``SEEN_WALK_LIMIT`` behind it, and that a walk takes the pool's count when it starts or
+restarts. A slice checks that its count changes only with its done
 pulse of a broadcast. A port checks that every result that is not ``too_old`` arrives
 with a count in the window above, and that a mark that is still compared is less than
 ``SEEN_MARK_LIMIT`` behind the port's count.
