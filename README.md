@@ -404,7 +404,10 @@ survivors are marked in `dv/mutants.tsv`.
   to 3 in both builds. On a copy of the RTL with a deliberate test bug, in which a
   restarted walk keeps the count of its first start, `answer_race` seed 1 and
   `bcast_late_port` seeds 1 and 2 fail with `answer_count_old` (2,360, 412 and 461
-  answers older than their mark). The top-level tests were not run on that copy.
+  answers older than their mark). On the same copy the native top-level
+  `fence_stream_covering` seeds 1 to 3 and `bcast_random` seed 1 still pass, with 15, 15
+  and 22 restarts against 0, 2 and 4 on the real RTL, so the top-level walk count does
+  not catch this fault.
 - The count compare is exact only while every result that is not too old reaches its
   port less than 24 broadcasts behind the port's count. The queues between a walk answer
   or a slice read and the port are short, so this holds by a wide margin, but it rests on
