@@ -112,12 +112,13 @@ undriven or multiply driven net), `make test` (every unit testbench, the referen
 cross-check against QEMU, and the top-level tests of both builds), `make mutants` (the
 one-line RTL faults of `dv/mutants.tsv`, deliberate test bugs each applied to a copy of
 `rtl/` and run against its unit testbench until the first failing test; a failure that
-the unmutated suite shows too, listed in `dv/known_failures.txt`, kills nothing).
+the unmutated suite shows too, listed in `dv/known_failures.txt`, kills nothing),
+and `make formal` (the SymbiYosys proofs and their Verilator run, described below).
 `.ci/run` installs what these use and calls `make ci`.
 
-`make ci` runs the six lint and elaboration jobs side by side, then `test` beside
-`mutants` under a job server of `CI_JOBS` slots (6 by default), which Verilator's
-generated makes join. Every suite, build, mutant and model run prints its wall time,
+`make ci` runs `test`, `mutants`, `formal` and the six lint and elaboration jobs under
+one job server of `CI_JOBS` slots (6 by default), which Verilator's generated makes
+join. Every suite, build, mutant and model run prints its wall time,
 and `make test` also prints its CPU time. Verilator's generated
 makefiles compile through ccache (cache in `build/ccache`) where it is installed. The unit
 benches compile each generated file on its own, and every suite, in `make test` and in a
@@ -173,8 +174,7 @@ Outside CI: `make model` runs the Murphi models with rumur, `make campaign` runs
 `make synth` synthesizes each unit of the native build on ASAP7 and times it at the slow
 corner (it needs the OpenROAD flow's platform files in `FLOW_HOME`, and
 `SYN_BUILD=full make synth` takes the full build's file list and configuration package
-instead), `make elab-full` elaborates the default sizes, and `make formal` runs the
-formal proofs described below.
+instead), and `make elab-full` elaborates the default sizes.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with ABC, Yices and
 Boolector, OpenSTA, gcc, Python 3, and from
@@ -601,8 +601,7 @@ survivors are marked in `dv/mutants.tsv`.
 - `make elab` elaborates the whole design at reduced sizes (two cores, two slices, four
   entries per structure), because Yosys needs far more than ten minutes at the default
   sizes. `make elab-full` has not finished here.
-- No coverage target exists yet. `make formal` is outside CI, because its Verilator run
-  fails (see the `a_free_not_held` item below).
+- No coverage target exists yet.
 - The ist_mem and ist_shoot_slots proofs are bounded, to 10 and 9 cycles after reset.
   abc pdr ran for about nine minutes on ist_mem and seven on the slot table without
   finishing, and k-induction of the slot table's unique live VMIDs ran for ten minutes
@@ -617,12 +616,6 @@ survivors are marked in `dv/mutants.tsv`.
   waits while enough unheld slots are already retired.
 - The miss-queue proof runs without VMID slots and does not check which waiting entry a
   slice is offered (the oldest), the fence marks or the context table.
-- The Verilator run of `make formal` fails on ist_shoot_slots's own `a_free_not_held`
-  after a reset of one cycle in mid-traffic. Its `$past` values then come from the cycle
-  before the reset, in which the slot was retired and held, while the reset itself has
-  made it free. Every one of its 193 failures in a 200,000-cycle run follows such a
-  reset, a run with two-cycle resets has none, and every assertion of the property
-  modules holds in both. The assertion needs `$past(i_rst_n)` in its antecedent.
 - A NAPOT piece in another 4 KiB region of a 64 KiB page survives an address fence of one
   region. The Svnapot extension allows this, and the specification requires software to
   fence every region.
