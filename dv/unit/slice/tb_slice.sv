@@ -2095,6 +2095,44 @@ module tb_slice
     expect_hit(host, "host page at the same address");
   endtask
 
+  // A guest fence of one VMID removes that VMID's words and leaves another VMID's words
+  // for the same address. The interface allows a fence to remove more, but the slice
+  // without VMID slots compares the whole VMID, and both words here carry slot 0.
+  task automatic test_vmid_fence();
+    int init_cycles;
+    int cycles;
+    ist_entry_t fenced;
+    ist_entry_t kept;
+    ist_fence_op_t op;
+    string kind_name[3] = '{"VVMA address", "VVMA ASID", "GVMA address"};
+    for (int kind = 0; kind < 3; kind++) begin
+      do_reset(init_cycles);
+      fenced = m.plain_entry(38'h31_0000_0000 + 38'(kind * 8195), SZ_4K);
+      fenced.stage = (kind == 2) ? STG_G : STG_VS;
+      fenced.vmid = VMID_W'('h155);
+      kept = fenced;
+      kept.vmid = VMID_W'('h2aa);
+      kept.ppn = kept.ppn + 44'h100;
+      do_fill(fenced);
+      do_fill(kept);
+      expect_hit(fenced, $sformatf("%s: fenced VMID before the fence", kind_name[kind]));
+      expect_hit(kept, $sformatf("%s: other VMID before the fence", kind_name[kind]));
+
+      op = '0;
+      op.kind = (kind == 2) ? FK_GVMA : FK_VVMA;
+      op.has_vmid = 1'b1;
+      op.vmid = fenced.vmid;
+      op.has_addr = kind != 1;
+      op.vpn = fenced.vpn;
+      op.has_asid = kind == 1;
+      op.asid = fenced.asid;
+      do_fence(op, cycles);
+
+      expect_miss(m.key_of(fenced), $sformatf("%s: fenced VMID", kind_name[kind]));
+      expect_hit(kept, $sformatf("%s: other VMID at the same address", kind_name[kind]));
+    end
+  endtask
+
   // Reset with probes, a fill and a fence in flight
   task automatic test_reset_mid();
     int init_cycles;
@@ -2166,6 +2204,7 @@ module tb_slice
       "sweep_fill_race": test_sweep_fill_race();
       "sweep_repair_race": test_sweep_repair_race();
       "split_superpage_fence": test_split_superpage_fence();
+      "vmid_fence": test_vmid_fence();
       "random": test_random(20000, 0);
       "random_reset": test_random(20000, 1);
       default: m.fail({"unknown test ", test_name});
