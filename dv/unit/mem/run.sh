@@ -6,6 +6,10 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build/mem}
 mkdir -p "$build"
 
+# TESTS names tests, and each of them runs alone in each build that has it
+runs=("")
+[[ -n ${TESTS:-} ]] && read -r -a runs <<<"$TESTS"
+declare -A ran
 total_pass=0
 total_fail=0
 for cfg in native full; do
@@ -29,22 +33,34 @@ for cfg in native full; do
   fi
 
   echo "== $cfg build"
-  "$obj/Vtb_mem" 2>&1 | tee "$log"
-  rc=${PIPESTATUS[0]}
-  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
-  if [[ -z $summary ]]; then
-    echo "simulation ended without a result (exit $rc)"
+  for t in "${runs[@]}"; do
+    log=$build/sim-$cfg${t:+-$t}.log
+    "$obj/Vtb_mem" ${t:++test=$t} 2>&1 | tee "$log"
+    rc=${PIPESTATUS[0]}
+    summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
+    if [[ -z $summary ]]; then
+      echo "simulation ended without a result (exit $rc)"
+      total_fail=$((total_fail + 1))
+      continue
+    fi
+    passed=$(echo "$summary" | awk '{print $1}')
+    failed=$(echo "$summary" | awk '{print $3}')
+    if [[ $rc -ne 0 ]] || grep -q '%Error' "$log"; then
+      echo "simulation reported an error (exit $rc)"
+      failed=$((failed + 1))
+    fi
+    [[ -n $t ]] && ran[$t]=$((${ran[$t]:-0} + passed + failed))
+    total_pass=$((total_pass + passed))
+    total_fail=$((total_fail + failed))
+  done
+done
+
+# A named test that neither build has
+for t in ${TESTS:-}; do
+  if [[ ${ran[$t]:-0} -eq 0 ]]; then
+    echo "FAIL $t (no such test)"
     total_fail=$((total_fail + 1))
-    continue
   fi
-  passed=$(echo "$summary" | awk '{print $1}')
-  failed=$(echo "$summary" | awk '{print $3}')
-  if [[ $rc -ne 0 ]] || grep -q '%Error' "$log"; then
-    echo "simulation reported an error (exit $rc)"
-    failed=$((failed + 1))
-  fi
-  total_pass=$((total_pass + passed))
-  total_fail=$((total_fail + failed))
 done
 
 echo "$total_pass passed, $total_fail failed"

@@ -168,6 +168,12 @@ module tb_mem;
     end
   endtask
 
+  // +test= runs one test alone
+  function automatic bit chosen(input string name);
+    string only;
+    return !$value$plusargs("test=%s", only) || (only == name);
+  endfunction
+
   task automatic begin_test(string name);
     test_name = name;
     errors = 0;
@@ -1126,21 +1132,21 @@ module tb_mem;
     set_knobs(100, 100, 1, 1, 0, 0);
     reset_models();
 
-    test_random("random_fast", 5000, 90, 90, 1, 8, 5, 80);
-    test_random("random_slow_out_of_order", 8000, 50, 40, 20, 200, 5, 60);
-    test_random("random_ar_backpressure", 5000, 20, 80, 1, 40, 5, 90);
-    test_exhaustion();
-    test_back_to_back();
-    test_errors();
-    test_busy_one_walk();
-    test_reset_traffic();
+    if (chosen("random_fast")) test_random("random_fast", 5000, 90, 90, 1, 8, 5, 80);
+    if (chosen("random_slow_out_of_order")) test_random("random_slow_out_of_order", 8000, 50, 40, 20, 200, 5, 60);
+    if (chosen("random_ar_backpressure")) test_random("random_ar_backpressure", 5000, 20, 80, 1, 40, 5, 90);
+    if (chosen("id_exhaustion")) test_exhaustion();
+    if (chosen("back_to_back")) test_back_to_back();
+    if (chosen("slverr_decerr")) test_errors();
+    if (chosen("busy_tracking")) test_busy_one_walk();
+    if (chosen("reset_in_traffic")) test_reset_traffic();
     if (FULL) begin
-      test_amo_order();
-      test_amo_errors();
-      test_amo_id_reuse();
-      test_amo_random("amo_random_fast", 8000, 20, 90, 8, 5);
-      test_amo_random("amo_random_slow_backpressure", 10000, 30, 40, 120, 10);
-      test_amo_reset();
+      if (chosen("amo_r_before_b") || chosen("amo_b_before_r") || chosen("amo_r_and_b_together")) test_amo_order();
+      if (chosen("amo_errors")) test_amo_errors();
+      if (chosen("amo_id_reuse")) test_amo_id_reuse();
+      if (chosen("amo_random_fast")) test_amo_random("amo_random_fast", 8000, 20, 90, 8, 5);
+      if (chosen("amo_random_slow_backpressure")) test_amo_random("amo_random_slow_backpressure", 10000, 30, 40, 120, 10);
+      if (chosen("amo_reset_in_traffic")) test_amo_reset();
     end
 
     $display("%0d passed, %0d failed", passed, failed);

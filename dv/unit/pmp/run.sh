@@ -22,20 +22,34 @@ if ! verilator --binary --timing --assert -j 0 -Wno-fatal --top-module tb_pmp \
   exit 1
 fi
 
-"$build/obj/Vtb_pmp" 2>&1 | tee "$build/sim.log"
-rc=${PIPESTATUS[0]}
-summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/sim.log" | tail -n 1)
-failed=$(echo "$summary" | awk '{print $3}')
-passed=$(echo "$summary" | awk '{print $1}')
-if [[ -z $summary ]]; then
-  echo "simulation ended without a result (exit $rc)"
-  echo "${passed:-0} passed, 1 failed"
-  exit 1
-fi
-if [[ $rc -ne 0 ]] || grep -q '%Error' "$build/sim.log"; then
-  echo "simulation reported an error (exit $rc)"
-  echo "$passed passed, $((failed + 1)) failed"
-  exit 1
-fi
-echo "$summary"
-[[ $failed -eq 0 ]]
+# TESTS names tests, and each of them runs alone
+runs=("")
+[[ -n ${TESTS:-} ]] && read -r -a runs <<<"$TESTS"
+total_pass=0
+total_fail=0
+for t in "${runs[@]}"; do
+  log=$build/sim${t:+-$t}.log
+  "$build/obj/Vtb_pmp" ${t:++test=$t} 2>&1 | tee "$log"
+  rc=${PIPESTATUS[0]}
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
+  if [[ -z $summary ]]; then
+    echo "simulation ended without a result (exit $rc)"
+    total_fail=$((total_fail + 1))
+    continue
+  fi
+  passed=$(echo "$summary" | awk '{print $1}')
+  failed=$(echo "$summary" | awk '{print $3}')
+  if [[ $rc -ne 0 ]] || grep -q '%Error' "$log"; then
+    echo "simulation reported an error (exit $rc)"
+    failed=$((failed + 1))
+  fi
+  if [[ -n $t && $passed -eq 0 && $failed -eq 0 ]]; then
+    echo "FAIL $t (no such test)"
+    failed=1
+  fi
+  total_pass=$((total_pass + passed))
+  total_fail=$((total_fail + failed))
+done
+
+echo "$total_pass passed, $total_fail failed"
+[[ $total_fail -eq 0 ]]

@@ -117,6 +117,12 @@ module tb_pmp;
     end
   endtask
 
+  // +test= runs one test alone
+  function automatic bit chosen(input string name);
+    string only;
+    return !$value$plusargs("test=%s", only) || (only == name);
+  endfunction
+
   task automatic begin_test(string name);
     test_name = name;
     errors = 0;
@@ -522,12 +528,12 @@ module tb_pmp;
     end
     for (int i = 0; i < 3; i++) pipe[i] = '{valid: 1'b0, walk: '0, ok: 1'b0, what: ""};
 
-    test_reset_off();
-    test_directed();
-    test_pma();
-    test_cores_apart();
-    test_random(400);
-    test_reset_traffic();
+    if (chosen("reset_off")) test_reset_off();
+    if (chosen("directed_modes")) test_directed();
+    if (chosen("pma_regions")) test_pma();
+    if (chosen("cores_apart")) test_cores_apart();
+    if (chosen("random_entries")) test_random(400);
+    if (chosen("reset_in_traffic")) test_reset_traffic();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -1269,6 +1269,15 @@ module tb_regs;
   endtask
 
   task automatic run(input string name);
+    string only;
+    if ($value$plusargs("test=%s", only)) begin
+      if (only != name) return;
+      // The first test releases reset for the whole list, so a test run alone starts with one
+      if (name != "first_cycle_after_reset") begin
+        do_reset(4);
+        rst_n = 1'b1;
+      end
+    end
     test_errors = 0;
     case (name)
       "first_cycle_after_reset": t_first_cycle_after_reset();

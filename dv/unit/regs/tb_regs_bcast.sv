@@ -529,6 +529,8 @@ module tb_regs_bcast;
   endtask
 
   task automatic run(input string name);
+    string only;
+    if ($value$plusargs("test=%s", only) && only != name) return;
     test_errors = 0;
     case (name)
       "first_cycle_after_reset": t_first_cycle_after_reset();

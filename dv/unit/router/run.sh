@@ -23,6 +23,16 @@ SOURCES=(
 passed=0
 failed=0
 
+# TESTS names runs as they are reported (full_random_seed1), and only the configurations
+# that those runs need are built
+declare -A seen
+wanted() {
+  [ -z "${TESTS:-}" ] || [[ " $(echo $TESTS) " == *" $1 "* ]]
+}
+needs() {
+  [ -z "${TESTS:-}" ] || [[ " $(echo $TESTS) " == *" $1_"* ]]
+}
+
 # Build one configuration: name, ports, slices, giant entries
 build() {
   local name=$1
@@ -41,20 +51,23 @@ build() {
 run() {
   local name=$1 test=$2 seed=$3
   shift 3
+  local id="${name}_${test}_seed${seed}"
+  wanted "$id" || return 0
+  seen[$id]=1
   local log="$BUILD/${name}_${test}_${seed}.log"
   "$BUILD/$name/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 +test="$test" "$@" >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS $test" "$log" && ! grep -q "Assertion failed\|%Error" "$log"; then
     passed=$((passed + 1))
-    echo "PASS ${name} ${test} seed ${seed} $(grep -h '^THROUGHPUT' "$log")"
+    echo "PASS $id $(grep -h '^THROUGHPUT' "$log")"
   else
     failed=$((failed + 1))
-    echo "FAIL ${name} ${test} seed ${seed} (log $log)"
+    echo "FAIL $id (log $log)"
     grep -m 5 "ERROR\|Assertion\|%Error\|FAIL" "$log"
   fi
 }
 
-if build full 8 8 16; then
+if needs full && build full 8 8 16; then
   for seed in 1 2 3; do run full random "$seed"; done
   run full random 4 +global
   for seed in 1 2; do run full giant "$seed"; done
@@ -63,7 +76,7 @@ if build full 8 8 16; then
   run full reset 1
 fi
 
-if build small 2 2 4; then
+if needs small && build small 2 2 4; then
   for seed in 1 2; do run small random "$seed"; done
   run small giant 1
   run small reset 1
@@ -84,16 +97,23 @@ build_giant() {
   return 1
 }
 
-if build_giant giant16 16; then
+if needs giant16 && build_giant giant16 16; then
   run giant16 stuck 1
   run giant16 report_merge 1
 fi
 
-if build_giant giant4 4; then
+if needs giant4 && build_giant giant4 4; then
   run giant4 stuck 1
   run giant4 all_retired 1
   run giant4 report_merge 1
 fi
+
+for id in ${TESTS:-}; do
+  if [ -z "${seen[$id]:-}" ]; then
+    echo "FAIL $id (no such run)"
+    failed=$((failed + 1))
+  fi
+done
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -24,12 +24,32 @@ if ! verilator --binary --timing --assert -j 4 --output-groups 0 -MAKEFLAGS "OPT
   exit 1
 fi
 
+# TESTS names tests or runs as they are reported (each_kind, each_kind_seed2), and each
+# of them runs alone
+runs=()
+for seed in 1 2 3; do
+  if [[ -z ${TESTS:-} ]]; then
+    runs+=("$seed")
+    continue
+  fi
+  for token in ${TESTS}; do
+    if [[ $token =~ ^(.+)_seed([0-9]+)$ ]]; then
+      [[ ${BASH_REMATCH[2]} == "$seed" ]] && runs+=("$seed ${BASH_REMATCH[1]}")
+    else
+      runs+=("$seed $token")
+    fi
+  done
+done
+
 passed=0
 failed=0
-for seed in 1 2 3; do
-  log="$build/seed$seed.log"
-  "$build/obj/tb_shoot" +seed=$seed >"$log" 2>&1
-  grep -E "^(PASS|FAIL)|FAIL at|Assertion|%Error" "$log" | sed "s/^/seed $seed: /"
+declare -A ran
+for r in "${runs[@]}"; do
+  read -r seed t <<<"$r"
+  log="$build/seed$seed${t:+-$t}.log"
+  "$build/obj/tb_shoot" +seed=$seed ${t:++test=$t} >"$log" 2>&1
+  grep -E "^(PASS|FAIL)|FAIL at|Assertion|%Error" "$log" |
+    sed -E "s/^(PASS|FAIL) ([a-z0-9_]+)( |$)/\1 \2_seed$seed\3/; t; s/^/seed $seed: /"
   result=$(grep -E "^RESULT [0-9]+ passed, [0-9]+ failed$" "$log" | tail -1)
   if [ -z "$result" ]; then
     echo "seed $seed: simulation ended without a result"
@@ -38,8 +58,18 @@ for seed in 1 2 3; do
   fi
   p=$(echo "$result" | awk '{print $2}')
   f=$(echo "$result" | awk '{print $4}')
+  [[ -n $t ]] && ran[$t]=$((${ran[$t]:-0} + p + f))
   passed=$((passed + p))
   failed=$((failed + f))
+done
+
+for token in ${TESTS:-}; do
+  t=$token
+  [[ $token =~ ^(.+)_seed[0-9]+$ ]] && t=${BASH_REMATCH[1]}
+  if [[ ${ran[$t]:-0} -eq 0 ]]; then
+    echo "FAIL $token (no such test)"
+    failed=$((failed + 1))
+  fi
 done
 
 echo "$passed passed, $failed failed"

@@ -980,6 +980,8 @@ module tb_shoot;
   endtask
 
   task automatic run(input string name);
+    string only;
+    if ($value$plusargs("test=%s", only) && only != name) return;
     test_errors = 0;
     case (name)
       "each_kind": t_each_kind();

@@ -51,6 +51,33 @@ tests=(
 
 pass=0
 fail=0
+
+# TESTS names tests or runs as they are reported (evict, evict_s256_seed1), and only the
+# sizes that those runs need are built
+if [[ -n ${TESTS:-} ]]; then
+  selected=()
+  for token in ${TESTS}; do
+    found=0
+    for t in "${tests[@]}"; do
+      read -r name sets seed <<< "$t"
+      if [[ $token == "$name" || $token == "${name}_s${sets}_seed${seed}" ]]; then
+        selected+=("$t")
+        found=1
+      fi
+    done
+    if [[ $found -eq 0 ]]; then
+      echo "FAIL $token (no such test)"
+      fail=$((fail + 1))
+    fi
+  done
+  tests=("${selected[@]}")
+fi
+declare -A needed
+for t in "${tests[@]}"; do
+  read -r name sets seed <<< "$t"
+  needed[$sets]=1
+done
+
 declare -A built
 build_one() {
   local sets=$1
@@ -59,13 +86,13 @@ build_one() {
     -GNUM_SETS="$sets" --top-module tb_slice -Mdir "$build/sets$sets" -o tb_slice \
     "${rtl[@]}" "$root/dv/unit/slice/tb_slice.sv" > "$build/build_sets$sets.log" 2>&1
 }
-build_one 16 &
-pid16=$!
-build_one 256 &
-pid256=$!
-for sets in 16 256; do
-  pid_var=pid$sets
-  if wait "${!pid_var}"; then
+declare -A pids
+for sets in "${!needed[@]}"; do
+  build_one "$sets" &
+  pids[$sets]=$!
+done
+for sets in "${!needed[@]}"; do
+  if wait "${pids[$sets]}"; then
     built[$sets]=1
   else
     echo "BUILD FAILED: $sets sets, see $build/build_sets$sets.log"
