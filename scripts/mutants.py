@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""One-line RTL mutants: draw lines into the table once, then run each against its test."""
+"""One-line RTL mutants: draw lines into the table once, then run or prove every row."""
 
 import argparse
 import csv
@@ -254,16 +254,61 @@ def run_one(row, build):
     return row["id"], "killed" if failed > known_seen else "survived", "", ""
 
 
+def run_proof(row, build):
+    """Equivalence of the mutated copy with the RTL, by the eqy script that the row names."""
+    work = build / f"m{row['id']}"
+    if work.exists():
+        shutil.rmtree(work)
+    rtl_copy = work / "rtl"
+    shutil.copytree(ROOT / "rtl", rtl_copy)
+    if not apply(row, rtl_copy):
+        return row["id"], "line-gone", "", ""
+    script = ROOT / "dv" / "equiv" / (row["test"].partition(":")[2] + ".eqy")
+    if not script.exists():
+        return row["id"], "no-test", f"no proof script {script.relative_to(ROOT)}\n", ""
+    # The script reads the RTL as gold/ and the mutated copy as gate/
+    (work / "gold").symlink_to(ROOT / "rtl")
+    (work / "gate").symlink_to(rtl_copy)
+    env = dict(os.environ, TMPDIR="/tmp")
+    command = ["eqy", "-f", "-j", "2", "-d", "eqy", str(script)]
+    try:
+        proc = subprocess.run(command, env=env, cwd=work, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, timeout=1800)
+    except FileNotFoundError:
+        return row["id"], "no-tool", "eqy is not installed\n", ""
+    except subprocess.TimeoutExpired as expired:
+        (work / "run.log").write_text(expired.stdout or "")
+        return row["id"], "timeout", "", ""
+    (work / "run.log").write_text(proc.stdout)
+    if proc.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", proc.stdout):
+        return row["id"], "proven", "", ""
+    return row["id"], "unproven", proc.stdout[-400:], ""
+
+
 def test_name(row, catcher):
     """The row's test narrowed to the run that killed it, where its suite can run that alone."""
     suite = row["test"].partition(":")[0]
     script = ROOT / "dv" / "unit" / suite / "run.sh"
     if not catcher or not script.exists() or "TESTS" not in script.read_text():
         return ""
-    # The core port and RAS suites take a test name and run it on every seed
+    # These suites take a test name and run it on each of their seeds
     if suite in ("core_port", "ras"):
         catcher = re.sub(r"_seed\d+$", "", catcher)
     return f"{suite}:{catcher}"
+
+
+def outcome_of(row, status):
+    """Count that a run's status falls in, given the row's recorded status."""
+    if status == "killed":
+        return "killed"
+    if status == "proven" and row["status"] == "proven":
+        return "proven"
+    if status == "survived" and row["status"] == "waived":
+        return "waived"
+    # A survivor recorded in the table is listed in the README's known issues
+    if status == "survived" and row["status"] == "survived":
+        return "known survivor"
+    return "failure"
 
 
 def run(args):
@@ -279,51 +324,64 @@ def run(args):
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     if not selected:
-        print("mutants: no unit enabled")
-        print("0 passed, 0 failed")
-        return 0
+        print("mutants: no row selected")
+        print("mutants: 0 killed, 0 proven, 0 waived, 0 known survivors, 1 failures")
+        return 1
+    # A row of the table that is not run is a failure of the whole run
+    skipped = [] if args.rows else [r["id"] for r in rows if r not in selected]
     started = time.monotonic()
     seconds = {}
 
     def timed(row):
         begin = time.monotonic()
-        result = run_one(row, build)
+        if row["test"].startswith("equiv:"):
+            result = run_proof(row, build)
+        else:
+            result = run_one(row, build)
         seconds[row["id"]] = time.monotonic() - begin
         return result
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(timed, selected))
-    # A survivor already recorded in the table is a known issue (listed in the README);
-    # any other outcome that is not a kill fails the run
     by_id = {r["id"]: r for r in rows}
-    killed = 0
-    bad = 0
+    counts = {name: 0 for name in ("killed", "proven", "waived", "known survivor", "failure")}
     narrowed = 0
     for ident, status, tail, catcher in results:
         row = by_id[ident]
-        known = row["status"] in ("survived", "waived")
+        outcome = outcome_of(row, status)
+        counts[outcome] += 1
+        note = ""
+        if outcome == "known survivor":
+            note = " (known survivor)"
+        elif outcome == "waived":
+            note = " (waived)"
+        elif outcome == "killed" and row["status"] != "killed":
+            note = f" (recorded as {row['status']})"
+        elif outcome == "failure":
+            note = f" (recorded as {row['status']}): FAILURE"
         print(f"mutant {ident} {row['unit']} {row['file']}:{row['line']}: {status}"
-              + (f" by {catcher}" if catcher else "")
-              + (" (known survivor)" if known and status == "survived" else "")
-              + f", {seconds[ident]:.0f} s")
+              + (f" by {catcher}" if catcher else "") + note + f", {seconds[ident]:.0f} s")
+        if outcome == "failure" and tail:
+            print(tail)
         # Only a killed row that names a whole suite is narrowed, and its status stays
         if args.record and status == "killed" and row["status"] == "killed" and row["test"].endswith(":all"):
             test = test_name(row, catcher)
             if test:
                 row["test"] = test
                 narrowed += 1
-        if status == "killed":
-            killed += 1
-        elif not (status == "survived" and known):
-            bad += 1
-            if tail:
-                print(tail)
+    for ident in skipped:
+        row = by_id[ident]
+        print(f"mutant {ident} {row['unit']}: not run (unit not enabled or no test): FAILURE")
+        counts["failure"] += 1
     if args.record:
         write_table(rows)
         print(f"mutants: {narrowed} rows narrowed to the test that killed them")
-    print(f"mutants: {time.monotonic() - started:.0f} s wall")
-    print(f"{killed} passed, {bad} failed")
-    return 1 if bad else 0
+    cpu = os.times()
+    print(f"mutants: {time.monotonic() - started:.0f} s wall, "
+          f"{cpu.children_user + cpu.children_system:.0f} s CPU")
+    print(f"mutants: {counts['killed']} killed, {counts['proven']} proven, {counts['waived']} waived, "
+          f"{counts['known survivor']} known survivors, {counts['failure']} failures")
+    return 1 if counts["failure"] else 0
 
 
 def relocate(_args):
