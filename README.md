@@ -106,8 +106,8 @@ whole design of both builds at reduced sizes and fails on any latch, combination
 undriven or multiply driven net), `make test` (every unit testbench, the reference-model
 cross-check against QEMU, and the top-level tests of both builds), `make mutants` (the
 one-line RTL faults of `dv/mutants.tsv`, deliberate test bugs each applied to a copy of
-`rtl/` and run against its unit testbench until the first failing test; a failure that
-the unmutated suite shows too, listed in `dv/known_failures.txt`, kills nothing).
+`rtl/` and either run against the unit test that its row names or proved equivalent to
+the RTL with eqy, see "Mutants" below).
 `.ci/run` installs what these use and calls `make ci`.
 
 `make ci` runs the six lint and elaboration jobs side by side, then `test` beside
@@ -220,9 +220,61 @@ from 608 s to 323 s and from 254 s to 144 s of wall time. Inside CI the top-leve
 take longer (about 14 minutes), because `CI_JOBS` bounds the C++ compilations of every
 build and mutant together.
 
-Each mutant row names the test that kills it wherever its suite can run one test
-(`TESTS`), which the walker, walk-cache and core port suites can. The other suites run
-from their first test to the first failure.
+### Mutants
+
+Each row of `dv/mutants.tsv` gives a file and line, whether the line is control or data
+logic, the old and new text, the test that runs against the mutated copy, and the row's
+status. `scripts/mutants.py draw` draws the lines with shuf and picks each fault from a
+fixed list of operators. A row leaves the table only when its copy does not build or its
+line is gone, and later draws only add rows. `make mutants` runs every row of the table,
+three at a time (`MUTANT_JOBS`).
+
+| Status | Meaning | Outcome that `make mutants` requires |
+|---|---|---|
+| `killed` | a unit test fails on the mutated copy | the named test fails |
+| `proven` | the mutated copy is equivalent to the RTL | the eqy proof that the row names passes |
+| `waived` | equivalent by argument, at most two rows | the named suite passes |
+| `survived` | known survivor, listed in the known issues below | the named suite passes |
+
+Every other outcome is a failure and fails the run: a `killed` row that survives, a copy
+that does not build, a proof that fails or stays undecided, a missing tool, a time-out, or
+a test name that the suite does not have. A failing test that the unmutated suite also
+fails, listed in `dv/known_failures.txt`, kills nothing. The run prints a line for each row
+and ends with the count of every outcome, for example
+`mutants: 47 killed, 1 proven, 2 waived, 0 known survivors, 0 failures`.
+
+A killed row names the run that killed it in the form that its suite's `TESTS` variable
+takes (`slice:vmid_fence`, `router:full_random_seed1`, `walker:native_fence_seed1`), so its
+mutant builds only the bench and size that the run needs and runs nothing else. Every unit
+suite takes `TESTS`. `scripts/mutants.py run --record` writes the run that killed a row
+into each killed row that names a whole suite (`slice:all`). The two waived rows keep
+their whole suites, because they must pass all of it.
+
+A proof reads the RTL as `gold/` and the mutated copy as `gate/` with Yosys's
+`read_slang`, and eqy proves every partition by SAT induction. Row 25 is proved by
+`dv/equiv/pmp_mode_default.eqy` on ist_pmp at its default sizes (eight cores and sixteen
+PMP entries, which both builds share). Its fault changes the `default` branch of the PMP
+mode case, which the four values of the two-bit mode never reach. The same script fails,
+as it should, on a copy with the fault of row 16 instead.
+
+Rows 51 and 52 put back the faults of rows 3 and 48, which left the table when the VMID
+slots changed their lines. Row 51 drops the `~` before `issued_r` in the miss queue's set
+of waiting entries (`assign waiting = valid_r & ~issued_r & mapped;` in
+ist_core_port_missq). That line still decides which entries may be offered to a slice,
+and the slots only added the `mapped` term. The port test `hits_under_miss` kills it, as
+it killed row 3.
+
+Row 52 flips the VMID flag of the slice fence's call of `ist_fence_covers` in
+ist_slice_lookup, the same argument of the same call that row 48 flipped. The flag was 1
+while slice words held a VMID as its slot only, and it is 0 now that they hold the whole
+VMID. With it set, a fence that names a VMID also covers every guest word in slot 0,
+whatever that word's VMID. The slice suite passed whole on this copy, so the slice test
+`vmid_fence` was added. It fills the words of two VMIDs for one address, both in slot 0,
+fences one VMID (an HFENCE.VVMA with an address, one with an ASID, and an HFENCE.GVMA
+with an address) and expects the other VMID's word to hit afterwards. The interface
+specification lets a fence invalidate more than it covers, so this test checks what the
+microarchitecture specification promises for the slice (it invalidates the words that
+`ist_fence_covers` covers), not a requirement seen at the ports.
 
 ## Measured results
 
@@ -316,8 +368,8 @@ old port is missing because the mapper crashed on it).
 ## Known issues
 
 Failing runs stay in the suites and are listed in `dv/known_failures.txt` with the tag of
-the check that each one fails (see "Failed checks and known failures" above). Mutant
-survivors are marked in `dv/mutants.tsv`.
+the check that each one fails (see "Failed checks and known failures" above). A mutant
+survivor is marked `survived` in `dv/mutants.tsv` and listed here, and none is at present.
 
 - `vmid_many` (48 guests that map the same guest addresses to different host pages,
   seeds 1 and 2) sees no wrong translation. It used to require more than 32 VMIDs
@@ -506,10 +558,11 @@ survivors are marked in `dv/mutants.tsv`.
   reset value of the port's `s2_lookup_r`, which is read only together with `s2_valid_r`
   (reset to 0) and is rewritten in every cycle after reset. Row 40 sets the reset value of
   ist_shoot's `walk_seen_r`, which the idle sequencer clears in the first cycle after
-  reset and which is read only in the walk phase.
-- Mutant row 25 survives and is equivalent too. It changes the `default` branch of the
-  PMP mode case, which the four values of the two-bit mode never reach. It is not waived,
-  because at most two rows may be.
+  reset and which is read only in the walk phase. Neither is proved. eqy was run once on
+  row 40 with `walk_seen_r` left unmatched, and the partition that holds it
+  (`walk_phase_done`) fails in its base case, because eqy starts both copies from any
+  state, with the matched sequencer state free, while the two agree only on the states
+  that a reset leads to. Row 39 was not tried, for the same reason.
 - Mutant row 24 (the walker's PMP-check arbiter never advancing its round robin) is
   killed by the walker test `pmp_fair`, which keeps the PMP check busy with sixteen walks
   on a fast in-order memory and bounds the time each walk takes to reach its leaf.
@@ -517,10 +570,13 @@ survivors are marked in `dv/mutants.tsv`.
   merging, probes during slice fences, the walker's A/D updates and ist_mem's atomics had
   landed, so the draw did not aim at those lines. None of the ten falls in ist_shoot or
   ist_mem. Rows 41 to 47, 49 and 50 are killed.
-- Mutant rows 3 and 48 have left `dv/mutants.tsv` because their lines are gone. Row 3
-  mutated the miss queue's set of waiting entries, which now also needs a live VMID
-  slot for a guest entry, and row 48 the slice fence's VMID compare, which now compares
-  the whole VMID. The table keeps 48 rows.
+- Mutant rows 3 and 48 left `dv/mutants.tsv` when their lines changed, and rows 51 and
+  52 put their faults back on the lines that now do the same jobs (see "Mutants"). The
+  table holds 50 rows. Row 52 changes nothing in either shipped build. In the full build
+  a fence of one VMID retires its slot and reads no slice, so the slice fence compare
+  never sees a VMID, and the native build has no guest words. The slice test
+  `vmid_fence` kills it on the slice alone at the native sizes, where such a fence still
+  reads the slice.
 - Mutant row 49 sits in the L1 fill's overlap test, not in the lookup compare. It drops
   the first-stage mode there, so a fill under Sv48 also clears the Sv39 entry of the same
   address and ASID. The port test `mode_switch` kills it: it fills a page under Sv39,
