@@ -240,7 +240,7 @@ Every other outcome is a failure and fails the run: a `killed` row that survives
 that does not build, a proof that fails or stays undecided, a missing tool, a time-out, or
 a test name that the suite does not have. A failing test that the unmutated suite also
 fails, listed in `dv/known_failures.txt`, kills nothing. The run prints a line for each row
-and ends with the count of every outcome, for example
+and ends with the count of every outcome. On this release it ends with
 `mutants: 47 killed, 1 proven, 2 waived, 0 known survivors, 0 failures`.
 
 A killed row names the run that killed it in the form that its suite's `TESTS` variable
@@ -250,6 +250,24 @@ suite takes `TESTS`. `scripts/mutants.py run --record` writes the run that kille
 into each killed row that names a whole suite (`slice:all`). The two waived rows keep
 their whole suites, because they must pass all of it.
 
+We measured `make mutants` alone on the 8-CPU machine, each time with an empty compiler
+cache, as in a clean clone, while other work kept the machine busy. The first run is the
+release before this change, in which 22 rows named whole suites and only the walker,
+walk-cache, core port and RAS suites took `TESTS`. CPU time is that of the whole command,
+children included. A mutant test that the runner stops at its first failure is killed
+with its process group, so its last seconds of simulation may be missing from both
+figures.
+
+| `make mutants` | Rows | Wall time | CPU time | Load average during the run |
+|---|---:|---:|---:|---:|
+| Whole suites for 22 rows | 48 | 1,737 s | 5,580 s | 17 to 36 |
+| Every killed row narrowed to its run | 50 | 1,234 s | 4,060 s | 7 to 24 |
+
+The five slice rows still take about 200 s each, nearly all of it in the build of the
+slice bench (224 s of the 224 s of row 14). That build is not split into small files as
+the walker and walk-cache builds are, so a mutant of the slice compiles nearly all of it
+again.
+
 A proof reads the RTL as `gold/` and the mutated copy as `gate/` with Yosys's
 `read_slang`, and eqy proves every partition by SAT induction. Row 25 is proved by
 `dv/equiv/pmp_mode_default.eqy` on ist_pmp at its default sizes (eight cores and sixteen
@@ -258,11 +276,12 @@ mode case, which the four values of the two-bit mode never reach. The same scrip
 as it should, on a copy with the fault of row 16 instead.
 
 Rows 51 and 52 put back the faults of rows 3 and 48, which left the table when the VMID
-slots changed their lines. Row 51 drops the `~` before `issued_r` in the miss queue's set
-of waiting entries (`assign waiting = valid_r & ~issued_r & mapped;` in
-ist_core_port_missq). That line still decides which entries may be offered to a slice,
-and the slots only added the `mapped` term. The port test `hits_under_miss` kills it, as
-it killed row 3.
+slots changed their lines. They were written by hand, not drawn, each with the operator of
+the row that it replaces, on the line that now does that row's job. Row 51 drops the `~`
+before `issued_r` in the miss queue's set of waiting entries
+(`assign waiting = valid_r & ~issued_r & mapped;` in ist_core_port_missq). That line
+still decides which entries may be offered to a slice, and the slots only added the
+`mapped` term. The port test `hits_under_miss` kills it, as it killed row 3.
 
 Row 52 flips the VMID flag of the slice fence's call of `ist_fence_covers` in
 ist_slice_lookup, the same argument of the same call that row 48 flipped. The flag was 1
@@ -577,6 +596,11 @@ survivor is marked `survived` in `dv/mutants.tsv` and listed here, and none is a
   never sees a VMID, and the native build has no guest words. The slice test
   `vmid_fence` kills it on the slice alone at the native sizes, where such a fence still
   reads the slice.
+- `make mutants` never runs a row's test on the unmutated RTL, so a named run that fails
+  when it runs alone would count as a kill. The register bench had such a case (its first
+  test releases reset for the whole list), and a test run alone there now starts with a
+  reset. Each run that this release wrote into the table passed alone on the unmutated RTL
+  when it was recorded, but `make test` runs the suites whole and does not check this again.
 - Mutant row 49 sits in the L1 fill's overlap test, not in the lookup compare. It drops
   the first-stage mode there, so a fill under Sv48 also clears the Sv39 entry of the same
   address and ASID. The port test `mode_switch` kills it: it fills a page under Sv39,
