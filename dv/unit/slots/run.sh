@@ -48,6 +48,33 @@ tests=(
 
 pass=0
 fail=0
+
+# TESTS names tests or runs as they are reported (held, late_fill_256), and only the builds
+# that those runs need are made
+if [[ -n ${TESTS:-} ]]; then
+  selected=()
+  for token in ${TESTS}; do
+    found=0
+    for t in "${tests[@]}"; do
+      read -r name sets <<< "$t"
+      if [[ $token == "$name" || $token == "${name}_$sets" ]]; then
+        selected+=("$t")
+        found=1
+      fi
+    done
+    if [[ $found -eq 0 ]]; then
+      echo "FAIL $token (no such test)"
+      fail=$((fail + 1))
+    fi
+  done
+  tests=("${selected[@]}")
+fi
+declare -A needed
+for t in "${tests[@]}"; do
+  read -r name sets <<< "$t"
+  needed[$sets]=1
+done
+
 declare -A built
 # A build is named by its slice size, or "port" for the port testbench
 build_one() {
@@ -65,6 +92,7 @@ build_one() {
     "${srcs[@]}" > "$build/build_$name.log" 2>&1
 }
 for b in 16 256 port; do
+  [[ -z ${needed[$b]:-} ]] && continue
   if build_one "$b"; then
     built[$b]=1
   else

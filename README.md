@@ -247,8 +247,10 @@ A killed row names the run that killed it in the form that its suite's `TESTS` v
 takes (`slice:vmid_fence`, `router:full_random_seed1`, `walker:native_fence_seed1`), so its
 mutant builds only the bench and size that the run needs and runs nothing else. Every unit
 suite takes `TESTS`. `scripts/mutants.py run --record` writes the run that killed a row
-into each killed row that names a whole suite (`slice:all`). The two waived rows keep
-their whole suites, because they must pass all of it.
+into each killed row that names a whole suite (`slice:all`). Row 36 was narrowed by hand
+to `mem:random_fast`, the first test of the memory bench, because its fault trips an
+assertion that stops the native simulation before any test reports. The two waived rows
+keep their whole suites, because they must pass all of it.
 
 We measured `make mutants` alone on the 8-CPU machine, each time with an empty compiler
 cache, as in a clean clone, while other work kept the machine busy. The first run is the
