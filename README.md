@@ -113,7 +113,7 @@ the RTL with eqy, see "Mutants" below).
 `make ci` runs the six lint and elaboration jobs side by side, then `test` beside
 `mutants` under a job server of `CI_JOBS` slots (6 by default), which Verilator's
 generated makes join. Every suite, build, mutant and model run prints its wall time,
-and `make test` also prints its CPU time. Verilator's generated
+and `make test` and `make mutants` also print their CPU time. Verilator's generated
 makefiles compile through ccache (cache in `build/ccache`) where it is installed. The unit
 benches compile each generated file on its own, and every suite, in `make test` and in a
 mutant run, names the RTL by the same relative path, so the generated files that a
@@ -254,7 +254,7 @@ keep their whole suites, because they must pass all of it.
 
 We measured `make mutants` alone on the 8-CPU machine, each time with an empty compiler
 cache, as in a clean clone, while other work kept the machine busy. The first run is the
-release before this change, in which 22 rows named whole suites and only the walker,
+release before this change, in which 23 rows named whole suites and only the walker,
 walk-cache, core port and RAS suites took `TESTS`. CPU time is that of the whole command,
 children included. A mutant test that the runner stops at its first failure is killed
 with its process group, so its last seconds of simulation may be missing from both
@@ -262,7 +262,7 @@ figures.
 
 | `make mutants` | Rows | Wall time | CPU time | Load average during the run |
 |---|---:|---:|---:|---:|
-| Whole suites for 22 rows | 48 | 1,737 s | 5,580 s | 17 to 36 |
+| 23 rows on whole suites | 48 | 1,737 s | 5,580 s | 17 to 36 |
 | Every killed row narrowed to its run | 50 | 1,234 s | 4,060 s | 7 to 24 |
 
 The five slice rows still take about 200 s each, nearly all of it in the build of the
