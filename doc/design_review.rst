@@ -78,7 +78,8 @@ Faults found in the plan
      - data corruption
      - Flop arrays compare stored bits and confirm a match against the corrected word,
        dropping a mismatch. Slices compare corrected words.
-     - ``unit:router:giant``, ``unit:walk_cache:vmid_flip_fence``
+     - ``unit:router:giant``, ``unit:walk_cache:vmid_flip_fence``, ``top_full:r6_vmid_flip``,
+       ``top:r6_asid_flip``
    * - R7
      - A guest store to a page that the G-stage write-protects, after a load filled the
        two-stage entry. The cached entry has no GPA, so htval would be zero.
