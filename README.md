@@ -39,7 +39,9 @@ directed tests, but its random tests do not work yet (see the known issues).
   `svadu_atomic_slverr`, `svadu_atomic_decerr`, `svadu_no_atomic_region` and `svadu_off`,
   and `two_stage_random`, `svadu_two_stage_random`, `vmid_many`, `vmid_late_fill`,
   `bcast_latency_gvma_addr`, `bcast_latency_vvma_addr`, `bcast_gvma_vs_leaf`,
-  `mxr_table_page` and `wc_ue_shared_s1`, `wc_ue_shared_g` and `wc_ue_shared_gpa`.
+  `mxr_table_page` and `wc_ue_shared_s1`, `wc_ue_shared_g` and `wc_ue_shared_gpa`,
+  `fence_stream_unrelated`, `r6_vmid_flip`, `bcast_answer_kept` and
+  `bcast_answer_stream`.
 - L1 ITLB and DTLB per core (fully associative, tree pseudo-LRU, SEC-DED check bits used
   for detection with one codeword check per lookup), hits answered two cycles after
   acceptance, hits under misses from a 16-entry miss queue, and an answer slot that lets
@@ -461,6 +463,37 @@ old port is missing because the mapper crashed on it).
 Failing runs stay in the suites and are listed in `dv/known_failures.txt` with the tag of
 the check that each one fails (see "Failed checks and known failures" above). A mutant
 survivor is marked `survived` in `dv/mutants.tsv` and listed here, and none is at present.
+
+- `dv/known_failures.txt` lists no run at present. Every run of the default lists of both
+  top-level suites and of the walker suite passed on this release (native 87, full 61).
+- `r6_vmid_flip` (full build) and `r6_asid_flip` (native) put a single-bit error into a
+  word of the GPA-to-HPA cache, the G-stage and first-stage walk caches (the 14 VMID bits,
+  at the positions that the microarchitecture gives), the giant array and the DTLB (every
+  codeword bit, since the specification gives no field positions inside `ist_entry_t`).
+  Neighbours whose VMID or ASID differs in one bit ask for the page before and after a
+  fence of the owner's VMID or ASID, and the owner must get the new page after the fence.
+  Both pass on seed 1. They have not been run against a deliberate test bug, so it is not
+  shown that they catch an escape. The ITLB and the slices have no phase. The DTLB
+  reports 8 errors for 14 VMID bits and 10 for 16 ASID bits, and which of its bits a
+  lookup compares has not been traced. Every fence drops the flipped walk-cache and giant
+  words, so the case of an entry that escapes a fence and hits once corrected shows up
+  only as a correct answer.
+- `bcast_answer_kept` (a covering broadcast while a request's walk is in flight, swept
+  over the walk) and `bcast_answer_stream` (one core's requests under a stream of covering
+  broadcasts) pass in both builds since results carry broadcast counts. Before that, 25 of
+  125 native rounds took three walks, every one an unmap followed by an address command
+  whose restarted walk answered after the port phase. `bcast_answer_stream` counts every
+  covering command outstanding at any time during a request, which is looser than the
+  interface bound, and does not see a walk cut before its leaf read.
+- The rumur fence model checks the walk bound of one request (`fence_bound`) with one port
+  only. The same run with two ports passed every property, liveness included, in 392 s on
+  two threads, over the five minutes that `make model` allows a run, so it is not in
+  `make model`. `fence_queue` runs without broadcasts, which with the counts took 750 s.
+  No top-level test can hold a result inside the block long enough for its count to
+  wrap, so `fence_count_wraps` is shown in the model only.
+- The interface bound on answers adds one walk for each covering broadcast, so it cannot
+  fail while covering broadcasts come faster than one walk, and it counts one wait for a
+  walker where each reissue waits again.
 
 - `vmid_many` (48 guests that map the same guest addresses to different host pages,
   seeds 1 and 2) sees no wrong translation. It used to require more than 32 VMIDs
