@@ -150,14 +150,16 @@ def draw(args):
 
 
 def locate(row, lines):
-    """Index of the row's line: its recorded number, or else the nearest line of the same text."""
+    """Index of the row's line: its recorded number, or else the one line of the same text."""
     index = int(row["line"]) - 1
     if index < len(lines) and lines[index].strip() == row["old"]:
         return index
+    # A text that occurs more than once is never guessed: the nearest copy can be another
+    # instance of the same statement (three arbiters share one advance line)
     matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
+    if len(matches) != 1:
         return -1
-    return min(matches, key=lambda i: abs(i - index))
+    return matches[0]
 
 
 def apply(row, rtl_copy):
@@ -397,7 +399,7 @@ def relocate(_args):
         else:
             row["line"] = index + 1
     write_table(rows)
-    print("line gone: " + (" ".join(gone) if gone else "none"))
+    print("line gone or ambiguous, to be placed by hand: " + (" ".join(gone) if gone else "none"))
     return 0
 
 

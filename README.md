@@ -369,6 +369,14 @@ specification lets a fence invalidate more than it covers, so this test checks w
 microarchitecture specification promises for the slice (it invalidates the words that
 `ist_fence_covers` covers), not a requirement seen at the ports.
 
+Row 24 mutates the advance input of the walker's PMP-check arbiter, a line whose text the
+walk-cache and G-cache arbiters share. When the broadcast counts moved the walker's
+lines, `scripts/mutants.py relocate` placed the row on the nearest copy of that text,
+the G-cache arbiter's, where the walker suite passed. The row is back on the PMP
+arbiter's line and `walker:native_pmp_fair_seed1` kills it again. The runner and
+`relocate` now take a moved line only when its text occurs once in the file, and leave
+any other row to be placed by hand.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
