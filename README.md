@@ -424,7 +424,7 @@ at the slow corner with a 2.5 ns clock, data pins only, before placement):
 
 | Unit | Cells | Flops | Cell area (µm²) | Worst slack (ps) | Worst path |
 |---|---:|---:|---:|---:|---|
-| ist_core_port | 118,527 | 16,456 | 16,612.9 | 106.1 | DTLB fill slot through the pseudo-LRU victim to the next fill slot |
+| ist_core_port | 122,165 | 17,052 | 17,147.0 | 191.8 | DTLB fill slot through the pseudo-LRU victim to the next fill slot |
 | ist_router | 147,587 | 9,945 | 17,921.5 | 693.3 | probe valid to probe register |
 | ist_slice | 40,793 | 4,923 | 5,560.7 (plus 8 macros of 256x256) | 1,067.5 | fence index to repair set |
 | ist_walker | 141,216 | 13,061 | 16,956.9 | 1,099.5 | start address to requester slot state |
@@ -439,9 +439,10 @@ The walker row is from the pipelined answer select, synthesized with the cell
 libraries read simple cells first (ABC crashed on every unit with the earlier order). The
 same run of the walker before that change gave 141,439 cells, 13,038 flops and -650.0 ps,
 on the path from a walk's state through the 128-slot answer arbiter to the selected
-slot's state. The core port row is from the current RTL with the same library order (its
-previous figure, 112,851 cells, 15,935 flops and 190.0 ps, predates the context table and
-the two-cycle fill). The other rows are from the earlier order and have not been run
+slot's state. The core port row is from the current RTL, with the broadcast marks, and
+the same library order. Before the marks it had 118,527 cells, 16,456 flops and 106.1 ps
+(native) and 145,167 cells, 17,490 flops and 54.8 ps (full) on the same path, so the
+slack of that path moves by tens of picoseconds from one synthesis to the next. The other rows are from the earlier order and have not been run
 again.
 
 The full build, every unit synthesized with the current RTL and the simple-cells-first
@@ -450,7 +451,7 @@ line, same corner and clock):
 
 | Unit | Cells | Flops | Cell area (µm²) | Worst slack (ps) | Worst path |
 |---|---:|---:|---:|---:|---|
-| ist_core_port | 145,167 | 17,490 | 19,659.2 | 54.8 | DTLB fill slot through the pseudo-LRU victim to the next fill slot |
+| ist_core_port | 148,471 | 18,086 | 20,129.0 | 126.2 | DTLB fill slot through the pseudo-LRU victim to the next fill slot |
 | ist_router | 149,231 | 9,978 | 18,147.0 | 698.9 | giant-array data to its check bits |
 | ist_slice | 47,365 | 5,252 | 6,315.7 (plus 8 macros of 256x256) | 701.1 | fence queue count to repair valid |
 | ist_walker | 239,614 | 16,643 | 27,432.9 | 558.9 | into a requester slot's state |
@@ -594,8 +595,11 @@ survivor is marked `survived` in `dv/mutants.tsv` and listed here, and none is a
   outlives eight broadcasts gives results that every broadcast mark drops.
 - Each port keeps a broadcast mark (a six-bit count and two flags) for each of five page
   sizes in each of its sixteen miss-queue entries, 640 flops a port, and compares every
-  set mark with its count when a broadcast is counted. The port has not been synthesized
-  with the marks, so their area and timing are not known.
+  set mark with its count when a broadcast is counted. With the marks the port
+  synthesizes to 122,165 cells and 17,052 flops in the native build and 148,471 cells and
+  18,086 flops in the full build (`make synth`), 3,638 and 3,304 cells and 596 flops more
+  than before. The walker, slices and router with the counts have not been synthesized
+  again.
 - The walker testbench's cover check `bcast_drop_seen` counts misses that a broadcast
   covered instead of dropped answers, because most covered answers are now kept (full
   `nested_fence` seed 3 dropped none). The testbench also treats an address fence that
@@ -666,7 +670,7 @@ survivor is marked `survived` in `dv/mutants.tsv` and listed here, and none is a
 - Two units are under the 375 ps of slack that we keep before placement. ist_walk_cache
   has 349.0 ps in the full build, on the GPA-to-HPA cache's pseudo-LRU victim into the
   entry data, and the core port is described below.
-- ist_core_port has 106.1 ps of slack before placement in the native build and 54.8 ps
+- ist_core_port has 191.8 ps of slack before placement in the native build and 126.2 ps
   in the full build (`make synth`), against the 375 ps that we keep on every unit, on the path from the DTLB's fill slot
   register through the pseudo-LRU victim to the next fill's slot. The L1 fill takes two
   cycles, so the victim no longer drives the entry write enables, and the victim of a
