@@ -606,8 +606,28 @@ ist_tb_program test_program = new;
 bit test_go = 1'b0;
 bit test_known = 1'b0;
 
+// Logged answers and fences for the L1 event trace
+function automatic void print_l1_trace_log();
+  for (int c = 0; c < NUM_CORES; c++) begin
+    foreach (pages[c][k]) $display("PAGET %0d %0d %0h %0h", c, k, pages[c][k], page_span[c][k]);
+    foreach (rsp_log[c][i]) begin
+      rsp_log_t e;
+      e = rsp_log[c][i];
+      $display("RSPT %0d %0d %0h %0d %0d %0d %0h %0h %0h %0h %0d %0d %0d %0d %0d %0h", c, i, e.req.va, e.req.access,
+               e.req.priv, e.req.virt, e.req.satp, e.req.vsatp, e.req.hgatp, e.req.status, e.accept, e.answer,
+               e.rsp.fault, e.rsp.cause, e.rsp.size, e.rsp.pa);
+    end
+  end
+  foreach (fence_records[f])
+  $display("FENT %0d %0d %0d %0d %0d %0h %0d %0h %0d %0h", fence_records[f].core, fence_records[f].fence.insn,
+           fence_records[f].accepted, fence_records[f].done, fence_records[f].fence.has_addr,
+           fence_records[f].fence.addr, fence_records[f].fence.has_asid, fence_records[f].fence.asid,
+           fence_records[f].fence.has_vmid, fence_records[f].fence.vmid);
+endfunction
+
 task automatic end_test();
   int unsigned total;
+  if ($test$plusargs("l1_trace")) print_l1_trace_log();
   total = test_program.total_responses();
   $display("responses %0d, checks %0d, AXI reads %0d, APB transfers %0d", total, checked, u_axi.reads, u_apb.transfers);
   if (checked == 0) tb_error("the test checked nothing", "checked_nothing");

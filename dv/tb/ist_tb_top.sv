@@ -256,3 +256,5 @@ module ist_tb_top
   `include "ist_tb_tests.svh"
 
 endmodule
+
+`include "ist_tb_l1_trace.svh"
