@@ -92,9 +92,14 @@ function automatic int unsigned answer_floor(real reads, real hit_share, longint
 endfunction
 
 // Where the L1 misses of random traffic come from. Each answer that is no L1 hit is
-// compared with the last answer of the same page on the same core and L1 side: none yet
-// (cold), still in flight at acceptance, a fault, a fence of the core in between, or
-// neither, split by how many other pages of that side were answered in between.
+// compared with the last translated answer of the same page on the same core and L1 side:
+// none yet (cold), still in flight at acceptance, a fault, a fence of the core in between,
+// or neither, split by how many other pages of that side were answered in between.
+// The L1 is written two cycles after a miss is answered, so a request accepted in the
+// next cycle still counts as in flight. A local fence stops the L1 fill of every miss in
+// flight that it could cover, so a fence counts from the previous request's acceptance.
+// SINVAL and the other forms acknowledged when queued run until the core's next
+// SFENCE.INVAL.IR or blocking fence is done.
 localparam string HIT_TRACE_CLASSES[8] = '{"hit", "cold", "in_flight", "after_fault", "fenced", "capacity", "other",
                                            "machine"};
 
@@ -102,11 +107,28 @@ function automatic void print_hit_trace();
   int unsigned     count[2][8];
   int unsigned     slice_hits[2];
   longint unsigned last_answer[int];
+  longint unsigned last_accept[int];
   bit              last_fault[int];
+  longint unsigned fence_end[$];
   count = '{default: 0};
   slice_hits = '{default: 0};
+
+  // End of each fence's effect, zero while it runs
+  foreach (fence_records[f]) begin
+    fence_end.push_back(fence_records[f].done);
+    if (fence_records[f].fence.insn inside {FI_SINVAL_VMA, FI_HINVAL_VVMA, FI_HINVAL_GVMA, FI_SFENCE_W_INVAL}) begin
+      fence_end[f] = 0;
+      for (int g = f + 1; g < fence_records.size(); g++)
+      if (fence_records[g].core == fence_records[f].core &&
+          fence_records[g].fence.insn inside {FI_SFENCE_VMA, FI_HFENCE_VVMA, FI_HFENCE_GVMA, FI_SFENCE_INVAL_IR}) begin
+        fence_end[f] = fence_records[g].done;
+        break;
+      end
+    end
+  end
   for (int c = 0; c < NUM_CORES; c++) begin
     last_answer.delete();
+    last_accept.delete();
     last_fault.delete();
     foreach (rsp_log[c][i]) begin
       rsp_log_t        e;
@@ -128,19 +150,20 @@ function automatic void print_hit_trace();
         previous = last_answer[key];
         between = 0;
         foreach (last_answer[k]) if (k / 1024 == side && k != key && last_answer[k] > previous) between++;
-        if (previous > e.accept) cause = 2;
+        if (previous + 2 > e.accept) cause = 2;
         else if (last_fault[key]) cause = 3;
         else cause = between >= (side == 0 ? ist_cfg_pkg::ITLB_ENTRIES : ist_cfg_pkg::DTLB_ENTRIES) ? 5 : 6;
         if (cause > 3)
           foreach (fence_records[f])
           if (fence_records[f].core == c && fence_records[f].accepted <= e.accept &&
-              (fence_records[f].done == 0 || fence_records[f].done >= previous))
+              (fence_end[f] == 0 || fence_end[f] >= last_accept[key]))
             cause = 4;
       end
       count[side][cause]++;
       if (cause != 0 && cause != 7 && e.answer - e.accept < MEM_LATENCY) slice_hits[side]++;
-      if (page >= 0) begin
+      if (cause != 7) begin
         last_answer[key] = e.answer;
+        last_accept[key] = e.accept;
         last_fault[key]  = e.rsp.fault;
       end
     end
