@@ -111,3 +111,44 @@ bind ist_core_port_l1 ist_tb_l1_trace #(
     .i_fence_hit   (fence_hit),
     .i_drop        (drop)
 );
+
+// Miss answers that the port sends without an L1 fill
+module ist_tb_port_trace
+  import ist_pkg::*;
+#(
+    parameter int PORT_ID = 0
+) (
+    input logic          i_clk,
+    input logic          i_rst_n,
+    input logic          i_answer,
+    input logic          i_entry,
+    input logic          i_no_fill,
+    input ist_access_e   i_access,
+    input ist_entry_t    i_result
+);
+
+  longint unsigned cycle = 0;
+  bit              enabled;
+
+  initial enabled = $test$plusargs("l1_trace");
+
+  always @(posedge i_clk) begin
+    if (enabled && i_rst_n && i_answer && i_entry && i_no_fill)
+      $display("L1T %0d %0d %s NOFILL vpn=%0h size=%0d", cycle, PORT_ID, i_access == ACC_FETCH ? "I" : "D",
+               i_result.vpn, i_result.size);
+    cycle <= cycle + 1;
+  end
+
+endmodule
+
+bind ist_core_port ist_tb_port_trace #(
+    .PORT_ID(PORT_ID)
+) u_port_trace (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_answer (buf_answer),
+    .i_entry  (head_entry),
+    .i_no_fill(head_no_fill),
+    .i_access (head_attr.access),
+    .i_result (buf_head.entry)
+);
