@@ -7,27 +7,27 @@ module ist_tb_l1_trace
     parameter ist_array_e ARRAY = ARR_ITLB,
     parameter int PORT_ID = 0
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input logic [ENTRIES-1:0] i_valid,
-    input ist_entry_t         i_data        [ENTRIES],
-    input logic               i_lookup_valid,
-    input ist_key_t           i_lookup_key,
-    input logic [ENTRIES-1:0] i_match,
-    input logic               i_lookup_done,
-    input logic               i_hit,
-    input logic               i_failed,
-    input logic               i_fill_search,
-    input ist_entry_t         i_fill,
-    input logic               i_fill_room,
-    input logic               i_fence_start,
-    input logic               i_write_valid,
-    input logic               i_fill_go,
-    input logic [$clog2(ENTRIES)-1:0] i_write_slot,
-    input ist_entry_t         i_write,
-    input logic [ENTRIES-1:0] i_write_clear,
-    input logic [ENTRIES-1:0] i_fence_hit,
-    input logic [ENTRIES-1:0] i_drop
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic       [        ENTRIES-1:0] i_valid,
+    input ist_entry_t                       i_data        [ENTRIES],
+    input logic                             i_lookup_valid,
+    input ist_key_t                         i_lookup_key,
+    input logic       [        ENTRIES-1:0] i_match,
+    input logic                             i_lookup_done,
+    input logic                             i_hit,
+    input logic                             i_failed,
+    input logic                             i_fill_search,
+    input ist_entry_t                       i_fill,
+    input logic                             i_fill_room,
+    input logic                             i_fence_start,
+    input logic                             i_write_valid,
+    input logic                             i_fill_go,
+    input logic       [$clog2(ENTRIES)-1:0] i_write_slot,
+    input ist_entry_t                       i_write,
+    input logic       [        ENTRIES-1:0] i_write_clear,
+    input logic       [        ENTRIES-1:0] i_fence_hit,
+    input logic       [        ENTRIES-1:0] i_drop
 );
 
   longint unsigned cycle = 0;
@@ -40,8 +40,18 @@ module ist_tb_l1_trace
   end
 
   function automatic string entry_text(ist_entry_t e);
-    return $sformatf("vpn=%0h size=%0d stage=%0d smode=%0d gmode=%0d asid=%0h glob=%0d vmid=%0h core=%0d", e.vpn,
-                     e.size, e.stage, e.s_mode, e.g_mode, e.asid, e.glob, e.vmid, e.core);
+    return $sformatf(
+        "vpn=%0h size=%0d stage=%0d smode=%0d gmode=%0d asid=%0h glob=%0d vmid=%0h core=%0d",
+        e.vpn,
+        e.size,
+        e.stage,
+        e.s_mode,
+        e.g_mode,
+        e.asid,
+        e.glob,
+        e.vmid,
+        e.core
+    );
   endfunction
 
   always @(posedge i_clk) begin
@@ -52,8 +62,8 @@ module ist_tb_l1_trace
       // Lookups that find no entry, with every valid entry of the same page number
       if (i_lookup_valid && i_match == '0) begin
         $display("%s MISS vpn=%0h stage=%0d smode=%0d gmode=%0d asid=%0h vmid=%0h core=%0d", head, i_lookup_key.vpn,
-                 i_lookup_key.stage, i_lookup_key.s_mode, i_lookup_key.g_mode, i_lookup_key.asid,
-                 i_lookup_key.vmid, i_lookup_key.core);
+                 i_lookup_key.stage, i_lookup_key.s_mode, i_lookup_key.g_mode, i_lookup_key.asid, i_lookup_key.vmid,
+                 i_lookup_key.core);
         for (int i = 0; i < ENTRIES; i++)
         if (i_valid[i] && ((i_data[i].vpn ^ i_lookup_key.vpn) & ist_size_mask(i_data[i].size)) == '0)
           $display("%s NEAR slot=%0d %s", head, i, entry_text(i_data[i]));
@@ -118,13 +128,13 @@ module ist_tb_port_trace
 #(
     parameter int PORT_ID = 0
 ) (
-    input logic          i_clk,
-    input logic          i_rst_n,
-    input logic          i_answer,
-    input logic          i_entry,
-    input logic          i_no_fill,
-    input ist_access_e   i_access,
-    input ist_entry_t    i_result
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_answer,
+    input logic        i_entry,
+    input logic        i_no_fill,
+    input ist_access_e i_access,
+    input ist_entry_t  i_result
 );
 
   longint unsigned cycle = 0;
@@ -134,8 +144,14 @@ module ist_tb_port_trace
 
   always @(posedge i_clk) begin
     if (enabled && i_rst_n && i_answer && i_entry && i_no_fill)
-      $display("L1T %0d %0d %s NOFILL vpn=%0h size=%0d", cycle, PORT_ID, i_access == ACC_FETCH ? "I" : "D",
-               i_result.vpn, i_result.size);
+      $display(
+          "L1T %0d %0d %s NOFILL vpn=%0h size=%0d",
+          cycle,
+          PORT_ID,
+          i_access == ACC_FETCH ? "I" : "D",
+          i_result.vpn,
+          i_result.size
+      );
     cycle <= cycle + 1;
   end
 
