@@ -327,24 +327,50 @@ survivors are marked in `dv/mutants.tsv`.
   nested walks of at least 15 reads and a memory of 40 plus up to 20 cycles give at most
   about 11 walked answers in an epoch. The test now requires more than 32 VMIDs answered
   over the run, which needs slots taken back from other VMIDs, and a host-page floor of
-  half the walk bound over its traffic cycles. The test is bound by walks: every core
-  sees 0 to 4 L1 hits in the whole run. Why so few requests hit the L1s has not been
-  traced.
+  half the walk bound over its traffic cycles. The test is bound by walks, and its few
+  L1 hits (0 to 5 per core in seeds 1 and 2) follow from its traffic. Every epoch hands
+  each core five of the 48 guests, and an answer takes about 1,800 cycles on average, so
+  a core gets only 43 to 61 answers in the run. In seed 1, 381 of the 412 V=1 requests
+  are the first of their guest page, VMID and L1 side on that core, 16 meet an earlier
+  request of the page still in flight or after a fault, 13 hit and 2 follow an L1 entry
+  that a guest fence removed (seed 2: 391, 11, 11 and 0 of 413). Over the same requests,
+  taken from the answer log that `+l1_trace` prints, a perfect L1 of 32 and 48 entries
+  with LRU replacement, filled at each answer and never fenced, gives 15 and 11 hits,
+  and so does an L1 of unbounded size. The L1 event trace (`PLUSARGS=+l1_trace
+  dv/run_top_full.sh vmid_many:1`) shows 390 V=1 fills in seed 1, L1 entries removed
+  only by guest fences (never by a VMID slot retirement), and every lookup that missed
+  while its L1 held the same guest page found that page only under another VMID.
 - `random` seed 2 (native) fails the coverage check that every fence kind is carried out
   (`random_fence_kinds`). The H forms come only from the random fences, two per core per
   10,000 cycles drawn over eight kinds, so a 20,000-cycle run can miss one (HINVAL.VVMA
   in seed 2). The other nine seeds and all ten `fence_race` seeds pass.
-- In native `random` only about one answer in eight is an L1 hit (seed 1: 185 of 1,522).
-  The memory lets each core have about 200 answers in the run, against 48 pages on each
-  L1 side, so the test's hit trace finds that of the 1,337 misses 560 are the first
-  answer of the page on that core and side, 306 follow a fence of the core, 249 meet a
-  walk of the page still in flight (the mean latency is about 1,600 cycles), 186 follow
-  a faulting answer, none follows an eviction and 36 have no cause found. Each port
-  refuses requests while its miss queue is full, as the interface specification states,
-  so a core gets a request accepted only as misses leave and hits cannot run ahead. The
-  trace shows no sign of a lost fill, but the 36 unexplained misses have not been
-  followed up. `random_fast`, the same traffic on 12 pages a root over a 40-cycle
+- In native `random` about one translated answer in seven is an L1 hit (seed 1: 236 of
+  1,586, beside 50 untranslated M-mode answers). The memory lets each core have about
+  200 answers in the run, against 48 pages on each L1 side. The test's hit trace
+  (printed by `random` in `make test`) sorts the 1,350 misses of seed 1 by cause: 587
+  are the first answer of the page on that core and side, 266 meet an answer of the page
+  still in flight (the mean latency is about 1,650 cycles), 186 follow a faulting
+  answer, 311 follow a fence of the core, and none follows an eviction or has no cause.
+  Each port refuses requests while its miss queue is full, as the interface
+  specification states, so a core gets a request accepted only as misses leave and hits
+  cannot run ahead. `random_fast`, the same traffic on 12 pages a root over a 40-cycle
   memory, gets 55% to 96% hits (seeds 1 to 10).
+  The trace used to leave 40 misses of seed 1 and 46 of seed 2 without a cause. The L1
+  event trace (`PLUSARGS=+l1_trace dv/run_top.sh random:1`) explains each of them, and
+  none is a fault of the design against the interface or microarchitecture
+  specification. In 32 and 38 of them a local fence of the core ran while the page's
+  previous request was in flight, and that request was answered without an L1 fill, as
+  the interface specification requires of a covered miss. The trace had counted only
+  fences done after that answer. Four and seven were accepted in the cycle after the
+  page's previous answer, before the L1 fill is written two cycles after it, and four
+  and one followed an untranslated M-mode answer that the trace took for the page's last
+  answer. The trace now counts fences from the previous request's acceptance, counts a
+  request accepted in the cycle after the answer as in flight, and ignores untranslated
+  answers. A port marks every miss that a local fence could cover, because it does not
+  know the page size yet, so in 6 and 12 of the stopped fills the address of the core's
+  fence covers the page only at 1 GiB (Sv39) or 512 GiB (Sv48). That costs L1 hits and
+  no correctness. Judging the mark at the answered size, as broadcasts already do, would
+  keep those fills.
 - `two_stage_random` (full build, seeds 1 to 3) and `svadu_two_stage_random` (seeds 1
   and 2) pass with their answer floors (1,391 to 1,562 and 1,328 to 1,334 answers), but
   fences still hold them back: in `two_stage_random` seed 1 the sequencer was busy in
