@@ -157,6 +157,9 @@ cycles. A share h of answers that needs no walk raises this to that count divide
 (1 - h), and the cores offer at most their request rates. The floor is half the lower of
 the two bounds, so that a stall fails the test and a slow seed does not. No floor is
 taken from a run. We count every PTE level of the table (no walk-cache credit).
+The random fences of `random` and `random_fast` take their kinds from one deck that the
+eight cores share, every kind once in each eight draws in an order set by the seed, so
+every seed carries out every kind.
 
 | Test | Memory | n | h | T | Floor |
 |---|---|---:|---:|---:|---:|
@@ -525,10 +528,6 @@ survivor is marked `survived` in `dv/mutants.tsv` and listed here, and none is a
   dv/run_top_full.sh vmid_many:1`) shows 390 V=1 fills in seed 1, L1 entries removed
   only by guest fences (never by a VMID slot retirement), and every lookup that missed
   while its L1 held the same guest page found that page only under another VMID.
-- `random` seed 2 (native) fails the coverage check that every fence kind is carried out
-  (`random_fence_kinds`). The H forms come only from the random fences, two per core per
-  10,000 cycles drawn over eight kinds, so a 20,000-cycle run can miss one (HINVAL.VVMA
-  in seed 2). The other nine seeds and all ten `fence_race` seeds pass.
 - In native `random` about one translated answer in seven is an L1 hit (seed 1: 236 of
   1,586, beside 50 untranslated M-mode answers). The memory lets each core have about
   200 answers in the run, against 48 pages on each L1 side. The test's hit trace
@@ -556,6 +555,8 @@ survivor is marked `survived` in `dv/mutants.tsv` and listed here, and none is a
   fence covers the page only at 1 GiB (Sv39) or 512 GiB (Sv48). That costs L1 hits and
   no correctness. Judging the mark at the answered size, as broadcasts already do, would
   keep those fills.
+  These figures were taken before the random test dealt its fence kinds from a deck and
+  before results carried broadcast counts, and have not been taken again since.
 - `two_stage_random` (full build, seeds 1 to 3) and `svadu_two_stage_random` (seeds 1
   and 2) pass with their answer floors (1,391 to 1,562 and 1,328 to 1,334 answers), but
   fences still hold them back: in `two_stage_random` seed 1 the sequencer was busy in
