@@ -16,11 +16,12 @@ mkdir -p "$logs"
 default_tests=(
   two_stage_smoke:1 ctx_many:1 two_stage_sizes:1 two_stage_sizes:2 guest_faults:1
   two_stage_random:1 two_stage_random:2 two_stage_random:3 r1_merge:1 r1_merge:2
-  split_superpage:1 split_superpage:2 smoke:1 random:1 random_fast:1 random_fast:2 random_fast:3
+  split_superpage:1 split_superpage:2 smoke:1 random:1 random:2 random:3 random_fast:1 random_fast:2 random_fast:3
+  fence_race:1 fence_race:2 fence_race:3 hart_local:1 global_mode:1 global_switch:1
   bcast_latency_addr:1 bcast_latency_all:1 bcast_random:1 bcast_queue_full:1 fence_storm:1
   fence_stream_unrelated:1 fence_stream_covering:1 fence_stream_covering:2 fence_stream_covering:3
   bcast_during_gstage_read:1
-  svadu_two_stage_random:1 svadu_two_stage_random:2 svadu_r2_gstage_wp:1 svadu_r2_d_both:1
+  svadu_two_stage_random:1 svadu_two_stage_random:2 svadu_two_stage_random:3 svadu_r2_gstage_wp:1 svadu_r2_d_both:1
   svadu_merged_load_store:1 svadu_compare_fail:1 svadu_atomic_slverr:1 svadu_atomic_decerr:1
   svadu_no_atomic_region:1 svadu_off:1
   campaign:1

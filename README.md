@@ -41,7 +41,8 @@ directed tests, but its random tests do not work yet (see the known issues).
   `bcast_latency_gvma_addr`, `bcast_latency_vvma_addr`, `bcast_gvma_vs_leaf`,
   `mxr_table_page` and `wc_ue_shared_s1`, `wc_ue_shared_g` and `wc_ue_shared_gpa`,
   `fence_stream_unrelated`, `r6_vmid_flip`, `bcast_answer_kept` and
-  `bcast_answer_stream`.
+  `bcast_answer_stream`, and `random` and `fence_race` (seeds 1 to 3), `hart_local`,
+  `global_mode` and `global_switch`.
 - L1 ITLB and DTLB per core (fully associative, tree pseudo-LRU, SEC-DED check bits used
   for detection with one codeword check per lookup), hits answered two cycles after
   acceptance, hits under misses from a 16-entry miss queue, and an answer slot that lets
