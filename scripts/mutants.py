@@ -126,7 +126,7 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(r["file"], int(r["line"])) for r in rows}
-    pool = [c for c in candidates() if (c[1], c[2]) not in taken]
+    pool = [c for c in candidates() if (c[1], c[2]) not in taken and args.file in c[1]]
     control = shuf([c for c in pool if c[3] == "control"], args.seed)
     data = shuf([c for c in pool if c[3] == "data"], args.seed + 1)
     half = args.count // 2
@@ -409,6 +409,7 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", type=int, default=1)
+    p_draw.add_argument("--file", default="", help="draw only from RTL files whose name contains this")
     p_run = sub.add_parser("run")
     p_run.add_argument("--build", default="build/mutants")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
