@@ -39,7 +39,7 @@ tests=(
   "alloc 16"
   "retire_fence 16" "retire_fence 256"
   "fence_kinds 16"
-  "exhaust 16" "exhaust 256"
+  "exhaust 16" "exhaust 256" "victim_order 16"
   "late_fill 16" "late_fill 256"
   "held 16" "held_full 16"
   "reset_mid 16" "reset_mid 256"

@@ -505,6 +505,37 @@ module tb_slots
     $display("INFO 48 more VMIDs mapped, longest wait %0d cycles", max_wait);
   endtask
 
+  // The victim is the least recently used slot. A probe that holds a slot for one cycle
+  // and a core that runs one for one cycle each make that slot the most recent.
+  task automatic test_victim_order();
+    int slots[int];
+    int slot;
+    int waited;
+    for (int v = 1; v <= NUM_VMID_SLOTS; v++) begin
+      map_vmid(0, 14'(v + 400), slot, waited);
+      slots[v] = slot;
+    end
+    if (view.live != '1) fail("32 VMIDs did not fill the table");
+    step(2);
+    held[1][slots[1]] = 1'b1;
+    step();
+    held[1] = '0;
+    running[0][slots[2]] = 1'b1;
+    step();
+    running[0] = '0;
+    step(2);
+    req_valid[1] = 1'b1;
+    req_vmid[1] = 14'd500;
+    step(3);
+    req_valid[1] = 1'b0;
+    if (!view.live[slots[1]]) fail("the slot that a probe held last was retired");
+    if (!view.live[slots[2]]) fail("the slot that a core ran last was retired");
+    if (view.live[slots[3]]) fail("the least recently used slot was not retired");
+    if (live_count() != NUM_VMID_SLOTS - 1) fail($sformatf("%0d slots retired for one request", NUM_VMID_SLOTS - live_count()));
+    map_vmid(1, 14'd500, slot, waited);
+    if (slot != slots[3]) fail($sformatf("VMID 500 got slot %0d, expected %0d", slot, slots[3]));
+  endtask
+
   // A late fill from a walk of a VMID whose slot was retired and given to another guest.
   // It must not land under the new guest, whose probe would then hit the old guest's
   // host page.
@@ -635,6 +666,7 @@ module tb_slots
       "retire_fence": test_retire_fence();
       "fence_kinds": test_fence_kinds();
       "exhaust": test_exhaust();
+      "victim_order": test_victim_order();
       "late_fill": test_late_fill();
       "held": test_held();
       "held_full": test_held_full();

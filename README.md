@@ -321,7 +321,7 @@ that does not build, a proof that fails or stays undecided, a missing tool, a ti
 a test name that the suite does not have. A failing test that the unmutated suite also
 fails, listed in `dv/known_failures.txt`, kills nothing. The run prints a line for each row
 and ends with the count of every outcome. On this release it ends with
-`mutants: 47 killed, 1 proven, 2 waived, 0 known survivors, 0 failures`.
+`mutants: 51 killed, 1 proven, 2 waived, 0 known survivors, 0 failures`.
 
 A killed row names the run that killed it in the form that its suite's `TESTS` variable
 takes (`slice:vmid_fence`, `router:full_random_seed1`, `walker:native_fence_seed1`), so its
@@ -376,6 +376,15 @@ with an address) and expects the other VMID's word to hit afterwards. The interf
 specification lets a fence invalidate more than it covers, so this test checks what the
 microarchitecture specification promises for the slice (it invalidates the words that
 `ist_fence_covers` covers), not a requirement seen at the ports.
+
+Rows 53 to 56 were drawn with seed 5 from the VMID slot table (ist_shoot_slots), the one
+unit file that had no row (`scripts/mutants.py draw --file ist_shoot_slots`), and the table
+was committed before they ran. The slot suite's `alloc` kills rows 53, 54 and 56. Row 55
+drops the slots that cores run or probes hold from the table's use order unless both
+apply, so the victim of an exhausted table is no longer the least recently used slot. The
+whole slot suite passed on it, and the new slot test `victim_order` kills it: a probe
+holds one slot for a cycle and a core runs another for a cycle, and the next exhaustion
+must retire the third oldest slot, not either of them.
 
 Row 24 mutates the advance input of the walker's PMP-check arbiter, a line whose text the
 walk-cache and G-cache arbiters share. When the broadcast counts moved the walker's
@@ -734,7 +743,7 @@ survivor is marked `survived` in `dv/mutants.tsv` and listed here, and none is a
   ist_mem. Rows 41 to 47, 49 and 50 are killed.
 - Mutant rows 3 and 48 left `dv/mutants.tsv` when their lines changed, and rows 51 and
   52 put their faults back on the lines that now do the same jobs (see "Mutants"). The
-  table holds 50 rows. Row 52 changes nothing in either shipped build. In the full build
+  table holds 54 rows. Row 52 changes nothing in either shipped build. In the full build
   a fence of one VMID retires its slot and reads no slice, so the slice fence compare
   never sees a VMID, and the native build has no guest words. The slice test
   `vmid_fence` kills it on the slice alone at the native sizes, where such a fence still
