@@ -30,7 +30,8 @@ if [[ -n ${TESTS:-} ]]; then
   mapfile -t tests < <(printf '%s\n' "${tests[@]}" | grep -E "^(${TESTS// /|}) ")
 fi
 
-if ! verilator --binary -j 2 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" --timing --assert \
+if ! verilator --binary -j 2 --output-split 20000 --output-split-cfuncs 2000 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timing --assert \
   -Wno-fatal -Wno-lint -Wno-style --top-module tb_ras -Mdir "$build/obj" -o tb_ras \
   "${rtl[@]}" "$root/dv/unit/ras/tb_ras.sv" > "$build/build.log" 2>&1; then
   echo "BUILD FAILED, see $build/build.log"

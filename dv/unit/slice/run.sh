@@ -81,7 +81,8 @@ done
 declare -A built
 build_one() {
   local sets=$1
-  verilator --binary -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" --timing --assert \
+  verilator --binary -j 4 --output-split 20000 --output-split-cfuncs 2000 \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timing --assert \
     -Wno-fatal -Wno-lint -Wno-style \
     -GNUM_SETS="$sets" --top-module tb_slice -Mdir "$build/sets$sets" -o tb_slice \
     "${rtl[@]}" "$root/dv/unit/slice/tb_slice.sv" > "$build/build_sets$sets.log" 2>&1

@@ -87,7 +87,8 @@ build_one() {
     srcs=("${port_rtl[@]}" "$root/dv/unit/slots/tb_slots_port.sv")
     params=()
   fi
-  verilator --binary -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" --timing --assert \
+  verilator --binary -j 4 --output-split 20000 --output-split-cfuncs 2000 \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timing --assert \
     -Wno-fatal -Wno-lint -Wno-style "${params[@]}" --top-module "$top" -Mdir "$build/$name" -o tb \
     "${srcs[@]}" > "$build/build_$name.log" 2>&1
 }
