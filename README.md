@@ -345,10 +345,13 @@ figures.
 | 23 rows on whole suites | 48 | 1,737 s | 5,580 s | 17 to 36 |
 | Every killed row narrowed to its run | 50 | 1,234 s | 4,060 s | 7 to 24 |
 
-The five slice rows still take about 200 s each, nearly all of it in the build of the
-slice bench (224 s of the 224 s of row 14). That build is not split into small files as
-the walker and walk-cache builds are, so a mutant of the slice compiles nearly all of it
-again.
+The slice rows used to take about 250 s each in CI, nearly all of it in the slice bench's
+build, which put the whole testbench into a few large functions compiled at `-O1`. The
+slice, slot and RAS benches now compile unoptimized in small files, as the port bench
+does: a slice bench build for one test took 30 s of wall time (76 s of CPU) where it had
+taken 220 s (258 s), and the whole slice suite 111 s of wall time instead of 442 s to
+524 s in CI. The router bench runs long simulations and was slower that way (428 s of
+CPU against 331 s), so it keeps its flags.
 
 A proof reads the RTL as `gold/` and the mutated copy as `gate/` with Yosys's
 `read_slang`, and eqy proves every partition by SAT induction. Row 25 is proved by
