@@ -81,6 +81,9 @@ giant=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=1)
 giant_ecc=(NP=1 NWAY=1 MAXV=1 MAXERR=1 GIANT=1)
 queue=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 QUEUE=1 BCAST=0)
 bound=(NP=1 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 BOUND=1)
+slots_ports=(NP=2 NSL=1 NWAY=1 NV=3 NS=2)
+slots_ways=(NP=1 NSL=1 NWAY=2 NV=3 NS=2)
+slots_slices=(NP=2 NSL=2 NWAY=1 NV=2 NS=1)
 
 # Any report of an old translation after a fence
 stale='older than|old translation'
@@ -95,12 +98,15 @@ run slice_pipe ist_slice_pipe.m pass
 # on a loaded machine
 run fence_queue ist_fence.m pass "${queue[@]}"
 run fence_bound ist_fence.m pass "${bound[@]}"
+run slots_base ist_slots.m pass "${slots_ports[@]}"
+run slots_ways ist_slots.m pass "${slots_ways[@]}"
+run slots_slices ist_slots.m pass "${slots_slices[@]}"
 
 # Each rule removed alone must break a property. These runs are small, so they build
 # and run four at a time, each on one thread so that the first error found is always
-# the same one.
+# the same one. MODEL_JOBS lowers the four on a busy machine.
 removal() {
-  while [ "$(jobs -rp | wc -l)" -ge 4 ]; do
+  while [ "$(jobs -rp | wc -l)" -ge "${MODEL_JOBS:-4}" ]; do
     wait -n || true
   done
   THREADS=1 run "$@" &
@@ -150,6 +156,25 @@ removal slice_no_cancel_write ist_slice_pipe.m "changed after its read" \
   FIX_CANCEL_WRITE=0
 removal slice_no_credit ist_slice_pipe.m "outcome queue full at S3" \
   FIX_CREDIT=0
+
+# A slot that is freed while something still carries it, or an old fill under a live slot
+slot_fault='another VMID|free slot|live slot'
+removal slots_no_fill_check ist_slots.m "$slot_fault" \
+  "${slots_ways[@]}" FIX_FILL_CHECK=0
+removal slots_fill_live_only ist_slots.m "$slot_fault" \
+  "${slots_ways[@]}" FIX_FILL_VMID=0
+removal slots_no_fill_idle ist_slots.m "$slot_fault" \
+  "${slots_ways[@]}" FIX_FILL_IDLE=0
+removal slots_no_nofill ist_slots.m "$slot_fault" \
+  "${slots_ways[@]}" FIX_NOFILL=0
+removal slots_no_sweep ist_slots.m "$slot_fault" \
+  "${slots_ways[@]}" FIX_SWEEP=0
+removal slots_sweep_all ist_slots.m "$slot_fault" \
+  "${slots_ways[@]}" FIX_SWEEP_MASK=0
+removal slots_no_hold_no_live ist_slots.m "another VMID" \
+  "${slots_ports[@]}" FIX_HOLD=0 FIX_PROBE_LIVE=0
+removal slots_no_victim ist_slots.m "deadlock|can be answered" \
+  "${slots_ways[@]}" FIX_VICTIM=0 FENCE=0
 
 wait
 echo "model: $SECONDS s wall"
