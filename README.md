@@ -99,7 +99,7 @@ directed tests, but its random tests do not work yet (see the known issues).
 `doc/interface.rst` specifies everything seen at the ports and registers, and
 `doc/registers.rst` the register map. `doc/architecture.rst` explains the design,
 `doc/microarchitecture.rst` fixes the channels between units, `doc/protocol_model.rst`
-describes the Murphi models of the fence protocol and the slice pipeline, and
+describes the Murphi models of the fence protocol, the slice pipeline and the VMID slots, and
 `doc/design_review.rst` keeps the review table.
 
 ## Building and testing
@@ -652,8 +652,11 @@ survivor is marked `survived` in `dv/mutants.tsv` and listed here, and none is a
   slot. A fill takes the live slot of its VMID in the slice, which is safe because phase
   1 marks every walk that a fence covers, but a fill from a walk that started under a
   retired slot therefore lands under the VMID's new slot. The slot unit suite drives the
-  table's ports directly except in its three port tests, and the rumur models do not
-  include slots.
+  table's ports directly except in its three port tests. The rumur slot model runs
+  without broadcasts, L1s, merged walks or the full VMID compare in the slice word, at
+  most three VMIDs over two slots, and with one set per slice, so the race of a fill
+  with the slot sweep's read is checked only by the fence model. Its liveness check
+  cannot show that victim choice is fair.
 - The campaign bounds the walks of each readback request, as the interface specification
   states the bound, and sends a page's two readbacks one after the other. Two misses of
   one page that meet one error can each walk once: the second waits in the walker's start
