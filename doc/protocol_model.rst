@@ -1,11 +1,13 @@
 Protocol models
 ===============
 
-Two Murphi models check the fence protocol. The first, ``model/ist_fence.m``, follows
+Three Murphi models check the fence protocol. The first, ``model/ist_fence.m``, follows
 the messages among ist_shoot, the walker pool, the walk cache, the router, a slice and
 the core ports, one atomic action per rule. The second, ``model/ist_slice_pipe.m``,
 follows the slice lookup pipeline one clock cycle per rule, with the RAM words, the S2
-and S3 registers, the fill, fence and scrub state and the outcome queue. Both are
+and S3 registers, the fill, fence and scrub state and the outcome queue. The third,
+``model/ist_slots.m``, follows the VMID slots of the full build among the slot table,
+the ports, the walks and the slices, again one message per rule. All three are
 checked with rumur. ``make model`` runs ``model/run.sh``, which generates each
 verifier, compiles it with ``cc -O2 -mcx16`` and runs it. The script fails when a tool
 is missing, when a clean run reports anything, when a run passes its five-minute limit,
@@ -357,19 +359,162 @@ difference between a hit and a miss outcome, and the pseudo-LRU state are left o
 The victim is chosen freely, which covers every pseudo-LRU state. There is one fence
 per run, and initialization takes one cycle.
 
+The VMID slot model
+-------------------
+
+In the full build a slice word carries a 5-bit VMID slot, and a VMID-wide fence
+retires the slot of its VMID instead of sweeping the slices for it. The slot model
+checks that this never lets one guest see another guest's translation, nor a
+translation that a completed fence of its own VMID covered. It holds three VMIDs over
+two slots (or two over one), so a third guest always has to wait for a slot, and each
+VMID has one page in every slice, which software can change once.
+
+A port takes a guest miss for any VMID and slice, and offers its probe only while the
+VMID has a live slot, which it then carries. When the VMID has none, the port asks the
+table, which maps any free slot or, with none free, retires a victim. The slice
+answers a hit from a word whose slot matches, and a miss starts a walk that reads the
+page when it starts. The walk answers the port and offers a fill. The slice accepts
+the fill with the live slot of its VMID, or drops it when the VMID has none, and
+writes it later. A VMID-wide fence marks the walks of its VMID no-fill, waits until no
+fill waits in a slice, then retires the slot and completes, raising its VMID's floor.
+Each slice sweeps in passes, one read of its one set and one write, and the table
+frees a retired slot once every slice has swept it and no port holds it.
+
+The rules
+~~~~~~~~~
+
+These are the rules of the slot protocol, each with its constant in the model. Rules
+S3 and S4 repeat rules 6 and 1 of the fence model for slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 68
+
+   * - No.
+     - Constant
+     - Rule
+   * - S1
+     - ``FIX_FILL_CHECK``
+     - A fill is written only while the slot it took on acceptance is live.
+   * - S2
+     - ``FIX_FILL_VMID``
+     - That slot must also still map the fill's VMID in the cycle of the write.
+   * - S3
+     - ``FIX_FILL_IDLE``
+     - A fence retires its slot only when no fill waits in a slice, and the pool
+       holds new fills from the fence's start until then.
+   * - S4
+     - ``FIX_NOFILL``
+     - A fence marks the walks of its VMID no-fill. A marked walk answers its port but
+       fills nothing.
+   * - S5
+     - ``FIX_SWEEP``
+     - A retired slot is freed only after every slice has swept it.
+   * - S6
+     - ``FIX_SWEEP_MASK``
+     - A sweep pass clears only the pending slots it took as its mask when it started.
+       A slot retired during the pass stays pending for the next one.
+   * - S7
+     - ``FIX_HOLD``
+     - A slot carried by an issued probe is not freed until the port consumes the
+       answer.
+   * - S8
+     - ``FIX_PROBE_LIVE``
+     - A slice answers a hit only while the probe's slot is live and maps the
+       probe's VMID.
+   * - S9
+     - ``FIX_VICTIM``
+     - With no slot free, the table retires a live slot that no port runs, preferring
+       one that no port holds, while fewer unheld slots are retired than ports ask.
+
+Rules S7 and S8 guard the same case, a probe whose slot was freed and given to
+another VMID while the probe was on its way, so either alone is enough, and only the
+run that removes both fails. Two runs by hand at the ``slots_base`` size, on one
+thread, back this up. Without S8 the model passed every property (3,584,127 states,
+205 s). Without S7 it explored all of about 11.4 million states in 350 s with no
+error, but we stopped its liveness check unfinished. Neither run is part of
+``make model``. The RTL keeps both rules, and the full VMID in the slice word is a
+third guard. The model leaves that guard out (``GUARD`` is 0) so that the slot rules
+are checked on their own.
+
+What we had to decide
+~~~~~~~~~~~~~~~~~~~~~
+
+* A fill takes its slot when the slice accepts it, not when its walk starts, so a
+  walk holds no slot. A fill whose VMID has no live slot at acceptance is dropped,
+  and one that meets a retired or reused slot at its write is dropped too (S1, S2).
+  A fill from a walk that started before a victim retirement can therefore land under
+  the VMID's next slot. That is safe, because a fence in between would have marked the
+  walk (S4).
+* A fence completes without waiting for the sweep. Its slot's old words stay in the
+  slices until the sweep, but only a probe issued before the retirement still carries
+  the slot, and its request was accepted before the fence completed.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checked as
+   * - No answer to a VMID carries another VMID's translation
+     - an error when a port consumes an answer whose translation belongs to another
+       VMID
+   * - No answer is older than a fence of its VMID that completed before the request
+     - an error when a port consumes an answer below the floor its request took
+   * - A live slot holds only its own VMID's current translations
+     - an invariant over every slice word whose slot is live, against the slot's VMID
+       and that VMID's floor
+   * - A free slot is carried by nothing
+     - an invariant that no slice word has a free slot and no sweep is pending for
+       one. Probes are covered by the first property, because S7 is not needed on
+       its own.
+   * - Live VMIDs are unique
+     - an invariant over the table
+   * - No deadlock, and a port that waits for a slot gets one
+     - rumur's deadlock check and a liveness property: from every state, a state with
+       every miss-queue entry idle can be reached
+
+The liveness property only asks for some path to completion, so it cannot show that
+victim choice is fair or that two ports never take each other's slots for ever.
+
+Left out
+~~~~~~~~
+
+The model has no L1, no broadcasts and no port marks, so a fence in it behaves as a
+local VMID-wide fence, and a request accepted before a fence may get the old
+translation. The fence model checks what broadcasts add. A fence of a VMID with no
+live slot still marks its walks and completes. Walks are one per miss-queue entry and
+never merge, the walker's reads are one atomic step, and parked requesters are not
+modelled. The slot table's use order is left out, so any slot that rule S9 allows can
+be the victim, which covers the least recently used one. The port's lookup and its
+offer to the router are one step. Each slice has one set, so a sweep pass is one read
+and one write, and the race of a fill with the sweep's read, rule 14 of the fence
+model, is checked only there. ECC errors, address and ASID fences, and the giant
+array are left out.
+
+The sizes are cut to stay under five minutes. Two ports run with one way and one
+slice. Two ways run with one port. Two slices run with two ports, one way, and two
+VMIDs over one slot, because three VMIDs over two slots with two slices and one port
+came to 7,505,323 states and 434 s on one thread on the loaded machine.
+
 Results
 -------
 
-Every run below was made by one whole ``make model`` with ``THREADS=4`` on rumur
-v2025.02.02, on a shared machine under load (a load average between 15 and 19 on eight
-cores), and its times vary with that load. The runs that clear a rule stop at their
-first error, so their state count is the count explored when the error was found. The
-script runs them on one thread, so each one always reports the same property. The
-whole of ``make model`` took 547 s. The seven clean runs took 350 s of that, and the
-rest went into compiling the twenty-nine verifiers and into the removal runs, which
-the script builds and runs four at a time. At a load average near 33 an earlier whole
-run of the same model, with a looser walk bound, took 1,453 s, and ``slice_pipe``
-alone took 328 s there, past the five-minute limit. Each run has a limit of 900 s
+Every run below was made by one whole ``make model`` with ``THREADS=2`` and
+``MODEL_JOBS=2`` on rumur v2025.02.02, on a shared machine under load (a load average
+near 15 on eight cores when it started), and its times vary with that load. The runs
+that clear a rule stop at their first error, so their state count is the count
+explored when the error was found. The script runs them on one thread, so each one
+always reports the same property. The whole of ``make model`` took 762 s of wall time
+and 1,134 s of CPU time. The ten clean runs took 496 s of that, and the rest went into
+compiling the forty verifiers and into the removal runs, which the script builds and
+runs two at a time with ``MODEL_JOBS=2`` and four at a time by default. An earlier
+whole run of the fence and slice models alone, with ``THREADS=4`` and four removal runs
+at a time, took 547 s. At a load average near 33 an earlier whole run of the same
+fence model, with a looser walk bound, took 1,453 s, and ``slice_pipe`` alone took
+328 s there, past the five-minute limit. Each run has a limit of 900 s
 (``MODEL_TIMEOUT``), which only guards against a run that does not end. ``make model``
 is not part of ``make ci``.
 
@@ -386,32 +531,32 @@ is not part of ``make ci``.
      - 2 ports, 1 way, 2 versions, no errors, slice page
      - no error
      - 5,166,149
-     - 140 s
+     - 114 s
    * - ``fence_ecc``
      - 1 port, 2 ways, 2 versions, 1 error, slice page
      - no error
      - 681,250
-     - 18 s
+     - 11 s
    * - ``fence_giant``
      - 2 ports, 2 versions, no errors, giant page
      - no error
      - 3,522,151
-     - 84 s
+     - 71 s
    * - ``fence_giant_ecc``
      - 1 port, 2 versions, 1 error, giant page
      - no error
      - 238,215
-     - 4 s
+     - 3 s
    * - ``slice_pipe``
      - 1 set, 2 ways, 2 pages, 1 error, outcome queue of 2
      - no error
      - 159,121
-     - 83 s
+     - 92 s
    * - ``fence_queue``
      - as fence_base, with local fences queued and joined, and no broadcasts
      - no error
      - 1,314,167
-     - 20 s
+     - 24 s
    * - ``fence_bound``
      - 1 port, 1 way, 2 versions, no errors, slice page, walk bound
      - no error
@@ -431,7 +576,7 @@ is not part of ``make ci``.
      - as fence_base, rule 1 (slice fill) cleared
      - fails as expected: "no walk that may still fill carries an old translation after a fence"
      - 14,367
-     - 1 s
+     - 0 s
    * - ``fence_no_nofill_merge``
      - as fence_base, rule 2 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
@@ -446,12 +591,12 @@ is not part of ``make ci``.
      - as fence_base, rule 8 (broadcast drop) cleared
      - fails as expected: "response older than the last covering fence before the request"
      - 53,172
-     - 1 s
+     - 0 s
    * - ``fence_no_port_nol1``
      - as fence_base, rule 8 (local no-L1 mark) cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
      - 27,531
-     - 0 s
+     - 1 s
    * - ``fence_no_remark``
      - as fence_base, rule 4 cleared
      - fails as expected: "deadlock"
@@ -471,7 +616,7 @@ is not part of ``make ci``.
      - as fence_ecc, rule 11 (fence cancel) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
      - 125,655
-     - 3 s
+     - 1 s
    * - ``fence_late_join``
      - as fence_base, rule 16 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
@@ -481,7 +626,7 @@ is not part of ``make ci``.
      - as fence_queue, rule 17 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
      - 183,208
-     - 4 s
+     - 2 s
    * - ``fence_drop_every_answer``
      - as fence_bound, rule 18 cleared (every marked result dropped)
      - fails as expected: "a request walks more than once for each covering broadcast"
@@ -491,42 +636,97 @@ is not part of ``make ci``.
      - as fence_bound, rule 18 with a two-bit wrapping count
      - fails as expected: "response older than the last covering fence before the request"
      - 107,426
-     - 2 s
+     - 1 s
    * - ``slice_no_fence_nofill``
      - as slice_pipe, rule 10 (fence entry) cleared
      - fails as expected: "a covered word never survives the fence"
      - 1,550
-     - 0 s
+     - 1 s
    * - ``slice_no_one_fill``
      - as slice_pipe, rule 10 (one fill) cleared
      - fails as expected: "one key never has two usable words"
      - 35,808
-     - 14 s
+     - 7 s
    * - ``slice_no_cancel_write``
      - as slice_pipe, rule 11 (write cancel) cleared
      - fails as expected: "scrub rewrites a word changed after its read"
      - 15,746
-     - 4 s
+     - 2 s
    * - ``slice_no_credit``
      - as slice_pipe, rule 13 cleared
      - fails as expected: "outcome queue full at S3, the pipeline would stall"
      - 1,774
-     - 1 s
+     - 0 s
    * - ``fence_no_sweep_spare``
      - as fence_base, rule 14 cleared
      - fails as expected: "the sweep erases a fill written after its read"
      - 104,734
-     - 2 s
+     - 1 s
    * - ``slice_no_sweep_spare``
      - as slice_pipe, rule 14 cleared
      - fails as expected: "the fence write erases a fill written after its read"
      - 37,969
-     - 19 s
+     - 12 s
    * - ``slice_spare_any_write``
      - as slice_pipe, rule 15 cleared (every write spares its way)
      - fails as expected: "a covered word never survives the fence"
      - 39,931
-     - 21 s
+     - 14 s
+   * - ``slots_base``
+     - 2 ports, 1 slice, 1 way, 3 VMIDs over 2 slots
+     - no error
+     - 3,633,804
+     - 138 s
+   * - ``slots_ways``
+     - 1 port, 1 slice, 2 ways, 3 VMIDs over 2 slots
+     - no error
+     - 419,870
+     - 10 s
+   * - ``slots_slices``
+     - 2 ports, 2 slices, 1 way, 2 VMIDs over 1 slot
+     - no error
+     - 846,259
+     - 32 s
+   * - ``slots_no_fill_check``
+     - as slots_ways, rule S1 cleared
+     - fails as expected: "a free slot is in no slice word and owes no sweep"
+     - 73,937
+     - 1 s
+   * - ``slots_fill_live_only``
+     - as slots_ways, rule S2 cleared
+     - fails as expected: "a live slot's words hold its VMID at or above the last fence"
+     - 92,961
+     - 2 s
+   * - ``slots_no_fill_idle``
+     - as slots_ways, rule S3 cleared
+     - fails as expected: "a live slot's words hold its VMID at or above the last fence"
+     - 10,377
+     - 0 s
+   * - ``slots_no_nofill``
+     - as slots_ways, rule S4 cleared
+     - fails as expected: "a live slot's words hold its VMID at or above the last fence"
+     - 8,081
+     - 1 s
+   * - ``slots_no_sweep``
+     - as slots_ways, rule S5 cleared
+     - fails as expected: "a free slot is in no slice word and owes no sweep"
+     - 4,308
+     - 0 s
+   * - ``slots_sweep_all``
+     - as slots_ways, rule S6 cleared
+     - fails as expected: "a free slot is in no slice word and owes no sweep"
+     - 24,075
+     - 0 s
+   * - ``slots_no_hold_no_live``
+     - as slots_base, rules S7 and S8 cleared
+     - fails as expected: "an answer carries the translation of another VMID"
+     - 323,600
+     - 6 s
+   * - ``slots_no_victim``
+     - as slots_ways, rule S9 cleared and no fences
+     - fails as expected: "deadlock"
+     - 1,199
+     - 0 s
 
 Counterexamples
 ---------------
@@ -679,6 +879,47 @@ the simulation testbench, under the name in the last column.
        must not wrap.
      - none, because the testbench cannot hold a result inside the block. The RTL
        keeps its compare exact within limits that the microarchitecture describes.
+   * - ``slots_no_fill_check``
+     - A walk of VMID 1 offers its fill, and the slice accepts it with slot 0. The
+       table retires slot 0 as a victim for another VMID, the sweep reads the set, and
+       the fill is written under the retired slot. The sweep spares the way it has
+       just written and ends, and slot 0 is freed with VMID 1's word in it, so the next
+       VMID mapped to slot 0 would hit it. Fixed by rule S1.
+     - ``unit:slots:late_fill`` (fills racing the retirement of their slot)
+   * - ``slots_fill_live_only``
+     - As above, but the sweep ends and slot 0 is freed and mapped to VMID 0 before
+       the fill of VMID 1 is written. The slot is live, so the write goes ahead and
+       slot 0 holds VMID 1's translation. Fixed by rule S2.
+     - ``unit:slots:late_fill``, ``top_full:vmid_late_fill``
+   * - ``slots_no_fill_idle``
+     - A walk of VMID 1 reads the page, software changes it, and the walk offers its
+       fill. A fence of VMID 1 retires slot 0 and completes while the fill still waits
+       in the slice. A new miss of VMID 1 maps slot 1, and the slice accepts the old
+       fill with slot 1. Fixed by rule S3.
+     - none for slots
+   * - ``slots_no_nofill``
+     - As above, but the walk is still reading when the fence runs, and it offers its
+       old fill after the completion. Fixed by rule S4.
+     - none for slots
+   * - ``slots_no_sweep``
+     - A fence of VMID 1 retires slot 0 while the slice holds a word of VMID 1 under
+       it, and the slot is freed at once with the word still there. Fixed by rule S5.
+     - ``unit:slots:retire_fence``
+   * - ``slots_sweep_all``
+     - A slot is retired after a sweep pass has read the set, and the end of that pass
+       clears every pending sweep, so the slot is freed with its words unswept. Fixed
+       by rule S6.
+     - none
+   * - ``slots_no_hold_no_live``
+     - Port 0 issues a probe of VMID 1 with slot 1. A fence of VMID 1 retires slot 1,
+       the slice sweeps it and the table frees it and maps it for VMID 0 on port 1,
+       whose walk fills slot 1. Port 0's probe then reaches the slice and hits VMID 0's
+       word. Fixed by rule S7 or rule S8.
+     - ``unit:slots:held``, ``unit:slots:retire_fence``
+   * - ``slots_no_victim``
+     - Without fences, a port that needs a third VMID finds both slots live and waits
+       for ever. Fixed by rule S9.
+     - ``unit:slots:exhaust``
 
 The fence cases run at the top level, with the memory model's latency and the fence's
 start chosen to reproduce the order of events above (``bcast_answer_kept`` sweeps the

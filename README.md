@@ -656,7 +656,9 @@ survivor is marked `survived` in `dv/mutants.tsv` and listed here, and none is a
   without broadcasts, L1s, merged walks or the full VMID compare in the slice word, at
   most three VMIDs over two slots, and with one set per slice, so the race of a fill
   with the slot sweep's read is checked only by the fence model. Its liveness check
-  cannot show that victim choice is fair.
+  cannot show that victim choice is fair. Three of its counterexamples
+  (`slots_no_fill_idle`, `slots_no_nofill`, `slots_sweep_all`) have no slot test in
+  simulation yet.
 - The campaign bounds the walks of each readback request, as the interface specification
   states the bound, and sends a page's two readbacks one after the other. Two misses of
   one page that meet one error can each walk once: the second waits in the walker's start
