@@ -434,8 +434,8 @@ thread, back this up. Without S8 the model passed every property (3,584,127 stat
 205 s). Without S7 it explored all of about 11.4 million states in 350 s with no
 error, but we stopped its liveness check unfinished. Neither run is part of
 ``make model``. The RTL keeps both rules, and the full VMID in the slice word is a
-third guard. The model leaves that guard out (``GUARD`` is 0) so that the slot rules
-are checked on their own.
+third guard. The model leaves that guard out so that the slot rules are
+checked on their own.
 
 What we had to decide
 ~~~~~~~~~~~~~~~~~~~~~

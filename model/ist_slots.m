@@ -9,7 +9,6 @@ const
   NWAY  : 2;  -- ways of the one slice set
   MAXV  : 1;  -- page versions written by software for each VMID
   FENCE : 1;  -- 0: no fences, so only victims free slots
-  GUARD : 0;  -- 1: a slice word also compares the full VMID
 
   -- Design rules, each cleared alone by run.sh to show the fault it prevents
   FIX_FILL_CHECK : 1;  -- a fill is written only while its slot is live
@@ -37,8 +36,8 @@ type
     pending : array [slice_t] of boolean;  -- sweep still owed by each slice
   end;
 
-  -- The word's VMID is the one whose translation it holds. The slice compares it only
-  -- with GUARD set, and otherwise the model keeps it to check the answers.
+  -- The word's VMID is the one whose translation it holds. The slice does not compare
+  -- it, and the model keeps it to check the answers.
   word_t : record
     valid : boolean;
     slot  : slot_t;
@@ -161,9 +160,9 @@ begin
   return true;
 end;
 
-function key_match(w : word_t; s : slot_t; v : vmid_t) : boolean;
+function key_match(w : word_t; s : slot_t) : boolean;
 begin
-  return w.valid & w.slot = s & (GUARD = 0 | w.vmid = v);
+  return w.valid & w.slot = s;
 end;
 
 procedure retire(s : slot_t);
@@ -369,7 +368,7 @@ ruleset p : port_t do
     hit := false;
     if FIX_PROBE_LIVE = 0 | live_for(mq[p].slot, mq[p].vmid) then
       for w : way_t do
-        if !hit & key_match(words[sl][w], mq[p].slot, mq[p].vmid) then
+        if !hit & key_match(words[sl][w], mq[p].slot) then
           hit := true;
           answer(p, words[sl][w].vmid, words[sl][w].ver);
         end;
@@ -442,7 +441,7 @@ ruleset sl : slice_t do
        (table[s].state = S_LIVE & (FIX_FILL_VMID = 0 | table[s].vmid = fills[sl].vmid)) then
       found := false;
       for w : way_t do
-        if !found & key_match(words[sl][w], s, fills[sl].vmid) then
+        if !found & key_match(words[sl][w], s) then
           found := true;
           way := w;
         end;
