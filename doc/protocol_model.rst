@@ -510,7 +510,10 @@ explored when the error was found. The script runs them on one thread, so each o
 always reports the same property. The whole of ``make model`` took 762 s of wall time
 and 1,134 s of CPU time. The ten clean runs took 496 s of that, and the rest went into
 compiling the forty verifiers and into the removal runs, which the script builds and
-runs two at a time with ``MODEL_JOBS=2`` and four at a time by default. An earlier
+runs two at a time with ``MODEL_JOBS=2`` and four at a time by default. A second
+whole run in the same way, after a change to the slot model that left its behaviour
+alone, found the same state counts in every run and took 906 s of wall time and
+1,320 s of CPU time. An earlier
 whole run of the fence and slice models alone, with ``THREADS=4`` and four removal runs
 at a time, took 547 s. At a load average near 33 an earlier whole run of the same
 fence model, with a looser walk bound, took 1,453 s, and ``slice_pipe`` alone took
