@@ -176,7 +176,9 @@ Svadu test adds one AtomicCompare per walk as an allowance for A/D updates. `ran
 takes h = 0.5 because it checks on its own that L1 hits make up at least half its
 answers.
 
-Outside CI: `make model` runs the Murphi models with rumur, `make campaign` runs the injection campaign of 20,000 injections in each build,
+Outside CI: `make model` runs the Murphi models with rumur (the fence, slice-pipeline and
+VMID slot models, 40 runs, which took 762 s and 906 s of wall time on a busy 8-CPU machine,
+over the ten minutes within which it would join CI), `make campaign` runs the injection campaign of 20,000 injections in each build,
 `make synth` synthesizes each unit of the native build on ASAP7 and times it at the slow
 corner (it needs the OpenROAD flow's platform files in `FLOW_HOME`, and
 `SYN_BUILD=full make synth` takes the full build's file list and configuration package
