@@ -258,23 +258,21 @@ The Verilator build and run took the rest. abc pdr did not finish the miss-queue
 
 ### CI time
 
-A clean clone of this release, less the nine full-build runs added last (`random` and
-`fence_race` seeds, the third Svadu random seed and the three mode tests, about 170 s of
-simulation), ran `.ci/run` with an empty HOME in 26 minutes (1,574 s) on an 8-CPU machine
-whose packages were already installed and which ran nothing else. `make test` took
-1,569 s (6,868 s of CPU time) beside `make mutants` (1,415 s, 4,667 s of CPU time),
-`make formal` and the lint and elaboration jobs. A machine that must first install the
-packages adds the download and installation time.
+A clean clone of this release ran `.ci/run` with an empty HOME in 28 minutes (1,685 s) on
+an 8-CPU machine whose packages were already installed and which ran nothing else.
+`make test` took 1,679 s (7,505 s of CPU time) beside `make mutants` (1,237 s, 4,457 s of
+CPU time), `make formal` and the lint and elaboration jobs. A machine that must first
+install the packages adds the download and installation time.
 
 | Suite inside `make test` | Wall time |
 |---|---:|
-| Native top-level suite (build 757 s, then 87 runs) | 1,398 s |
-| Full top-level suite (build 746 s, then 61 runs) | 1,514 s |
-| Walker unit suite | 1,227 s |
-| Slice unit suite | 524 s |
-| Walk-cache unit suite | 521 s |
-| Router unit suite | 407 s |
-| Other unit suites and the QEMU cross-check | 19 s to 196 s each |
+| Native top-level suite (build 995 s, then 87 runs) | 1,562 s |
+| Full top-level suite (build 796 s, then 70 runs) | 1,643 s |
+| Walker unit suite | 1,309 s |
+| Walk-cache unit suite | 598 s |
+| Router unit suite | 545 s |
+| Slice unit suite | 255 s |
+| Other unit suites and the QEMU cross-check | 21 s to 219 s each |
 
 Each top-level suite ends by printing its ten longest runs. Outside CI, with three runs
 at a time on a quiet machine, the native tests took 334 s of wall time (the three
@@ -802,7 +800,7 @@ survivor is marked `survived` in `dv/mutants.tsv` and listed here, and none is a
 - The rumur run `fence_queue` lets a local fence queue only behind another local fence,
   so a queued local fence that joins a broadcast is not model-checked. With that case
   the run took about 400 s on a loaded machine.
-- CI took 26 minutes in the last clean-clone run, under the half hour that the
+- CI took 28 minutes in the last clean-clone run, under the half hour that the
   requirements aim at once every unit runs at the top level, but far from the ten-minute
   aim for lint, test and elaboration alone. The top-level suites set it, each about 25
   minutes of wall time under CI load, half of it the build. The machine is busy for the
