@@ -611,8 +611,7 @@ survivor is marked `survived` in `dv/mutants.tsv` and listed here, and none is a
   follow this rule, and `make lint` passes with it. The top-level test `mxr_table_page`
   (full build, seed 1, X-only G leaves over leaf, level-1 and root table pages, with MXR
   set and clear) passes, as do `guest_faults`, `two_stage_smoke` and `svadu_r2_d_both`
-  on the changed walker, and the walker unit suite passes with it (except the listed
-  `answer_race` seed 1).
+  on the changed walker, and the walker unit suite passes with it.
 - `wc_ue_shared_s1` (both builds), `wc_ue_shared_g` and `wc_ue_shared_gpa` (full build)
   put a double-bit error into a walk-cache entry that the walks of three cores share in
   global mode, in four rounds each (three pages under the entry, or one page from three
