@@ -2,6 +2,7 @@
 # Build the top-level testbench once and run the top-level tests on fixed seeds.
 # Usage: dv/run_top.sh [TEST:SEED ...]   (default: the full list below)
 # PLUSARGS adds simulator arguments to every test, TIMEOUT limits each run in seconds,
+# BUILD_JOBS bounds the build's compile jobs (8),
 # RTL_DIR and BUILD_DIR build another copy of the RTL in another folder, and BUILD_ONLY=1
 # stops after the build.
 set -u
@@ -54,7 +55,7 @@ tb_files=(
   "$root/dv/tb/ist_tb_apb.sv"
 )
 vflags=(--binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style
-  --x-assign unique --x-initial unique -j 8 --output-split 10000 --output-split-cfuncs 2000 -I"$root/dv/tb"
+  --x-assign unique --x-initial unique -j "${BUILD_JOBS:-8}" --output-split 10000 --output-split-cfuncs 2000 -I"$root/dv/tb"
   -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
 # Testbench self-test, without the design

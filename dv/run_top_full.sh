@@ -56,7 +56,7 @@ tb_files=(
   "$root/dv/tb/ist_tb_apb.sv"
 )
 vflags=(--binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style
-  --x-assign unique --x-initial unique -j 8 --output-split 10000 --output-split-cfuncs 2000 -I"$root/dv/tb"
+  --x-assign unique --x-initial unique -j "${BUILD_JOBS:-8}" --output-split 10000 --output-split-cfuncs 2000 -I"$root/dv/tb"
   -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
 # One shared build of the full configuration (SKIP_BUILD=1 reuses the last one)

@@ -1,0 +1,44 @@
+# OpenROAD flow configuration of every unit; syn/pnr.sh sets UNIT, IST_SOURCES and IST_ROOT
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES = $(IST_SOURCES)
+export SDC_FILE = $(IST_ROOT)/syn/ist.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Slice ways on the 256x256 macro
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.55
+
+# Reduced sizes of the units past 40,000 cells
+ifeq ($(UNIT),ist_core_port)
+export VERILOG_TOP_PARAMS = ITLB_ENTRIES 8 DTLB_ENTRIES 8 MISSQ_ENTRIES 8
+endif
+ifeq ($(UNIT),ist_router)
+export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_SLICES 4 GIANT_ENTRIES 8
+endif
+ifeq ($(UNIT),ist_walker)
+export VERILOG_TOP_PARAMS = NUM_WALKERS 4
+endif
+ifeq ($(UNIT),ist_walk_cache)
+export VERILOG_TOP_PARAMS = S1_ENTRIES 8 G_ENTRIES 8 GPA_ENTRIES 16
+endif
+ifeq ($(UNIT),ist_slice)
+export CORE_UTILIZATION = 40
+endif
