@@ -88,6 +88,7 @@ module ist_walker
   logic             [     WALK_W-1:0] start_walk;
   ist_walk_start_t                    start;
   ist_walk_key_t                      walk_key        [NUM_WALKERS];
+  ist_req_attr_t                      walk_own        [NUM_WALKERS];
   logic             [NUM_WALKERS-1:0] walk_live;
   logic             [NUM_WALKERS-1:0] walk_open;
   logic             [NUM_WALKERS-1:0] walk_decided;
@@ -117,6 +118,7 @@ module ist_walker
       .o_start_walk(start_walk),
       .o_start(start),
       .i_walk_key(walk_key),
+      .i_walk_own(walk_own),
       .i_walk_live(walk_live),
       .i_walk_open(walk_open),
       .i_walk_decided(walk_decided),
@@ -143,6 +145,7 @@ module ist_walker
       .i_start(start),
       .i_merged_any(merged_any),
       .o_walk_key(walk_key),
+      .o_walk_own(walk_own),
       .o_walk_live(walk_live),
       .o_walk_open(walk_open),
       .o_walk_decided(walk_decided),

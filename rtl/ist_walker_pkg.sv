@@ -158,6 +158,19 @@ package ist_walker_pkg;
   function automatic logic ist_adue_g(input ist_req_attr_t a);
     return ist_cfg_pkg::FULL_BUILD && a.status.m_adue;
   endfunction
+
+  // May a request join the walk that own started. A walk sets D for its own access alone,
+  // so a store under hardware updating joins only a store's walk with the same privilege,
+  // V and status. A load's walk would send it back for D, and loads that keep missing on
+  // the page could do so without end.
+  function automatic logic ist_may_join(input ist_req_attr_t own, input ist_req_attr_t a);
+    logic a_store;
+    logic own_store;
+    a_store = (a.access == ACC_STORE) || (a.access == ACC_AMO);
+    own_store = (own.access == ACC_STORE) || (own.access == ACC_AMO);
+    if (!a_store || !(ist_adue_first(a) || ist_adue_g(a))) return 1'b1;
+    return own_store && (own.priv == a.priv) && (own.virt == a.virt) && (own.status == a.status);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Page size that a leaf at a level maps

@@ -34,6 +34,7 @@ module ist_walker_req
 
     // Walk status
     input  ist_walk_key_t                      i_walk_key       [NUM_WALKERS],
+    input  ist_req_attr_t                      i_walk_own       [NUM_WALKERS],
     input  logic             [NUM_WALKERS-1:0] i_walk_live,
     input  logic             [NUM_WALKERS-1:0] i_walk_open,
     input  logic             [NUM_WALKERS-1:0] i_walk_decided,
@@ -219,7 +220,8 @@ module ist_walker_req
     end
   end
 
-  // Merge, park or start a walk for the head slot. A non-canonical address or an
+  // Merge, park or start a walk for the head slot. A store that may not join a walk of
+  // its page starts one of its own beside it. A non-canonical address or an
   // unknown mode faults here without a walk, because its page number alone would let it
   // merge with a good walk of the same VPN. A G-only request whose address does not fit
   // the guest physical space takes a guest-page fault here for the same reason.
@@ -270,7 +272,8 @@ module ist_walker_req
     start_free_any = 1'b0;
     start_free_walk = '0;
     for (int w = NUM_WALKERS - 1; w >= 0; w--) begin
-      start_match[w] = i_walk_live[w] && i_walk_open[w] && ist_walk_key_match(i_walk_key[w], key, i_global_mode);
+      start_match[w] = i_walk_live[w] && i_walk_open[w] && ist_walk_key_match(i_walk_key[w], key, i_global_mode) &&
+          ist_may_join(i_walk_own[w], slot_attr_r[start_slot_r]);
       if (start_match[w] && !i_walk_decided[w]) begin
         start_merge = 1'b1;
         start_merge_walk = WALK_W'(w);
@@ -581,6 +584,10 @@ module ist_walker_req
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ((slot_state_r[s] == SLOT_MERGED) || (slot_state_r[s] == SLOT_PARKED)) |->
         i_walk_live[slot_walk_r[s]]);
+    a_slot_joined :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((slot_state_r[s] == SLOT_MERGED) || (slot_state_r[s] == SLOT_PARKED)) |->
+        ist_may_join(i_walk_own[slot_walk_r[s]], slot_attr_r[s]));
     a_slot_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_state_r[s] != SLOT_FREE) |-> outstanding_r[s]);
   end

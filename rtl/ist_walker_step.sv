@@ -21,6 +21,7 @@ module ist_walker_step
 
     // Walk status
     output ist_walk_key_t                      o_walk_key       [NUM_WALKERS],
+    output ist_req_attr_t                      o_walk_own       [NUM_WALKERS],
     output logic             [NUM_WALKERS-1:0] o_walk_live,
     output logic             [NUM_WALKERS-1:0] o_walk_open,
     output logic             [NUM_WALKERS-1:0] o_walk_decided,
@@ -229,6 +230,7 @@ module ist_walker_step
     for (int w = 0; w < NUM_WALKERS; w++) begin
       live[w] = (walk_r[w].state != WS_IDLE) && (walk_r[w].state != WS_DRAIN);
       o_walk_key[w] = walk_r[w].key;
+      o_walk_own[w] = walk_r[w].own;
       o_walk_open[w] = !walk_r[w].no_fill;
       o_walk_decided[w] = walk_r[w].decided;
       o_walk_answerable[w] = (walk_r[w].state == WS_ANSWER) && !walk_r[w].marked;
