@@ -589,27 +589,32 @@ module tb_walker_ad;
 
   // A load starts the walk and a store merges: the walk sets A only, and the store gets
   // the clean entry back so that its port walks it again
+  // A store never joins a load's walk. It walks beside it and sets D itself, and the
+  // second of the two compares on the leaf may fail once.
   static task automatic t_merge_load_store();
     longint unsigned leaf;
+    longint unsigned set_bits;
+    int failed;
     leaf = s_setup(PV | PR | PW);
     post(0, VA, satp, 0, 0, attr_of(ACC_LOAD, PRIV_S, 0, 1, 0), 0);
     post(1, VA | 64'h8, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 0), 0);
     wait_answers(2000);
-    expect_amos(1);
-    expect_amo(0, leaf, PA, 1);
-    expect_entry(0, PAGE, 0);
-    expect_entry(1, PAGE | 64'h8, 0);
+    expect_entry(1, PAGE | 64'h8, 1);
     if (slot[1].answered) begin
       ist_pc_t pc;
       pc = ist_check_perm(slot[1].res.entry, slot[1].attr, 1'b1);
-      expect_eq("store verdict at the port", "port_store_verdict", pc.verdict, PC_WALK);
+      expect_eq("store verdict at the port", "port_store_verdict", pc.verdict, PC_OK);
     end
-    slot[1].busy = 0;
-    post(1, VA | 64'h8, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 0), 1);
-    wait_answers(2000);
-    expect_amos(2);
-    expect_amo(1, leaf, PD, 1);
-    expect_entry(1, PAGE | 64'h8, 1);
+    if (slot[0].answered) expect_entry(0, PAGE, slot[0].res.entry.perm.d);
+    set_bits = 0;
+    failed = 0;
+    foreach (amo_log[i]) begin
+      expect_eq($sformatf("AtomicCompare %0d address", i), "amo_address", amo_log[i].addr, leaf);
+      if (amo_log[i].swapped) set_bits |= amo_log[i].swap ^ amo_log[i].compare;
+      else failed++;
+    end
+    expect_eq("failed compares, at most one", "amo_failed_once", failed <= 1, 1);
+    expect_eq("bits set by the compares", "amo_bits_set", set_bits, PA | PD);
     expect_eq("leaf", "leaf_ad_set", rd(leaf), pte_of(PAGE, PV | PR | PW | PA | PD));
   endtask
 
