@@ -270,8 +270,16 @@ and the swap value is that PTE with bit 6 (A), and bit 7 (D) where due, set. Whe
 original value returned on R equals the compare value, the update is done and the walk
 goes on with the swap value. Otherwise another agent changed the PTE, and the walk
 restarts from the root (using the walk caches again, and keeping its merged
-requesters). A restart for a failed compare does not restart the watchdog count, so a
-PTE that keeps changing ends in the watchdog's access fault.
+requesters), as the privileged specification requires.
+
+The block sets no limit on these restarts. A walk that gave up would have to answer
+with A or D clear in memory, which Svadu does not allow, or take a fault that the
+specification does not define for this case. Each failed compare costs the walk's
+requesters one more walk. The block's own updates only set A and D, so they can fail a
+walk's compares on one PTE at most twice, and every further failure needs a write to
+that PTE by another agent between the walk's read and its AtomicCompare. A restart for a
+failed compare does not restart the watchdog count, so a PTE that keeps changing for
+longer than the watchdog limit ends in the watchdog's access fault.
 
 Before each AtomicCompare the PTE address is checked as an 8-byte S-mode write: the
 walking core's PMP entry must grant W, and the address must lie in a PMA region with
@@ -306,13 +314,17 @@ With the enable clear it takes its page fault (or guest-page fault) as under Sva
 
 Each requester merged into a walk is checked against the walk's result with its own
 access type, privilege and status bits, first against the S or VS leaf and then
-against the G-stage leaf. A requester that the leaf permits but that finds D clear,
-where its own enable of that stage is set, is walked again by a walk of its own, which
-sets D. This happens to a store merged into a walk started by a load. For example, a
-load and a store of one core miss on the same clean page and merge, with the load
-first. The walk sets A only, and the load is answered. The store finds D clear and is
-walked again, and that walk sets D with a second AtomicCompare. Had the store started
-the walk, one AtomicCompare would set A and D and both would be answered from it.
+against the G-stage leaf. Because a walk sets D for its own access only, a store or AMO
+with either ADUE bit set merges only into a walk started by a store or AMO with the
+same privilege, V and status bits. Such a walk sets D wherever the merged store needs
+it, so the store is answered from that walk or takes the same fault. When the walks of
+its page were started by loads, fetches or stores with other bits, the store starts a
+walk of its own beside them. For example, a load and a store of one core miss on the
+same page with A set and D clear, the load first. The load's walk reads the leaf and
+answers the load without an update. The store's walk runs at the same time, sets D
+with one AtomicCompare and answers the store. Had the page been clean, both walks would
+update the leaf, and whichever compare came second would fail once and start its walk
+again (below). Loads and fetches still merge into a store's walk.
 
 When the walk ends in a guest-page fault or an access fault after its S or VS leaf has
 been read (in a later G-stage step, or through a PMP or PMA denial or an AXI error on
@@ -639,8 +651,8 @@ Where a command meets other work
 Each covering command can add one walk to the time a request waits for its answer,
 which the answer bound below allows for. A request makes at most one walk for each
 covering command that arrives while it is outstanding, plus its first walk (and one more
-for a store that sets D). A command that arrives while the request waits for a walker
-costs it no walk.
+for a store that found D clear in a cached entry). A command that arrives while the
+request waits for a walker costs it no walk.
 
 Core PMP channel
 ----------------
@@ -942,9 +954,9 @@ Where requests meet
      - The request channel is not ready for it until every open request of one of
        the four sets has been answered.
    * - A load and a store of one core miss on one clean page (full build, ADUE set)
-     - They may share one walk. A walk started by the load sets A only, and the store
-       is walked again and sets D. A walk started by the store sets A and D in one
-       AtomicCompare and answers both.
+     - A load may merge into the store's walk, which sets A and D in one AtomicCompare
+       and answers both. The store never merges into the load's walk. It walks beside
+       it, and when both walks update the leaf the second compare fails once and restarts.
    * - Another agent writes a PTE between the walk's read and its AtomicCompare
      - The compare fails, nothing is written, and the walk restarts from the root.
    * - Two walks update the same PTE
@@ -973,14 +985,18 @@ Bounds
 
 Absent memory stalls, every accepted request is answered within the time of two walks
 plus the wait for a free walker, plus one walk for each covering broadcast that arrives
-while it is outstanding. A store that is walked again to set D (see hardware A/D
-updating) adds one walk. Local fences never restart a walk or reissue a request. A
-walk makes at most 4 reads in Sv48. In the full build a nested Sv48 walk over Sv48x4
-makes at most 24 reads, plus at most five for the second G-stage translation and
-read of the VS leaf when the VS leaf is updated, and at most seven AtomicCompares,
-and a failed compare starts it again. The testbench treats a
-request that is still unanswered 20,000 cycles after acceptance, with memory answering
-every read within 200 cycles, as a hang.
+while it is outstanding. A store that finds D clear in a cached entry (see hardware A/D
+updating) adds one walk, at most once, because it never merges into a walk that does
+not set D for it. Loads that keep missing on the page, for example because fences of
+the page fall between them, therefore cannot hold a store off. Each failed
+AtomicCompare adds one walk, at most two for each PTE that the walk updates through the
+block's own updates, and one for each write to such a PTE by another agent. Local
+fences never restart a walk or reissue a request. A walk makes at most 4 reads in
+Sv48. In the full build a nested Sv48 walk over Sv48x4 makes at most 24 reads, plus at
+most five for the second G-stage translation and read of the VS leaf when the VS leaf
+is updated, and at most seven AtomicCompares. The testbench treats a request that is
+still unanswered 20,000 cycles after acceptance, with memory answering every read
+within 200 cycles, as a hang.
 
 Performance targets
 -------------------

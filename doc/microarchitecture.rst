@@ -93,10 +93,22 @@ In the full build the walker sends its A/D updates to ist_mem on ``o_mem_amo_val
 ``o_mem_amo`` and ``i_mem_amo_ready``, each after a PMP request with ``write`` set for
 the same address, and a walk has at most one of them outstanding. ``compare`` is the
 PTE as read and ``swap`` the same PTE with A, or A and D, set. The walk compares
-``data`` of the answer with ``compare`` before it goes on. A merged store that needs a
-D bit the walk did not set is answered with the entry (``RES_ENTRY``, D clear), and its
-port's own permission check then sends it back as a forced walk. The native build
-never raises ``o_mem_amo_valid`` and never asks for a write check.
+``data`` of the answer with ``compare`` before it goes on. The native build never
+raises ``o_mem_amo_valid`` and never asks for a write check.
+
+A walk decides its A/D updates from the request that started it, which the step
+pipeline shows to the requester table as ``o_walk_own``. A new miss merges into a live,
+open walk with a matching key, or parks behind it once the walk has decided its leaf,
+only when ``ist_may_join`` allows it. That function lets a store or AMO with either ADUE
+bit set join only a walk whose own request is a store or AMO with the same privilege,
+V and status bits, and lets every other request join any walk. Otherwise the store
+takes a free walk context and walks beside the others. We keep this rule because a
+store that joined a load's walk would get the entry back with D clear and go round
+again, and a stream of load walks on the page, kept going by fences between the loads,
+could send it back without end. A store that finds D clear in an L1 or slice entry is
+still sent back by its port's permission check as a forced walk, and that walk follows
+the same rule. The assertion ``a_slot_joined`` checks that every merged or parked slot
+may join its walk.
 
 The walk cache takes one lookup per cycle on ``i_lookup_valid`` and ``i_lookup`` and
 answers exactly two cycles later on ``o_result_valid`` and ``o_result`` with the deepest
