@@ -23,7 +23,7 @@ default_tests=(
   bcast_during_gstage_read:1
   svadu_two_stage_random:1 svadu_two_stage_random:2 svadu_two_stage_random:3 svadu_r2_gstage_wp:1 svadu_r2_d_both:1
   svadu_merged_load_store:1 svadu_compare_fail:1 svadu_atomic_slverr:1 svadu_atomic_decerr:1
-  svadu_no_atomic_region:1 svadu_off:1
+  svadu_no_atomic_region:1 svadu_off:1 svadu_store_under_loads:1
   campaign:1
   vmid_many:1 vmid_many:2 vmid_late_fill:1 vmid_late_fill:2 vmid_late_fill:3
   bcast_latency_gvma_addr:1 bcast_latency_vvma_addr:1 bcast_latency_vmid:1 bcast_latency_nested:1

@@ -725,6 +725,7 @@ end
 `IST_TEST("svadu_atomic_decerr", test_svadu_atomic_error(RESP_DECERR))
 `IST_TEST("svadu_no_atomic_region", test_svadu_no_atomic_region())
 `IST_TEST("svadu_off", test_svadu_off())
+`IST_TEST("svadu_store_under_loads", test_svadu_store_under_loads())
 `IST_TEST("no_aw_native", test_no_aw_native())
 `IST_TEST("vmid_many", test_vmid_many())
 `IST_TEST("vmid_late_fill", test_vmid_late_fill())

@@ -935,4 +935,86 @@ task automatic test_no_aw_native();
   require(u_axi.aw_beats == 0 && u_axi.w_beats == 0, "no AW or W transfer in the native build", "no_aw_writes");
 endtask
 
+// Core 0 stores to pages with D clear under ADUE while cores 1 to 7, in global mode,
+// keep loading the same page and invalidating it between their loads with SINVAL.VMA,
+// which does not hold back their requests. Every invalidation closes the walks of the
+// page to merges and keeps the loads missing, so there is nearly always a load walk
+// open for the page. Each store must still be answered within the answer bound,
+// without a fault, and leave D set in its PTE.
+task automatic test_svadu_store_under_loads();
+  localparam int PAGES = 4;
+  localparam int ASID = 5;
+  page_t           p           [PAGES];
+  int unsigned     fence_gap;
+  int unsigned     load_rate;
+  int unsigned     loads_before;
+  int unsigned     fences_before;
+  longint unsigned latency     [PAGES];
+  svadu_setup();
+  fence_gap = 4;
+  load_rate = 60;
+  void'($value$plusargs("fence_gap=%d", fence_gap));
+  void'($value$plusargs("load_rate=%d", load_rate));
+  for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, ASID, root39);
+  for (int i = 0; i < PAGES; i++) p[i] = map_page(root39, 3, SZ_4K, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A, 0);
+  for (int c = 1; c < NUM_CORES; c++) begin
+    core_cfg[c].access_mix = MIX_LOAD;
+    core_cfg[c].rate = load_rate;
+    core_cfg[c].log_responses = 1'b0;
+  end
+  start_block();
+  fence_all_cores();
+  reg_write(REG_CTRL, 32'h1);
+
+  // Loads start once global mode is in effect
+  for (int n = 0; n < 4000 && !u_dut.global_mode; n++) tick(1);
+  require(u_dut.global_mode, "global mode in effect", "store_under_loads_global");
+
+  loads_before = total_responses();
+  fences_before = total_fences_done();
+  for (int i = 0; i < PAGES; i++) begin
+    ist_core_req_t   r;
+    longint unsigned start;
+    int              answers;
+    for (int c = 1; c < NUM_CORES; c++) begin
+      pages[c].delete();
+      page_span[c].delete();
+      give_page(c, p[i]);
+    end
+    traffic(1'b1);
+    tick(300);
+
+    rsp_log[0].delete();
+    r = svadu_req(0, p[i].va + 64'h40, ACC_STORE, ST_GUEST | ST_ADUE);
+    directed_req[0].push_back(r);
+    start = cycle;
+    while (rsp_log[0].size() == 0 && cycle - start < answer_bound + 1000) begin
+      for (int c = 1; c < NUM_CORES; c++) begin
+        if (fences_pending[c] == 0 && $urandom_range(fence_gap - 1) == 0)
+          directed_fence[c].push_back(make_fence(FI_SINVAL_VMA, 1, p[i].va, 1, ASID));
+      end
+      tick(1);
+    end
+    answers = rsp_log[0].size();
+    latency[i] = answers > 0 ? rsp_log[0][0].answer - rsp_log[0][0].accept : cycle - start;
+    $display("store to page %0d: %0d cycles, %0d reads of its leaf so far", i, latency[i], u_axi.reads_at(p[i].slot));
+    checked++;
+    if (answers == 0) begin
+      tb_error($sformatf("store to page %0d not answered in %0d cycles", i, cycle - start), "store_under_loads_answer");
+      break;
+    end
+    if (rsp_log[0][0].rsp.fault)
+      tb_error($sformatf("store to page %0d faulted with cause %0d", i, rsp_log[0][0].rsp.cause),
+               "store_under_loads_fault");
+    expect_pte($sformatf("store to page %0d", i), "store_under_loads_pte", p[i].slot, p[i].pte | PTE_D);
+    drain();
+  end
+
+  // The loads must have kept walking the pages while the stores waited
+  $display("store under loads: %0d load answers, %0d fences", total_responses() - loads_before,
+           total_fences_done() - fences_before);
+  require(total_responses() - loads_before > 200, "loads answered under the stores", "store_under_loads_loads");
+  require(total_fences_done() - fences_before > 50, "page fences between the loads", "store_under_loads_fences");
+endtask
+
 endclass
