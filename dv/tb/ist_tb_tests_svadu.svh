@@ -330,17 +330,26 @@ endfunction
 // Either one AtomicCompare sets A and D, or a walk started by the load sets A and the store's own walk sets D
 function automatic void check_clean_leaf_updates(string what, string tag, longint unsigned slot,
                                                  longint unsigned old_pte, int from);
+  axi_atomic_t all [$];
   axi_atomic_t seen[$];
-  for (int i = from; i < u_axi.atomics.size(); i++) if (u_axi.atomics[i].addr == slot) seen.push_back(u_axi.atomics[i]);
+  int          failed;
+  // The store walks beside the load, so one of the two compares may fail once
+  failed = 0;
+  for (int i = from; i < u_axi.atomics.size(); i++) begin
+    if (u_axi.atomics[i].addr != slot) continue;
+    all.push_back(u_axi.atomics[i]);
+    if (u_axi.atomics[i].written) seen.push_back(u_axi.atomics[i]);
+    else failed++;
+  end
   checked++;
-  if (seen.size() == 1 && seen[0].compare == old_pte && seen[0].swap == (old_pte | PTE_A | PTE_D) && seen[0].written)
+  if (failed <= 1 && seen.size() == 1 && seen[0].compare == old_pte && seen[0].swap == (old_pte | PTE_A | PTE_D))
     return;
-  if (seen.size() == 2 && seen[0].compare == old_pte && seen[0].swap == (old_pte | PTE_A) && seen[0].written &&
-      seen[1].compare == (old_pte | PTE_A) && seen[1].swap == (old_pte | PTE_A | PTE_D) && seen[1].written)
+  if (failed <= 1 && seen.size() == 2 && seen[0].compare == old_pte && seen[0].swap == (old_pte | PTE_A) &&
+      seen[1].compare == (old_pte | PTE_A) && seen[1].swap == (old_pte | PTE_A | PTE_D))
     return;
-  tb_error($sformatf("%s: %0d AtomicCompares on the leaf at %h do not set A and D as specified", what, seen.size(),
+  tb_error($sformatf("%s: %0d AtomicCompares on the leaf at %h do not set A and D as specified", what, all.size(),
                      slot), tag);
-  foreach (seen[i]) $display("  %h -> %h written %0d", seen[i].compare, seen[i].swap, seen[i].written);
+  foreach (all[i]) $display("  %h -> %h written %0d", all[i].compare, all[i].swap, all[i].written);
 endfunction
 
 task automatic merged_round(string what, int c, ist_core_req_t base, longint unsigned slot, bit with_store,
@@ -416,7 +425,8 @@ task automatic test_svadu_merged_load_store();
           u_axi.atomics[atomic_mark].swap == (old | PTE_D), "V=1 final G leaf: one AtomicCompare sets D",
           "merged_v1_g_d_update");
 
-  // A clean leaf: A and D end up set, in one AtomicCompare or in two
+  // A clean leaf: A and D end up set, in one AtomicCompare or in two, with at most one
+  // failed compare between them
   merged_round("V=0 clean", 0, svadu_req(0, p[1].va, ACC_LOAD, ST_GUEST | ST_ADUE), p[1].slot, 1, 1);
   check_clean_leaf_updates("V=0 clean", "merged_v0_clean_updates", p[1].slot, p[1].pte, atomic_mark);
   expect_pte("V=0 clean", "merged_v0_clean_pte", p[1].slot, p[1].pte | PTE_A | PTE_D);
