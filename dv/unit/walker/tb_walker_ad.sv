@@ -618,6 +618,34 @@ module tb_walker_ad;
     expect_eq("leaf", "leaf_ad_set", rd(leaf), pte_of(PAGE, PV | PR | PW | PA | PD));
   endtask
 
+  // A load of the page misses just ahead of the store every time the store is sent to
+  // the walker, as loads that keep missing on the page do. The store must be answered
+  // with D set at its first walk, and never be sent back for D again and again.
+  static task automatic t_store_among_loads();
+    longint unsigned leaf;
+    int sent;
+    bit done;
+    leaf = s_setup(PV | PR | PW | PA);
+    sent = 0;
+    done = 0;
+    for (int round = 0; round < 6 && !done; round++) begin
+      slot[2].busy = 0;
+      post(2, VA | 64'h10, satp, 0, 0, attr_of(ACC_LOAD, PRIV_S, 0, 1, 0), 0);
+      post(1, VA | 64'h8, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 0), round != 0);
+      sent++;
+      wait_answers(2000);
+      if (slot[1].answered && slot[1].res.kind == RES_ENTRY) begin
+        ist_pc_t pc;
+        pc = ist_check_perm(slot[1].res.entry, slot[1].attr, 1'b1);
+        done = pc.verdict != PC_WALK;
+      end
+      slot[1].busy = 0;
+    end
+    expect_eq("store answered with D set at its first walk", "store_held_off", sent, 1);
+    expect_entry(1, PAGE | 64'h8, 1);
+    expect_eq("leaf", "leaf_d_set", rd(leaf), pte_of(PAGE, PV | PR | PW | PA | PD));
+  endtask
+
   static task automatic t_merge_store_load();
     longint unsigned leaf;
     leaf = s_setup(PV | PR | PW);
@@ -810,6 +838,7 @@ module tb_walker_ad;
         "no_atomics": bench::t_no_atomics();
         "merge_load_store": bench::t_merge_load_store();
         "merge_store_load": bench::t_merge_store_load();
+        "store_among_loads": bench::t_store_among_loads();
         "nested_store": bench::t_nested_store();
         "nested_load": bench::t_nested_load();
         "nested_write_protected": bench::t_nested_write_protected();
