@@ -947,10 +947,9 @@ endtask
 
 // Core 0 stores to pages with D clear under ADUE while cores 1 to 7, in global mode,
 // keep loading the same page and invalidating it between their loads with SINVAL.VMA,
-// which does not hold back their requests. Every invalidation closes the walks of the
-// page to merges and keeps the loads missing, so there is nearly always a load walk
-// open for the page. Each store must still be answered within the answer bound,
-// without a fault, and leave D set in its PTE.
+// which does not hold back their requests. Each invalidation closes the walks of the
+// page to merges. Each store must be answered within the answer bound, without a fault,
+// and leave D set in its PTE.
 task automatic test_svadu_store_under_loads();
   localparam int PAGES = 4;
   localparam int ASID = 5;
