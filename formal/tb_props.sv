@@ -273,6 +273,43 @@ module tb_props;
     mq_ctx_mq <= MQ_W'($urandom);
   end
 
+  // SEC-DED codes at every width that the design encodes
+  localparam int ECC_WIDTHS[6] = '{94, 111, 112, 143, 144, 145};
+
+  int ecc_double_seen[6];
+
+  for (genvar w = 0; w < 6; w++) begin : g_ecc
+    localparam int DATA_W = ECC_WIDTHS[w];
+    localparam int CODE_W = DATA_W + ist_ecc_check_w(DATA_W);
+    localparam int POS_W = $clog2(CODE_W);
+
+    logic [DATA_W-1:0] data;
+    logic [       1:0] flips;
+    logic [ POS_W-1:0] first;
+    logic [ POS_W-1:0] second;
+    int                pick;
+
+    ist_ecc_props #(
+        .DATA_W(DATA_W)
+    ) u_ecc (
+        .i_clk(clk),
+        .i_data(data),
+        .i_flips(flips),
+        .i_first(first),
+        .i_second(second)
+    );
+
+    always @(negedge clk) begin
+      data  <= DATA_W'({$urandom, $urandom, $urandom, $urandom, $urandom});
+      flips <= 2'($urandom_range(2));
+      pick = $urandom_range(CODE_W - 1);
+      first  <= POS_W'(pick);
+      second <= POS_W'((pick + $urandom_range(CODE_W - 2) + 1) % CODE_W);
+    end
+
+    always @(posedge clk) if (u_ecc.legal && u_ecc.double && u_ecc.uncorrectable) ecc_double_seen[w]++;
+  end
+
   // Events that the assertions must have seen
   int fifo_second_seen = 0;
   int arb_longest_seen = 0;
@@ -314,11 +351,14 @@ module tb_props;
     $display("arbiter grants after the longest wait: %0d", arb_longest_seen);
     $display("memory answers: %0d, followed atomics with B last: %0d, cycles with every ID open: %0d, IDs reused: %0d",
              mem_answers, mem_amo_b_last, mem_all_ids, mem_id_reused);
+    $display("double errors reported at each ECC width: %0d %0d %0d %0d %0d %0d", ecc_double_seen[0],
+             ecc_double_seen[1], ecc_double_seen[2], ecc_double_seen[3], ecc_double_seen[4], ecc_double_seen[5]);
     $display("miss queue results sent back with every entry in use: %0d", mq_full_reissue);
     $display("slots retired by a fence: %0d, as victims: %0d, mapped again: %0d", slot_fence_retired, slot_victims,
              slot_reused);
     if (fifo_second_seen > 0 && arb_longest_seen > 0 && mem_answers > 0 && mem_amo_b_last > 0 && mem_all_ids > 0 && mem_id_reused > 0 &&
-        slot_fence_retired > 0 && slot_victims > 0 && slot_reused > 0 && mq_full_reissue > 0)
+        slot_fence_retired > 0 && slot_victims > 0 && slot_reused > 0 && mq_full_reissue > 0 &&
+        !(0 inside {ecc_double_seen}))
       $display("PASS props %0d cycles", CYCLES);
     else $display("FAIL props: an event that the assertions check was never reached");
     $finish;
