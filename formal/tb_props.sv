@@ -310,6 +310,74 @@ module tb_props;
     always @(posedge clk) if (u_ecc.legal && u_ecc.double && u_ecc.uncorrectable) ecc_double_seen[w]++;
   end
 
+  // Fence engine behind the broadcast registers
+  localparam int SHOOT_CORES = 2;
+  localparam int SHOOT_SLICES = 2;
+
+  logic                               shoot_write;
+  logic            [             2:0] shoot_write_reg;
+  logic            [            31:0] shoot_write_data;
+  logic                               shoot_write_strobe_full;
+  logic                               shoot_track;
+  logic            [ SHOOT_CORES-1:0] shoot_fence_valid;
+  ist_core_fence_t [ SHOOT_CORES-1:0] shoot_fence;
+  logic                               shoot_walk_done;
+  logic                               shoot_wc_done;
+  logic                               shoot_giant_done;
+  logic            [SHOOT_SLICES-1:0] shoot_slice_done;
+  logic            [ SHOOT_CORES-1:0] shoot_port_done;
+  int                                 shoot_phase;
+  logic            [             2:0] shoot_reg;
+  logic            [            31:0] shoot_data;
+
+  ist_shoot_props #(
+      .NUM_CORES (SHOOT_CORES),
+      .NUM_SLICES(SHOOT_SLICES)
+  ) u_shoot (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_write(shoot_write),
+      .i_write_reg(shoot_write_reg),
+      .i_write_data(shoot_write_data),
+      .i_write_strobe_full(shoot_write_strobe_full),
+      .i_track(shoot_track),
+      .i_fence_valid(shoot_fence_valid),
+      .i_fence(shoot_fence),
+      .i_walk_done(shoot_walk_done),
+      .i_wc_done(shoot_wc_done),
+      .i_giant_done(shoot_giant_done),
+      .i_slice_done(shoot_slice_done),
+      .i_port_done(shoot_port_done)
+  );
+
+  // Mostly commands, a few operand, hold, interrupt and mode writes. Slow phases let the
+  // queue fill, and few addresses let fences cover each other.
+  always @(negedge clk) begin
+    if (cycle % 300 == 0) shoot_phase <= $urandom_range(2);
+    shoot_write <= $urandom_range(99) < 70;
+    shoot_reg = $urandom_range(99) < 60 ? 3'd0 : 3'($urandom_range(7));
+    shoot_data = $urandom;
+    shoot_data[31:12] = 20'($urandom_range(3));
+    if (shoot_reg == 3'd0 && $urandom_range(99) < 90) shoot_data[1:0] = 2'($urandom_range(2));
+    if (shoot_reg >= 3'd4) shoot_data[0] = $urandom_range(99) < 20;
+    shoot_write_reg <= shoot_reg;
+    shoot_write_data <= shoot_data;
+    shoot_write_strobe_full <= $urandom_range(99) < 95;
+    shoot_track <= $urandom_range(99) < 20;
+    for (int c = 0; c < SHOOT_CORES; c++) begin
+      shoot_fence_valid[c] <= $urandom_range(99) < 10;
+      shoot_fence[c] <= ist_core_fence_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      shoot_fence[c].addr <= XLEN'($urandom_range(1)) << 12;
+      shoot_fence[c].asid <= ASID_W'($urandom_range(1));
+      shoot_fence[c].vmid <= VMID_W'($urandom_range(1));
+    end
+    shoot_walk_done <= $urandom_range(99) < (shoot_phase == 0 ? 3 : 50);
+    shoot_wc_done <= $urandom_range(99) < (shoot_phase == 0 ? 3 : 50);
+    shoot_giant_done <= $urandom_range(99) < 50;
+    shoot_slice_done <= SHOOT_SLICES'($urandom);
+    shoot_port_done <= SHOOT_CORES'($urandom);
+  end
+
   // Events that the assertions must have seen
   int fifo_second_seen = 0;
   int arb_longest_seen = 0;
@@ -321,6 +389,9 @@ module tb_props;
   int slot_victims = 0;
   int slot_reused = 0;
   int mq_full_reissue = 0;
+  int shoot_done_after_full = 0;
+  int shoot_irqs = 0;
+  int shoot_turns = 0;
   logic [NUM_VMID_SLOTS-1:0] slot_was_retired = '0;
 
   always @(posedge clk) begin
@@ -329,6 +400,9 @@ module tb_props;
       for (int i = 0; i < ARB_N; i++) begin
         if (u_arb.grant[i] && u_arb.passed_r[i] == 3'(ARB_N - 1)) arb_longest_seen++;
       end
+      if (u_shoot.refused_r && u_shoot.completion_r) shoot_done_after_full++;
+      if (u_shoot.tracked_done_r && u_shoot.shoot_stat.bcast_done) shoot_irqs++;
+      if (u_shoot.bcast_waiting_r && u_shoot.last_local_r) shoot_turns++;
       if (u_missq.used_r == 3'(MQ_ENTRIES) && u_missq.done && !mq_done_free) mq_full_reissue++;
       if (u_mem.rsp_valid) mem_answers++;
       if (u_mem.b_answer && u_mem.bid == u_mem.track_id_r) mem_amo_b_last++;
@@ -353,12 +427,15 @@ module tb_props;
              mem_answers, mem_amo_b_last, mem_all_ids, mem_id_reused);
     $display("double errors reported at each ECC width: %0d %0d %0d %0d %0d %0d", ecc_double_seen[0],
              ecc_double_seen[1], ecc_double_seen[2], ecc_double_seen[3], ecc_double_seen[4], ecc_double_seen[5]);
+    $display(
+        "broadcasts completed after a refusal: %0d, interrupts of followed commands: %0d, turns after a local fence: %0d",
+        shoot_done_after_full, shoot_irqs, shoot_turns);
     $display("miss queue results sent back with every entry in use: %0d", mq_full_reissue);
     $display("slots retired by a fence: %0d, as victims: %0d, mapped again: %0d", slot_fence_retired, slot_victims,
              slot_reused);
     if (fifo_second_seen > 0 && arb_longest_seen > 0 && mem_answers > 0 && mem_amo_b_last > 0 && mem_all_ids > 0 && mem_id_reused > 0 &&
         slot_fence_retired > 0 && slot_victims > 0 && slot_reused > 0 && mq_full_reissue > 0 &&
-        !(0 inside {ecc_double_seen}))
+        !(0 inside {ecc_double_seen}) && shoot_done_after_full > 0 && shoot_irqs > 0 && shoot_turns > 0)
       $display("PASS props %0d cycles", CYCLES);
     else $display("FAIL props: an event that the assertions check was never reached");
     $finish;

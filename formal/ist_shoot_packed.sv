@@ -1,0 +1,84 @@
+// ist_shoot with packed core channels, so that a property module read apart from it can connect them
+module ist_shoot_packed
+  import ist_pkg::*;
+  import ist_regs_pkg::*;
+#(
+    parameter int NUM_CORES   = 2,
+    parameter int NUM_SLICES  = 2,
+    parameter int QUEUE_DEPTH = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic            [NUM_CORES-1:0] i_core_fence_valid,
+    output logic            [NUM_CORES-1:0] o_core_fence_ready,
+    input  ist_core_fence_t [NUM_CORES-1:0] i_core_fence,
+    output logic            [NUM_CORES-1:0] o_core_fence_done,
+    output logic            [NUM_CORES-1:0] o_core_fence_busy,
+
+    output ist_fence_op_t o_fence_op,
+
+    output logic o_walk_fence_start,
+    input  logic i_walk_fence_done,
+    input  logic i_wc_fence_done,
+
+    output logic                  o_array_fence_start,
+    input  logic                  i_giant_fence_done,
+    input  logic [NUM_SLICES-1:0] i_slice_fence_done,
+
+    output logic                          o_port_fence_start,
+    output ist_fence_op_t [NUM_CORES-1:0] o_port_fence_op,
+    input  logic          [NUM_CORES-1:0] i_port_fence_done,
+
+    input  ist_shoot_cfg_t  i_cfg,
+    output ist_shoot_stat_t o_stat,
+
+    input  logic i_ctrl_global_mode,
+    output logic o_global_mode
+);
+
+  logic            fence_valid[NUM_CORES];
+  logic            fence_ready[NUM_CORES];
+  ist_core_fence_t fence      [NUM_CORES];
+  logic            fence_done [NUM_CORES];
+  ist_fence_op_t   port_op    [NUM_CORES];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      fence_valid[c] = i_core_fence_valid[c];
+      fence[c] = i_core_fence[c];
+      o_core_fence_ready[c] = fence_ready[c];
+      o_core_fence_done[c] = fence_done[c];
+      o_port_fence_op[c] = port_op[c];
+    end
+  end
+
+  ist_shoot #(
+      .NUM_CORES  (NUM_CORES),
+      .NUM_SLICES (NUM_SLICES),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_shoot (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_core_fence_valid(fence_valid),
+      .o_core_fence_ready(fence_ready),
+      .i_core_fence(fence),
+      .o_core_fence_done(fence_done),
+      .o_core_fence_busy(o_core_fence_busy),
+      .o_fence_op(o_fence_op),
+      .o_walk_fence_start(o_walk_fence_start),
+      .i_walk_fence_done(i_walk_fence_done),
+      .i_wc_fence_done(i_wc_fence_done),
+      .o_array_fence_start(o_array_fence_start),
+      .i_giant_fence_done(i_giant_fence_done),
+      .i_slice_fence_done(i_slice_fence_done),
+      .o_port_fence_start(o_port_fence_start),
+      .o_port_fence_op(port_op),
+      .i_port_fence_done(i_port_fence_done),
+      .i_cfg(i_cfg),
+      .o_stat(o_stat),
+      .i_ctrl_global_mode(i_ctrl_global_mode),
+      .o_global_mode(o_global_mode)
+  );
+
+endmodule
