@@ -18,6 +18,9 @@ ist_router_giant.sv
 ist_router_xbar.sv
 ist_router.sv
 ist_slice_lookup.sv
+ist_slice_fence.sv
+ist_slice_sweep.sv
+ist_slice_repair.sv
 ist_slice.sv
 ist_walker_pte.sv
 ist_walker_next.sv

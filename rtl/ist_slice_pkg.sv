@@ -49,6 +49,21 @@ package ist_slice_pkg;
     FM_SWEEP = 2'd2
   } ist_slice_fence_e;
 
+  // Owner of the S1 RAM cycle
+  typedef enum logic [3:0] {
+    S1_IDLE     = 4'd0,
+    S1_INIT     = 4'd1,
+    S1_BLIND    = 4'd2,
+    S1_FENCE_WR = 4'd3,
+    S1_FENCE_RD = 4'd4,
+    S1_FILL_WR  = 4'd5,
+    S1_FILL_RD  = 4'd6,
+    S1_REPAIR   = 4'd7,
+    S1_PROBE    = 4'd8,
+    S1_SWEEP_WR = 4'd9,
+    S1_SWEEP_RD = 4'd10
+  } ist_slice_s1_e;
+
   // The helpers take whole words and entries and read only the fields they need
   // verilator lint_off UNUSEDSIGNAL
 

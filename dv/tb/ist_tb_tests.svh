@@ -216,8 +216,8 @@ endtask
              u_dut.g_port[C].u_port.u_missq.no_fill_r[i], u_dut.g_port[C].u_port.u_missq.force_r[i]);
 `define IST_DUMP_SLICE(S) \
   $display("  slice %0d: fence hold %0d active %0d idx %0d fill state %0d", S, \
-           u_dut.g_slice[S].u_slice.fence_hold_r, u_dut.g_slice[S].u_slice.fence_active_r, \
-           u_dut.g_slice[S].u_slice.fence_idx_r, u_dut.g_slice[S].u_slice.fill_state_r);
+           u_dut.g_slice[S].u_slice.u_fence.fence_hold_r, u_dut.g_slice[S].u_slice.u_fence.fence_active_r, \
+           u_dut.g_slice[S].u_slice.u_fence.fence_idx_r, u_dut.g_slice[S].u_slice.fill_state_r);
 
 task automatic dump_stuck();
   $display("shoot: state %0d op %p seen walk %0d wc %0d giant %0d slices %b ports %b", u_dut.u_shoot.state_r,

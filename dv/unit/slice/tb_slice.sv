@@ -1921,8 +1921,8 @@ module tb_slice
       #3;
       cycles = 0;
       while (fence_running && cycles < 8 * NUM_SETS + 100) begin
-        if (!m.drv_fill_valid && m.fill_rec < 0 && u_dut.fence_active_r) begin
-          s = int'(u_dut.fence_idx_r) + int'(m.rnd_below(9));
+        if (!m.drv_fill_valid && m.fill_rec < 0 && u_dut.u_fence.fence_active_r) begin
+          s = int'(u_dut.u_fence.fence_idx_r) + int'(m.rnd_below(9));
           g = int'(m.rnd_below(2));
           if (s < NUM_SETS && used[g][s] < 2) begin
             used[g][s]++;
@@ -2019,7 +2019,7 @@ module tb_slice
       #3;
       probe_at = -1;
       while (fence_running) begin
-        if (probe_at < 0 && u_dut.fence_active_r && int'(u_dut.fence_idx_r) >= s - distance) begin
+        if (probe_at < 0 && u_dut.u_fence.fence_active_r && int'(u_dut.u_fence.fence_idx_r) >= s - distance) begin
           m.drv_probe = '0;
           m.drv_probe.probe.port = PORT_W'(m.next_mq >> MQ_W);
           m.drv_probe.probe.mq = MQ_W'(m.next_mq);

@@ -17,6 +17,9 @@ rtl=(
   "$rtl_dir/ist_fifo.sv"
   "$rtl_dir/ist_rr_arb.sv"
   "$rtl_dir/ist_slice_lookup.sv"
+  "$rtl_dir/ist_slice_fence.sv"
+  "$rtl_dir/ist_slice_sweep.sv"
+  "$rtl_dir/ist_slice_repair.sv"
   "$rtl_dir/ist_slice.sv"
   "$rtl_dir/ist_shoot_slots.sv"
 )
