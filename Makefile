@@ -14,7 +14,7 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign synth mutants formal clean
+.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign synth mutants formal equiv-slice clean
 .PHONY: lint-verilator-native lint-verilator-full lint-slang-native lint-slang-full elab-native elab-fullbuild
 
 all: ci
@@ -111,6 +111,12 @@ mutants:
 # same properties
 formal:
 	formal/run.sh $(BUILD)/formal
+
+# Outside CI: the slice as split into its fence, sweep and repair units against the slice
+# of the commit before the split, at the default sizes of both builds
+SLICE_GOLD ?= df1f1dc
+equiv-slice:
+	scripts/equiv.sh $(SLICE_GOLD) $(BUILD)/equiv-slice dv/equiv/slice_split_full.eqy dv/equiv/slice_split_native.eqy
 
 clean:
 	rm -rf $(BUILD)
