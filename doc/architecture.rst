@@ -234,7 +234,24 @@ Slice
 -----
 
 A slice has eight ways of 256 sets, one ``ist_ram_sp`` per way, and each word holds
-the valid bit, the entry and SEC-DED check bits over both.
+the valid bit, the entry and SEC-DED check bits over both. The slice is split into
+these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ist_slice
+     - way RAMs, S1 arbitration, initialization, fills, outcome queues and error report
+   * - ist_slice_lookup
+     - S2 and S3: correction, tag compare, fill placement, first error, pseudo-LRU bits
+   * - ist_slice_fence
+     - fence schedule and its share of S1, fence write queue, broadcast count
+   * - ist_slice_repair
+     - the two scrub and drop slots
+   * - ist_slice_sweep
+     - VMID slot sweep and its write queue
 
 Two way groups
 ~~~~~~~~~~~~~~
