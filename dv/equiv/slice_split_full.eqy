@@ -22,6 +22,11 @@ gold-nomatch u_lookup.swept
 gate-nomatch u_lookup.swept
 gate-match /u_(fence|sweep|repair)\.(.*_r)/ \2
 
+# The pseudo-LRU bits of every set share one write cone, so they are proved as one
+# partition rather than one per bit
+[collect ist_slice]
+group u_lookup.plru_r
+
 [strategy sat]
 use sat
 depth 5
