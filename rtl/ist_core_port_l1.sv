@@ -204,8 +204,9 @@ module ist_core_port_l1
     if (32'(victim ^ IDX_W'(1)) < ENTRIES && !unusable[victim^IDX_W'(1)]) spare = victim ^ IDX_W'(1);
   end
 
+  // The victim never names the slot being written, so only a retired victim needs the spare
   always_comb begin
-    pick_slot = unusable[victim] ? spare : victim;
+    pick_slot = retired[victim] ? spare : victim;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (avail[i]) pick_slot = IDX_W'(i);
     end
@@ -364,6 +365,8 @@ module ist_core_port_l1
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go |-> 32'(write_slot_r) < ENTRIES);
   a_inj_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj_taken |=> !o_inj_taken);
+  a_victim_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_valid_r |-> victim != write_slot_r);
   a_retired_unused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go |-> !retired[write_slot_r]);
   a_err_pulse :
