@@ -75,6 +75,16 @@ in M-mode or with translation off needs no set.
 A request that hits in the core's L1 TLB is answered exactly two cycles after it was
 accepted. ACC_FETCH requests use the ITLB and every other access type uses the DTLB.
 
+Each L1 TLB is fully associative, with 32 entries in the ITLB and 48 in the DTLB. A
+response that fills an L1 replaces every entry whose page overlaps its own, and
+otherwise takes a free entry, or the pseudo-LRU victim when every entry is valid.
+Replacement reaches every entry. In a full L1 with no retired entry, N fills of new
+pages in a row, with no hit and no fence in between, replace N different entries, N
+being the size of that L1. For example, a core that loads 48 new pages into an empty
+DTLB and then 48 other new pages, with nothing else in between, misses on every one of
+the first 48 when it loads them again. Which entry a fill replaces is otherwise not
+specified.
+
 The response (``ist_core_rsp_t``):
 
 .. list-table::
