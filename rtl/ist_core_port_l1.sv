@@ -43,6 +43,7 @@ module ist_core_port_l1
   localparam int CHECK_W = ist_ecc_check_w(ENTRY_W);
   localparam int CODE_W = ENTRY_W + CHECK_W;
   localparam int HAM_W = CHECK_W - 1;
+  localparam int SEARCH_W = 1 << IDX_W;
 
   // Could both entries answer one key
   /* verilator lint_off UNUSEDSIGNAL */
@@ -61,6 +62,22 @@ module ist_core_port_l1
     return vpn_ok && (a.stage == b.stage) && mode_ok && vmid_ok && asid_ok;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lowest set bit and whether there is one. The search is a tree of pairs, because a
+  // loop over the entries maps to a chain as long as the array and set the fill path.
+  function automatic logic [IDX_W:0] lowest_set(input logic [ENTRIES-1:0] bits);
+    logic [SEARCH_W-1:0] any;
+    logic [SEARCH_W-1:0][IDX_W-1:0] index;
+    any   = SEARCH_W'(bits);
+    index = '0;
+    for (int level = 0; level < IDX_W; level++) begin
+      for (int k = 0; k < (SEARCH_W >> (level + 1)); k++) begin
+        index[k] = any[2*k] ? index[2*k] : (index[2*k+1] | (IDX_W'(any[2*k+1]) << level));
+        any[k]   = any[2*k] | any[2*k+1];
+      end
+    end
+    return {any[0], index[0]};
+  endfunction
 
   // Storage
   logic       [ENTRIES-1:0] valid_r;
@@ -96,6 +113,8 @@ module ist_core_port_l1
   logic       [ENTRIES-1:0] unusable;
   logic       [ENTRIES-1:0] avail;
   logic       [  IDX_W-1:0] pick_slot;
+  logic       [    IDX_W:0] lowest_avail;
+  logic       [    IDX_W:0] lowest_usable;
   logic       [  IDX_W-1:0] victim;
   logic       [  IDX_W-1:0] spare;
   logic                     fill_room;
@@ -190,26 +209,25 @@ module ist_core_port_l1
   assign blocked = near_write ? '0 : write_onehot;
   assign unusable = retired | blocked;
   assign avail = (clear | ~valid_r) & ~unusable;
-  assign fill_room = unusable != '1;
+  assign fill_room = lowest_usable[IDX_W];
 
   // A retired victim gives way to its sibling in the tree, because touching the sibling
   // turns the tree away from both, while touching some far entry could leave the victim
   // stuck on the retired one. With the sibling retired too, the lowest live entry goes.
   // A slot still being written is passed over the same way.
+  assign lowest_usable = lowest_set(~unusable);
+  assign lowest_avail = lowest_set(avail);
+
   always_comb begin
-    spare = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (!unusable[i]) spare = IDX_W'(i);
-    end
+    spare = lowest_usable[IDX_W-1:0];
     if (32'(victim ^ IDX_W'(1)) < ENTRIES && !unusable[victim^IDX_W'(1)]) spare = victim ^ IDX_W'(1);
   end
 
   // The victim never names the slot being written, so only a retired victim needs the spare
   always_comb begin
-    pick_slot = retired[victim] ? spare : victim;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (avail[i]) pick_slot = IDX_W'(i);
-    end
+    if (lowest_avail[IDX_W]) pick_slot = lowest_avail[IDX_W-1:0];
+    else if (retired[victim]) pick_slot = spare;
+    else pick_slot = victim;
   end
 
   ist_ecc_enc #(
