@@ -354,13 +354,14 @@ module ist_walk_cache
   logic [LANES-1:0] lane_pending;
   logic [LANES-1:0] lane_done_r;
   logic sweep_error;
-  logic sweep_scrub;
   logic sweep_report;
   logic sweep_last;
   logic [IDX_W-1:0] sweep_idx;
   logic [CHECK_W-1:0] sweep_syndrome;
   logic sweep_corrected;
   logic sweep_stuck;
+  logic [S1_ENTRIES-1:0] sweep_clear;
+  logic [S1_ENTRIES-1:0] sweep_scrub_entry;
 
   // Retired entries are left out of the sweep
   always_comb begin
@@ -418,7 +419,15 @@ module ist_walk_cache
         sweep_stuck = lane_corrected[k] && lane_scrubbed[k];
       end
     end
-    sweep_scrub = sweep_report && sweep_corrected && !sweep_stuck;
+  end
+
+  // Per-entry clear and scrub of the reported lane, decoded from the group and the lane
+  // rather than from the encoded index, which kept the fence sweep on the data write path
+  always_comb begin
+    for (int i = 0; i < S1_ENTRIES; i++) begin
+      sweep_clear[i] = fence_busy_r && !repair && (int'(sweep_group_r) == i / LANES) && lane_first[i%LANES];
+      sweep_scrub_entry[i] = sweep_clear[i] && lane_corrected[i%LANES] && !lane_scrubbed[i%LANES];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -555,7 +564,7 @@ module ist_walk_cache
 
   always_comb begin
     for (int i = 0; i < S1_ENTRIES; i++) begin
-      clear[i] = fence_cover[i] || retired[i] || (sweep_report && (sweep_idx == IDX_W'(i)));
+      clear[i] = fence_cover[i] || retired[i] || sweep_clear[i];
     end
     scrub_lands = scrub && !clear[s1_idx_r] && !(fill_write && (fill_idx == s1_idx_r));
     inj_on_fill = inj_ready && fill_write;
@@ -572,7 +581,7 @@ module ist_walk_cache
       scrubbed_nxt[i] = 1'b0;
       if (clear[i]) begin
         code_nxt[i] = '0;
-        scrubbed_nxt[i] = sweep_scrub && (sweep_idx == IDX_W'(i)) && !retired[i];
+        scrubbed_nxt[i] = sweep_scrub_entry[i] && !retired[i];
       end else if (fill_write && (fill_idx == IDX_W'(i))) code_nxt[i] = fill_code;
       else if (repair && (s1_idx_r == IDX_W'(i))) begin
         code_nxt[i] = repair_code;
@@ -655,6 +664,10 @@ module ist_walk_cache
     $error("S1_ENTRIES must lie between 2 and the error index range");
   end
 
+  a_sweep_clear_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sweep_clear));
+  a_sweep_clear_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_report |-> sweep_clear[sweep_idx]);
   a_result_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_valid |-> ##2 o_result_valid);
   a_result_walk :
