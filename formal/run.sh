@@ -37,7 +37,7 @@ start=$SECONDS
 if verilator --binary --timing --assert -j 0 -Wno-fatal --top-module tb_props \
   -Mdir "$obj" \
   "$root/rtl/ist_cfg_full_pkg.sv" "$root/rtl/ist_pkg.sv" "$root/rtl/ist_fifo.sv" "$root/rtl/ist_rr_arb.sv" \
-  "$root/rtl/ist_mem.sv" "$root/rtl/ist_shoot_slots.sv" "$root/rtl/ist_core_port_missq.sv" \
+  "$root/rtl/ist_mem.sv" "$root/rtl/ist_shoot_slots.sv" "$root/rtl/ist_core_port_missq.sv" "$root/rtl/ist_plru.sv" \
   "$root"/formal/ist_*_props.sv "$root/formal/tb_props.sv" \
   >"$build/verilator-build.log" 2>&1; then
   "$obj/Vtb_props" +verilator+error+limit+100000 >"$build/verilator-run.log" 2>&1

@@ -273,6 +273,55 @@ module tb_props;
     mq_ctx_mq <= MQ_W'($urandom);
   end
 
+  // Pseudo-LRU at a size that is not a power of two and at the DTLB size. In some phases
+  // every touch takes the victim, so that whole rounds of victim fills are checked.
+  localparam int PLRU_SMALL = 6;
+  localparam int PLRU_LARGE = 48;
+
+  logic                          plru_victim_phase;
+  logic                          plru_small_touch;
+  logic [$clog2(PLRU_SMALL)-1:0] plru_small_touch_idx;
+  logic                          plru_small_ahead_valid;
+  logic [$clog2(PLRU_SMALL)-1:0] plru_small_ahead_idx;
+  logic                          plru_large_touch;
+  logic [$clog2(PLRU_LARGE)-1:0] plru_large_touch_idx;
+  logic                          plru_large_ahead_valid;
+  logic [$clog2(PLRU_LARGE)-1:0] plru_large_ahead_idx;
+
+  ist_plru_props #(
+      .N(PLRU_SMALL)
+  ) u_plru_small (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_touch(plru_small_touch),
+      .i_touch_idx(plru_small_touch_idx),
+      .i_ahead_valid(plru_small_ahead_valid),
+      .i_ahead_idx(plru_small_ahead_idx)
+  );
+
+  ist_plru_props #(
+      .N(PLRU_LARGE)
+  ) u_plru_large (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_touch(plru_large_touch),
+      .i_touch_idx(plru_large_touch_idx),
+      .i_ahead_valid(plru_large_ahead_valid),
+      .i_ahead_idx(plru_large_ahead_idx)
+  );
+
+  always @(negedge clk) begin
+    if (cycle % 300 == 0) plru_victim_phase <= 1'($urandom_range(1));
+    plru_small_touch <= $urandom_range(99) < 60;
+    plru_small_ahead_valid <= !plru_victim_phase && $urandom_range(99) < 40;
+    plru_small_ahead_idx <= 3'($urandom_range(PLRU_SMALL - 1));
+    plru_small_touch_idx <= plru_victim_phase ? u_plru_small.victim : 3'($urandom_range(PLRU_SMALL - 1));
+    plru_large_touch <= $urandom_range(99) < 60;
+    plru_large_ahead_valid <= !plru_victim_phase && $urandom_range(99) < 40;
+    plru_large_ahead_idx <= 6'($urandom_range(PLRU_LARGE - 1));
+    plru_large_touch_idx <= plru_victim_phase ? u_plru_large.victim : 6'($urandom_range(PLRU_LARGE - 1));
+  end
+
   // Events that the assertions must have seen
   int fifo_second_seen = 0;
   int arb_longest_seen = 0;
@@ -284,6 +333,8 @@ module tb_props;
   int slot_victims = 0;
   int slot_reused = 0;
   int mq_full_reissue = 0;
+  int plru_small_rounds = 0;
+  int plru_large_rounds = 0;
   logic [NUM_VMID_SLOTS-1:0] slot_was_retired = '0;
 
   always @(posedge clk) begin
@@ -293,6 +344,8 @@ module tb_props;
         if (u_arb.grant[i] && u_arb.passed_r[i] == 3'(ARB_N - 1)) arb_longest_seen++;
       end
       if (u_missq.used_r == 3'(MQ_ENTRIES) && u_missq.done && !mq_done_free) mq_full_reissue++;
+      if (u_plru_small.round_done) plru_small_rounds++;
+      if (u_plru_large.round_done) plru_large_rounds++;
       if (u_mem.rsp_valid) mem_answers++;
       if (u_mem.b_answer && u_mem.bid == u_mem.track_id_r) mem_amo_b_last++;
       if (u_mem.open_r == '1) mem_all_ids++;
@@ -315,10 +368,13 @@ module tb_props;
     $display("memory answers: %0d, followed atomics with B last: %0d, cycles with every ID open: %0d, IDs reused: %0d",
              mem_answers, mem_amo_b_last, mem_all_ids, mem_id_reused);
     $display("miss queue results sent back with every entry in use: %0d", mq_full_reissue);
+    $display("pseudo-LRU rounds of victim fills: %0d of %0d entries, %0d of %0d", plru_small_rounds, PLRU_SMALL,
+             plru_large_rounds, PLRU_LARGE);
     $display("slots retired by a fence: %0d, as victims: %0d, mapped again: %0d", slot_fence_retired, slot_victims,
              slot_reused);
     if (fifo_second_seen > 0 && arb_longest_seen > 0 && mem_answers > 0 && mem_amo_b_last > 0 && mem_all_ids > 0 && mem_id_reused > 0 &&
-        slot_fence_retired > 0 && slot_victims > 0 && slot_reused > 0 && mq_full_reissue > 0)
+        slot_fence_retired > 0 && slot_victims > 0 && slot_reused > 0 && mq_full_reissue > 0 &&
+        plru_small_rounds > 0 && plru_large_rounds > 0)
       $display("PASS props %0d cycles", CYCLES);
     else $display("FAIL props: an event that the assertions check was never reached");
     $finish;
