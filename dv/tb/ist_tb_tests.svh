@@ -680,6 +680,7 @@ end
 `IST_TEST("hit_under_miss", test_hit_under_miss())
 `IST_TEST("ctx_many", test_ctx_many())
 `IST_TEST("l1_evict", test_l1_evict())
+`IST_TEST("dtlb_capacity", test_dtlb_capacity())
 `IST_TEST("slice_evict", test_slice_evict())
 `IST_TEST("hart_local", test_hart_local())
 `IST_TEST("global_mode", test_global_mode())

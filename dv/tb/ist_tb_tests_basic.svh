@@ -436,6 +436,59 @@ task automatic test_l1_evict();
   require(core_stats[1].hits * 2 < core_stats[1].responses, "ITLB evictions (few hits)", "itlb_evictions");
 endtask
 
+// The DTLB replaces every one of its entries. Pages A fill the free entries, and as many
+// new pages B then take as many victims, with nothing else in between. Pseudo-LRU fills
+// that take only the victim go round every entry once, so no A page may hit afterwards. The
+// A pages loaded again go round once more, so a second pass over them must hit throughout.
+task automatic test_dtlb_capacity();
+  page_t       a           [$];
+  page_t       b           [$];
+  int unsigned entries;
+  int unsigned hits;
+  int unsigned misses;
+  setup_tables();
+  entries = ist_cfg_pkg::DTLB_ENTRIES;
+  for (int i = 0; i < entries; i++) a.push_back(map_page(root39, 3, SZ_4K, LEAF_RWX, 0));
+  for (int i = 0; i < entries; i++) b.push_back(map_page(root39, 3, SZ_4K, LEAF_RWX, 0));
+  start_block();
+  core_cfg[0].log_responses = 1'b1;
+
+  // Fill, then evict
+  foreach (a[i]) push_req(0, a[i].va, ACC_LOAD);
+  drain();
+  foreach (b[i]) push_req(0, b[i].va, ACC_LOAD);
+  drain();
+  hits = 0;
+  foreach (rsp_log[0][i]) if (rsp_log[0][i].answer - rsp_log[0][i].accept == 2) hits++;
+  require(rsp_log[0].size() == 2 * entries && hits == 0, $sformatf(
+          "%0d answers to %0d new pages, %0d of them L1 hits", rsp_log[0].size(), 2 * entries, hits), "dtlb_fill_misses");
+
+  // Every A page was replaced
+  rsp_log[0].delete();
+  foreach (a[i]) push_req(0, a[i].va + 64'h80, ACC_LOAD);
+  drain();
+  hits = 0;
+  foreach (rsp_log[0][i]) begin
+    if (rsp_log[0][i].answer - rsp_log[0][i].accept == 2) begin
+      hits++;
+      if (hits <= 8) $display("dtlb capacity: page %h still hit after %0d new pages", rsp_log[0][i].req.va, entries);
+    end
+  end
+  $display("dtlb capacity: %0d of %0d old pages hit after %0d new pages", hits, entries, entries);
+  require(rsp_log[0].size() == entries && hits == 0, $sformatf("%0d of %0d old pages still in the DTLB", hits, entries),
+          "dtlb_old_page_hit");
+
+  // The A pages now fill the DTLB
+  rsp_log[0].delete();
+  foreach (a[i]) push_req(0, a[i].va + 64'h100, ACC_LOAD);
+  drain();
+  misses = 0;
+  foreach (rsp_log[0][i]) if (rsp_log[0][i].answer - rsp_log[0][i].accept != 2) misses++;
+  $display("dtlb capacity: %0d of %0d refilled pages missed", misses, entries);
+  require(rsp_log[0].size() == entries && misses == 0, $sformatf(
+          "%0d of %0d refilled pages missed", misses, entries), "dtlb_refill_hit");
+endtask
+
 // Many pages of one core in one slice set, so the ways must be replaced
 task automatic test_slice_evict();
   page_t                 p;
