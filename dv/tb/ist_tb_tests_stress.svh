@@ -341,6 +341,8 @@ task automatic test_perf_tput(bit mixed);
   int unsigned end_hits;
   int unsigned start_reads;
   int unsigned end_reads;
+  int unsigned hits;
+  int unsigned misses;
   real         rate;
   page_t       p;
   setup_tables();
@@ -368,6 +370,7 @@ task automatic test_perf_tput(bit mixed);
   end
   drain();
 
+  // Measured window
   traffic(1'b1);
   tick(500);
   start_count = total_responses();
@@ -380,9 +383,14 @@ task automatic test_perf_tput(bit mixed);
   end_hits  = 0;
   for (int c = 0; c < NUM_CORES; c++) end_hits += core_stats[c].hits;
   drain();
-  rate = real'(end_count - start_count) / 10000.0;
-  $display("throughput window: %0d translations, %0d L1 hits, %0d AXI reads in 10000 cycles", end_count - start_count,
-           end_hits - start_hits, end_reads - start_reads);
+
+  // An answer two cycles after acceptance is an L1 hit, and only misses count
+  hits = end_hits - start_hits;
+  misses = end_count - start_count - hits;
+  rate = real'(misses) / 10000.0;
+  $display("throughput window: %0d L1 misses answered, %0d L1 hits, %0d AXI reads in 10000 cycles", misses, hits,
+           end_reads - start_reads);
+  report_figure(mixed ? "l1_hits_per_cycle_4k_2m_mix" : "l1_hits_per_cycle_4k", real'(hits) / 10000.0, "per cycle");
   figure(mixed ? "translations_per_cycle_4k_2m_mix" : "translations_per_cycle_4k", rate, 5.0, 1'b1, "per cycle");
 endtask
 
