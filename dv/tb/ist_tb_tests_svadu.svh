@@ -920,7 +920,7 @@ task automatic test_no_aw_native();
 
   // Floor: most requests fault on a clear A or D bit and walk again. Sv39 and Sv48 tables
   // read in full (3.5 reads a walk) at 40 + 20 / 2 cycles plus the AR wait at 70% ready,
-  // with no hit credit, give about 1,780 walks in 20,000 cycles.
+  // with no hit credit, give about 1,780 walks in 20,000 cycles, for a floor of 889.
   answers_floor = answer_floor(3.5, 0.0, 40 * 500);
   for (int t = 0; t < 40; t++) begin
     tick(500);
@@ -928,6 +928,7 @@ task automatic test_no_aw_native();
   end
   drain();
 
+  $display("no_aw_native: %0d answers, floor %0d", total_responses(), answers_floor);
   require(total_responses() >= answers_floor, $sformatf("responses (%0d, floor %0d)", total_responses(), answers_floor),
           "no_aw_answer_floor");
   require(total_cause(12) + total_cause(13) + total_cause(15) > 50, "Svade page faults with ADUE set",
