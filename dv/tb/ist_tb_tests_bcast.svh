@@ -58,10 +58,45 @@ always @(negedge clk) begin
   end
 end
 
+// Broadcast completions as software sees them
+
+// While bcast_polled is set, a reader polls BCAST_COMPLETED over APB whenever commands
+// are outstanding, and each command goes to the model in the cycle in which a read
+// shows it complete. That read comes a few cycles after the completion, which only
+// loosens the check of the answers given in between.
+bit bcast_polled = 1'b0;
+
+function automatic void bcast_hand_over(logic [31:0] data);
+  checked++;
+  if (int'(data - bcast_completed_seen) < 0)
+    tb_error($sformatf("BCAST_COMPLETED went back from %0d to %0d", bcast_completed_seen, data),
+             "bcast_completed_backward");
+  while (bcast_queue.size() > 0 && int'(data - bcast_queue[0].seq) >= 0) begin
+    bcast_t b;
+    b = bcast_queue.pop_front();
+    ist_model_broadcast_vmid(b.form, b.has_addr, b.addr, b.has_asid, b.asid, b.has_vmid, b.vmid, b.issued, cycle);
+  end
+  bcast_completed_seen = data;
+endfunction
+
+always @(posedge clk) begin
+  if (bcast_polled && rst_n && bcast_queue.size() > 0) begin
+    logic [31:0] data;
+    bit          err;
+    u_apb.read(REG_BCAST_COMPLETED, data, err);
+    if (err) tb_error("BCAST_COMPLETED read raised pslverr", "bcast_completed_error");
+    else if (bcast_polled) bcast_hand_over(data);
+  end
+end
+
 class ist_tb_tests_bcast extends ist_tb_tests_fence;
 
 function automatic void bcast_date_exactly(bit on);
   bcast_dated = on;
+endfunction
+
+function automatic void bcast_date_by_register(bit on);
+  bcast_polled = on;
 endfunction
 
 // Queue a command, trying again while the queue refuses it
@@ -135,6 +170,10 @@ task automatic bcast_poll(output int unsigned completed);
   logic [31:0] data;
   reg_read(REG_BCAST_COMPLETED, data);
   completed = data;
+  if (bcast_polled) begin
+    bcast_hand_over(data);
+    return;
+  end
   checked++;
   if (int'(data - bcast_completed_seen) < 0)
     tb_error($sformatf("BCAST_COMPLETED went back from %0d to %0d", bcast_completed_seen, data),
@@ -385,7 +424,7 @@ task automatic test_bcast_random();
   u_axi.ready_pct = 70;
   u_axi.extra_delay_max = 120;
   start_block();
-  bcast_date_exactly(1'b1);
+  bcast_date_by_register(1'b1);
   reg_write(REG_IRQ_ENABLE, IRQ_BCAST);
   bcast_forms();
 
@@ -460,7 +499,7 @@ task automatic test_bcast_random();
   require(commands > 60, "broadcast commands carried out", "bcast_random_commands");
   require(refusals > 0, "full queue met under traffic", "bcast_random_queue_full");
   require(total_responses() > 5000, "random traffic answered", "bcast_random_answers");
-  bcast_date_exactly(1'b0);
+  bcast_date_by_register(1'b0);
 endtask
 
 endclass

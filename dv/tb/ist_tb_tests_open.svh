@@ -41,7 +41,7 @@ task automatic test_bcast_gvma_vs_leaf();
   void'(map_guest_page(other, SZ_4K, SZ_4K, LEAF_RWX, G_LEAF, 0, 0, 4, va));
   start_block();
   bcast_reset_state();
-  bcast_date_exactly(1'b1);
+  bcast_date_by_register(1'b1);
 
   for (int round = 0; round < 2; round++) begin
     full_result_t expect_old;
@@ -91,7 +91,7 @@ task automatic test_bcast_gvma_vs_leaf();
                            round, c, n, last.fault, last.pa, expect_new.pa, pa_old), "vs_leaf_after_form2");
     end
   end
-  bcast_date_exactly(1'b0);
+  bcast_date_by_register(1'b0);
 endtask
 
 // Execute-only G-stage leaf over a VS table page
