@@ -8,6 +8,7 @@ module tb_shoot;
   localparam int QUEUE_DEPTH = 4;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int DONE_WAIT = 3;  // cycles allowed between the cause of a done and the pulse
+  localparam bit V_FORMS = ist_cfg_pkg::FULL_BUILD;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -46,7 +47,7 @@ module tb_shoot;
   ist_shoot #(
       .NUM_CORES (NUM_CORES),
       .NUM_SLICES(NUM_SLICES),
-      .V_FORMS   (1'b1)
+      .V_FORMS   (V_FORMS)
   ) u_shoot (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -91,13 +92,18 @@ module tb_shoot;
     $finish;
   end
 
-  // Expected operation of a fence instruction
+  // Expected operation of a fence instruction. Without V forms (the native build) the H
+  // forms are acknowledged in the cycle after acceptance and run nothing.
+  function automatic bit h_form(input ist_fence_insn_e insn);
+    return insn inside {FI_HFENCE_VVMA, FI_HFENCE_GVMA, FI_HINVAL_VVMA, FI_HINVAL_GVMA};
+  endfunction
+
   function automatic bit runs(input ist_fence_insn_e insn);
-    return insn != FI_SFENCE_W_INVAL && insn != FI_SFENCE_INVAL_IR;
+    return insn != FI_SFENCE_W_INVAL && insn != FI_SFENCE_INVAL_IR && (V_FORMS || !h_form(insn));
   endfunction
 
   function automatic bit blocking(input ist_fence_insn_e insn);
-    return insn == FI_SFENCE_VMA || insn == FI_HFENCE_VVMA || insn == FI_HFENCE_GVMA;
+    return insn == FI_SFENCE_VMA || (V_FORMS && (insn == FI_HFENCE_VVMA || insn == FI_HFENCE_GVMA));
   endfunction
 
   function automatic ist_fence_op_t expected_op(input ist_core_fence_t f, input int core);
@@ -187,6 +193,8 @@ module tb_shoot;
   logic [15:0] count_expected = '0;
   int merged_fences = 0;
   int bcast_merged_fences = 0;
+  int starts_seen = 0;
+  int h_forms_done = 0;
 
   // Mode as the design should show it, and the flushes that a switch to global runs
   bit model_global = 1'b0;
@@ -350,6 +358,7 @@ module tb_shoot;
       end
 
       check($onehot0({walk_start, array_start, port_start}), "one start at a time");
+      if (walk_start || array_start || port_start) starts_seen++;
 
       if (walk_start) begin
         check(!in_fence, "walk start while a fence runs");
@@ -479,6 +488,12 @@ module tb_shoot;
             head = pending[c].pop_front();
             check(head.ready_cycle >= 0 && cycle >= head.ready_cycle, $sformatf(
                   "done on core %0d for %s before it is due", c, head.insn.name()));
+            if (!V_FORMS && h_form(head.insn)) begin
+              h_forms_done++;
+              check(cycle == head.accept_cycle + 1, $sformatf(
+                    "done on core %0d for %s accepted in cycle %0d came in cycle %0d", c, head.insn.name(),
+                    head.accept_cycle, cycle));
+            end
           end
         end
         if (pending[c].size() > 0 && pending[c][0].ready_cycle >= 0)
@@ -979,11 +994,52 @@ module tb_shoot;
                                                             global_entries - entries_before));
   endtask
 
-  task automatic run(input string name);
+  // Native build: H forms from every core at full rate start no operation, hold up no
+  // core and count nothing, then share the channel with the forms that run
+  task automatic t_h_forms();
+    ist_fence_op_t   op_before;
+    logic     [15:0] count_before;
+    int              starts_before;
+    int              h_before;
+    enable_cores(NUM_CORES);
+    max_delay = 4;
+    set_weights(0, 1, 1, 0, 1, 1, 0, 0);
+    issue_percent = 100;
+    @(posedge clk);
+    op_before = fence_op;
+    count_before = shoot_stat.fences_done;
+    starts_before = starts_seen;
+    h_before = h_forms_done;
+    for (int i = 0; i < 3000; i++) begin
+      @(posedge clk);
+      check(fence_op == op_before, "operation output unchanged by H forms");
+      check(core_fence_busy == '0, "no core busy with H forms alone");
+    end
+    drain();
+    check(starts_seen == starts_before, $sformatf("%0d starts for H forms alone", starts_seen - starts_before));
+    check(shoot_stat.fences_done == count_before, "H forms counted as fences");
+    check(h_forms_done - h_before > 4 * 3000, $sformatf("H forms acknowledged (%0d)", h_forms_done - h_before));
+
+    // Every form, with slow responders so that H forms meet running operations
+    h_before = h_forms_done;
+    set_weights(3, 2, 2, 3, 2, 2, 1, 2);
+    for (int round = 0; round < 3; round++) begin
+      max_delay = round == 0 ? 1 : (round == 1 ? 8 : 25);
+      issue_percent = 20 + 30 * round;
+      idle(2000);
+      drain();
+    end
+    check(h_forms_done - h_before > 200, $sformatf("H forms among the others (%0d)", h_forms_done - h_before));
+  endtask
+
+  task automatic run(input string test);
     string only;
+    string name;
+    // Native runs carry a prefix, so that one list names the runs of both builds
+    name = V_FORMS ? test : {"native_", test};
     if ($value$plusargs("test=%s", only) && only != name) return;
     test_errors = 0;
-    case (name)
+    case (test)
       "each_kind": t_each_kind();
       "random_delays": t_random_delays();
       "svinval_batches": t_svinval_batches();
@@ -998,6 +1054,7 @@ module tb_shoot;
       "merge_directed": t_merge_directed();
       "merge_random": t_merge_random();
       "mode_switch": t_mode_switch();
+      "h_forms": t_h_forms();
       default: check(1'b0, {"unknown test ", name});
     endcase
     if (ops_started == 0) check(1'b0, "no fence ran");
@@ -1033,6 +1090,7 @@ module tb_shoot;
     run("merge_directed");
     run("mode_switch");
     run("merge_random");
+    if (!V_FORMS) run("h_forms");
     $display("RESULT %0d passed, %0d failed", passed, failed);
     $finish;
   end
