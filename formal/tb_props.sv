@@ -376,6 +376,8 @@ module tb_props;
     shoot_giant_done <= $urandom_range(99) < 50;
     shoot_slice_done <= SHOOT_SLICES'($urandom);
     shoot_port_done <= SHOOT_CORES'($urandom);
+  end
+
   // Pseudo-LRU at a size that is not a power of two and at the DTLB size. In some phases
   // every touch takes the victim, so that whole rounds of victim fills are checked.
   localparam int PLRU_SMALL = 6;
