@@ -17,6 +17,7 @@ mkdir -p "$logs"
 default_tests=(
   smoke:1 sizes:1 sizes:2 faults:1 access_faults:1 merge:1 hit_under_miss:1 ctx_many:1
   l1_evict:1 slice_evict:1 hart_local:1 global_mode:1 global_switch:1
+  global_switch_traffic:1 global_switch_traffic:2 global_switch_traffic:3
   random:1 random:2 random:3 random:4 random:5 random:6 random:7 random:8 random:9 random:10
   fence_race:1 fence_race:2 fence_race:3 fence_race:4 fence_race:5 fence_race:6 fence_race:7
   fence_race:8 fence_race:9 fence_race:10 fence_stale:1 fence_storm:1

@@ -18,6 +18,7 @@ default_tests=(
   two_stage_random:1 two_stage_random:2 two_stage_random:3 r1_merge:1 r1_merge:2
   split_superpage:1 split_superpage:2 smoke:1 random:1 random:2 random:3 random_fast:1 random_fast:2 random_fast:3
   fence_race:1 fence_race:2 fence_race:3 hart_local:1 global_mode:1 global_switch:1
+  global_switch_traffic:1 global_switch_traffic:2 global_switch_traffic:3
   bcast_latency_addr:1 bcast_latency_all:1 bcast_random:1 bcast_queue_full:1 fence_storm:1
   fence_stream_unrelated:1 fence_stream_covering:1 fence_stream_covering:2 fence_stream_covering:3
   bcast_during_gstage_read:1

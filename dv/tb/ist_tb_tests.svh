@@ -684,6 +684,7 @@ end
 `IST_TEST("hart_local", test_hart_local())
 `IST_TEST("global_mode", test_global_mode())
 `IST_TEST("global_switch", test_global_switch())
+`IST_TEST("global_switch_traffic", test_global_switch_traffic())
 `IST_TEST("random", test_random(0))
 `IST_TEST("fence_race", test_random(1))
 `IST_TEST("random_fast", test_random_fast())

@@ -602,6 +602,54 @@ task automatic test_global_switch();
                                                  u_axi.reads - reads_before), "switch_shared_entries");
 endtask
 
+// Seven cores load the pages of one ASID and one table from the cycle of the CTRL write
+// that sets global mode, so walks that start during the switch's flush fill the slices
+// and the giant array in hart-local mode. No key may find two words once global mode
+// takes effect. Two more switches follow, each after a spell of hart-local traffic.
+task automatic test_global_switch_traffic();
+  page_t       p;
+  int unsigned waited;
+  int unsigned switches;
+  setup_tables();
+  for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 5, root39);
+  for (int i = 0; i < 40; i++) begin
+    ist_size_e size;
+    size = ist_size_e'(i % 10 == 9 ? SZ_1G : i % 4 == 3 ? SZ_2M : i % 4 == 2 ? SZ_64K : SZ_4K);
+    p = map_page(root39, 3, size, LEAF_RWX | (i % 5 == 0 ? PTE_G : 0), 0);
+    for (int c = 0; c < 7; c++) give_page(c, p);
+  end
+  for (int c = 0; c < 7; c++) begin
+    shuffle_pages(c);
+    core_cfg[c].access_mix = MIX_LOAD;
+    core_cfg[c].rate = 70;
+  end
+  start_block();
+
+  switches = 0;
+  for (int round = 0; round < 3; round++) begin
+    if (round > 0) begin
+      reg_write(REG_CTRL, 32'h0);
+      tick(500 + $urandom_range(500));
+    end
+    reg_write(REG_CTRL, 32'h1);
+    traffic(1'b1);
+    waited = 0;
+    while (!u_dut.global_mode && waited < 4000) begin
+      tick(1);
+      waited++;
+    end
+    if (u_dut.global_mode) switches++;
+    tick(3000);
+  end
+  drain();
+
+  require(switches == 3, $sformatf("global mode took effect under traffic (%0d of 3)", switches),
+          "switch_traffic_global");
+  for (int c = 0; c < 7; c++)
+  require(core_stats[c].responses > 1000, $sformatf("core %0d answered (%0d)", c, core_stats[c].responses),
+          "switch_traffic_answers");
+endtask
+
 task automatic test_regs();
   logic [31:0] data;
   bit          err;
