@@ -13,6 +13,7 @@ module ist_router
     input logic i_clk,
     input logic i_rst_n,
     input logic i_global_mode,
+    input logic i_ctrl_global_mode,
 
     // Ports
     input  logic        [NUM_SLICES-1:0] i_port_probe_req[NUM_PORTS],
@@ -125,6 +126,7 @@ module ist_router
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_global_mode(i_global_mode),
+      .i_ctrl_global_mode(i_ctrl_global_mode),
       .i_lookup_key(chosen_key),
       .i_lookup_taken(slice_take),
       .o_lookup_hit(giant_hit),

@@ -15,6 +15,7 @@ module ist_router_giant
     input logic i_clk,
     input logic i_rst_n,
     input logic i_global_mode,
+    input logic i_ctrl_global_mode,
 
     // Lookups, one per slice
     input  ist_key_t                     i_lookup_key  [NUM_SLICES],
@@ -198,7 +199,7 @@ module ist_router_giant
 
   always_comb begin
     for (int e = 0; e < GIANT_ENTRIES; e++) begin
-      fill_overlap[e] = stored_valid[e] && keys_overlap(stored_entry[e], i_fill, i_global_mode);
+      fill_overlap[e] = stored_valid[e] && keys_overlap(stored_entry[e], i_fill, i_ctrl_global_mode);
       fill_free[e] = (!stored_valid[e] || fill_overlap[e]) && !retired[e];
     end
     fill_idx = plru_victim;

@@ -17,6 +17,7 @@ module ist_slice
     input  logic i_clk,
     input  logic i_rst_n,
     input  logic i_global_mode,
+    input  logic i_ctrl_global_mode,
     output logic o_init_done,
 
     // Probes from the router
@@ -438,6 +439,7 @@ module ist_slice
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_global_mode(i_global_mode),
+      .i_ctrl_global_mode(i_ctrl_global_mode),
       .i_retire(i_retire),
       .i_rd_valid(rd_valid),
       .i_rd_kind(rd_kind),

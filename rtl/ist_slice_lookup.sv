@@ -17,6 +17,7 @@ module ist_slice_lookup
     input logic             i_clk,
     input logic             i_rst_n,
     input logic             i_global_mode,
+    input logic             i_ctrl_global_mode,
     input ist_retire_list_t i_retire,
 
     // Read issued in S1
@@ -304,7 +305,7 @@ module ist_slice_lookup
   always_comb begin
     for (int i = 0; i < GROUP_WAYS; i++) begin
       fill_match[i] = !s3_unc_r[{i_fill_group, 2'(i)}] && s3_word_r[{i_fill_group, 2'(i)}].valid &&
-          ist_slice_overlap(s3_word_r[{i_fill_group, 2'(i)}], i_fill_word, i_global_mode);
+          ist_slice_overlap(s3_word_r[{i_fill_group, 2'(i)}], i_fill_word, i_ctrl_global_mode);
       fill_free[i] = s3_unc_r[{i_fill_group, 2'(i)}] || !s3_word_r[{i_fill_group, 2'(i)}].valid;
       fill_usable[i] = !s3_retired_r[{i_fill_group, 2'(i)}];
     end

@@ -68,6 +68,7 @@ module tb_router
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_global_mode(global_mode),
+      .i_ctrl_global_mode(global_mode),
       .i_port_probe_req(port_probe_req),
       .i_port_probe(port_probe),
       .o_port_accept(port_accept),

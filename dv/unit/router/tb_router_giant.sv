@@ -39,6 +39,7 @@ module tb_router_giant
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_global_mode(1'b0),
+      .i_ctrl_global_mode(1'b0),
       .i_lookup_key(lookup_key),
       .i_lookup_taken(lookup_taken),
       .o_lookup_hit(lookup_hit),

@@ -32,7 +32,7 @@ tests=(
   "fence_timing 16 1" "fence_timing 256 1"
   "overlap 16 1"
   "evict 16 1" "evict 256 1"
-  "global_mode 16 1"
+  "global_mode 16 1" "global_switch_fill 16 1"
   "core_fence 16 1" "core_fence 256 1"
   "slice_fence_behind_fill 16 1" "slice_fence_behind_fill 256 1"
   "slice_fills_back_to_back 16 1"

@@ -21,6 +21,7 @@ module tb_slice
   logic             clk = 1'b0;
   logic             rst_n;
   logic             global_mode;
+  logic             ctrl_global_mode;
   logic             init_done;
   logic             probe_valid;
   logic             probe_ready;
@@ -52,6 +53,7 @@ module tb_slice
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_global_mode(global_mode),
+      .i_ctrl_global_mode(ctrl_global_mode),
       .o_init_done(init_done),
       .i_probe_valid(probe_valid),
       .o_probe_ready(probe_ready),
@@ -135,6 +137,7 @@ module tb_slice
   // Reference model and stimulus state
   class slice_model;
     bit gm;
+    bit ctrl_gm;
     // ---------------------------------------------------------------------------
     // Random numbers (xorshift, so every seed gives the same run on every simulator)
     longint unsigned rng_state;
@@ -233,7 +236,7 @@ module tb_slice
       if (x.stage != STG_G && x.s_mode != y.s_mode) return 0;
       if ((x.stage == STG_G || x.stage == STG_VSG) && x.g_mode != y.g_mode) return 0;
       if (x.stage != STG_S && x.vmid != y.vmid) return 0;
-      if (!gm && x.core != y.core) return 0;
+      if (!gm && !ctrl_gm && x.core != y.core) return 0;
       if (!(x.glob || y.glob || x.stage == STG_G || x.asid == y.asid)) return 0;
       return 1;
     endfunction
@@ -292,7 +295,7 @@ module tb_slice
                 i
             ) && recs[i].group == recs[fill_rec].group && recs[i].set == recs[fill_rec].set &&
                 ist_key_match(
-                stored_form(recs[i].e), key_of(e), gm, 1'b1
+                stored_form(recs[i].e), key_of(e), gm || ctrl_gm, 1'b1
             )) begin
           recs[i].t_dead = cyc;
         end
@@ -1503,12 +1506,58 @@ module tb_slice
     op = '0;
     do_fence(op, cycles);
     global_mode = 1'b1;
+    ctrl_global_mode = 1'b1;
     m.gm = 1'b1;
+    m.ctrl_gm = 1'b1;
     do_fill(e);
     do_probe(key, hit, answer);
     if (!hit || answer != e) m.fail("global mode, other core");
     global_mode = 1'b0;
+    ctrl_global_mode = 1'b0;
     m.gm = 1'b0;
+    m.ctrl_gm = 1'b0;
+    do_fence(op, cycles);
+  endtask
+
+  // Between the CTRL write that sets global mode and the end of its flush, probes still
+  // compare the core, but a fill must replace the word of any core for its page. Two
+  // cores fill one page in that window, and once global mode takes effect a probe of a
+  // third core finds exactly the second word.
+  task automatic test_global_switch_fill();
+    int init_cycles;
+    int cycles;
+    ist_entry_t first;
+    ist_entry_t second;
+    ist_key_t key;
+    ist_fence_op_t op;
+    bit hit;
+    ist_entry_t answer;
+    do_reset(init_cycles);
+    ctrl_global_mode = 1'b1;
+    m.ctrl_gm = 1'b1;
+    first = m.plain_entry(38'h12_0000_0042, SZ_4K);
+    first.core = 3'd1;
+    do_fill(first);
+    expect_hit(first, "switch pending, own core");
+    second = first;
+    second.core = 3'd2;
+    second.ppn = first.ppn ^ PPN_W'(5);
+    do_fill(second);
+    expect_hit(second, "switch pending, second core");
+    key = m.key_of(first);
+    expect_miss(key, "switch pending, replaced word");
+
+    global_mode = 1'b1;
+    m.gm = 1'b1;
+    key.core = 3'd3;
+    do_probe(key, hit, answer);
+    if (!hit || answer != second) m.fail("global mode, one word left for the page");
+
+    global_mode = 1'b0;
+    ctrl_global_mode = 1'b0;
+    m.gm = 1'b0;
+    m.ctrl_gm = 1'b0;
+    op = '0;
     do_fence(op, cycles);
   endtask
 
@@ -2188,7 +2237,9 @@ module tb_slice
     fence_op = '0;
     fence_start = 0;
     global_mode = 1'b0;
+    ctrl_global_mode = 1'b0;
     m.gm = 1'b0;
+    m.ctrl_gm = 1'b0;
     rst_n = 1'b0;
     set_knobs_default();
     drive_defaults();
@@ -2205,6 +2256,7 @@ module tb_slice
       "overlap": test_overlap();
       "evict": test_evict();
       "global_mode": test_global_mode();
+      "global_switch_fill": test_global_switch_fill();
       "core_fence": test_core_fence();
       "reset_mid": test_reset_mid();
       "stuck_retire": test_stuck_retire();

@@ -75,6 +75,7 @@ module tb_slots
         .i_clk(clk),
         .i_rst_n(rst_n),
         .i_global_mode(1'b1),
+        .i_ctrl_global_mode(1'b1),
         .o_init_done(init_done[s]),
         .i_probe_valid(probe_valid[s]),
         .o_probe_ready(probe_ready[s]),
