@@ -376,7 +376,10 @@ that is running when the write arrives, and it goes ahead of every queued local 
 and broadcast command. Until global mode takes effect the block serves every request in
 hart-local mode, which is always correct, so software needs no fence and no wait of
 its own. A translation that was walked for core B before the CTRL write is never used
-for another core.
+for another core. A translation walked for a request accepted after the CTRL write,
+while the flush runs, may be kept and used for any core once global mode takes
+effect. Software must therefore share page tables among the cores of an ASID from the
+CTRL write on, as it must in global mode.
 
 A CTRL write that clears GLOBAL takes effect for requests accepted after the write
 completes, with no flush. Entries walked in global mode keep the core whose request

@@ -316,6 +316,16 @@ every unit, runs as a local operation with every port as a target, and has no me
 fence to acknowledge. ist_shoot drives ``o_global_mode`` to the other units, and it
 rises in the cycle after that operation completes.
 
+Walks that start after the flush has marked the pool are ordinary hart-local walks,
+and their fills can land in a slice set or the giant array after the flush has
+cleared it. If fill placement kept comparing the core, two cores that walk one page
+during the switch would leave two words for it, and once the core compare is off a
+probe would hit both. Slices and the giant array therefore place fills without the
+core compare from the CTRL write on (``i_ctrl_global_mode``), while probes compare
+the core until ``o_global_mode`` rises. A fill in that window replaces another core's
+word for its page, which costs that core a walk, and no key finds two words of one
+way group when global mode takes effect.
+
 A walk could cover an address fence when the fence page agrees with the walk's page at
 the page size of the level that the walk is reading, and a miss-queue entry when they
 agree at the largest page size of the entry's translation mode. Both also need the
