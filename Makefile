@@ -113,8 +113,9 @@ formal:
 	formal/run.sh $(BUILD)/formal
 
 # Outside CI: the slice as split into its fence, sweep and repair units against the slice
-# of the commit before the split, at the default sizes of both builds
-SLICE_GOLD ?= df1f1dc
+# before the split, at the default sizes of both builds. The gold commit carries the
+# global-switch fill port on the unsplit slice.
+SLICE_GOLD ?= fc9a559
 equiv-slice:
 	scripts/equiv.sh $(SLICE_GOLD) $(BUILD)/equiv-slice dv/equiv/slice_split_full.eqy dv/equiv/slice_split_native.eqy
 
