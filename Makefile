@@ -100,9 +100,13 @@ campaign:
 	else echo "FAIL campaign:1 (full build), see $(FULL_CAMPAIGN_LOG)"; status=1; fi; \
 	exit $$status
 
-# Outside CI: each unit at its default sizes on ASAP7, timed at the slow corner
+# Outside CI: every unit of both builds at its default sizes on ASAP7, timed at the slow
+# corner, and the top linked from every unit instance and timed across their boundaries
 synth:
-	syn/run.sh $(BUILD)/syn
+	@status=0; \
+	SYN_BUILD=native syn/run.sh $(BUILD)/syn/native || status=1; \
+	SYN_BUILD=full syn/run.sh $(BUILD)/syn/full || status=1; \
+	exit $$status
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)

@@ -1,72 +1,181 @@
 #!/usr/bin/env python3
-"""Gather the per-unit synthesis and timing figures into one Markdown table."""
+"""Synthesis and timing figures of one make synth run as Markdown tables."""
+import json
 import re
 import sys
 from pathlib import Path
 
-CELL = re.compile(r"^\s*(\d+)\s+([\d.]+(?:E[+-]?\d+)?)\s+(\S+)$")
+SLACK = re.compile(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", re.M)
+SUMMARY_ROW = re.compile(r"^(\S+) \(\S+\) (\S+) \(\S+\)\s+(-?[\d.]+)$")
+SUMMARY_PORT_ROW = re.compile(r"^(\S+)(?: \(\S+\))? (\S+)(?: \(\S+\))?\s+(-?[\d.]+)$")
 
 
-def synth_figures(path):
-    cells = flops = macros = 0
-    macro_area = 0.0
-    area = None
-    for line in path.read_text().splitlines():
-        match = CELL.match(line)
-        if match:
-            count, cell_area, name = int(match[1]), float(match[2]), match[3]
-            if name.startswith("fakeram"):
-                macros += count
-                macro_area += cell_area
-            elif name != "cells":
-                cells += count
-                if name.startswith(("DFF", "ASYNC_DFF")):
-                    flops += count
-        found = re.search(r"Chip area for module .*: ([\d.]+)", line)
-        if found:
-            area = float(found[1])
-    if area is not None:
-        area -= macro_area
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.exists():
+        raise ReportError(f"{path.name} missing")
+    return path.read_text()
+
+
+def macro_areas(lib_dir):
+    areas = {}
+    for lib in lib_dir.glob("fakeram*.lib"):
+        text = lib.read_text()
+        cell = re.search(r"^\s*cell\s*\(\s*(\w+)\s*\)", text, re.M)
+        area = re.search(r"^\s*area\s*:\s*([\d.]+)", text, re.M)
+        if not (cell and area):
+            raise ReportError(f"no cell area in {lib.name}")
+        areas[cell[1]] = float(area[1])
+    return areas
+
+
+# Totals of the design, with the units that the top links counted from their own runs
+def synth_figures(out, module, macros_area):
+    path = out / module / "stat.json"
+    stat = json.loads(read(path))
+    design = stat.get("design")
+    if not design or "num_cells_by_type" not in design or "area" not in design:
+        raise ReportError(f"{module}: stat.json has no design totals")
+    cells = flops = 0
+    macros = {}
+    area = float(design["area"])
+    for name, count in design["num_cells_by_type"].items():
+        if name in macros_area:
+            macros[name] = macros.get(name, 0) + count
+            area -= count * macros_area[name]
+        elif name.endswith("_ASAP7_75t_R"):
+            cells += count
+            if name.startswith(("DFF", "ASYNC_DFF")):
+                flops += count
+        elif (out / name).is_dir():
+            unit_cells, unit_flops, unit_macros, unit_area = synth_figures(out, name, macros_area)
+            cells += count * unit_cells
+            flops += count * unit_flops
+            area += count * unit_area
+            for macro, number in unit_macros.items():
+                macros[macro] = macros.get(macro, 0) + count * number
+        else:
+            raise ReportError(f"{module}: unknown cell {name}")
     return cells, flops, macros, area
-
-
-def worst_path(path):
-    text = path.read_text()
-    start = re.search(r"^Startpoint: (\S+)", text, re.M)
-    end = re.search(r"^Endpoint: (\S+)", text, re.M)
-    slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", text, re.M)
-    if not (start and end and slack):
-        return None
-    return float(slack[1]), register_name(start[1]), register_name(end[1])
 
 
 # Flops keep their register name with a suffix for the Yosys cell type
 def register_name(pin):
+    pin = re.sub(r"/[A-Z]+$", "", pin)
     return re.sub(r"\$_[A-Z0-9_]+_$", "", pin)
 
 
+def bus_name(pin):
+    return re.sub(r"\[\d+\]$", "", register_name(pin))
+
+
+def worst_path(path):
+    text = read(path)
+    start = re.search(r"^Startpoint: (\S+)", text, re.M)
+    end = re.search(r"^Endpoint: (\S+)", text, re.M)
+    slack = SLACK.search(text)
+    if not (start and end and slack):
+        raise ReportError(f"{path.name} has no worst path")
+    return float(slack[1]), register_name(start[1]), register_name(end[1])
+
+
+# Endpoints under the margin, one line for each pair of start and end registers
+def margin_paths(path):
+    lines = read(path).splitlines()
+    if not lines or not lines[0].startswith("Startpoint"):
+        raise ReportError(f"{path.name} is not a path summary")
+    groups = {}
+    for line in lines[2:]:
+        line = line.strip()
+        if not line or line == "No paths found.":
+            continue
+        match = SUMMARY_ROW.match(line) or SUMMARY_PORT_ROW.match(line)
+        if not match:
+            raise ReportError(f"{path.name}: unparsed line '{line}'")
+        key = (bus_name(match[1]), bus_name(match[2]))
+        slack = float(match[3])
+        worst, count = groups.get(key, (slack, 0))
+        groups[key] = (min(worst, slack), count + 1)
+    return sorted(((slack, count, start, end) for (start, end), (slack, count) in groups.items()))
+
+
+def run_figures(unit_dir):
+    seconds = 0.0
+    peak_kb = 0
+    for name in ("yosys_time.txt", "sta_time.txt"):
+        text = read(unit_dir / name)
+        wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (?:(\d+):)?(\d+):([\d.]+)", text)
+        peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+        if not (wall and peak):
+            raise ReportError(f"{name} has no wall time or peak memory")
+        seconds += int(wall[1] or 0) * 3600 + int(wall[2]) * 60 + float(wall[3])
+        peak_kb = max(peak_kb, int(peak[1]))
+    return seconds, peak_kb / 1024 / 1024
+
+
+def row_name(module):
+    return re.sub(r"_0$", "", module)
+
+
 def main():
-    build = Path(sys.argv[1])
-    print("| Unit | Cells | Flops | Macros | Cell area (um2) | Worst slack (ps) | Start point | End point |")
-    print("|---|---:|---:|---:|---:|---:|---|---|")
-    for unit in sys.argv[2:]:
-        stat = build / unit / "stat.txt"
-        timing = build / unit / "timing.txt"
-        if not (build / unit).exists():
-            print(f"| {unit} | not run | | | | | | |")
+    out = Path(sys.argv[1])
+    margin_ps = sys.argv[2]
+    modules = sys.argv[3:]
+    status = 0
+    macros_area = macro_areas(out / "lib")
+    rows = []
+    margins = []
+    boundary = None
+    for module in modules:
+        try:
+            cells, flops, macros, area = synth_figures(out, module, macros_area)
+            slack, start, end = worst_path(out / module / "timing.txt")
+            paths = margin_paths(out / module / "margin.txt")
+            seconds, peak_gb = run_figures(out / module)
+            if module == "ist_top":
+                boundary = worst_path(out / module / "boundary.txt")
+        except ReportError as error:
+            rows.append(f"| {row_name(module)} | failed: {error} | | | | | | |")
+            status = 1
             continue
-        if not stat.exists() or not timing.exists():
-            print(f"| {unit} | failed | | | | | | |")
+        margins += [(module, *path) for path in paths]
+        if re.search(r"_[1-9]\d*$", module):
             continue
-        cells, flops, macros, area = synth_figures(stat)
-        path = worst_path(timing)
-        area_text = f"{area:,.1f}" if area is not None else "?"
-        if path is None:
-            timing_cols = "no constrained path | | "
-        else:
-            timing_cols = f"{path[0]:,.1f} | `{path[1]}` | `{path[2]}`"
-        print(f"| {unit} | {cells:,} | {flops:,} | {macros} | {area_text} | {timing_cols} |")
+        area_text = f"{area:,.1f}"
+        if macros:
+            area_text += " (plus " + ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) + ")"
+        rows.append(
+            f"| {row_name(module)} | {cells:,} | {flops:,} | {area_text} | {slack:,.1f} | `{start}` to `{end}` "
+            f"| {seconds / 60:.1f} | {peak_gb:.2f} |"
+        )
+
+    print("| Unit | Cells | Flops | Cell area (um2) | Worst slack (ps) | Worst path | Run time (min) | Peak memory (GB) |")
+    print("|---|---:|---:|---:|---:|---|---:|---:|")
+    print("\n".join(rows))
+    print()
+    if "ist_top" in modules and (out / "ist_top" / "stat.json").exists():
+        stat = json.loads((out / "ist_top" / "stat.json").read_text())
+        types = stat.get("design", {}).get("num_cells_by_type", {})
+        copies = sorted(name for name in types if (out / name / "copy_of.txt").exists())
+        if copies:
+            print(f"The top links copies of instance 0 in place of {', '.join(copies)}, whose own runs were not made.")
+            print()
+    if boundary:
+        print(f"Worst path across a unit boundary at the top: {boundary[0]:,.1f} ps, `{boundary[1]}` to `{boundary[2]}`.")
+        print()
+    print(f"Paths under {margin_ps} ps of slack, one line for each start and end register:")
+    print()
+    print("| Module | Slack (ps) | Endpoints | Start | End |")
+    print("|---|---:|---:|---|---|")
+    for module, slack, count, start, end in margins:
+        print(f"| {module} | {slack:,.1f} | {count} | `{start}` | `{end}` |")
+    if not margins:
+        print("| none | | | | |")
+    return status
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

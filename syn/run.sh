@@ -1,28 +1,33 @@
 #!/usr/bin/env bash
-# Synthesize and time each unit at its default sizes: [SYN_BUILD=full] syn/run.sh BUILD_DIR [UNIT...]
+# Synthesize and time the units and the top at default sizes: [SYN_BUILD=full] syn/run.sh BUILD_DIR [UNIT...]
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(dirname "$here")
 out=$(mkdir -p "$1" && cd "$1" && pwd)
 shift
-all_units="ist_core_port ist_router ist_slice ist_walker ist_walk_cache ist_mem ist_pmp ist_shoot ist_ras ist_regs"
-units=${*:-$all_units}
-jobs_max=${SYNTH_JOBS:-2}
 build=${SYN_BUILD:-native}
 case $build in
-  native | full) ;;
+  native) all_units="ist_core_port ist_router ist_slice ist_walker ist_walk_cache ist_mem ist_pmp ist_shoot ist_ras ist_regs" ;;
+  full) all_units="ist_core_port ist_router ist_slice ist_walker ist_walk_cache ist_mem ist_pmp ist_shoot ist_shoot_slots ist_ras ist_regs" ;;
   *)
     echo "SYN_BUILD must be native or full" >&2
     exit 2
     ;;
 esac
+units=${*:-$all_units ist_top}
+jobs_max=${SYNTH_JOBS:-2}
 
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 export TMPDIR=/tmp
 export TERM=${TERM:-xterm}
 [ "$TERM" = dumb ] && export TERM=xterm
-export CLOCK_PS=${CLOCK_PS:-2500}
 export FLOW_HOME
+
+# One SDC for synthesis and layout, and the slack that we keep before placement
+export SDC_FILE=$here/ist.sdc
+CLOCK_PS=$(awk '$1 == "set" && $2 == "clock_period" { print $3 }' "$SDC_FILE")
+export CLOCK_PS
+export SLACK_MARGIN_PS=375
 
 # Slow-corner RVT libraries and the slice macros, unpacked once
 platform=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -50,30 +55,99 @@ while read -r file; do
 done < "$rtl/ist_$build.f"
 export SOURCES=$sources
 
-run_unit() {
-  export UNIT=$1 OUT_DIR=$out/$1
-  mkdir -p "$OUT_DIR"
-  if yosys -q -l "$OUT_DIR/yosys.log" -c "$here/synth.tcl" > /dev/null &&
-     sta -no_init -exit "$here/sta.tcl" > "$OUT_DIR/sta.log" 2>&1; then
-    echo "synth: $UNIT done"
+# The ports and slices differ in PORT_ID and SLICE_ID, so the top needs every one of them
+size() {
+  awk -v name="$1" '$1 == "localparam" && $3 == name { sub(";", "", $5); print $5 }' "$rtl/ist_cfg_${build}_pkg.sv"
+}
+num_cores=$(size NUM_CORES)
+num_slices=$(size NUM_SLICES)
+instances() {
+  case $1 in
+    ist_core_port) seq -f "ist_core_port_%g" 0 $((num_cores - 1)) ;;
+    ist_slice) seq -f "ist_slice_%g" 0 $((num_slices - 1)) ;;
+    *) echo "$1" ;;
+  esac
+}
+
+# Each run in its own folder, named after the module that it writes
+run_module() {
+  local module=$1 unit=${1%_[0-9]*}
+  export UNIT=$unit MODULE=$module OUT_DIR=$out/$module SYN_PARAMS=""
+  case $module in
+    ist_core_port_*) SYN_PARAMS="-G PORT_ID=${module##*_}" ;;
+    ist_slice_*) SYN_PARAMS="-G SLICE_ID=${module##*_}" ;;
+  esac
+  if [ "$unit" = ist_top ]; then
+    export KEEP_UNITS=$all_units INSTANCES=$top_instances
+    [ "$copies" = 1 ] && copy_instances
   else
-    echo "synth: $UNIT FAILED (see $OUT_DIR)"
+    unset KEEP_UNITS INSTANCES
+  fi
+  rm -rf "$OUT_DIR"
+  mkdir -p "$OUT_DIR"
+  if /usr/bin/time -v -o "$OUT_DIR/yosys_time.txt" \
+       yosys -q -l "$OUT_DIR/yosys.log" -c "$here/synth.tcl" > /dev/null &&
+     /usr/bin/time -v -o "$OUT_DIR/sta_time.txt" \
+       sta -no_init -exit "$here/sta.tcl" > "$OUT_DIR/sta.log" 2>&1; then
+    echo "synth: $build $module done"
+  else
+    echo "synth: $build $module FAILED (see $OUT_DIR)"
     return 1
   fi
 }
 
-# Two runs at a time, to leave memory for the rest of the machine
-status=0
+# With SYN_COPIES=1 the top links copies of port 0 and slice 0 under the other instances
+# names, to save their runs on a busy machine. Those copies answer to PORT_ID 0 and
+# SLICE_ID 0, so the timing is close but the netlist is not quite the design.
+copies=${SYN_COPIES:-0}
+copy_instances() {
+  local instance first
+  for instance in $top_instances; do
+    case $instance in
+      *_0 | *[!0-9]) continue ;;
+    esac
+    first=${instance%_*}_0
+    rm -rf "${out:?}/$instance"
+    mkdir -p "$out/$instance"
+    sed "s/^module $first(/module $instance(/" "$out/$first/$first.v" > "$out/$instance/$instance.v"
+    cp "$out/$first/stat.json" "$out/$instance/stat.json"
+    echo "$first" > "$out/$instance/copy_of.txt"
+  done
+}
+
+# Unit runs a few at a time, then the top's own logic, linked with every instance
+modules=""
+top_instances=""
+for unit in $all_units; do
+  top_instances+=" $(instances "$unit" | tr '\n' ' ')"
+done
+export top_instances
 for unit in $units; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+  if [ "$unit" = ist_top ] && [ "$copies" = 1 ]; then
+    modules+=" $(for name in $all_units; do instances "$name" | head -n 1; done) ist_top"
+  elif [ "$unit" = ist_top ]; then
+    modules+=" $top_instances ist_top"
+  else
+    modules+=" $(instances "$unit" | head -n 1)"
+  fi
+done
+modules=$(echo "$modules" | tr ' ' '\n' | awk 'NF && !seen[$0]++' | tr '\n' ' ')
+
+status=0
+start=$(date +%s)
+for module in $modules; do
+  limit=$((jobs_max - 1))
+  [ "$module" = ist_top ] && limit=0
+  while [ "$(jobs -rp | wc -l)" -gt "$limit" ]; do
     wait -n || status=1
   done
-  run_unit "$unit" &
+  run_module "$module" &
 done
 while [ "$(jobs -rp | wc -l)" -gt 0 ]; do
   wait -n || status=1
 done
 
-python3 "$here/report.py" "$out" $all_units > "$out/report.md"
+python3 "$here/report.py" "$out" "$SLACK_MARGIN_PS" $modules > "$out/report.md" || status=1
+echo "Wall time of the whole run: $((($(date +%s) - start) / 60)) min." >> "$out/report.md"
 cat "$out/report.md"
 exit $status

@@ -1,27 +1,36 @@
-# Slow-corner timing of one synthesized unit
-set top $::env(UNIT)
+# Slow-corner timing of one synthesized unit, or of the top linked with every unit
 set out $::env(OUT_DIR)
-set clock_ps $::env(CLOCK_PS)
 
 # Cell libraries first, so reports are in their picoseconds
 foreach lib [lsort [glob $::env(LIB_DIR)/*.lib]] {
   read_liberty $lib
 }
-read_verilog $out/$top.v
-link_design $top
+set module $::env(MODULE)
+if {[info exists ::env(INSTANCES)]} {
+  foreach instance $::env(INSTANCES) {
+    read_verilog [file dirname $out]/$instance/$instance.v
+  }
+}
+read_verilog $out/$module.v
+link_design $module
 set_cmd_units -time ps
+read_sdc $::env(SDC_FILE)
 
-create_clock -name clk -period $clock_ps [get_ports i_clk]
-
-# Ports are given the whole cycle, so a path that crosses into the next unit at the
-# top level is only half checked here
-set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports i_clk]]
-set_input_delay 0 -clock clk $data_inputs
-set_output_delay 0 -clock clk [all_outputs]
-
-# Reset is unbuffered before placement, so its fanout would swamp the report
+# Reset is unbuffered before placement, so its fanout would swamp the report. The flow
+# buffers it and times it after placement.
 set_false_path -from [get_ports i_rst_n]
 
 report_checks -path_delay max -format full_clock_expanded -digits 1 > $out/timing.txt
 report_worst_slack -max -digits 1 > $out/worst_slack.txt
 report_tns -digits 1 > $out/tns.txt
+
+# Every endpoint under the slack that we keep before placement
+report_checks -path_delay max -slack_max $::env(SLACK_MARGIN_PS) -group_path_count 100000 \
+  -endpoint_path_count 1 -format summary -digits 1 > $out/margin.txt
+
+# Worst path through the pins of any unit instance, which at the top is every path that
+# crosses a unit boundary
+if {[info exists ::env(INSTANCES)]} {
+  set boundary_pins [get_pins -of_objects [get_cells -filter "ref_name =~ ist_*" *]]
+  report_checks -path_delay max -through $boundary_pins -format full_clock_expanded -digits 1 > $out/boundary.txt
+}

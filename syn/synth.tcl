@@ -1,4 +1,4 @@
-# Yosys synthesis of one unit onto ASAP7 cells
+# Yosys synthesis of one unit, or of the top around its units, onto ASAP7 cells
 yosys -import
 set top $::env(UNIT)
 set out $::env(OUT_DIR)
@@ -26,8 +26,34 @@ foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 foreach lib [concat $cell_libs $macro_libs] {
   read_liberty -lib -overwrite $lib
 }
-read_slang --ignore-assertions --top $top {*}[split [string trim $::env(SOURCES)]]
-hierarchy -check -top $top
+set sources [split [string trim $::env(SOURCES)]]
+set params [expr {[info exists ::env(SYN_PARAMS)] ? $::env(SYN_PARAMS) : ""}]
+set units [expr {[info exists ::env(KEEP_UNITS)] ? $::env(KEEP_UNITS) : ""}]
+if {$units eq ""} {
+  read_slang --ignore-assertions --top $top {*}$params {*}$sources
+  hierarchy -check -top $top
+} else {
+  # Only the top's own logic is mapped here. Every unit instance is a black box named as
+  # its own run names it (ist_core_port_3 for PORT_ID 3), and the timing links them all.
+  read_slang --ignore-assertions --keep-hierarchy --top $top {*}$params {*}$sources
+  hierarchy -check -top $top
+  foreach unit $units {
+    tee -q -o $out/modules.txt select -list-mod "$unit\$*"
+    set list [open $out/modules.txt]
+    foreach module [split [string trim [read $list]] "\n"] {
+      if {[regexp {\[(\d+)\]\.u_[a-z_]+$} $module -> index]} {
+        set name ${unit}_$index
+      } else {
+        set name $unit
+      }
+      yosys rename $module $name
+      chtype -map $module $name
+      blackbox $name
+    }
+    close $list
+  }
+  hierarchy -check -top $top
+}
 
 synth -top $top -flatten -run :fine
 synth -top $top -noabc -run fine:
@@ -55,6 +81,10 @@ opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 tee -o $out/check.txt check
-tee -o $out/stat.txt stat {*}$stat_args
+tee -o $out/stat.txt stat -top $top {*}$stat_args
+tee -q -o $out/stat.json stat -json -top $top {*}$stat_args
 check -assert -mapped
-write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
+if {$::env(MODULE) ne $top} {
+  yosys rename $top $::env(MODULE)
+}
+write_verilog -noattr -noexpr -nohex -nodec $out/$::env(MODULE).v
