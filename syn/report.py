@@ -102,6 +102,13 @@ def margin_paths(path):
     return sorted(((slack, count, start, end) for (start, end), (slack, count) in groups.items()))
 
 
+# A port whose width differs between the top and the unit's own run links anyway
+def check_link(path):
+    for line in read(path).splitlines():
+        if "does not match net size" in line or line.startswith("Error"):
+            raise ReportError(f"{path.name}: {line}")
+
+
 def run_figures(unit_dir):
     seconds = 0.0
     peak_kb = 0
@@ -135,6 +142,7 @@ def main():
             slack, start, end = worst_path(out / module / "timing.txt")
             paths = margin_paths(out / module / "margin.txt")
             seconds, peak_gb = run_figures(out / module)
+            check_link(out / module / "sta.log")
             if module == "ist_top":
                 boundary = worst_path(out / module / "boundary.txt")
         except ReportError as error:

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesize and time the units and the top at default sizes: [SYN_BUILD=full] syn/run.sh BUILD_DIR [UNIT...]
+# Synthesize and time the units and the top at default sizes: [SYN_BUILD=full] syn/run.sh BUILD_DIR [UNIT...|ist_top]
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(dirname "$here")
@@ -14,7 +14,6 @@ case $build in
     exit 2
     ;;
 esac
-units=${*:-$all_units ist_top}
 jobs_max=${SYNTH_JOBS:-2}
 
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
@@ -76,10 +75,14 @@ run_module() {
   case $module in
     ist_core_port_*) SYN_PARAMS="-G PORT_ID=${module##*_}" ;;
     ist_slice_*) SYN_PARAMS="-G SLICE_ID=${module##*_}" ;;
+    # The top gives RAS two error sources per port, one per slice and four more
+    ist_ras) SYN_PARAMS="-G NUM_ERR_SRC=$((2 * num_cores + num_slices + 4))" ;;
   esac
   if [ "$unit" = ist_top ]; then
     export KEEP_UNITS=$all_units INSTANCES=$top_instances
-    [ "$copies" = 1 ] && copy_instances
+    if [ "$copies" = 1 ]; then
+      copy_instances
+    fi
   else
     unset KEEP_UNITS INSTANCES
   fi
@@ -96,9 +99,9 @@ run_module() {
   fi
 }
 
-# With SYN_COPIES=1 the top links copies of port 0 and slice 0 under the other instances
-# names, to save their runs on a busy machine. Those copies answer to PORT_ID 0 and
-# SLICE_ID 0, so the timing is close but the netlist is not quite the design.
+# With SYN_COPIES=1 the top links a copy of port 0 or slice 0 in place of any other
+# instance that has not been run, to save those runs on a busy machine. A copy answers to
+# PORT_ID 0 or SLICE_ID 0, so its timing is close but it is not quite the design.
 copies=${SYN_COPIES:-0}
 copy_instances() {
   local instance first
@@ -106,8 +109,8 @@ copy_instances() {
     case $instance in
       *_0 | *[!0-9]) continue ;;
     esac
+    [ -f "$out/$instance/$instance.v" ] && continue
     first=${instance%_*}_0
-    rm -rf "${out:?}/$instance"
     mkdir -p "$out/$instance"
     sed "s/^module $first(/module $instance(/" "$out/$first/$first.v" > "$out/$instance/$instance.v"
     cp "$out/$first/stat.json" "$out/$instance/stat.json"
@@ -115,24 +118,28 @@ copy_instances() {
   done
 }
 
-# Unit runs a few at a time, then the top's own logic, linked with every instance
-modules=""
+# Every instance that the top links, the first of each unit ahead of the rest. A unit
+# named on the command line runs its first instance, and ist_top runs the top alone on
+# the instances already there.
 top_instances=""
 for unit in $all_units; do
-  top_instances+=" $(instances "$unit" | tr '\n' ' ')"
+  top_instances+=" $(instances "$unit" | head -n 1)"
+done
+for unit in $all_units; do
+  top_instances+=" $(instances "$unit" | tail -n +2 | tr '\n' ' ')"
 done
 export top_instances
-for unit in $units; do
-  if [ "$unit" = ist_top ] && [ "$copies" = 1 ]; then
-    modules+=" $(for name in $all_units; do instances "$name" | head -n 1; done) ist_top"
-  elif [ "$unit" = ist_top ]; then
-    modules+=" $top_instances ist_top"
-  else
+if [ $# -eq 0 ]; then
+  modules="$top_instances ist_top"
+else
+  modules=""
+  for unit in "$@"; do
     modules+=" $(instances "$unit" | head -n 1)"
-  fi
-done
+  done
+fi
 modules=$(echo "$modules" | tr ' ' '\n' | awk 'NF && !seen[$0]++' | tr '\n' ' ')
 
+# A few runs at a time, and the top alone once they are done
 status=0
 start=$(date +%s)
 for module in $modules; do
