@@ -135,7 +135,6 @@ def main():
     macros_area = macro_areas(out / "lib")
     rows = []
     margins = []
-    boundary = None
     for module in modules:
         try:
             cells, flops, macros, area = synth_figures(out, module, macros_area)
@@ -143,8 +142,6 @@ def main():
             paths = margin_paths(out / module / "margin.txt")
             seconds, peak_gb = run_figures(out / module)
             check_link(out / module / "sta.log")
-            if module == "ist_top":
-                boundary = worst_path(out / module / "boundary.txt")
         except ReportError as error:
             rows.append(f"| {row_name(module)} | failed: {error} | | | | | | |")
             status = 1
@@ -171,17 +168,16 @@ def main():
         if copies:
             print(f"The top links copies of instance 0 in place of {', '.join(copies)}, whose own runs were not made.")
             print()
-    if boundary:
-        print(f"Worst path across a unit boundary at the top: {boundary[0]:,.1f} ps, `{boundary[1]}` to `{boundary[2]}`.")
-        print()
-    print(f"Paths under {margin_ps} ps of slack, one line for each start and end register:")
+    print(f"Paths under {margin_ps} ps of slack, one line for each start and end register. At the top a")
+    print("path between two units is marked.")
     print()
-    print("| Module | Slack (ps) | Endpoints | Start | End |")
-    print("|---|---:|---:|---|---|")
+    print("| Module | Slack (ps) | Endpoints | Start | End | Between units |")
+    print("|---|---:|---:|---|---|---|")
     for module, slack, count, start, end in margins:
-        print(f"| {module} | {slack:,.1f} | {count} | `{start}` | `{end}` |")
+        between = "yes" if module == "ist_top" and start.split("/")[0] != end.split("/")[0] else ""
+        print(f"| {module} | {slack:,.1f} | {count} | `{start}` | `{end}` | {between} |")
     if not margins:
-        print("| none | | | | |")
+        print("| none | | | | | |")
     return status
 
 

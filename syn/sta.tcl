@@ -28,9 +28,3 @@ report_tns -digits 1 > $out/tns.txt
 report_checks -path_delay max -slack_max $::env(SLACK_MARGIN_PS) -group_path_count 100000 \
   -endpoint_path_count 1 -format summary -digits 1 > $out/margin.txt
 
-# Worst path through the pins of any unit instance, which at the top is every path that
-# crosses a unit boundary
-if {[info exists ::env(INSTANCES)]} {
-  set boundary_pins [get_pins -of_objects [get_cells -filter "ref_name =~ ist_*" *]]
-  report_checks -path_delay max -through $boundary_pins -format full_clock_expanded -digits 1 > $out/boundary.txt
-}
