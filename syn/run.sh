@@ -1,28 +1,32 @@
 #!/usr/bin/env bash
-# Synthesize and time each unit at its default sizes: [SYN_BUILD=full] syn/run.sh BUILD_DIR [UNIT...]
+# Synthesize and time the units and the top at default sizes: [SYN_BUILD=full] syn/run.sh BUILD_DIR [UNIT...|ist_top]
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(dirname "$here")
 out=$(mkdir -p "$1" && cd "$1" && pwd)
 shift
-all_units="ist_core_port ist_router ist_slice ist_walker ist_walk_cache ist_mem ist_pmp ist_shoot ist_ras ist_regs"
-units=${*:-$all_units}
-jobs_max=${SYNTH_JOBS:-2}
 build=${SYN_BUILD:-native}
 case $build in
-  native | full) ;;
+  native) all_units="ist_core_port ist_router ist_slice ist_walker ist_walk_cache ist_mem ist_pmp ist_shoot ist_ras ist_regs" ;;
+  full) all_units="ist_core_port ist_router ist_slice ist_walker ist_walk_cache ist_mem ist_pmp ist_shoot ist_shoot_slots ist_ras ist_regs" ;;
   *)
     echo "SYN_BUILD must be native or full" >&2
     exit 2
     ;;
 esac
+jobs_max=${SYNTH_JOBS:-2}
 
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 export TMPDIR=/tmp
 export TERM=${TERM:-xterm}
 [ "$TERM" = dumb ] && export TERM=xterm
-export CLOCK_PS=${CLOCK_PS:-2500}
 export FLOW_HOME
+
+# One SDC for synthesis and layout, and the slack that we keep before placement
+export SDC_FILE=$here/ist.sdc
+CLOCK_PS=$(awk '$1 == "set" && $2 == "clock_period" { print $3 }' "$SDC_FILE")
+export CLOCK_PS
+export SLACK_MARGIN_PS=375
 
 # Slow-corner RVT libraries and the slice macros, unpacked once
 platform=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -50,30 +54,107 @@ while read -r file; do
 done < "$rtl/ist_$build.f"
 export SOURCES=$sources
 
-run_unit() {
-  export UNIT=$1 OUT_DIR=$out/$1
-  mkdir -p "$OUT_DIR"
-  if yosys -q -l "$OUT_DIR/yosys.log" -c "$here/synth.tcl" > /dev/null &&
-     sta -no_init -exit "$here/sta.tcl" > "$OUT_DIR/sta.log" 2>&1; then
-    echo "synth: $UNIT done"
+# The ports and slices differ in PORT_ID and SLICE_ID, so the top needs every one of them
+size() {
+  awk -v name="$1" '$1 == "localparam" && $3 == name { sub(";", "", $5); print $5 }' "$rtl/ist_cfg_${build}_pkg.sv"
+}
+num_cores=$(size NUM_CORES)
+num_slices=$(size NUM_SLICES)
+instances() {
+  case $1 in
+    ist_core_port) seq -f "ist_core_port_%g" 0 $((num_cores - 1)) ;;
+    ist_slice) seq -f "ist_slice_%g" 0 $((num_slices - 1)) ;;
+    *) echo "$1" ;;
+  esac
+}
+
+# Each run in its own folder, named after the module that it writes
+run_module() {
+  local module=$1 unit=${1%_[0-9]*}
+  export UNIT=$unit MODULE=$module OUT_DIR=$out/$module SYN_PARAMS=""
+  case $module in
+    ist_core_port_*) SYN_PARAMS="-G PORT_ID=${module##*_}" ;;
+    ist_slice_*) SYN_PARAMS="-G SLICE_ID=${module##*_}" ;;
+    # The top gives RAS two error sources per port, one per slice and four more
+    ist_ras) SYN_PARAMS="-G NUM_ERR_SRC=$((2 * num_cores + num_slices + 4))" ;;
+  esac
+  if [ "$unit" = ist_top ]; then
+    export KEEP_UNITS=$all_units INSTANCES=$top_instances
+    if [ "$copies" = 1 ]; then
+      copy_instances
+    fi
   else
-    echo "synth: $UNIT FAILED (see $OUT_DIR)"
+    unset KEEP_UNITS INSTANCES
+  fi
+  rm -rf "$OUT_DIR"
+  mkdir -p "$OUT_DIR"
+  if /usr/bin/time -v -o "$OUT_DIR/yosys_time.txt" \
+       yosys -q -l "$OUT_DIR/yosys.log" -c "$here/synth.tcl" > /dev/null &&
+     /usr/bin/time -v -o "$OUT_DIR/sta_time.txt" \
+       sta -no_init -exit "$here/sta.tcl" > "$OUT_DIR/sta.log" 2>&1; then
+    echo "synth: $build $module done"
+  else
+    echo "synth: $build $module FAILED (see $OUT_DIR)"
     return 1
   fi
 }
 
-# Two runs at a time, to leave memory for the rest of the machine
+# With SYN_COPIES=1 the top links a copy of port 0 or slice 0 in place of any other
+# instance that has not been run, to save those runs on a busy machine. A copy answers to
+# PORT_ID 0 or SLICE_ID 0, so its timing is close but it is not quite the design.
+copies=${SYN_COPIES:-0}
+copy_instances() {
+  local instance first
+  for instance in $top_instances; do
+    case $instance in
+      *_0 | *[!0-9]) continue ;;
+    esac
+    [ -f "$out/$instance/$instance.v" ] && continue
+    first=${instance%_*}_0
+    mkdir -p "$out/$instance"
+    sed "s/^module $first(/module $instance(/" "$out/$first/$first.v" > "$out/$instance/$instance.v"
+    cp "$out/$first/stat.json" "$out/$instance/stat.json"
+    echo "$first" > "$out/$instance/copy_of.txt"
+  done
+}
+
+# Every instance that the top links, the first of each unit ahead of the rest. A unit
+# named on the command line runs its first instance, and ist_top runs the top alone on
+# the instances already there.
+top_instances=""
+for unit in $all_units; do
+  top_instances+=" $(instances "$unit" | head -n 1)"
+done
+for unit in $all_units; do
+  top_instances+=" $(instances "$unit" | tail -n +2 | tr '\n' ' ')"
+done
+export top_instances
+if [ $# -eq 0 ]; then
+  modules="$top_instances ist_top"
+else
+  modules=""
+  for unit in "$@"; do
+    modules+=" $(instances "$unit" | head -n 1)"
+  done
+fi
+modules=$(echo "$modules" | tr ' ' '\n' | awk 'NF && !seen[$0]++' | tr '\n' ' ')
+
+# A few runs at a time, and the top alone once they are done
 status=0
-for unit in $units; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+start=$(date +%s)
+for module in $modules; do
+  limit=$((jobs_max - 1))
+  [ "$module" = ist_top ] && limit=0
+  while [ "$(jobs -rp | wc -l)" -gt "$limit" ]; do
     wait -n || status=1
   done
-  run_unit "$unit" &
+  run_module "$module" &
 done
 while [ "$(jobs -rp | wc -l)" -gt 0 ]; do
   wait -n || status=1
 done
 
-python3 "$here/report.py" "$out" $all_units > "$out/report.md"
+python3 "$here/report.py" "$out" "$SLACK_MARGIN_PS" $modules > "$out/report.md" || status=1
+echo "Wall time of the whole run: $((($(date +%s) - start) / 60)) min." >> "$out/report.md"
 cat "$out/report.md"
 exit $status
