@@ -21,23 +21,27 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Worst slack of each corner and the unrouted nets, for syn/pnr_report.py. The flow's own
+# reports take the worst over both corners.
+export POST_FINAL_REPORT_TCL = $(IST_ROOT)/syn/pnr/corners.tcl
+
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.55
 
-# Reduced sizes of the units past 40,000 cells
+# Reduced sizes of the units past 40,000 cells, as in make elab
 ifeq ($(UNIT),ist_core_port)
-export VERILOG_TOP_PARAMS = ITLB_ENTRIES 8 DTLB_ENTRIES 8 MISSQ_ENTRIES 8
+export VERILOG_TOP_PARAMS = NUM_SLICES 2 ITLB_ENTRIES 4 DTLB_ENTRIES 4 MISSQ_ENTRIES 4
 endif
 ifeq ($(UNIT),ist_router)
-export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_SLICES 4 GIANT_ENTRIES 8
+export VERILOG_TOP_PARAMS = NUM_PORTS 2 NUM_SLICES 2 GIANT_ENTRIES 4
 endif
 ifeq ($(UNIT),ist_walker)
-export VERILOG_TOP_PARAMS = NUM_WALKERS 4
+export VERILOG_TOP_PARAMS = NUM_PORTS 2 NUM_SLICES 2 MISSQ_ENTRIES 4 NUM_WALKERS 4
 endif
 ifeq ($(UNIT),ist_walk_cache)
-export VERILOG_TOP_PARAMS = S1_ENTRIES 8 G_ENTRIES 8 GPA_ENTRIES 16
+export VERILOG_TOP_PARAMS = S1_ENTRIES 4 G_ENTRIES 4 GPA_ENTRIES 4
 endif
 ifeq ($(UNIT),ist_slice)
 export CORE_UTILIZATION = 40
