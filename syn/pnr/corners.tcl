@@ -3,7 +3,7 @@ set report $::env(REPORTS_DIR)/6_corners.rpt
 set file [open $report w]
 close $file
 
-proc report_line { report text } {
+proc append_line { report text } {
   set file [open $report a]
   puts $file $text
   close $file
@@ -11,9 +11,9 @@ proc report_line { report text } {
 
 # Worst path of each check at each corner
 foreach corner $::env(CORNERS) {
-  report_line $report "corner $corner setup"
+  append_line $report "corner $corner setup"
   report_checks -path_delay max -scenes $corner -format slack_only -digits 2 >> $report
-  report_line $report "corner $corner hold"
+  append_line $report "corner $corner hold"
   report_checks -path_delay min -scenes $corner -format slack_only -digits 2 >> $report
 }
 
@@ -30,4 +30,4 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted
   }
 }
-report_line $report "unrouted nets $unrouted"
+append_line $report "unrouted nets $unrouted"
