@@ -37,8 +37,9 @@ endif
 ifeq ($(UNIT),ist_router)
 export VERILOG_TOP_PARAMS = NUM_PORTS 2 NUM_SLICES 2 GIANT_ENTRIES 4
 endif
+# Two walkers, because the walker with four had 40,222 cells
 ifeq ($(UNIT),ist_walker)
-export VERILOG_TOP_PARAMS = NUM_PORTS 2 NUM_SLICES 2 MISSQ_ENTRIES 4 NUM_WALKERS 4
+export VERILOG_TOP_PARAMS = NUM_PORTS 2 NUM_SLICES 2 MISSQ_ENTRIES 4 NUM_WALKERS 2
 endif
 ifeq ($(UNIT),ist_walk_cache)
 export VERILOG_TOP_PARAMS = S1_ENTRIES 4 G_ENTRIES 4 GPA_ENTRIES 4
