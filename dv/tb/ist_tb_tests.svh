@@ -61,7 +61,9 @@ always @(posedge clk) begin
   if (rst_n) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       if (core_req_valid[c] && core_req_ready[c]) cycles_accepted[c]++;
+`ifndef IST_NETLIST
       else if (core_req_valid[c] && u_dut.u_shoot.busy_r[c]) cycles_fence_blocked[c]++;
+`endif
       else if (core_req_valid[c]) cycles_refused[c]++;
       else cycles_idle[c]++;
     end
@@ -77,6 +79,7 @@ longint unsigned seq_busy[2][3] = '{default: 0};
 int unsigned seq_ops[2][3] = '{default: 0};
 longint unsigned seq_started_at = 0;
 
+`ifndef IST_NETLIST
 always @(posedge clk) begin
   if (rst_n) begin
     if (u_dut.u_shoot.seq_start) seq_started_at = cycle;
@@ -90,6 +93,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 // The helpers and tests are methods of classes, because Verilator inlines every module
 // task into its caller and would compile each test as one huge function. Each test
@@ -220,6 +224,9 @@ endtask
            u_dut.g_slice[S].u_slice.u_fence.fence_idx_r, u_dut.g_slice[S].u_slice.fill_state_r);
 
 task automatic dump_stuck();
+`ifdef IST_NETLIST
+  $display("design state is not visible in a netlist");
+`else
   $display("shoot: state %0d op %p seen walk %0d wc %0d giant %0d slices %b ports %b", u_dut.u_shoot.state_r,
            u_dut.u_shoot.op_r, u_dut.u_shoot.walk_seen_r, u_dut.u_shoot.wc_seen_r, u_dut.u_shoot.giant_seen_r,
            u_dut.u_shoot.slice_seen_r, u_dut.u_shoot.port_seen_r);
@@ -258,6 +265,7 @@ task automatic dump_stuck();
   `IST_DUMP_SLICE(5)
   `IST_DUMP_SLICE(6)
   `IST_DUMP_SLICE(7)
+`endif
 endtask
 
 `undef IST_DUMP_PORT

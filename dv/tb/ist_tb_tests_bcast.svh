@@ -49,7 +49,12 @@ bit bcast_dated = 1'b0;
 always @(negedge clk) begin
   if (bcast_dated && rst_n) begin
     int unsigned completed;
+`ifdef IST_NETLIST
+    completed = 0;
+    tb_error("broadcast dating reads the sequencer, which a netlist does not show", "needs_rtl");
+`else
     completed = u_dut.u_shoot.completed_r;
+`endif
     while (bcast_queue.size() > 0 && int'(completed - bcast_queue[0].seq) >= 0) begin
       bcast_t b;
       b = bcast_queue.pop_front();

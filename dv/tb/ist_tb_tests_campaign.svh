@@ -579,8 +579,12 @@ task automatic test_campaign_fence();
     record = fence_records.size();
     if (round == 1) begin
       directed_fence[1].push_back(make_fence(FI_SFENCE_VMA, 0, 0, 0, 0));
+`ifdef IST_NETLIST
+      tb_error("the fence campaign reads the walkers' fence start, which a netlist does not show", "needs_rtl");
+`else
       for (int n = 0; n < 200 && !u_dut.walk_fence_start; n++) @(posedge clk);
       require(u_dut.walk_fence_start, "fence reached the walkers", "campaign_fence_reached");
+`endif
       tick(2);
     end
     push_req(1, p.va + 16, ACC_FETCH);

@@ -15,6 +15,7 @@ localparam int ENTRY_PPN_LSB = SLICE_PPN_LSB;
 bit stuck_slice_way[ist_cfg_pkg::NUM_SLICES][ist_slice_pkg::WAYS];
 bit stuck_giant_entry[ist_cfg_pkg::GIANT_ENTRIES];
 
+`ifndef IST_NETLIST
 for (genvar s = 0; s < ist_cfg_pkg::NUM_SLICES; s++) begin : g_stuck_slice
   for (genvar w = 0; w < ist_slice_pkg::WAYS; w++) begin : g_way
     initial begin
@@ -30,6 +31,7 @@ for (genvar e = 0; e < ist_cfg_pkg::GIANT_ENTRIES; e++) begin : g_stuck_giant
     force u_dut.u_router.u_giant.data_r[e][ENTRY_PPN_LSB+STUCK_GIANT_PPN_BIT] = 1'b1;
   end
 end
+`endif
 
 class ist_tb_tests_stuck extends ist_tb_tests_review;
 
@@ -198,6 +200,9 @@ task automatic slice_stuck_word(int slice, int way, int entry);
 endtask
 
 task automatic stuck_setup();
+`ifdef IST_NETLIST
+  tb_error("a stuck cell is forced on a stored bit, which a netlist does not name", "needs_rtl");
+`endif
   setup_tables();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 1, root39);
   lookup_turn.delete();

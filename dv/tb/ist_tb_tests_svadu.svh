@@ -977,8 +977,12 @@ task automatic test_svadu_store_under_loads();
   reg_write(REG_CTRL, 32'h1);
 
   // Loads start once global mode is in effect
+`ifdef IST_NETLIST
+  tb_error("this test waits on the global mode flop, which a netlist does not show", "needs_rtl");
+`else
   for (int n = 0; n < 4000 && !u_dut.global_mode; n++) tick(1);
   require(u_dut.global_mode, "global mode in effect", "store_under_loads_global");
+`endif
 
   loads_before = total_responses();
   fences_before = total_fences_done();

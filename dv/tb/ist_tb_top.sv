@@ -252,9 +252,15 @@ module ist_tb_top
       .i_pslverr(apb_pslverr)
   );
 
+  // A synthesized netlist keeps none of the internal names that the statistics, the trace
+  // and a few tests read (IST_NETLIST, set by dv/run_netlist.sh)
+`ifndef IST_NETLIST
   `include "ist_tb_shoot_stats.svh"
+`endif
   `include "ist_tb_tests.svh"
 
 endmodule
 
+`ifndef IST_NETLIST
 `include "ist_tb_l1_trace.svh"
+`endif
