@@ -14,7 +14,7 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign synth mutants formal equiv-slice clean
+.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign synth pnr netlist-test mutants formal equiv-slice clean
 .PHONY: lint-verilator-native lint-verilator-full lint-slang-native lint-slang-full elab-native elab-fullbuild
 
 all: ci
@@ -103,6 +103,28 @@ campaign:
 # Outside CI: each unit at its default sizes on ASAP7, timed at the slow corner
 synth:
 	syn/run.sh $(BUILD)/syn
+
+# Outside CI: layout of each unit on ASAP7, the units past 40,000 cells at the reduced
+# sizes of syn/pnr/config.mk, then the netlist tests. One layout runs at a time, because
+# one of 60,000 cells takes 18 GB.
+PNR_UNITS ?= ist_slice ist_mem ist_pmp ist_shoot ist_ras ist_regs ist_core_port ist_router ist_walker ist_walk_cache
+
+pnr:
+	@status=0; \
+	syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS) || status=1; \
+	python3 syn/pnr_report.py $(BUILD)/pnr $(PNR_UNITS) > $(BUILD)/pnr/report.md || status=1; \
+	cat $(BUILD)/pnr/report.md; \
+	dv/run_netlist.sh $(BUILD)/netlist native $(SMALL) || status=1; \
+	dv/run_netlist.sh $(BUILD)/netlist full $(SMALL) || status=1; \
+	exit $$status
+
+# ist_top synthesized at the sizes of make elab: one top-level test in Verilator and a
+# start from X in Icarus, in each build
+netlist-test:
+	@status=0; \
+	dv/run_netlist.sh $(BUILD)/netlist native $(SMALL) || status=1; \
+	dv/run_netlist.sh $(BUILD)/netlist full $(SMALL) || status=1; \
+	exit $$status
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
