@@ -71,18 +71,20 @@ packages=("$pkg" "$root/rtl/ist_pkg.sv" "$root/rtl/ist_regs_pkg.sv" "$root/rtl/i
   "$root/rtl/ist_walker_pkg.sv")
 models=("$root/rtl/ist_ram_sp.sv" "$cells"/*RVT*.v "$cells/empty.v")
 
-# The top-level testbench and its scoreboard on the netlist
+# The top-level testbench and its scoreboard on the netlist. Verilator takes over 4 GB on
+# the netlist, so the C++ is compiled after it exits rather than under --binary.
 tb=$out/top
 mkdir -p "$tb"
 start=$SECONDS
-if verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -j "${BUILD_JOBS:-2}" --output-split 10000 \
-  --output-split-cfuncs 2000 -I"$root/dv/tb" -CFLAGS "-I$root/dv/model" \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" +define+IST_NETLIST \
+if verilator --cc --exe --main --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint \
+  -Wno-style --x-assign unique --x-initial unique --output-split 10000 \
+  --output-split-cfuncs 2000 -I"$root/dv/tb" -CFLAGS "-I$root/dv/model" +define+IST_NETLIST \
   --top-module ist_tb_top -Mdir "$tb" -o Vist_tb_top "${packages[@]}" "${models[@]}" \
   "$out/ist_top_gate.v" "$root/dv/tb/ist_top_netlist.sv" "$root/dv/tb/ist_tb_pkg.sv" \
   "$root/dv/tb/ist_tb_core.sv" "$root/dv/tb/ist_tb_axi.sv" "$root/dv/tb/ist_tb_apb.sv" \
-  "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" > "$tb/build.log" 2>&1; then
+  "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" > "$tb/build.log" 2>&1 &&
+  make -C "$tb" -f Vist_tb_top.mk -j "${BUILD_JOBS:-2}" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+    >> "$tb/build.log" 2>&1; then
   echo "netlist: testbench built in $((SECONDS - start)) s"
   name=${test%%:*}
   seed=${test##*:}
