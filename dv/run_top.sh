@@ -58,6 +58,16 @@ vflags=(--binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno
   --x-assign unique --x-initial unique -j "${BUILD_JOBS:-8}" --output-split 10000 --output-split-cfuncs 2000 -I"$root/dv/tb"
   -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
+# COVERAGE=1 instruments the design build for line and branch coverage and the
+# testbench's cover points, and each run writes its own data file next to its log
+cover=()
+cover_tb=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cover=(--coverage-line --coverage-user)
+  cover_tb=("$root/dv/tb/ist_tb_cover.sv")
+  rm -f "$logs"/*.dat
+fi
+
 # Testbench self-test, without the design
 if verilator "${vflags[@]}" --top-module ist_tb_selftest -Mdir "$build/selftest" -o Vist_tb_selftest \
   "$rtl/ist_pkg.sv" "${tb_files[@]:0:3}" "$root/dv/tb/ist_tb_selftest.sv" "$root/dv/model/ist_model.c" \
@@ -77,8 +87,8 @@ fi
 # One shared build of ist_top and the testbench (SKIP_BUILD=1 reuses the last one)
 if [ "${SKIP_BUILD:-0}" = 1 ] && [ -x "$build/Vist_tb_top" ]; then
   :
-elif ! verilator "${vflags[@]}" --top-module ist_tb_top -Mdir "$build" -o Vist_tb_top \
-  -F "$rtl/ist_native.f" "${tb_files[@]}" "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" \
+elif ! verilator "${vflags[@]}" "${cover[@]}" --top-module ist_tb_top -Mdir "$build" -o Vist_tb_top \
+  -F "$rtl/ist_native.f" "${tb_files[@]}" "$root/dv/tb/ist_tb_top.sv" "${cover_tb[@]}" "$root/dv/model/ist_model.c" \
   >"$logs/build.log" 2>&1; then
   echo "top-level build failed, see $logs/build.log"
   for t in "${tests[@]}"; do record "$t" fail; done
@@ -91,9 +101,11 @@ run_one() {
   local seed=${1##*:}
   local log=$logs/${name}_$seed.log
   local start=$SECONDS
+  local dat=()
+  [ "${COVERAGE:-0}" = 1 ] && dat=(+verilator+coverage+file+"$logs/${name}_$seed.native.dat")
   # shellcheck disable=SC2086
   timeout "${TIMEOUT:-1800}" "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 ${PLUSARGS:-} >"$log" 2>&1
+    +verilator+rand+reset+2 "${dat[@]}" ${PLUSARGS:-} >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^RESULT $name seed $seed PASS" "$log"; then
     echo pass >"$log.status"

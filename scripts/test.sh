@@ -9,6 +9,14 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$build/test-logs"
 logs=$(cd "$build/test-logs" && pwd)
 
+# COVERAGE=1 (make coverage) builds every suite instrumented in a folder of its own under
+# the build folder, so that the plain builds stay as they are
+suite_root=$root/build
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  suite_root=$(cd "$build" && pwd)
+fi
+export COVERAGE=${COVERAGE:-0}
+
 # The top-level suites take longest, so they start first
 suites=()
 if [[ $which == all || $which == top ]]; then
@@ -32,10 +40,12 @@ if [[ ${#suites[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# Top-level and unit builds need up to 5 GB each, so at most four run at once. Each suite
-# runs from the top folder with the RTL named by a relative path, as a mutant run does, so
-# that the mutant builds get the unchanged objects of these builds from ccache.
+# Top-level and unit builds need up to 5 GB each, so at most four run at once, and
+# SUITE_JOBS lowers that on a shared machine. Each suite runs from the top folder with the
+# RTL named by a relative path, as a mutant run does, so that the mutant builds get the
+# unchanged objects of these builds from ccache.
 jobs=$(( $(nproc) < 4 ? $(nproc) : 4 ))
+jobs=${SUITE_JOBS:-$jobs}
 [[ ${SKIP_RUN:-0} == 1 ]] || printf '%s\n' "${suites[@]}" | xargs -P "$jobs" -I{} bash -c '
   s={}
   name=$(basename "$(dirname "$s")")
@@ -43,6 +53,7 @@ jobs=$(( $(nproc) < 4 ? $(nproc) : 4 ))
   [[ $s == */run_top_full.sh ]] && name=top_full
   TIMEFORMAT="%R %U %S"
   cd "'"$root"'" || exit 1
+  [[ $COVERAGE == 1 ]] && export BUILD_DIR="'"$suite_root"'/$name"
   { time RTL_DIR=rtl "$s" > "'"$logs"'/$name.log" 2>&1; } 2> "'"$logs"'/$name.time"
   echo $? > "'"$logs"'/$name.rc"
 '
@@ -59,9 +70,9 @@ done < <(cat "$root/dv/known_failures.txt" 2>/dev/null)
 excused() {
   local suite=$1 test=$2 seed=$3 tag=$4 log result last lines bench_test
   case $suite in
-    top) log=${TOP_LOGS:-$root/build/top/logs}/${test}_$seed.log ;;
-    top_full) log=${TOP_FULL_LOGS:-$root/build/top_full/logs}/${test}_$seed.log ;;
-    walker) log=${WALKER_LOGS:-$root/build/walker}/${test}_seed$seed.log ;;
+    top) log=${TOP_LOGS:-$suite_root/top/logs}/${test}_$seed.log ;;
+    top_full) log=${TOP_FULL_LOGS:-$suite_root/top_full/logs}/${test}_$seed.log ;;
+    walker) log=${WALKER_LOGS:-$suite_root/walker}/${test}_seed$seed.log ;;
     *) return 1 ;;
   esac
   result="^RESULT $test seed $seed FAIL \(([0-9]+) errors\)"

@@ -5,6 +5,16 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD_DIR:-$root/build/core_port}
 mkdir -p "$build"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user)
+  find "$build" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 rtl_dir=${RTL_DIR:-$root/rtl}
 all_tests="hit_latency hits_under_miss answer_slot answer_wait miss_stream full_missq evict overlap napot perm bare noncanonical"
 all_tests+=" fence fence_marks fence_giant fence_near_page fence_storm fence_race inject inject_match retire reset random"
@@ -19,7 +29,7 @@ for f in "${rtl[@]}"; do srcs+=("$rtl_dir/$f"); done
 srcs+=("$root/dv/unit/core_port/core_port_model_pkg.sv" "$root/dv/unit/core_port/tb_core_port.sv")
 
 # Unoptimized C++ split into small functions builds quickly, and the tests are short
-if ! verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+if ! verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style "${cover[@]}" \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --output-split 20000 --output-split-cfuncs 2000 \
   -x-assign unique -x-initial unique --top-module tb_core_port -Mdir "$build/obj" \
   -o tb_core_port "${srcs[@]}" >"$build/build.log" 2>&1; then
@@ -35,7 +45,7 @@ for t in "${tests[@]}"; do
   for s in "${seeds[@]}"; do
     log="$build/${t}_${s}.log"
     timeout 600 "$build/obj/tb_core_port" +test="$t" +seed="$s" +verilator+seed+"$s" \
-      +verilator+rand+reset+2 >"$log" 2>&1
+      +verilator+rand+reset+2 $(cover_file "$build/${t}_$s.native.dat") >"$log" 2>&1
     rc=$?
     if [[ $rc -eq 0 ]] && grep -q "^PASS $t" "$log"; then
       pass=$((pass + 1))

@@ -6,6 +6,16 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build/mem}
 mkdir -p "$build"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user)
+  find "$build" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 # TESTS names tests, and each of them runs alone in each build that has it
 runs=("")
 [[ -n ${TESTS:-} ]] && read -r -a runs <<<"$TESTS"
@@ -23,7 +33,7 @@ for cfg in native full; do
   obj=$build/obj-$cfg
   log=$build/sim-$cfg.log
 
-  if ! verilator --binary --timing --assert -j 0 -Wno-fatal --top-module tb_mem \
+  if ! verilator --binary --timing --assert -j 0 -Wno-fatal "${cover[@]}" --top-module tb_mem \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     -Mdir "$obj" "${sources[@]}" >"$build/build-$cfg.log" 2>&1; then
     tail -n 30 "$build/build-$cfg.log"
@@ -35,7 +45,7 @@ for cfg in native full; do
   echo "== $cfg build"
   for t in "${runs[@]}"; do
     log=$build/sim-$cfg${t:+-$t}.log
-    "$obj/Vtb_mem" ${t:++test=$t} 2>&1 | tee "$log"
+    "$obj/Vtb_mem" ${t:++test=$t} $(cover_file "$build/sim${t:+-$t}.$cfg.dat") 2>&1 | tee "$log"
     rc=${PIPESTATUS[0]}
     summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
     if [[ -z $summary ]]; then

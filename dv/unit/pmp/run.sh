@@ -6,6 +6,16 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build/pmp}
 mkdir -p "$build"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user)
+  find "$build" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 sources=(
   "$rtl_dir/ist_cfg_native_pkg.sv"
   "$rtl_dir/ist_pkg.sv"
@@ -13,7 +23,7 @@ sources=(
   "$root/dv/unit/pmp/tb_pmp.sv"
 )
 
-if ! verilator --binary --timing --assert -j 0 -Wno-fatal --top-module tb_pmp \
+if ! verilator --binary --timing --assert -j 0 -Wno-fatal "${cover[@]}" --top-module tb_pmp \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -Mdir "$build/obj" "${sources[@]}" >"$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
@@ -29,7 +39,7 @@ total_pass=0
 total_fail=0
 for t in "${runs[@]}"; do
   log=$build/sim${t:+-$t}.log
-  "$build/obj/Vtb_pmp" ${t:++test=$t} 2>&1 | tee "$log"
+  "$build/obj/Vtb_pmp" ${t:++test=$t} $(cover_file "$build/sim${t:+-$t}.native.dat") 2>&1 | tee "$log"
   rc=${PIPESTATUS[0]}
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
   if [[ -z $summary ]]; then

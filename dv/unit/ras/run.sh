@@ -6,6 +6,16 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build/ras}
 mkdir -p "$build"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user)
+  find "$build" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 rtl=(
   "$rtl_dir/ist_cfg_native_pkg.sv"
   "$rtl_dir/ist_pkg.sv"
@@ -32,7 +42,7 @@ fi
 
 if ! verilator --binary -j 2 --output-split 20000 --output-split-cfuncs 2000 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timing --assert \
-  -Wno-fatal -Wno-lint -Wno-style --top-module tb_ras -Mdir "$build/obj" -o tb_ras \
+  -Wno-fatal -Wno-lint -Wno-style "${cover[@]}" --top-module tb_ras -Mdir "$build/obj" -o tb_ras \
   "${rtl[@]}" "$root/dv/unit/ras/tb_ras.sv" > "$build/build.log" 2>&1; then
   echo "BUILD FAILED, see $build/build.log"
   tail -n 20 "$build/build.log"
@@ -46,7 +56,7 @@ for t in "${tests[@]}"; do
   read -r name seed <<< "$t"
   id="${name}_seed${seed}"
   log="$build/$id.log"
-  timeout 300 "$build/obj/tb_ras" +test="$name" +seed="$seed" > "$log" 2>&1
+  timeout 300 "$build/obj/tb_ras" +test="$name" +seed="$seed" $(cover_file "$build/$id.native.dat") > "$log" 2>&1
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q "^PASS $name" "$log" && ! grep -qE "^ERROR|%Error|Assertion failed" "$log"; then
     echo "PASS: $id"

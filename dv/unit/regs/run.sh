@@ -5,6 +5,16 @@ root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${BUILD_DIR:-$root/build/regs}"
 mkdir -p "$build"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user)
+  find "$build" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 rtl="${RTL_DIR:-$root/rtl}"
 common=(
   "$rtl/ist_cfg_native_pkg.sv"
@@ -40,7 +50,7 @@ for tb in "${benches[@]}"; do
   [[ ${#runs[@]} -eq 0 ]] && continue
 
   read -r -a sources <<<"${extra[$tb]}"
-  if ! verilator --binary --timing --assert -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --timing --assert -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style "${cover[@]}" \
     --top-module "$tb" -Mdir "$build/$tb" -o "$tb" "${common[@]}" "${sources[@]}" "$root/dv/unit/regs/$tb.sv" \
     >"$build/$tb.build.log" 2>&1; then
     cat "$build/$tb.build.log"
@@ -52,7 +62,7 @@ for tb in "${benches[@]}"; do
   for r in "${runs[@]}"; do
     read -r seed t <<<"$r"
     log="$build/$tb.seed$seed${t:+-$t}.log"
-    "$build/$tb/$tb" +seed=$seed ${t:++test=$t} >"$log" 2>&1
+    "$build/$tb/$tb" +seed=$seed ${t:++test=$t} $(cover_file "${log%.log}.native.dat") >"$log" 2>&1
     grep -E "^(PASS|FAIL)|FAIL at|Assertion|%Error" "$log" |
       sed -E "s/^(PASS|FAIL) ([a-z0-9_]+)( |$)/\1 \2_seed$seed\3/; t; s/^/$tb seed $seed: /"
     result=$(grep -E "^RESULT [0-9]+ passed, [0-9]+ failed$" "$log" | tail -1)

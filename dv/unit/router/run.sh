@@ -6,6 +6,16 @@ BUILD=${BUILD_DIR:-$ROOT/build/router}
 RTL=${RTL_DIR:-$ROOT/rtl}
 mkdir -p "$BUILD"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user)
+  find "$BUILD" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 SOURCES=(
   "$RTL/ist_pkg.sv"
   "$RTL/ist_ecc_syn.sv"
@@ -36,7 +46,7 @@ needs() {
 # Build one configuration: name, ports, slices, giant entries
 build() {
   local name=$1
-  if verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style \
+  if verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style "${cover[@]}" \
       --x-assign unique --x-initial unique \
       --top-module tb_router -GNP="$2" -GNS="$3" -GNG="$4" \
       --Mdir "$BUILD/$name" -o tb "${SOURCES[@]}" >"$BUILD/$name.build.log" 2>&1; then
@@ -55,7 +65,8 @@ run() {
   wanted "$id" || return 0
   seen[$id]=1
   local log="$BUILD/${name}_${test}_${seed}.log"
-  "$BUILD/$name/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 +test="$test" "$@" >"$log" 2>&1
+  "$BUILD/$name/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 +test="$test" "$@" \
+    $(cover_file "${log%.log}.any.dat") >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS $test" "$log" && ! grep -q "Assertion failed\|%Error" "$log"; then
     passed=$((passed + 1))
@@ -85,7 +96,7 @@ fi
 # Giant-array stuck bits and retire list, with the testbench playing slices and ist_ras
 build_giant() {
   local name=$1
-  if verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style \
+  if verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style "${cover[@]}" \
       --top-module tb_router_giant -GNG="$2" --Mdir "$BUILD/$name" -o tb \
       "$RTL/ist_pkg.sv" "$RTL/ist_ecc_syn.sv" "$RTL/ist_ecc_enc.sv" "$RTL/ist_ecc_dec.sv" \
       "$RTL/ist_plru.sv" "$RTL/ist_router_giant.sv" "$ROOT/dv/unit/router/tb_router_giant.sv" \

@@ -5,6 +5,16 @@ root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${BUILD_DIR:-$root/build/shoot}"
 mkdir -p "$build"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user)
+  find "$build" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 rtl="${RTL_DIR:-$root/rtl}"
 sources=(
   "$rtl/ist_cfg_native_pkg.sv"
@@ -16,7 +26,7 @@ sources=(
   "$root/dv/unit/shoot/tb_shoot.sv"
 )
 
-if ! verilator --binary --timing --assert -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style \
+if ! verilator --binary --timing --assert -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style "${cover[@]}" \
   --top-module tb_shoot -Mdir "$build/obj" -o tb_shoot "${sources[@]}" >"$build/build.log" 2>&1; then
   cat "$build/build.log"
   echo "BUILD FAILED"
@@ -47,7 +57,7 @@ declare -A ran
 for r in "${runs[@]}"; do
   read -r seed t <<<"$r"
   log="$build/seed$seed${t:+-$t}.log"
-  "$build/obj/tb_shoot" +seed=$seed ${t:++test=$t} >"$log" 2>&1
+  "$build/obj/tb_shoot" +seed=$seed ${t:++test=$t} $(cover_file "${log%.log}.native.dat") >"$log" 2>&1
   grep -E "^(PASS|FAIL)|FAIL at|Assertion|%Error" "$log" |
     sed -E "s/^(PASS|FAIL) ([a-z0-9_]+)( |$)/\1 \2_seed$seed\3/; t; s/^/seed $seed: /"
   result=$(grep -E "^RESULT [0-9]+ passed, [0-9]+ failed$" "$log" | tail -1)

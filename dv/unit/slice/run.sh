@@ -6,6 +6,16 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build/slice}
 mkdir -p "$build"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user)
+  find "$build" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 rtl=(
   "$rtl_dir/ist_pkg.sv"
   "$rtl_dir/ist_cfg_native_pkg.sv"
@@ -83,7 +93,7 @@ build_one() {
   local sets=$1
   verilator --binary -j 4 --output-split 20000 --output-split-cfuncs 2000 \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timing --assert \
-    -Wno-fatal -Wno-lint -Wno-style \
+    -Wno-fatal -Wno-lint -Wno-style "${cover[@]}" \
     -GNUM_SETS="$sets" --top-module tb_slice -Mdir "$build/sets$sets" -o tb_slice \
     "${rtl[@]}" "$root/dv/unit/slice/tb_slice.sv" > "$build/build_sets$sets.log" 2>&1
 }
@@ -111,7 +121,7 @@ for t in "${tests[@]}"; do
     continue
   fi
   log="$build/$id.log"
-  timeout 600 "$build/sets$sets/tb_slice" +test="$name" +seed="$seed" > "$log" 2>&1
+  timeout 600 "$build/sets$sets/tb_slice" +test="$name" +seed="$seed" $(cover_file "$build/$id.native.dat") > "$log" 2>&1
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q "^PASS $name" "$log" && ! grep -qE "^ERROR|%Error|Assertion failed" "$log"; then
     echo "PASS: $id"

@@ -6,6 +6,16 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build/slots}
 mkdir -p "$build"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user)
+  find "$build" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 rtl=(
   "$rtl_dir/ist_cfg_full_pkg.sv"
   "$rtl_dir/ist_pkg.sv"
@@ -89,7 +99,7 @@ build_one() {
   fi
   verilator --binary -j 4 --output-split 20000 --output-split-cfuncs 2000 \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timing --assert \
-    -Wno-fatal -Wno-lint -Wno-style "${params[@]}" --top-module "$top" -Mdir "$build/$name" -o tb \
+    -Wno-fatal -Wno-lint -Wno-style "${cover[@]}" "${params[@]}" --top-module "$top" -Mdir "$build/$name" -o tb \
     "${srcs[@]}" > "$build/build_$name.log" 2>&1
 }
 for b in 16 256 port; do
@@ -112,7 +122,7 @@ for t in "${tests[@]}"; do
     continue
   fi
   log="$build/$id.log"
-  timeout 600 "$build/$sets/tb" +test="$name" > "$log" 2>&1
+  timeout 600 "$build/$sets/tb" +test="$name" $(cover_file "$build/$id.full.dat") > "$log" 2>&1
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q "^PASS $name" "$log" && ! grep -qE "^ERROR|%Error|Assertion failed" "$log"; then
     echo "PASS: $id"

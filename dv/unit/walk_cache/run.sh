@@ -7,6 +7,16 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build/walk_cache}
 mkdir -p "$build"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user)
+  find "$build" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 # Testbench, build and the tests it runs, in its own order
 benches=(
   "tb_walk_cache native deepest_level capacity_and_replacement fence_forms single_error_scrub double_error_drop
@@ -54,7 +64,7 @@ for entry in "${benches[@]}"; do
   # its mutation leaves unchanged from ccache
   if [[ -z ${SKIP_BUILD:-} ]]; then
     TIMEFORMAT="%R %U %S"
-    { time verilator --binary --timing --assert --build-jobs "${BUILD_JOBS:-2}" -Wno-fatal --top-module "$top" \
+    { time verilator --binary --timing --assert --build-jobs "${BUILD_JOBS:-2}" -Wno-fatal "${cover[@]}" --top-module "$top" \
       --output-groups 0 --output-split 10000 --output-split-cfuncs 1000 \
       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       -Mdir "$obj" "${sources[@]}" >"$build/build-$top.log" 2>&1; } 2>"$build/build-$top.time"
@@ -72,7 +82,7 @@ for entry in "${benches[@]}"; do
 
   for t in "${runs[@]}"; do
     log=$build/sim-$top${t:+-$t}.log
-    "$obj/V$top" ${t:++test=$t} 2>&1 | tee "$log"
+    "$obj/V$top" ${t:++test=$t} $(cover_file "${log%.log}.$cfg.dat") 2>&1 | tee "$log"
     rc=${PIPESTATUS[0]}
     summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
     if [[ -z $summary ]]; then

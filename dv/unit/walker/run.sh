@@ -6,6 +6,16 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build/walker}
 mkdir -p "$build"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user)
+  find "$build" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 native_tests="random_sv39 random_sv48 nocache global merge errors fence fence_bcast fence_mix fence_storm answer_race bcast_late_port bcast_region
   pmp_fair watchdog full"
 full_tests="nested nested_nocache nested_global nested_errors nested_fence random_sv48 fence_mix"
@@ -63,7 +73,7 @@ build_one() {
   local obj=$1 bench=$2 log=$3
   shift 3
   TIMEFORMAT="%R %U %S"
-  { time verilator "${vflags[@]}" --top-module "$bench" "$@" -Mdir "$obj" -o "$bench" \
+  { time verilator "${vflags[@]}" "${cover[@]}" --top-module "$bench" "$@" -Mdir "$obj" -o "$bench" \
     "${rtl[@]}" "$root/dv/unit/walker/$bench.sv" >"$log" 2>&1; } 2>"$log.time"
   local rc=$?
   read -r wall user sys <"$log.time"
@@ -113,7 +123,7 @@ for cfg in native full ports6; do
     while read -r t s name; do
       [ -z "$name" ] && continue
       seen[$name]=1
-      timeout $limit "$obj/$bench" +test=$t +seed=$s >"$build/$name.log" 2>&1 &
+      timeout $limit "$obj/$bench" +test=$t +seed=$s $(cover_file "$build/$name.$pkg.dat") >"$build/$name.log" 2>&1 &
       while [ "$(jobs -rp | wc -l)" -ge "${RUN_JOBS:-3}" ]; do wait -n; done
     done <<<"$runs"
     wait
