@@ -14,7 +14,7 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign synth mutants formal clean
+.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top coverage model campaign synth mutants formal clean
 .PHONY: lint-verilator-native lint-verilator-full lint-slang-native lint-slang-full elab-native elab-fullbuild
 
 all: ci
@@ -80,6 +80,14 @@ test-unit:
 
 test-top:
 	scripts/test.sh $(BUILD) top
+
+# The suites of make test, built instrumented under $(BUILD)/cov and judged by the same
+# rules, then their merged coverage against the targets and the cover points
+coverage:
+	@status=0; \
+	COVERAGE=1 scripts/test.sh $(BUILD)/cov || status=1; \
+	python3 scripts/coverage.py $(BUILD)/cov || status=1; \
+	exit $$status
 
 model:
 	model/run.sh $(BUILD)/model

@@ -1,0 +1,269 @@
+#!/usr/bin/env python3
+"""Merges the coverage data of the instrumented suites and checks it against the targets."""
+
+import argparse
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.tsv"
+BUILDS = ("native", "full")
+TARGET = 90.0
+
+# Verilator's line coverage puts a point at the head of every block and on every arm of an
+# if, a case and a ternary. Arms are our branches, and a line is hit when a point that
+# lists it among its statements is.
+ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+SCOPES = ARMS | {"line", "function", "tail"}
+
+
+def fail(message):
+    print(f"coverage: {message}")
+    print("coverage: FAIL")
+    sys.exit(1)
+
+
+def parse_lines(text):
+    lines = set()
+    for part in text.split(","):
+        if not part:
+            continue
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_point(line):
+    if not line.startswith("C '"):
+        return None
+    key, _, count = line.rstrip("\n").rpartition("' ")
+    fields = {}
+    for item in key[3:].split("\x01"):
+        name, _, value = item.partition("\x02")
+        if name:
+            fields[name] = value
+    fields["count"] = int(count)
+    return fields
+
+
+def read_points(path):
+    """Every point of a data file as a dict of its fields, with its count."""
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        return [p for p in (read_point(line) for line in handle) if p]
+
+
+def rtl_name(path):
+    """The RTL file a point belongs to, or None for the testbench and the simulator's own files."""
+    file = Path(path)
+    if file.parent.name == "rtl" and (ROOT / "rtl" / file.name).is_file():
+        return file.name
+    return None
+
+
+def read_exclusions():
+    rows = []
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), start=1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        columns = line.split("\t")
+        if len(columns) != 5 or columns[0] not in BUILDS + ("both",) or columns[2] not in SCOPES \
+                or not columns[4].strip():
+            fail(f"{EXCLUSIONS.name} line {number}: want build, file, scope, pattern and reason")
+        build, file, scope, pattern, reason = columns
+        if file != "*" and not (ROOT / "rtl" / file).is_file():
+            fail(f"{EXCLUSIONS.name} line {number}: no RTL file {file}")
+        rows.append({"number": number, "build": build, "file": file, "scope": scope,
+                     "pattern": re.compile(pattern), "reason": reason})
+    return rows
+
+
+def excluded_lines(rows, build):
+    """Per RTL file, a map from line to the exclusion rows that cover points on that line."""
+    result = defaultdict(lambda: defaultdict(list))
+    for row in rows:
+        if row["build"] not in (build, "both"):
+            continue
+        files = sorted(p.name for p in (ROOT / "rtl").glob("*.sv")) if row["file"] == "*" else [row["file"]]
+        for file in files:
+            text = (ROOT / "rtl" / file).read_text().splitlines()
+            if row["scope"] == "tail":
+                # From the first matching line of each module to its end
+                inside = False
+                for number, line in enumerate(text, start=1):
+                    if re.match(r"\s*module\b", line):
+                        inside = False
+                    if not inside and row["pattern"].search(line):
+                        inside = True
+                    if inside:
+                        result[file][number].append(row)
+            elif row["scope"] == "function":
+                # From the matching line to the end of its function
+                inside = False
+                for number, line in enumerate(text, start=1):
+                    if not inside and row["pattern"].search(line):
+                        inside = True
+                    if inside:
+                        result[file][number].append(row)
+                        inside = not re.match(r"\s*endfunction\b", line)
+            else:
+                for number, line in enumerate(text, start=1):
+                    if row["pattern"].search(line):
+                        result[file][number].append(row)
+    return result
+
+
+def merge(build, files, out):
+    """Merges the runs' data with verilator_coverage, one database and one lcov file per build."""
+    merged = out / "merged"
+    merged.mkdir(exist_ok=True)
+    database = merged / f"{build}.dat"
+    command = ["verilator_coverage", "--write", str(database), "--write-info", str(merged / f"{build}.info")]
+    try:
+        proc = subprocess.run(command + [str(f) for f in files], capture_output=True, text=True)
+    except FileNotFoundError:
+        fail("verilator_coverage is not installed")
+    if proc.returncode != 0 or not database.is_file():
+        fail(f"verilator_coverage could not merge the {build} data:\n{proc.stdout}{proc.stderr}")
+    return database
+
+
+def cover_name(point):
+    if point.get("t") == "user":
+        return point.get("o", "")
+    return point.get("h", "")
+
+
+def runs_of_points(files):
+    """For each cover point, the runs whose data show it reached."""
+    runs = defaultdict(set)
+    for path in files:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                if "\x02user\x01" not in line and "\x02covergroup\x01" not in line:
+                    continue
+                point = read_point(line)
+                if point and point["count"] > 0:
+                    runs[cover_name(point)].add(f"{path.parent.name}/{path.name.split('.')[0]}")
+    return runs
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(build, database, rows):
+    points = read_points(database)
+    exclude = excluded_lines(rows, build)
+    used = defaultdict(int)
+
+    # Points of one source location are summed over every instance
+    arms = defaultdict(int)
+    line_hits = defaultdict(int)
+    covers = defaultdict(int)
+    for point in points:
+        kind = point.get("t", "")
+        if kind in ("user", "covergroup"):
+            covers[cover_name(point)] += point["count"]
+            continue
+        file = rtl_name(point.get("f", ""))
+        if file is None or kind not in ("line", "branch"):
+            continue
+        line = int(point.get("l", 0))
+        comment = point.get("o", "")
+        matched = [r for r in exclude[file].get(line, [])
+                   if r["scope"] in ("line", "function", "tail") or r["scope"] == comment]
+        if matched:
+            for r in matched:
+                used[r["number"]] += 1
+            continue
+        if comment in ARMS:
+            arms[(file, line, point.get("n"), comment)] += point["count"]
+        for number in parse_lines(point.get("S", "")):
+            line_hits[(file, number)] += point["count"]
+
+    per_file = defaultdict(lambda: [0, 0, 0, 0])
+    for (file, _), count in line_hits.items():
+        per_file[file][1] += 1
+        per_file[file][0] += count > 0
+    for (file, _, _, _), count in arms.items():
+        per_file[file][3] += 1
+        per_file[file][2] += count > 0
+
+    print(f"coverage {build}: {len(points)} points merged into {database}")
+    print(f"  {'file':26} {'lines':>16} {'branches':>16}")
+    totals = [0, 0, 0, 0]
+    for file in sorted(per_file):
+        lh, lt, bh, bt = per_file[file]
+        totals = [a + b for a, b in zip(totals, per_file[file])]
+        print(f"  {file:26} {lh:6}/{lt:<6}{percent(lh, lt):5.1f}% {bh:6}/{bt:<6}{percent(bh, bt):5.1f}%")
+    lh, lt, bh, bt = totals
+    line_pc, arm_pc = percent(lh, lt), percent(bh, bt)
+    print(f"  {'total':26} {lh:6}/{lt:<6}{line_pc:5.1f}% {bh:6}/{bt:<6}{arm_pc:5.1f}%")
+
+    problems = []
+    missing = sorted({p.name for p in (ROOT / "rtl").glob("*.sv")} - set(per_file)
+                     - {p.name for p in (ROOT / "rtl").glob("*_pkg.sv")})
+    if missing:
+        print(f"  files without a point: {' '.join(missing)}")
+    for row in rows:
+        if row["build"] in (build, "both"):
+            print(f"  exclusion {row['number']}: {used[row['number']]} points")
+            if not used[row["number"]]:
+                problems.append(f"exclusion on line {row['number']} matches no point of the {build} build")
+    if line_pc < TARGET:
+        problems.append(f"{build} build lines {line_pc:.1f}% under {TARGET:.0f}%")
+    if arm_pc < TARGET:
+        problems.append(f"{build} build branches {arm_pc:.1f}% under {TARGET:.0f}%")
+
+    print(f"cover points {build}: {len(covers)}")
+    for name in sorted(covers):
+        print(f"  {covers[name]:10} {name}")
+        if covers[name] == 0:
+            problems.append(f"{build} cover point {name} never reached")
+    if not covers:
+        problems.append(f"{build} build has no cover point")
+    return problems
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("build", help="folder that holds the suites' coverage data")
+    parser.add_argument("--runs", action="store_true", help="list the runs that reach each cover point")
+    args = parser.parse_args()
+    out = Path(args.build).resolve()
+    rows = read_exclusions()
+
+    # Each run names its build in its data file, and a run of a unit that both builds share
+    # counts in both
+    data = defaultdict(list)
+    for path in sorted(out.rglob("*.dat")):
+        match = re.search(r"\.(native|full|any)\.dat$", path.name)
+        if match is None:
+            continue
+        for build in BUILDS:
+            if match.group(1) in (build, "any"):
+                data[build].append(path)
+
+    problems = []
+    for build in BUILDS:
+        if not data[build]:
+            problems.append(f"no coverage data of the {build} build under {out}")
+            continue
+        print(f"coverage {build}: {len(data[build])} data files")
+        database = merge(build, data[build], out)
+        problems += report(build, database, rows)
+        if args.runs:
+            for name, runs in sorted(runs_of_points(data[build]).items()):
+                print(f"  {name}: {' '.join(sorted(runs))}")
+
+    for problem in problems:
+        print(f"coverage: {problem}")
+    print("coverage: " + ("FAIL" if problems else "PASS"))
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
