@@ -190,6 +190,8 @@ def run_one(row, build):
     # generated C++ of every mutant carries the same source names and ccache can share the
     # objects that the mutation does not touch
     env = dict(os.environ, RTL_DIR="rtl", BUILD_DIR=str(work / "build"))
+    # Mutants run on plain builds, which are faster and share their objects in ccache
+    env.pop("COVERAGE", None)
     if test != "all":
         env["TESTS"] = test
     # The run stops at the first failing test, which already kills the mutant. A build
