@@ -63,7 +63,7 @@ vflags=(--binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno
 cover=()
 cover_tb=()
 if [ "${COVERAGE:-0}" = 1 ]; then
-  cover=(--coverage-line --coverage-user)
+  cover=(--coverage-line --coverage-user "$root/dv/coverage.vlt")
   cover_tb=("$root/dv/tb/ist_tb_cover.sv")
   rm -f "$logs"/*.dat
 fi

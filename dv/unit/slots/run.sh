@@ -9,7 +9,7 @@ mkdir -p "$build"
 # COVERAGE=1 instruments the build, and each run writes its own coverage data file
 cover=()
 if [[ ${COVERAGE:-0} == 1 ]]; then
-  cover=(--coverage-line --coverage-user)
+  cover=(--coverage-line --coverage-user "$root/dv/coverage.vlt")
   find "$build" -name '*.dat' -delete
 fi
 cover_file() {
