@@ -17,7 +17,7 @@ TARGET = 90.0
 # if, a case and a ternary. Arms are our branches, and a line is hit when a point that
 # lists it among its statements is.
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
-SCOPES = ARMS | {"line", "function", "tail"}
+SCOPES = ARMS | {"line", "block", "function", "tail"}
 
 
 def fail(message):
@@ -99,6 +99,20 @@ def excluded_lines(rows, build):
                         inside = True
                     if inside:
                         result[file][number].append(row)
+            elif row["scope"] == "block":
+                # From each matching line that opens a begin to the line before its end
+                for start, line in enumerate(text, start=1):
+                    if not row["pattern"].search(line):
+                        continue
+                    depth = 0
+                    for number in range(start, len(text) + 1):
+                        words = re.findall(r"\b(begin|end)\b", text[number - 1])
+                        if number > start and words and words[0] == "end" and depth <= 1:
+                            break
+                        result[file][number].append(row)
+                        depth += sum(1 if w == "begin" else -1 for w in words)
+                        if depth <= 0:
+                            break
             elif row["scope"] == "function":
                 # From the matching line to the end of its function
                 inside = False
@@ -162,6 +176,8 @@ def report(build, database, rows):
     # Points of one source location are summed over every instance
     arms = defaultdict(int)
     line_hits = defaultdict(int)
+    all_arms = defaultdict(int)
+    all_lines = defaultdict(int)
     covers = defaultdict(int)
     for point in points:
         kind = point.get("t", "")
@@ -173,8 +189,12 @@ def report(build, database, rows):
             continue
         line = int(point.get("l", 0))
         comment = point.get("o", "")
+        if comment in ARMS:
+            all_arms[(file, line, point.get("n"), comment)] += point["count"]
+        for number in parse_lines(point.get("S", "")):
+            all_lines[(file, number)] += point["count"]
         matched = [r for r in exclude[file].get(line, [])
-                   if r["scope"] in ("line", "function", "tail") or r["scope"] == comment]
+                   if r["scope"] in ("line", "block", "function", "tail") or r["scope"] == comment]
         if matched:
             for r in matched:
                 used[r["number"]] += 1
@@ -202,6 +222,10 @@ def report(build, database, rows):
     lh, lt, bh, bt = totals
     line_pc, arm_pc = percent(lh, lt), percent(bh, bt)
     print(f"  {'total':26} {lh:6}/{lt:<6}{line_pc:5.1f}% {bh:6}/{bt:<6}{arm_pc:5.1f}%")
+    alh = sum(count > 0 for count in all_lines.values())
+    abh = sum(count > 0 for count in all_arms.values())
+    print(f"  {'before exclusions':26} {alh:6}/{len(all_lines):<6}{percent(alh, len(all_lines)):5.1f}% "
+          f"{abh:6}/{len(all_arms):<6}{percent(abh, len(all_arms)):5.1f}%")
 
     problems = []
     missing = sorted({p.name for p in (ROOT / "rtl").glob("*.sv")} - set(per_file)
@@ -221,11 +245,9 @@ def report(build, database, rows):
     print(f"cover points {build}: {len(covers)}")
     for name in sorted(covers):
         print(f"  {covers[name]:10} {name}")
-        if covers[name] == 0:
-            problems.append(f"{build} cover point {name} never reached")
     if not covers:
         problems.append(f"{build} build has no cover point")
-    return problems
+    return problems, covers
 
 
 def main():
@@ -248,16 +270,25 @@ def main():
                 data[build].append(path)
 
     problems = []
+    reached = defaultdict(int)
     for build in BUILDS:
         if not data[build]:
             problems.append(f"no coverage data of the {build} build under {out}")
             continue
         print(f"coverage {build}: {len(data[build])} data files")
         database = merge(build, data[build], out)
-        problems += report(build, database, rows)
+        found, covers = report(build, database, rows)
+        problems += found
+        for name, count in covers.items():
+            reached[name] += count
         if args.runs:
             for name, runs in sorted(runs_of_points(data[build]).items()):
                 print(f"  {name}: {' '.join(sorted(runs))}")
+
+    # A cover point that both builds have counts when either build reaches it
+    for name in sorted(reached):
+        if reached[name] == 0:
+            problems.append(f"cover point {name} never reached")
 
     for problem in problems:
         print(f"coverage: {problem}")
