@@ -54,6 +54,7 @@ module ist_tb_cover
     input logic                  apb_pwrite,
     input logic [APB_ADDR_W-1:0] apb_paddr,
     input logic [          31:0] apb_pwdata,
+    input logic [          31:0] apb_prdata,
     input logic                  apb_pready,
     input logic                  apb_pslverr,
     input logic                  irq_ras,
@@ -67,7 +68,11 @@ module ist_tb_cover
   localparam int ROOT_SETS = 4;
 
   localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_ADDR_LO = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_ADDR_HI = 12'h104;
   localparam logic [APB_ADDR_W-1:0] REG_BCAST_CMD = 12'h10C;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_ISSUED = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_COMPLETED = 12'h114;
   localparam logic [APB_ADDR_W-1:0] REG_BCAST_CTRL = 12'h120;
 
   // Outcome and stage codes of the answer covergroups
@@ -96,8 +101,10 @@ module ist_tb_cover
   logic [63:0]     fence_addr_page [NUM_CORES];
   bit              resync_seen     [NUM_CORES];
   bit              init_r          [NUM_CORES];
-  bit              rst_seen;
-  bit              rst_n_r;
+  logic [31:0]     bcast_addr_lo;
+  logic [31:0]     bcast_addr_hi;
+  logic [31:0]     bcast_issued;
+  logic [31:0]     bcast_completed;
   int              ids_busy;
   bit              id_busy         [IDS];
   bit              id_atomic       [IDS];
@@ -328,8 +335,8 @@ module ist_tb_cover
   bit ev_reset_requests;
   bit ev_reset_fences;
   bit ev_reset_reads;
+  bit ev_reset_bcast;
   bit ev_first_request;
-  bit ev_first_apb;
   bit ev_missq_full;
   bit ev_fifth_root;
   bit ev_hit_under_miss;
@@ -369,8 +376,8 @@ module ist_tb_cover
     ev_reset_requests = 0;
     ev_reset_fences = 0;
     ev_reset_reads = 0;
+    ev_reset_bcast = 0;
     ev_first_request = 0;
-    ev_first_apb = 0;
     ev_missq_full = 0;
     ev_fifth_root = 0;
     ev_hit_under_miss = 0;
@@ -410,6 +417,9 @@ module ist_tb_cover
         if (fences[c].size() > 0) ev_reset_fences = 1;
       end
       if (ids_busy > 0) ev_reset_reads = 1;
+      if (bcast_issued != bcast_completed) ev_reset_bcast = 1;
+      bcast_issued = '0;
+      bcast_completed = '0;
       for (int c = 0; c < NUM_CORES; c++) begin
         for (int t = 0; t < TAGS; t++) open_r[c][t].open = 0;
         open_count[c] = 0;
@@ -425,10 +435,8 @@ module ist_tb_cover
       ids_busy = 0;
       w_id_q.delete();
       w_first = 1;
-      rst_seen = 1;
     end else begin
       apb_access = apb_psel && apb_penable && apb_pready;
-      if (!rst_n_r && rst_seen && apb_psel) ev_first_apb = 1;
 
       // Responses first, because a tag can be answered and reused in one cycle
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -646,32 +654,31 @@ module ist_tb_cover
           else ev_global_clear = 1;
         end
         if (apb_paddr == REG_BCAST_CTRL && !apb_pslverr && apb_pwdata[0]) ev_hold_set = 1;
-      end
-      if (apb_access && apb_pslverr && !(apb_pwrite && apb_paddr == REG_BCAST_CMD)) ev_pslverr_other = 1;
-    end
-    rst_n_r = rst_n;
-    irq_ras_r = irq_ras;
-    irq_shoot_r = irq_shoot;
-  end
+        if (apb_paddr == REG_BCAST_ADDR_LO && !apb_pslverr) bcast_addr_lo = apb_pwdata;
+        if (apb_paddr == REG_BCAST_ADDR_HI && !apb_pslverr) bcast_addr_hi = apb_pwdata;
 
-  // Broadcast commands while a request of a page that they name is open
-  logic [31:0] bcast_addr_lo;
-  logic [31:0] bcast_addr_hi;
-  always @(posedge clk) begin
-    if (rst_n && apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr) begin
-      if (apb_paddr == 12'h100) bcast_addr_lo = apb_pwdata;
-      if (apb_paddr == 12'h104) bcast_addr_hi = apb_pwdata;
-      if (apb_paddr == REG_BCAST_CMD && apb_pwdata[1:0] == 2'd0 && apb_pwdata[4]) begin
-        for (int c = 0; c < NUM_CORES; c++) begin
-          for (int t = 0; t < TAGS; t++) begin
-            if (open_r[c][t].open && !open_r[c][t].req.virt &&
-                (open_r[c][t].req.va[49:12] == {bcast_addr_hi[17:0], bcast_addr_lo[31:12]})) begin
-              ev_cmd_over_request = 1;
+        // A first-stage address command while a request of its page is open
+        if (apb_paddr == REG_BCAST_CMD && !apb_pslverr && apb_pwdata[1:0] == 2'd0 && apb_pwdata[4]) begin
+          for (int c = 0; c < NUM_CORES; c++) begin
+            for (int t = 0; t < TAGS; t++) begin
+              if (open_r[c][t].open && !open_r[c][t].req.virt &&
+                  (open_r[c][t].req.va[49:12] == {bcast_addr_hi[17:0], bcast_addr_lo[31:12]})) begin
+                ev_cmd_over_request = 1;
+              end
             end
           end
         end
       end
+
+      // Commands accepted and not yet seen complete, as software reads them
+      if (apb_access && !apb_pwrite && !apb_pslverr) begin
+        if (apb_paddr == REG_BCAST_ISSUED) bcast_issued = apb_prdata;
+        if (apb_paddr == REG_BCAST_COMPLETED) bcast_completed = apb_prdata;
+      end
+      if (apb_access && apb_pslverr && !(apb_pwrite && apb_paddr == REG_BCAST_CMD)) ev_pslverr_other = 1;
     end
+    irq_ras_r = irq_ras;
+    irq_shoot_r = irq_shoot;
   end
 
   // Reset
@@ -683,8 +690,8 @@ module ist_tb_cover
   cover property (@(posedge clk) ev_reset_reads);
   c_request_first_cycle_after_init :
   cover property (@(posedge clk) ev_first_request);
-  c_apb_first_cycle_after_reset :
-  cover property (@(posedge clk) ev_first_apb);
+  c_reset_with_bcast_queued :
+  cover property (@(posedge clk) ev_reset_bcast);
 
   // Core port limits and meeting requests
   c_missq_full_refuses :
