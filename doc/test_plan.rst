@@ -34,8 +34,9 @@ groups cannot be seen at the ports, so they are bound into a unit instead:
 A cover property is named ``c_<what>``. A covergroup bin is named
 ``<group>.<coverpoint>.<bin>``, for example ``cg_answer.cp_mode_size.sv48_512g``. Groups
 and properties whose name ends in ``guest`` or that sit in a ``g_full`` block exist in
-the full build only, and every other point exists in both builds. A point must be
-reached in each build that has it.
+the full build only, and every other point exists in both builds. A point of the full
+build must be reached there, and a point of both builds in at least one of them, because
+the full-build suite runs only the tests that differ between the builds.
 
 Code coverage
 -------------
@@ -133,7 +134,7 @@ Features of the interface specification
        ``full:bcast_latency_vmid``
    * - Hart-local and global modes
      - ``c_global_mode_set``, ``c_global_mode_cleared``, ``c_two_cores_one_page``
-     - ``top:global_switch``, ``top:global_mode``, ``top:merge``
+     - ``top:global_switch``, ``top:global_clear``, ``top:merge``
    * - PMP channel
      - ``c_pmp_resync_answered``, ``c_pmp_write_in_traffic``
      - every top-level test, ``top:access_faults``
@@ -258,10 +259,15 @@ Reset
    * - Reset in mid-traffic
      - ``c_reset_with_requests_open``, ``c_reset_with_reads_outstanding``,
        ``c_reset_with_fence_open``
-     - ``top:reset_traffic``
+     - ``top:reset_traffic``, ``top:reset_fences``
    * - A request in the first cycle after initialization
      - ``c_request_first_cycle_after_init``
      - ``top:reset_traffic``
+   * - Reset with broadcast commands queued or running
+     - ``c_reset_with_bcast_queued``: a reset while BCAST_ISSUED, as software last read
+       it, is ahead of BCAST_COMPLETED
+     - ``top:bcast_irq_reset``, ``top:bcast_queue_full``
    * - An APB access in the first cycle after reset
-     - ``c_apb_first_cycle_after_reset``
-     - ``top:regs``, ``top:bcast_irq_reset``
+     - none at the top level, because the testbench's reset task waits a cycle after
+       the reset ends
+     - ``unit:regs:first_cycle_after_reset``
