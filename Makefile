@@ -19,8 +19,9 @@ endif
 
 all: ci
 
-# The tests and the mutants start first, and the six lint and elaboration runs go beside
-# them while the top-level builds are still in Verilator's single-threaded conversion.
+# The tests, on the instrumented builds of make coverage, and the mutants start first, and
+# the six lint and elaboration runs go beside them while the top-level builds are still in
+# Verilator's single-threaded conversion.
 # Each one's output is printed whole when it ends, and every one runs to its end even when
 # another fails. The rumur models run outside CI (make model).
 #
@@ -35,7 +36,7 @@ CI_JOBS ?= 6
 MUTANT_JOBS ?= 3
 
 ci:
-	$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target test mutants formal lint elab
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target coverage mutants formal lint elab
 
 lint: lint-verilator lint-slang
 
