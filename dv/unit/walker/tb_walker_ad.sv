@@ -589,28 +589,61 @@ module tb_walker_ad;
 
   // A load starts the walk and a store merges: the walk sets A only, and the store gets
   // the clean entry back so that its port walks it again
+  // A store never joins a load's walk. It walks beside it and sets D itself, and the
+  // second of the two compares on the leaf may fail once.
   static task automatic t_merge_load_store();
     longint unsigned leaf;
+    longint unsigned set_bits;
+    int failed;
     leaf = s_setup(PV | PR | PW);
     post(0, VA, satp, 0, 0, attr_of(ACC_LOAD, PRIV_S, 0, 1, 0), 0);
     post(1, VA | 64'h8, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 0), 0);
     wait_answers(2000);
-    expect_amos(1);
-    expect_amo(0, leaf, PA, 1);
-    expect_entry(0, PAGE, 0);
-    expect_entry(1, PAGE | 64'h8, 0);
+    expect_entry(1, PAGE | 64'h8, 1);
     if (slot[1].answered) begin
       ist_pc_t pc;
       pc = ist_check_perm(slot[1].res.entry, slot[1].attr, 1'b1);
-      expect_eq("store verdict at the port", "port_store_verdict", pc.verdict, PC_WALK);
+      expect_eq("store verdict at the port", "port_store_verdict", pc.verdict, PC_OK);
     end
-    slot[1].busy = 0;
-    post(1, VA | 64'h8, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 0), 1);
-    wait_answers(2000);
-    expect_amos(2);
-    expect_amo(1, leaf, PD, 1);
-    expect_entry(1, PAGE | 64'h8, 1);
+    if (slot[0].answered) expect_entry(0, PAGE, slot[0].res.entry.perm.d);
+    set_bits = 0;
+    failed = 0;
+    foreach (amo_log[i]) begin
+      expect_eq($sformatf("AtomicCompare %0d address", i), "amo_address", amo_log[i].addr, leaf);
+      if (amo_log[i].swapped) set_bits |= amo_log[i].swap ^ amo_log[i].compare;
+      else failed++;
+    end
+    expect_eq("failed compares, at most one", "amo_failed_once", failed <= 1, 1);
+    expect_eq("bits set by the compares", "amo_bits_set", set_bits, PA | PD);
     expect_eq("leaf", "leaf_ad_set", rd(leaf), pte_of(PAGE, PV | PR | PW | PA | PD));
+  endtask
+
+  // A load of the page misses just ahead of the store every time the store is sent to
+  // the walker, as loads that keep missing on the page do. The store must be answered
+  // with D set at its first walk, and never be sent back for D again and again.
+  static task automatic t_store_among_loads();
+    longint unsigned leaf;
+    int sent;
+    bit done;
+    leaf = s_setup(PV | PR | PW | PA);
+    sent = 0;
+    done = 0;
+    for (int round = 0; round < 6 && !done; round++) begin
+      slot[2].busy = 0;
+      post(2, VA | 64'h10, satp, 0, 0, attr_of(ACC_LOAD, PRIV_S, 0, 1, 0), 0);
+      post(1, VA | 64'h8, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 0), round != 0);
+      sent++;
+      wait_answers(2000);
+      if (slot[1].answered && slot[1].res.kind == RES_ENTRY) begin
+        ist_pc_t pc;
+        pc = ist_check_perm(slot[1].res.entry, slot[1].attr, 1'b1);
+        done = pc.verdict != PC_WALK;
+      end
+      slot[1].busy = 0;
+    end
+    expect_eq("store answered with D set at its first walk", "store_held_off", sent, 1);
+    expect_entry(1, PAGE | 64'h8, 1);
+    expect_eq("leaf", "leaf_d_set", rd(leaf), pte_of(PAGE, PV | PR | PW | PA | PD));
   endtask
 
   static task automatic t_merge_store_load();
@@ -805,6 +838,7 @@ module tb_walker_ad;
         "no_atomics": bench::t_no_atomics();
         "merge_load_store": bench::t_merge_load_store();
         "merge_store_load": bench::t_merge_store_load();
+        "store_among_loads": bench::t_store_among_loads();
         "nested_store": bench::t_nested_store();
         "nested_load": bench::t_nested_load();
         "nested_write_protected": bench::t_nested_write_protected();
