@@ -6,6 +6,16 @@ rtl_dir=${RTL_DIR:-$root/rtl}
 build=${BUILD_DIR:-$root/build/plru}
 mkdir -p "$build"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user "$root/dv/coverage.vlt")
+  find "$build" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 sizes=(4 16 32 48 64)
 all_tests="victim_cycle last_touched"
 
@@ -22,7 +32,7 @@ for n in "${sizes[@]}"; do
   for t in $all_tests; do wanted "n${n}_$t" && needed=1; done
   [[ $needed -eq 1 ]] || continue
   obj=$build/n$n
-  if ! verilator --binary --timing --assert -j 0 -Wno-fatal -GN="$n" --top-module tb_plru \
+  if ! verilator --binary --timing --assert -j 0 -Wno-fatal "${cover[@]}" -GN="$n" --top-module tb_plru \
     -Mdir "$obj" "$rtl_dir/ist_plru.sv" "$root/dv/unit/plru/tb_plru.sv" >"$build/build-n$n.log" 2>&1; then
     tail -n 20 "$build/build-n$n.log"
     echo "FAIL build n$n"
@@ -34,7 +44,7 @@ for n in "${sizes[@]}"; do
     wanted "$id" || continue
     seen[$id]=1
     log=$build/$id.log
-    timeout 600 "$obj/Vtb_plru" +test="$t" +seed=1 +verilator+seed+1 >"$log" 2>&1
+    timeout 600 "$obj/Vtb_plru" +test="$t" +seed=1 +verilator+seed+1 $(cover_file "$build/$id.any.dat") >"$log" 2>&1
     rc=$?
     if [[ $rc -eq 0 ]] && grep -q "^PASS $t " "$log" && ! grep -q -e '%Error' -e 'Assertion failed' "$log"; then
       pass=$((pass + 1))
