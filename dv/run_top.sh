@@ -16,13 +16,13 @@ mkdir -p "$logs"
 
 default_tests=(
   smoke:1 sizes:1 sizes:2 faults:1 access_faults:1 merge:1 hit_under_miss:1 ctx_many:1
-  l1_evict:1 dtlb_capacity:1 slice_evict:1 hart_local:1 global_mode:1 global_switch:1
+  l1_evict:1 dtlb_capacity:1 slice_evict:1 hart_local:1 global_mode:1 global_switch:1 global_clear:1
   random:1 random:2 random:3 random:4 random:5 random:6 random:7 random:8 random:9 random:10
   fence_race:1 fence_race:2 fence_race:3 fence_race:4 fence_race:5 fence_race:6 fence_race:7
   fence_race:8 fence_race:9 fence_race:10 fence_stale:1 fence_storm:1
   random_fast:1 random_fast:2 random_fast:3 random_fast:4 random_fast:5 random_fast:6 random_fast:7
   random_fast:8 random_fast:9 random_fast:10
-  reset_traffic:1 reset_traffic:2 regs:1 watchdog:1 inject:1 inject_random:1 inject_l1:1 campaign:1 campaign:2 campaign:3 campaign_fence:1
+  reset_traffic:1 reset_traffic:2 reset_fences:1 regs:1 watchdog:1 inject:1 inject_random:1 inject_l1:1 campaign:1 campaign:2 campaign:3 campaign_fence:1
   bcast_latency_addr:1 bcast_latency_all:1 bcast_random:1 bcast_queue_full:1
   perf_latency:1 perf_tput_4k:1 perf_tput_mix:1
   fence_stream_unrelated:1 fence_stream_covering:1 fence_stream_covering:2 fence_stream_covering:3

@@ -596,9 +596,10 @@ endclass
 `include "ist_tb_tests_open.svh"
 `include "ist_tb_tests_r6.svh"
 `include "ist_tb_tests_answer.svh"
+`include "ist_tb_tests_cover.svh"
 
 // Every test, for the test selection
-class ist_tb_program extends ist_tb_tests_answer;
+class ist_tb_program extends ist_tb_tests_cover;
 endclass
 
 ist_tb_program test_program = new;
@@ -685,6 +686,7 @@ end
 `IST_TEST("hart_local", test_hart_local())
 `IST_TEST("global_mode", test_global_mode())
 `IST_TEST("global_switch", test_global_switch())
+`IST_TEST("global_clear", test_global_clear())
 `IST_TEST("random", test_random(0))
 `IST_TEST("fence_race", test_random(1))
 `IST_TEST("random_fast", test_random_fast())
@@ -695,6 +697,7 @@ end
 `IST_TEST("bcast_queue_full", test_bcast_queue_full())
 `IST_TEST("bcast_random", test_bcast_random())
 `IST_TEST("reset_traffic", test_reset_traffic())
+`IST_TEST("reset_fences", test_reset_fences())
 `IST_TEST("regs", test_regs())
 `IST_TEST("watchdog", test_watchdog())
 `IST_TEST("inject", test_inject())
