@@ -150,17 +150,18 @@ def cover_name(point):
     return point.get("h", "")
 
 
-def runs_of_points(files):
-    """For each cover point, the runs whose data show it reached."""
+def runs_of_points(files, out):
+    """For each cover point, the runs whose data show it reached, as suite:run."""
     runs = defaultdict(set)
     for path in files:
+        suite = path.relative_to(out).parts[0]
         with open(path, encoding="utf-8", errors="replace") as handle:
             for line in handle:
                 if "\x02user\x01" not in line and "\x02covergroup\x01" not in line:
                     continue
                 point = read_point(line)
                 if point and point["count"] > 0:
-                    runs[cover_name(point)].add(f"{path.parent.name}/{path.name.split('.')[0]}")
+                    runs[cover_name(point)].add(f"{suite}:{path.name.split('.')[0]}")
     return runs
 
 
@@ -282,7 +283,7 @@ def main():
         for name, count in covers.items():
             reached[name] += count
         if args.runs:
-            for name, runs in sorted(runs_of_points(data[build]).items()):
+            for name, runs in sorted(runs_of_points(data[build], out).items()):
                 print(f"  {name}: {' '.join(sorted(runs))}")
 
     # A cover point that both builds have counts when either build reaches it
