@@ -229,10 +229,14 @@ def report(build, database, rows):
           f"{abh:6}/{len(all_arms):<6}{percent(abh, len(all_arms)):5.1f}%")
 
     problems = []
-    missing = sorted({p.name for p in (ROOT / "rtl").glob("*.sv")} - set(per_file)
+    seen = {file for file, _ in all_lines} | {key[0] for key in all_arms}
+    missing = sorted({p.name for p in (ROOT / "rtl").glob("*.sv")} - seen
                      - {p.name for p in (ROOT / "rtl").glob("*_pkg.sv")})
     if missing:
-        print(f"  files without a point: {' '.join(missing)}")
+        print(f"  files without a line or branch point in this build: {' '.join(missing)}")
+    emptied = sorted(seen - set(per_file))
+    if emptied:
+        print(f"  files whose every point is excluded: {' '.join(emptied)}")
     for row in rows:
         if row["build"] in (build, "both"):
             print(f"  exclusion {row['number']}: {used[row['number']]} points")
