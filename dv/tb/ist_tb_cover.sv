@@ -103,8 +103,9 @@ module ist_tb_cover
   bit              init_r          [NUM_CORES];
   logic [31:0]     bcast_addr_lo;
   logic [31:0]     bcast_addr_hi;
-  logic [31:0]     bcast_issued;
-  logic [31:0]     bcast_completed;
+  bit   [31:0]     bcast_issued;
+  bit   [31:0]     bcast_completed;
+  bit              rst_seen;
   int              ids_busy;
   bit              id_busy         [IDS];
   bit              id_atomic       [IDS];
@@ -435,7 +436,10 @@ module ist_tb_cover
       ids_busy = 0;
       w_id_q.delete();
       w_first = 1;
-    end else begin
+      rst_seen = 1;
+
+    // Nothing counts before the first reset, while the block still holds its random start
+    end else if (rst_seen) begin
       apb_access = apb_psel && apb_penable && apb_pready;
 
       // Responses first, because a tag can be answered and reused in one cycle
@@ -677,8 +681,8 @@ module ist_tb_cover
       end
       if (apb_access && apb_pslverr && !(apb_pwrite && apb_paddr == REG_BCAST_CMD)) ev_pslverr_other = 1;
     end
-    irq_ras_r = irq_ras;
-    irq_shoot_r = irq_shoot;
+    irq_ras_r = irq_ras && rst_seen;
+    irq_shoot_r = irq_shoot && rst_seen;
   end
 
   // Reset
@@ -717,7 +721,7 @@ module ist_tb_cover
   c_bcast_addr_over_open_request :
   cover property (@(posedge clk) ev_cmd_over_request);
   c_bcast_irq :
-  cover property (@(posedge clk) irq_shoot && !irq_shoot_r);
+  cover property (@(posedge clk) rst_n && rst_seen && irq_shoot && !irq_shoot_r);
   c_bcast_hold :
   cover property (@(posedge clk) ev_hold_set);
   c_global_mode_set :
@@ -737,7 +741,7 @@ module ist_tb_cover
   c_axi_read_decerr :
   cover property (@(posedge clk) ev_read_error_decerr);
   c_ras_irq :
-  cover property (@(posedge clk) irq_ras && !irq_ras_r);
+  cover property (@(posedge clk) rst_n && rst_seen && irq_ras && !irq_ras_r);
   c_apb_pslverr :
   cover property (@(posedge clk) ev_pslverr_other);
   c_pmp_resync_answered :
@@ -834,9 +838,11 @@ module ist_tb_cover_ras
   initial if (ist_cfg_pkg::FULL_BUILD) cg_error_guest_i = new();
 
   bit wc_ue_three_walks;
+  bit rst_seen;
   always @(posedge i_clk) begin
     wc_ue_three_walks = 0;
-    if (i_rst_n) begin
+    if (!i_rst_n) rst_seen = 1;
+    if (i_rst_n && rst_seen) begin
       for (int s = 0; s < NUM_ERR_SRC; s++) begin
         if (i_err[s].valid) begin
           cg_error_i.sample(int'(i_err[s].array), i_err[s].corrected, i_err[s].stuck);
