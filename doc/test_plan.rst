@@ -151,7 +151,11 @@ Features of the interface specification
        detect), and the same for the G-stage and GPA-to-HPA caches in
        ``cg_error_guest`` (full build)
      - ``top:campaign``, ``top:inject_l1``, ``top:stuck_bit_retire``,
-       ``top:stuck_slice_word``, ``top:stuck_giant_word``, ``full:campaign``
+       ``top:stuck_slice_word``, ``top:stuck_giant_word``, ``full:campaign``. No
+       top-level test makes a walk-cache word stuck, so ``cg_error.cp_stuck.wc_s1``
+       and the stuck bins of ``cg_error_guest`` are not reached. The walk-cache
+       testbench covers those words (``unit:walk_cache:stuck_first_stage``,
+       ``stuck_g_stage``, ``stuck_gpa``).
    * - Walk watchdog
      - ``c_watchdog_expiry``
      - ``top:watchdog``, ``top:watchdog_late``
@@ -179,7 +183,7 @@ Corner cases of the requirements
    * - A misaligned superpage PPN
      - ``c_corner_misaligned_superpage``: a page fault whose leaf in the memory model is
        a superpage with PPN bits set below its size
-     - ``top:faults``
+     - ``top:faults``, ``top:no_aw_native``
    * - An uncorrectable error in a walk-cache entry shared by three merged walks
      - ``c_corner_wc_ue_three_walks``: a walk cache reports an uncorrectable error
        while three or more walks are live
