@@ -14,13 +14,14 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top model campaign synth pnr netlist-test mutants formal equiv-slice clean
+.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top coverage model campaign synth pnr netlist-test mutants formal equiv-slice clean
 .PHONY: lint-verilator-native lint-verilator-full lint-slang-native lint-slang-full elab-native elab-fullbuild
 
 all: ci
 
-# The tests and the mutants start first, and the six lint and elaboration runs go beside
-# them while the top-level builds are still in Verilator's single-threaded conversion.
+# The tests, on the instrumented builds of make coverage, and the mutants start first, and
+# the six lint and elaboration runs go beside them while the top-level builds are still in
+# Verilator's single-threaded conversion.
 # Each one's output is printed whole when it ends, and every one runs to its end even when
 # another fails. The rumur models run outside CI (make model).
 #
@@ -35,7 +36,7 @@ CI_JOBS ?= 6
 MUTANT_JOBS ?= 3
 
 ci:
-	$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target test mutants formal lint elab
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target coverage mutants formal lint elab
 
 lint: lint-verilator lint-slang
 
@@ -80,6 +81,14 @@ test-unit:
 
 test-top:
 	scripts/test.sh $(BUILD) top
+
+# The suites of make test, built instrumented under $(BUILD)/cov and judged by the same
+# rules, then their merged coverage against the targets and the cover points
+coverage:
+	@status=0; \
+	COVERAGE=1 scripts/test.sh $(BUILD)/cov || status=1; \
+	python3 scripts/coverage.py $(BUILD)/cov || status=1; \
+	exit $$status
 
 model:
 	model/run.sh $(BUILD)/model

@@ -16,14 +16,14 @@ mkdir -p "$logs"
 
 default_tests=(
   smoke:1 sizes:1 sizes:2 faults:1 access_faults:1 merge:1 hit_under_miss:1 ctx_many:1
-  l1_evict:1 dtlb_capacity:1 slice_evict:1 hart_local:1 global_mode:1 global_switch:1
+  l1_evict:1 dtlb_capacity:1 slice_evict:1 hart_local:1 global_mode:1 global_switch:1 global_clear:1
   global_switch_traffic:1 global_switch_traffic:2 global_switch_traffic:3
   random:1 random:2 random:3 random:4 random:5 random:6 random:7 random:8 random:9 random:10
   fence_race:1 fence_race:2 fence_race:3 fence_race:4 fence_race:5 fence_race:6 fence_race:7
   fence_race:8 fence_race:9 fence_race:10 fence_stale:1 fence_storm:1
   random_fast:1 random_fast:2 random_fast:3 random_fast:4 random_fast:5 random_fast:6 random_fast:7
   random_fast:8 random_fast:9 random_fast:10
-  reset_traffic:1 reset_traffic:2 regs:1 watchdog:1 inject:1 inject_random:1 inject_l1:1 campaign:1 campaign:2 campaign:3 campaign_fence:1
+  reset_traffic:1 reset_traffic:2 reset_fences:1 regs:1 watchdog:1 inject:1 inject_random:1 inject_l1:1 campaign:1 campaign:2 campaign:3 campaign_fence:1
   bcast_latency_addr:1 bcast_latency_all:1 bcast_random:1 bcast_queue_full:1
   perf_latency:1 perf_tput_4k:1 perf_tput_mix:1
   fence_stream_unrelated:1 fence_stream_covering:1 fence_stream_covering:2 fence_stream_covering:3
@@ -59,6 +59,16 @@ vflags=(--binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno
   --x-assign unique --x-initial unique -j "${BUILD_JOBS:-8}" --output-split 10000 --output-split-cfuncs 2000 -I"$root/dv/tb"
   -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
+# COVERAGE=1 instruments the design build for line and branch coverage and the
+# testbench's cover points, and each run writes its own data file next to its log
+cover=()
+cover_tb=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cover=(--coverage-line --coverage-user "$root/dv/coverage.vlt")
+  cover_tb=("$root/dv/tb/ist_tb_cover.sv")
+  rm -f "$logs"/*.dat
+fi
+
 # Testbench self-test, without the design
 if verilator "${vflags[@]}" --top-module ist_tb_selftest -Mdir "$build/selftest" -o Vist_tb_selftest \
   "$rtl/ist_pkg.sv" "${tb_files[@]:0:3}" "$root/dv/tb/ist_tb_selftest.sv" "$root/dv/model/ist_model.c" \
@@ -78,8 +88,8 @@ fi
 # One shared build of ist_top and the testbench (SKIP_BUILD=1 reuses the last one)
 if [ "${SKIP_BUILD:-0}" = 1 ] && [ -x "$build/Vist_tb_top" ]; then
   :
-elif ! verilator "${vflags[@]}" --top-module ist_tb_top -Mdir "$build" -o Vist_tb_top \
-  -F "$rtl/ist_native.f" "${tb_files[@]}" "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" \
+elif ! verilator "${vflags[@]}" "${cover[@]}" --top-module ist_tb_top -Mdir "$build" -o Vist_tb_top \
+  -F "$rtl/ist_native.f" "${tb_files[@]}" "$root/dv/tb/ist_tb_top.sv" "${cover_tb[@]}" "$root/dv/model/ist_model.c" \
   >"$logs/build.log" 2>&1; then
   echo "top-level build failed, see $logs/build.log"
   for t in "${tests[@]}"; do record "$t" fail; done
@@ -92,9 +102,11 @@ run_one() {
   local seed=${1##*:}
   local log=$logs/${name}_$seed.log
   local start=$SECONDS
+  local dat=()
+  [ "${COVERAGE:-0}" = 1 ] && dat=(+verilator+coverage+file+"$logs/${name}_$seed.native.dat")
   # shellcheck disable=SC2086
   timeout "${TIMEOUT:-1800}" "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 ${PLUSARGS:-} >"$log" 2>&1
+    +verilator+rand+reset+2 "${dat[@]}" ${PLUSARGS:-} >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^RESULT $name seed $seed PASS" "$log"; then
     echo pass >"$log.status"

@@ -5,6 +5,16 @@ root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${BUILD_DIR:-$root/build/shoot}"
 mkdir -p "$build"
 
+# COVERAGE=1 instruments the build, and each run writes its own coverage data file
+cover=()
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  cover=(--coverage-line --coverage-user "$root/dv/coverage.vlt")
+  find "$build" -name '*.dat' -delete
+fi
+cover_file() {
+  if [[ ${COVERAGE:-0} == 1 ]]; then echo "+verilator+coverage+file+$1"; fi
+}
+
 rtl="${RTL_DIR:-$root/rtl}"
 
 # The bench builds once with each configuration package. Native runs are reported with a
@@ -30,7 +40,7 @@ for config in "${configs[@]}"; do
     "$rtl/ist_shoot.sv"
     "$root/dv/unit/shoot/tb_shoot.sv"
   )
-  if ! verilator --binary --timing --assert -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --timing --assert -j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style "${cover[@]}" \
     --top-module tb_shoot -Mdir "$build/obj_$config" -o tb_shoot "${sources[@]}" >"$build/build_$config.log" 2>&1; then
     cat "$build/build_$config.log"
     echo "BUILD FAILED"
@@ -63,7 +73,7 @@ declare -A ran
 for r in "${runs[@]}"; do
   read -r config seed t <<<"$r"
   log="$build/$config-seed$seed${t:+-$t}.log"
-  "$build/obj_$config/tb_shoot" +seed=$seed ${t:++test=$t} >"$log" 2>&1
+  "$build/obj_$config/tb_shoot" +seed=$seed ${t:++test=$t} $(cover_file "${log%.log}.$config.dat") >"$log" 2>&1
   grep -E "^(PASS|FAIL)|FAIL at|Assertion|%Error" "$log" |
     sed -E "s/^(PASS|FAIL) ([a-z0-9_]+)( |$)/\1 \2_seed$seed\3/; t; s/^/$config seed $seed: /"
   result=$(grep -E "^RESULT [0-9]+ passed, [0-9]+ failed$" "$log" | tail -1)
