@@ -320,3 +320,93 @@ Review of the native build as built
        drops only those.
      - ``top:fence_stream_covering`` (seeds 1 to 3, both builds),
        ``unit:walker:answer_race``, ``unit:walker:bcast_late_port``
+
+Review of the feature-complete block
+------------------------------------
+
+Found by reading the RTL, the README and a clean-clone CI run of the block with every
+feature built, and by the checks added for the release. Each row names the test or run
+that shows the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 11 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The 48-entry DTLB's pseudo-LRU was a 64-leaf tree that folded victims 48 to 63
+       back onto 32 to 47. Leaves 48 to 63 were never touched, so once any of entries 32
+       to 47 was touched the upper half always gave entry 32. With N = 48 alone, touching
+       0 to 47 and then making 2,000 victim fills chose entry 32 1,000 times and entries
+       33 to 47 never, so under pressure the DTLB worked as 33 entries.
+     - lost capacity
+     - A pseudo-LRU that serves every entry when N is not a power of two: subtrees of
+       equal size under a root that keeps their use order, with the next victims kept in
+       registers. Every L1, the giant array and the walk caches use it.
+     - ``unit:plru`` at N = 32, 48 and 64 (every entry chosen within N victim fills, the
+       last touched never the victim), ``top:dtlb_capacity`` in both builds, and the
+       pseudo-LRU proof of ``make formal``
+   * - C2
+     - ist_core_port had 126 ps (full) and 192 ps (native) of pre-placement slack from
+       the DTLB fill slot through the pseudo-LRU victim to the next slot, and the full
+       ist_walk_cache 349 ps from the GPA-to-HPA tree into the entry data, against the
+       375 ps that every unit must keep.
+     - timing
+     - The next victim is kept in a register, computed from the tree after each touch,
+       and a fill ahead steers it by its own bits. The DTLB fill search finds the lowest
+       free slot with a tree of pairs.
+     - ``make synth``: 757.9 ps native and 601.7 ps full for the port, 527.7 ps for the
+       native walk cache and 484.4 ps for the full walk cache (the last with the port
+       delays of the earlier scripts)
+   * - C3
+     - A store merged into a load's walk got the entry back with D clear and was sent to a
+       walk of its own, which could merge into another load's walk. While loads kept
+       missing on the page, for example with fences of the page between them, the store
+       was never answered.
+     - hang
+     - A store or AMO under hardware A/D updating merges or parks only with a walk started
+       by a store or AMO of the same privilege, V and status bits. Otherwise it walks
+       beside the others and sets D itself. It is sent back for D at most once, after a
+       cached entry with D clear.
+     - ``unit:walker:store_among_loads`` (fails on the earlier RTL after six tries),
+       ``unit:walker:merge_load_store``, ``top:svadu_store_under_loads`` (which did not
+       fail on the earlier RTL)
+   * - C4
+     - The throughput target counted L1 hits: 3,210 of the 55,026 answers in the 4 KiB
+       window were hits, which left 5.18 misses per cycle.
+     - measurement
+     - Only answers that missed the L1 count, and the hits are printed beside them.
+     - ``top:perf_tput_4k``, ``top:perf_tput_mix``
+   * - C5
+     - Seven cores load one ASID's pages from the CTRL write that sets GLOBAL. Walks that
+       start after the switch's flush has marked the pool are hart-local, and their fills
+       land after the flush has cleared the slice set or giant entry. Two cores' words for
+       one page survive, and once global mode takes effect a probe hits both
+       (``a_one_hit_group1`` in a slice, ``a_no_double_match`` in the giant array, on
+       three of three seeds).
+     - data corruption
+     - Slices and the giant array place fills without the core compare from the CTRL
+       write on, while probes compare the core until global mode takes effect. A fill
+       during the switch replaces any core's word for its page.
+     - ``top:global_switch_traffic`` (seeds 1 to 3), ``unit:slice:global_switch_fill``
+   * - C6
+     - Port delays were measured from the clock at the port. Once the clock tree was
+       built, every path from an input port to a flop of ist_slice showed about -200 ps
+       of hold, and clock-tree synthesis stopped after inserting 11,006 hold buffers.
+     - layout failure
+     - The SDC takes port delays from the clock at one of the unit's own flops, since the
+       neighbouring units sit on the same balanced tree.
+     - ``make pnr``: after clock-tree synthesis ist_slice has no setup or hold
+       violation; ist_regs and ist_mem pass with at least 23.5 ps of hold slack at both
+       corners
+   * - C7
+     - ist_ras was synthesized with its default of 26 error sources while the top gives it
+       28, so its synthesis row was not the design's.
+     - measurement
+     - make synth maps every unit with the parameters that the top gives it, and a port
+       width that differs at the link fails the run.
+     - ``make synth``

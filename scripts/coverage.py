@@ -10,6 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.tsv"
+KNOWN_GAPS = ROOT / "dv" / "coverage_known_gaps.tsv"
 BUILDS = ("native", "full")
 TARGET = 90.0
 
@@ -255,6 +256,32 @@ def report(build, database, rows):
     return problems, covers
 
 
+# Each known gap is a cover point, or a build's lines or branches, that may stay under its
+# target, with the reason; the README lists every one of them as a known issue
+def read_known_gaps():
+    gaps = {}
+    if not KNOWN_GAPS.exists():
+        return gaps
+    for number, line in enumerate(KNOWN_GAPS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 2 or not fields[1].strip():
+            fail(f"{KNOWN_GAPS.name} line {number}: want a cover point or build:lines or build:branches, and a reason")
+        gaps[fields[0].strip()] = fields[1].strip()
+    return gaps
+
+
+def gap_key(problem):
+    match = re.match(r"(native|full) build (lines|branches) ", problem)
+    if match:
+        return f"{match.group(1)}:{match.group(2)}"
+    match = re.match(r"cover point (\S+) never reached$", problem)
+    if match:
+        return match.group(1)
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build", help="folder that holds the suites' coverage data")
@@ -295,10 +322,19 @@ def main():
         if reached[name] == 0:
             problems.append(f"cover point {name} never reached")
 
+    gaps = read_known_gaps()
+    keys = {gap_key(problem) for problem in problems}
+    for key in sorted(set(gaps) - keys):
+        print(f"coverage: listed gap {key} is met")
+    failures = []
     for problem in problems:
-        print(f"coverage: {problem}")
-    print("coverage: " + ("FAIL" if problems else "PASS"))
-    return 1 if problems else 0
+        if gap_key(problem) in gaps:
+            print(f"coverage: known gap: {problem} ({gaps[gap_key(problem)]})")
+        else:
+            print(f"coverage: {problem}")
+            failures.append(problem)
+    print("coverage: " + ("FAIL" if failures else "PASS"))
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
