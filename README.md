@@ -17,16 +17,16 @@ VMIDs and hardware A/D updating).
                    <--> ist_shoot (local fences, broadcast command queue, three ordered phases)
 ```
 
-## Release 1.0
+## Status
 
-Release 1.0 is the first complete block. It holds the RTL of both builds with their file
-lists, the top-level and unit testbenches with the C reference model, the register
-header, the specification and design documents in `doc/`, the Murphi models of the fence
-protocol, the SymbiYosys proofs, the mutant table, and the synthesis and layout flows
-in `syn/`. Every feature that the requirements name is built. What the release does not
-meet is in the known issues at the end of this page: no layout of the whole set of units,
-no timing of the whole top on the release RTL, and a few test and coverage gaps. No
-known issue is a wrong translation, data corruption or hang.
+Every feature that the requirements name is built in both builds, and `make ci` passes.
+Release 1.0 waits for `make pnr`: only two units have been laid out, the whole top has
+not been timed on this RTL, and the netlist tests have run only in part (see the known
+issues). This repository holds the RTL of both builds with their file lists, the
+top-level and unit testbenches with the C reference model, the register header, the
+specification and design documents in `doc/`, the Murphi models of the fence protocol,
+the SymbiYosys proofs, the mutant table, and the synthesis and layout flows in `syn/`.
+No known issue is a wrong translation, data corruption or hang.
 
 ## Features
 
@@ -145,7 +145,7 @@ Targets of the requirements, measured against a 40-cycle memory model:
 | HFENCE.VVMA broadcast of one guest address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vvma_addr`) |
 | Broadcast of one VMID, nested walks in flight | at most 400 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vmid`) |
 | Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.23 to 0.25 native (seeds 1 to 3), 0.17 full | `make test` (top test `campaign` of each build) |
-| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.17 full, on the RTL before the release's RTL changes | `make campaign` |
+| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.17 full, on the RTL before the pseudo-LRU, store and global-switch changes | `make campaign` |
 
 The throughput figures count only answers that missed the L1, and the tests print the L1
 hits beside them. Each core cycles over 256 pages, so a 48-entry DTLB whose pseudo-LRU
@@ -155,7 +155,7 @@ coverage builds of the CI run below, which give the same cycle counts as plain b
 Local fences with sixteen walks in flight, from acceptance to done, are reported without a
 target by `local_fence_latency` (`doc/verification.rst`).
 
-Coverage of the release RTL (`make coverage`, in the CI run described below):
+Coverage of this RTL (`make coverage`, in the CI run described below):
 
 | Build | Lines | Branches | Before exclusions | Cover points |
 |---|---:|---:|---|---|
@@ -171,7 +171,7 @@ branches, full) and ist_regs (90.5% of branches, full). Per-file figures are pri
 
 Synthesis before placement on ASAP7 at the slow corner with a 2.5 ns clock and the port
 delays of `syn/ist.sdc` (`make synth`), from the RTL of commit 250088d, which differs from
-the release only in the global-mode fill input of the slices and the giant array
+this RTL only in the global-mode fill input of the slices and the giant array
 (ist_slice, ist_slice_lookup, ist_router, ist_router_giant and ist_top). Each
 core port and slice instance is its own netlist, because its PORT_ID or SLICE_ID differs,
 and the table gives instance 0.
@@ -216,10 +216,10 @@ with 4 entries in each cache (25,495). None of the four has been laid out yet.
 
 The netlist of ist_top at the reduced sizes (native build) started from X in Icarus left
 reset with every control output known for 2,000 cycles (`make netlist-test`), on the RTL
-before the release's RTL changes. The Verilator run of `smoke` against the netlist has
+before the pseudo-LRU, store and global-switch changes. The Verilator run of `smoke` against the netlist has
 not completed.
 
-CI time: a clean clone of this release ran `.ci/run` with an empty HOME in 23 minutes
+CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 23 minutes
 (1,398 s of wall time, 8,008 s of CPU) on the 8-CPU machine, with its packages already
 installed and nothing else running. `make coverage` took 1,376 s (5,304 s of CPU), the
 native top-level suite 965 s and the full one 1,375 s, beside `make mutants` (669 s, 2,305
@@ -247,7 +247,7 @@ Missed targets and work not done:
   `make equiv-slice`, the fill port is not.
 - Synthesis: the routers of both builds and the full walker and walk cache did not finish
   on the shared machine (the full walker was stopped by the memory limit after 56
-  minutes), so the whole top has not been timed on the release RTL, and only the native
+  minutes), so the whole top has not been timed on this RTL, and only the native
   ports and slices 1 to 6 (native) and 1 to 4 (full) besides instance 0 were mapped. A trial of
   the top flow on the RTL before the pseudo-LRU change found one path between units under
   375 ps (port 1's miss-queue valid into the router's giant-array pseudo-LRU, 343.2 ps);
@@ -255,7 +255,7 @@ Missed targets and work not done:
   ports differed by up to 230 ps of slack between instances on that RTL.
 - Netlist tests: the Verilator run of `smoke` against the synthesized top ran out of
   memory three times, and the Icarus start from X passed only on the native netlist of
-  the RTL before the release's RTL changes.
+  the RTL before the pseudo-LRU, store and global-switch changes.
 - `c_atomic_r_before_b` is not reached: the memory model gives an AtomicCompare's R and B
   the same due cycle unless a test adds extra delay, and no full-build test with A/D
   updates does. It is listed in `dv/coverage_known_gaps.tsv`.
