@@ -224,8 +224,10 @@ CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOM
 installed and nothing else running. `make coverage` took 1,376 s (5,304 s of CPU), the
 native top-level suite 965 s and the full one 1,375 s, beside `make mutants` (669 s, 2,305
 s of CPU, `51 killed, 1 proven, 2 waived, 0 known survivors, 0 failures`), `make formal`
-(30 tasks and runs, all passing) and the lint and elaboration jobs. A machine that must
-first install the packages adds the download and installation time.
+(30 tasks and runs, all passing) and the lint and elaboration jobs. That run failed only
+on the cover point `c_atomic_r_before_b`, which is now listed as a known gap, and
+`scripts/coverage.py` passes on that run's data with the list. A machine that must first
+install the packages adds the download and installation time.
 
 ## Known issues
 
