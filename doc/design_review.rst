@@ -410,3 +410,27 @@ that shows the fix.
      - make synth maps every unit with the parameters that the top gives it, and a port
        width that differs at the link fails the run.
      - ``make synth``
+   * - C8
+     - No test reset the block while a core fence was outstanding, so reset in
+       mid-traffic was tested only without fences.
+     - missed requirement
+     - New test ``reset_fences``. It fails its ``first_cycle_refused`` check and is
+       listed as a known failure.
+     - ``top:reset_fences``, cover point ``c_reset_with_fence_open``
+   * - C9
+     - No test wrote CTRL to clear GLOBAL, or cleared it while the flush of a switch ran.
+     - missed requirement
+     - New test ``global_clear``, which passes.
+     - ``top:global_clear``, cover point ``c_global_mode_cleared``
+   * - C10
+     - No top-level test makes a walk-cache word stuck, and no full-build test with A/D
+       updates gives an AtomicCompare's R before its B.
+     - coverage gap
+     - None yet. The cover points are listed as known gaps, and the walk-cache testbench
+       covers the stuck words.
+     - ``unit:walk_cache:stuck_first_stage``, ``stuck_g_stage``, ``stuck_gpa``
+   * - C11
+     - The full-build list has no reset-under-traffic or watchdog test.
+     - coverage gap
+     - None yet. A cover point of both builds counts when either build reaches it.
+     - ``top:reset_traffic``, ``top:watchdog`` (native build)
