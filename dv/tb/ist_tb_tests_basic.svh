@@ -686,18 +686,26 @@ task automatic test_global_switch_traffic();
     end
     reg_write(REG_CTRL, 32'h1);
     traffic(1'b1);
+`ifdef IST_NETLIST
+    tick(4000);
+`else
     waited = 0;
     while (!u_dut.global_mode && waited < 4000) begin
       tick(1);
       waited++;
     end
     if (u_dut.global_mode) switches++;
+`endif
     tick(3000);
   end
   drain();
 
+`ifdef IST_NETLIST
+  tb_error("the test waits for global mode to take effect, which a netlist does not show", "needs_rtl");
+`else
   require(switches == 3, $sformatf("global mode took effect under traffic (%0d of 3)", switches),
           "switch_traffic_global");
+`endif
   for (int c = 0; c < 7; c++)
   require(core_stats[c].responses > 1000, $sformatf("core %0d answered (%0d)", c, core_stats[c].responses),
           "switch_traffic_answers");
