@@ -214,10 +214,10 @@ synthesis), ist_router with 2 ports, 2 slices and 4 giant entries (23,037), ist_
 with 2 ports, 2 slices, 4-entry miss queues and 2 walkers (24,942), and ist_walk_cache
 with 4 entries in each cache (25,495). None of the four has been laid out yet.
 
-The netlist of ist_top at the reduced sizes (native build) started from X in Icarus left
-reset with every control output known for 2,000 cycles (`make netlist-test`), on the RTL
-before the pseudo-LRU, store and global-switch changes. The Verilator run of `smoke` against the netlist has
-not completed.
+The netlist of ist_top at the reduced sizes of `make elab` (native build, 167,402 cells,
+synthesized in 283 s) started from X in Icarus left reset with every control output known
+for 2,000 cycles (`make netlist-test`, this RTL). The Verilator run of `smoke` against the
+netlist has not completed, and the full-build netlist has not been tried.
 
 CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 23 minutes
 (1,398 s of wall time, 8,008 s of CPU) on the 8-CPU machine, with its packages already
@@ -256,8 +256,8 @@ Missed targets and work not done:
   the pseudo-LRU has changed since and the path has not been timed again. The native
   ports differed by up to 230 ps of slack between instances on that RTL.
 - Netlist tests: the Verilator run of `smoke` against the synthesized top ran out of
-  memory three times, and the Icarus start from X passed only on the native netlist of
-  the RTL before the pseudo-LRU, store and global-switch changes.
+  memory three times on the shared machine, and the full-build netlist has not been
+  tried. The Icarus start from X passes on the native netlist of this RTL.
 - `c_atomic_r_before_b` is not reached: the memory model gives an AtomicCompare's R and B
   the same due cycle unless a test adds extra delay, and no full-build test with A/D
   updates does. It is listed in `dv/coverage_known_gaps.tsv`.
