@@ -343,6 +343,10 @@ def run(args):
         else:
             result = run_one(row, build)
         seconds[row["id"]] = time.monotonic() - begin
+        # Only the run's log is kept: the builds of 50-odd mutants would take over 10 GB
+        work = build / f"m{row['id']}"
+        for part in ("build", "rtl", "eqy"):
+            shutil.rmtree(work / part, ignore_errors=True)
         return result
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -56,6 +56,10 @@ jobs=${SUITE_JOBS:-$jobs}
   [[ $COVERAGE == 1 ]] && export BUILD_DIR="'"$suite_root"'/$name"
   { time RTL_DIR=rtl "$s" > "'"$logs"'/$name.log" 2>&1; } 2> "'"$logs"'/$name.time"
   echo $? > "'"$logs"'/$name.rc"
+  # A coverage run needs only the data files once its suite has ended, and the objects of
+  # every instrumented build together would take several GB of disk
+  [[ $COVERAGE == 1 ]] && find "$BUILD_DIR" \( -name "*.o" -o -name "*.a" \) -delete 2>/dev/null
+  true
 '
 
 # Each line is suite:test:seed and the tag of the one check that the run may fail
