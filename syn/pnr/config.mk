@@ -25,6 +25,11 @@ export GDS_ALLOW_EMPTY = fake.*
 # reports take the worst over both corners.
 export POST_FINAL_REPORT_TCL = $(IST_ROOT)/syn/pnr/corners.tcl
 
+# The units keep their small tables and pipeline arrays in flops by design, and only the
+# slice ways are RAM macros. The PMP's copies of the cores' PMP registers infer a 6,912-bit
+# memory.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export CORE_UTILIZATION ?= 45
