@@ -14,7 +14,7 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top coverage model campaign synth pnr netlist-test mutants formal equiv-slice clean
+.PHONY: all ci lint lint-verilator lint-slang elab elab-full test test-unit test-top coverage model campaign synth synth-top-small pnr netlist-test mutants formal equiv-slice clean
 .PHONY: lint-verilator-native lint-verilator-full lint-slang-native lint-slang-full elab-native elab-fullbuild
 
 all: ci
@@ -115,6 +115,14 @@ synth:
 	@status=0; \
 	SYN_BUILD=native syn/run.sh $(BUILD)/syn/native || status=1; \
 	SYN_BUILD=full syn/run.sh $(BUILD)/syn/full || status=1; \
+	exit $$status
+
+# Outside CI: ist_top of each build flat at the reduced sizes of make elab, timed whole at
+# the slow corner, where the default sizes do not finish on an 8-CPU, 23 GB machine
+synth-top-small:
+	@status=0; \
+	SYN_BUILD=native SMALL_PARAMS="$(SMALL)" syn/run.sh $(BUILD)/syn/native ist_top_small || status=1; \
+	SYN_BUILD=full SMALL_PARAMS="$(SMALL)" syn/run.sh $(BUILD)/syn/full ist_top_small || status=1; \
 	exit $$status
 
 # Outside CI: layout of each unit on ASAP7, the units past 40,000 cells at the reduced

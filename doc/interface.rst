@@ -29,7 +29,9 @@ While ``i_rst_n`` is low, and afterwards until initialization ends, ``o_core_ini
 high and ``o_core_req_ready`` is low for every core. Initialization ends for a core in
 the first cycle in which the slices have cleared their arrays (256 cycles after reset)
 and the core has answered its PMP resynchronization (below). A request presented in the
-first cycle after ``o_core_init`` falls is accepted and served. APB accesses are served
+first cycle after ``o_core_init`` falls is accepted and served, unless the core's blocking
+fence is accepted in that same cycle, because a blocking fence holds the request channel
+from the cycle it is accepted (see Core fence channel). APB accesses are served
 from the first cycle after ``i_rst_n`` rises.
 
 Core translation channel

@@ -77,6 +77,13 @@ run_module() {
     ist_slice_*) SYN_PARAMS="-G SLICE_ID=${module##*_}" ;;
     # The top gives RAS two error sources per port, one per slice and four more
     ist_ras) SYN_PARAMS="-G NUM_ERR_SRC=$((2 * num_cores + num_slices + 4))" ;;
+    # The top flat at the reduced sizes of make elab, with the behavioral RAM wrapper as a
+    # black box, because no macro is 16 words deep
+    ist_top_small)
+      UNIT=ist_top SYN_PARAMS=${SMALL_PARAMS:?SMALL_PARAMS names the reduced sizes}
+      local ram_syn=$here/ist_ram_sp.sv ram_rtl=$rtl/ist_ram_sp.sv
+      export BLACKBOX=ist_ram_sp SOURCES=${SOURCES/"$ram_syn"/"$ram_rtl"}
+      ;;
   esac
   if [ "$unit" = ist_top ]; then
     export KEEP_UNITS=$all_units INSTANCES=$top_instances

@@ -29,7 +29,14 @@ foreach lib [concat $cell_libs $macro_libs] {
 set sources [split [string trim $::env(SOURCES)]]
 set params [expr {[info exists ::env(SYN_PARAMS)] ? $::env(SYN_PARAMS) : ""}]
 set units [expr {[info exists ::env(KEEP_UNITS)] ? $::env(KEEP_UNITS) : ""}]
-if {$units eq ""} {
+# A black box module (the RAM wrapper of the reduced-size top, whose depth no macro has)
+# loses its parameters, which OpenSTA cannot read on an instance
+set blackbox [expr {[info exists ::env(BLACKBOX)] ? $::env(BLACKBOX) : ""}]
+if {$units eq "" && $blackbox ne ""} {
+  read_slang --ignore-assertions --top $top --blackboxed-module $blackbox {*}$params {*}$sources
+  hierarchy -check -top $top
+  setparam -unset WIDTH -unset DEPTH -unset ADDR_W t:$blackbox
+} elseif {$units eq ""} {
   read_slang --ignore-assertions --top $top {*}$params {*}$sources
   hierarchy -check -top $top
 } else {

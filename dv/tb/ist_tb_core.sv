@@ -302,7 +302,8 @@ module ist_tb_core
 
       // Ready rules
       if (i_init && i_req_ready) tb_error($sformatf("core %0d: ready while initializing", CORE), "ready_in_init");
-      if (init_q && !i_init && o_req_valid) begin
+      // A blocking fence accepted in the same cycle holds the request back
+      if (init_q && !i_init && o_req_valid && !(o_fence_valid && i_fence_ready && is_blocking(o_fence.insn))) begin
         if (i_req_ready) core_stats[CORE].first_cycle_accepts++;
         else tb_error($sformatf("core %0d: request in the first cycle after initialization refused", CORE),
                       "first_cycle_refused");

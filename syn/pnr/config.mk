@@ -49,6 +49,11 @@ endif
 ifeq ($(UNIT),ist_walk_cache)
 export VERILOG_TOP_PARAMS = S1_ENTRIES 4 G_ENTRIES 4 GPA_ENTRIES 4
 endif
+# The eight macros are most of the slice's area. A core sized for 40% left the detailed
+# router a large, sparse die that ran out of memory, so we pack it tighter. Placement is
+# not timing-driven, because the slice keeps over 690 ps before placement and the timing-
+# driven passes took 41 minutes.
 ifeq ($(UNIT),ist_slice)
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 60
+export GPL_TIMING_DRIVEN = 0
 endif

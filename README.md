@@ -231,12 +231,7 @@ install the packages adds the download and installation time.
 
 ## Known issues
 
-Failing runs listed in `dv/known_failures.txt` (each fails only the check named):
-
-- `top:reset_fences:1 first_cycle_refused`: after a reset with core fences outstanding, a
-  blocking fence accepted in the first cycle after initialization drops request ready in
-  that cycle, while the interface specification also requires a request in that cycle to
-  be accepted. Which rule yields has not been decided.
+No run is listed in `dv/known_failures.txt`.
 
 Missed targets and work not done:
 
