@@ -83,7 +83,6 @@ module ist_core_port_missq_props
   end
 
   ist_core_port_missq #(
-      .PORT_ID(0),
       .NUM_SLICES(NUM_SLICES),
       .MISSQ_ENTRIES(MISSQ_ENTRIES),
       .CTX_ENTRIES(CTX_ENTRIES),
@@ -91,6 +90,7 @@ module ist_core_port_missq_props
   ) u_missq (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_port_id('0),
       .i_alloc_valid(alloc),
       .i_alloc_tag('0),
       .i_alloc_attr(i_attr),

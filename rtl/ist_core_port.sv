@@ -10,7 +10,6 @@
 module ist_core_port
   import ist_pkg::*;
 #(
-    parameter int PORT_ID = 0,
     parameter int NUM_SLICES = ist_cfg_pkg::NUM_SLICES,
     parameter int ITLB_ENTRIES = ist_cfg_pkg::ITLB_ENTRIES,
     parameter int DTLB_ENTRIES = ist_cfg_pkg::DTLB_ENTRIES,
@@ -19,6 +18,7 @@ module ist_core_port
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic [PORT_W-1:0] i_port_id,
     input logic i_global_mode,
     input logic i_slices_ready,
     input logic i_fence_busy,
@@ -260,7 +260,7 @@ module ist_core_port
     s1_key.vmid = (s1_stage == STG_S) ? '0 : s1_req_r.hgatp[57:44];
     s1_slot = ist_slot_find(i_slot_view, s1_key.vmid);
     s1_key.slot = FULL ? s1_slot.slot : '0;
-    s1_key.core = CORE_W'(PORT_ID);
+    s1_key.core = CORE_W'(i_port_id);
 
     // A guest physical address of a G-only request must fit the G-stage mode
     if (s1_stage == STG_G) begin
@@ -322,15 +322,15 @@ module ist_core_port
   end
 
   // L1 arrays
-  assign fence_target = i_fence_start && (i_fence_op.broadcast || (i_fence_op.core == CORE_W'(PORT_ID)));
+  assign fence_target = i_fence_start && (i_fence_op.broadcast || (i_fence_op.core == CORE_W'(i_port_id)));
 
   ist_core_port_l1 #(
       .ENTRIES(ITLB_ENTRIES),
-      .ARRAY  (ARR_ITLB),
-      .PORT_ID(PORT_ID)
+      .ARRAY  (ARR_ITLB)
   ) u_itlb (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_inst(INST_W'(i_port_id)),
       .i_global_mode(i_global_mode),
       .i_lookup_valid(s1_valid_r && s1_lookup && (s1_req_r.access == ACC_FETCH)),
       .i_lookup_key(s1_key),
@@ -348,11 +348,11 @@ module ist_core_port
 
   ist_core_port_l1 #(
       .ENTRIES(DTLB_ENTRIES),
-      .ARRAY  (ARR_DTLB),
-      .PORT_ID(PORT_ID)
+      .ARRAY  (ARR_DTLB)
   ) u_dtlb (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_inst(INST_W'(i_port_id)),
       .i_global_mode(i_global_mode),
       .i_lookup_valid(s1_valid_r && s1_lookup && (s1_req_r.access != ACC_FETCH)),
       .i_lookup_key(s1_key),
@@ -493,13 +493,13 @@ module ist_core_port
 
   // Miss queue
   ist_core_port_missq #(
-      .PORT_ID(PORT_ID),
       .NUM_SLICES(NUM_SLICES),
       .MISSQ_ENTRIES(MISSQ_ENTRIES),
       .CTX_ENTRIES(CTX_ENTRIES)
   ) u_missq (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_port_id(i_port_id),
       .i_alloc_valid(alloc),
       .i_alloc_tag(s2_tag_r),
       .i_alloc_attr(s2_attr_r),
@@ -572,6 +572,8 @@ module ist_core_port
   assign o_fence_done = fence_done_r;
 
   // Assertions
+  a_port_id_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(i_port_id));
   a_one_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(answer_lookup && buf_answer));
   a_no_ready_in_init :
@@ -586,7 +588,7 @@ module ist_core_port
   ));
   a_res_ours :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_res_valid |-> (i_res.port == PORT_W'(PORT_ID)) && (32'(i_res.mq) < MISSQ_ENTRIES));
+      i_res_valid |-> (i_res.port == i_port_id) && (32'(i_res.mq) < MISSQ_ENTRIES));
   a_head_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid |-> head_issued);
   a_alloc_room :

@@ -12,11 +12,11 @@ module ist_core_port_l1
 #(
     parameter int ENTRIES = 32,
     parameter ist_array_e ARRAY = ARR_ITLB,
-    parameter int PORT_ID = 0,
     parameter int IDX_W = $clog2(ENTRIES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic [INST_W-1:0] i_inst,
     input logic i_global_mode,
 
     // Lookup, key in cycle 1 and result in cycle 2
@@ -144,7 +144,7 @@ module ist_core_port_l1
   // Retired entries
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      retired[i] = ist_retired(i_retire, 4'(PORT_ID), SET_W'(i), 3'd0);
+      retired[i] = ist_retired(i_retire, i_inst, SET_W'(i), 3'd0);
     end
   end
 
@@ -258,7 +258,7 @@ module ist_core_port_l1
   assign fill_go = write_valid_r && !i_fence_start && !retired[write_slot_r];
 
   // Injection into the next written word
-  assign inj_hit = i_inj.armed && (i_inj.inst == 4'(PORT_ID)) && !inj_done_r;
+  assign inj_hit = i_inj.armed && (i_inj.inst == i_inst) && !inj_done_r;
   assign o_inj_taken = fill_go && inj_hit;
 
   always_comb begin
@@ -362,7 +362,7 @@ module ist_core_port_l1
     err_nxt = '0;
     err_nxt.valid = err_valid_r;
     err_nxt.array = ARRAY;
-    err_nxt.inst = 4'(PORT_ID);
+    err_nxt.inst = i_inst;
     err_nxt.index = SET_W'(err_idx);
     err_nxt.way = '0;
     err_nxt.corrected = 1'b0;

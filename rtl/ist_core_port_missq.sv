@@ -12,7 +12,6 @@
 module ist_core_port_missq
   import ist_pkg::*;
 #(
-    parameter int PORT_ID = 0,
     parameter int NUM_SLICES = 8,
     parameter int MISSQ_ENTRIES = 16,
     parameter int CTX_ENTRIES = 4,
@@ -23,6 +22,7 @@ module ist_core_port_missq
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic [PORT_W-1:0] i_port_id,
 
     // Allocation from the lookup pipeline
     input logic                      i_alloc_valid,
@@ -301,7 +301,7 @@ module ist_core_port_missq
     for (int s = 0; s < NUM_SLICES; s++) begin
       o_probe_req[s] = cand[s] != '0;
       o_probe[s] = '0;
-      o_probe[s].port = PORT_W'(PORT_ID);
+      o_probe[s].port = i_port_id;
       for (int i = 0; i < MISSQ_ENTRIES; i++) begin
         if (oldest[s][i]) begin
           o_probe[s].mq = MQ_W'(i);

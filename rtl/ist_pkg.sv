@@ -11,6 +11,7 @@ package ist_pkg;
   localparam int SLOT_W = 5;
   localparam int CORE_W = 3;
   localparam int PORT_W = 3;
+  localparam int INST_W = 4;  // array instance: port or slice number
   localparam int TAG_W = 6;
   localparam int MQ_W = 4;
   localparam int WALK_W = 4;
@@ -464,7 +465,7 @@ package ist_pkg;
   typedef struct packed {
     logic             valid;
     ist_array_e       array;
-    logic [3:0]       inst;
+    logic [INST_W-1:0] inst;
     logic [SET_W-1:0] index;
     logic [2:0]       way;
     logic             corrected;
@@ -474,7 +475,7 @@ package ist_pkg;
 
   typedef struct packed {
     logic                 armed;
-    logic [3:0]           inst;
+    logic [INST_W-1:0]    inst;
     logic                 two;   // flip bit1 as well
     logic [INJ_BIT_W-1:0] bit0;  // codeword bit: data bits first, then check bits
     logic [INJ_BIT_W-1:0] bit1;
@@ -485,14 +486,14 @@ package ist_pkg;
 
   typedef struct packed {
     logic             valid;
-    logic [3:0]       inst;
+    logic [INST_W-1:0] inst;
     logic [SET_W-1:0] index;
     logic [2:0]       way;
   } ist_retire_t;
 
   typedef ist_retire_t [RETIRE_ENTRIES-1:0] ist_retire_list_t;
 
-  function automatic logic ist_retired(input ist_retire_list_t list, input logic [3:0] inst,
+  function automatic logic ist_retired(input ist_retire_list_t list, input logic [INST_W-1:0] inst,
                                        input logic [SET_W-1:0] index, input logic [2:0] way);
     logic hit;
     hit = 1'b0;

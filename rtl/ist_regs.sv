@@ -98,7 +98,6 @@ module ist_regs
   localparam int INJ_ARM_BIT = 31;
   localparam int INJ_BIT0_LSB = 0;
   localparam int INJ_BIT1_LSB = 16;
-  localparam int INST_W = 4;
   localparam int WAY_W = 3;
   localparam int ADDR_LO_LSB = 12;
   localparam int ADDR_LO_W = 32 - ADDR_LO_LSB;

@@ -8,12 +8,12 @@ module ist_slice
   import ist_pkg::*;
   import ist_slice_pkg::*;
 #(
-    parameter int SLICE_ID = 0,
     parameter int NUM_SETS = 256,
     parameter bit SLOTS = ist_cfg_pkg::FULL_BUILD
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
+    input  logic [INST_W-1:0] i_slice_id,
     input  logic i_global_mode,
     input  logic i_ctrl_global_mode,
     output logic o_init_done,
@@ -314,7 +314,7 @@ module ist_slice
       .o_check(wr_check)
   );
 
-  assign inj_take = (s1_op == S1_FILL_WR) && fill_write && i_inj.armed && (32'(i_inj.inst) == SLICE_ID);
+  assign inj_take = (s1_op == S1_FILL_WR) && fill_write && i_inj.armed && (i_inj.inst == i_slice_id);
   assign inj_flip = (CODE_W'(1) << i_inj.bit0) | (i_inj.two ? (CODE_W'(1) << i_inj.bit1) : '0);
   assign wr_code = {wr_check, wr_word} ^ (inj_take ? inj_flip : '0);
   assign wr_zero = (s1_op == S1_FILL_WR) ? fill_kill_r : '0;
@@ -338,13 +338,13 @@ module ist_slice
 
   // S2 and S3
   ist_slice_lookup #(
-      .SLICE_ID(SLICE_ID),
       .NUM_SETS(NUM_SETS),
       .IDX_W(IDX_W),
       .SLOTS(SLOTS)
   ) u_lookup (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_slice_id(i_slice_id),
       .i_global_mode(i_global_mode),
       .i_ctrl_global_mode(i_ctrl_global_mode),
       .i_retire(i_retire),
@@ -599,7 +599,7 @@ module ist_slice
     end else begin
       err_r.valid       <= report;
       err_r.array       <= ARR_SLICE;
-      err_r.inst        <= 4'(SLICE_ID);
+      err_r.inst        <= i_slice_id;
       err_r.index       <= SET_W'(err_set);
       err_r.way         <= err_way;
       err_r.corrected   <= err_corrected;
@@ -644,6 +644,8 @@ module ist_slice
   a_one_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_accept |-> fill_state_r == FILL_IDLE);
+  a_slice_id_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(i_slice_id));
   a_fill_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_state_r != FILL_IDLE |-> o_fill_busy);

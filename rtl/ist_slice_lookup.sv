@@ -9,13 +9,13 @@ module ist_slice_lookup
   import ist_pkg::*;
   import ist_slice_pkg::*;
 #(
-    parameter int SLICE_ID = 0,
     parameter int NUM_SETS = 256,
     parameter int IDX_W = $clog2(NUM_SETS),
     parameter bit SLOTS = 1'b0
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
+    input logic [INST_W-1:0] i_slice_id,
     input logic             i_global_mode,
     input logic             i_ctrl_global_mode,
     input ist_retire_list_t i_retire,
@@ -208,7 +208,7 @@ module ist_slice_lookup
   assign s2_write_hit = write_hits(s2_addr_r);
 
   for (genvar w = 0; w < WAYS; w++) begin : g_retired
-    assign s2_retired[w] = ist_retired(i_retire, 4'(SLICE_ID), SET_W'(s2_addr_r[w/GROUP_WAYS]), 3'(w));
+    assign s2_retired[w] = ist_retired(i_retire, i_slice_id, SET_W'(s2_addr_r[w/GROUP_WAYS]), 3'(w));
   end
 
   // S2 to S3

@@ -217,7 +217,6 @@ module ist_top
   // Core ports
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_port
     ist_core_port #(
-        .PORT_ID(c),
         .NUM_SLICES(NUM_SLICES),
         .ITLB_ENTRIES(ITLB_ENTRIES),
         .DTLB_ENTRIES(DTLB_ENTRIES),
@@ -225,6 +224,7 @@ module ist_top
     ) u_port (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
+        .i_port_id(PORT_W'(c)),
         .i_global_mode(global_mode),
         .i_slices_ready(slices_ready),
         .i_fence_busy(core_fence_busy[c]),
@@ -310,11 +310,11 @@ module ist_top
   // Slices
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     ist_slice #(
-        .SLICE_ID(s),
         .NUM_SETS(SLICE_SETS)
     ) u_slice (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
+        .i_slice_id(INST_W'(s)),
         .i_global_mode(global_mode),
         .i_ctrl_global_mode(ctrl_global_mode),
         .o_init_done(slice_init_done[s]),

@@ -54,27 +54,18 @@ while read -r file; do
 done < "$rtl/ist_$build.f"
 export SOURCES=$sources
 
-# The ports and slices differ in PORT_ID and SLICE_ID, so the top needs every one of them
+# Sizes of the build, for the error sources that the top gives RAS
 size() {
   awk -v name="$1" '$1 == "localparam" && $3 == name { sub(";", "", $5); print $5 }' "$rtl/ist_cfg_${build}_pkg.sv"
 }
 num_cores=$(size NUM_CORES)
 num_slices=$(size NUM_SLICES)
-instances() {
-  case $1 in
-    ist_core_port) seq -f "ist_core_port_%g" 0 $((num_cores - 1)) ;;
-    ist_slice) seq -f "ist_slice_%g" 0 $((num_slices - 1)) ;;
-    *) echo "$1" ;;
-  esac
-}
 
 # Each run in its own folder, named after the module that it writes
 run_module() {
-  local module=$1 unit=${1%_[0-9]*}
+  local module=$1 unit=$1
   export UNIT=$unit MODULE=$module OUT_DIR=$out/$module SYN_PARAMS=""
   case $module in
-    ist_core_port_*) SYN_PARAMS="-G PORT_ID=${module##*_}" ;;
-    ist_slice_*) SYN_PARAMS="-G SLICE_ID=${module##*_}" ;;
     # The top gives RAS two error sources per port, one per slice and four more
     ist_ras) SYN_PARAMS="-G NUM_ERR_SRC=$((2 * num_cores + num_slices + 4))" ;;
     # The top flat at the reduced sizes of make elab, with the behavioral RAM wrapper as a
@@ -86,12 +77,9 @@ run_module() {
       ;;
   esac
   if [ "$unit" = ist_top ]; then
-    export KEEP_UNITS=$all_units INSTANCES=$top_instances
-    if [ "$copies" = 1 ]; then
-      copy_instances
-    fi
+    export KEEP_UNITS=$all_units
   else
-    unset KEEP_UNITS INSTANCES
+    unset KEEP_UNITS
   fi
   rm -rf "$OUT_DIR"
   mkdir -p "$OUT_DIR"
@@ -106,45 +94,13 @@ run_module() {
   fi
 }
 
-# With SYN_COPIES=1 the top links a copy of port 0 or slice 0 in place of any other
-# instance that has not been run, to save those runs on a busy machine. A copy answers to
-# PORT_ID 0 or SLICE_ID 0, so its timing is close but it is not quite the design.
-copies=${SYN_COPIES:-0}
-copy_instances() {
-  local instance first
-  for instance in $top_instances; do
-    case $instance in
-      *_0 | *[!0-9]) continue ;;
-    esac
-    [ -f "$out/$instance/$instance.v" ] && continue
-    first=${instance%_*}_0
-    mkdir -p "$out/$instance"
-    sed "s/^module $first(/module $instance(/" "$out/$first/$first.v" > "$out/$instance/$instance.v"
-    cp "$out/$first/stat.json" "$out/$instance/stat.json"
-    echo "$first" > "$out/$instance/copy_of.txt"
-  done
-}
-
-# Every instance that the top links, the first of each unit ahead of the rest. A unit
-# named on the command line runs its first instance, and ist_top runs the top alone on
-# the instances already there.
-top_instances=""
-for unit in $all_units; do
-  top_instances+=" $(instances "$unit" | head -n 1)"
-done
-for unit in $all_units; do
-  top_instances+=" $(instances "$unit" | tail -n +2 | tr '\n' ' ')"
-done
-export top_instances
+# Every unit once, as the top links one netlist of each unit into all of its instances.
+# With no unit named, the top follows the units.
 if [ $# -eq 0 ]; then
-  modules="$top_instances ist_top"
+  modules="$all_units ist_top"
 else
-  modules=""
-  for unit in "$@"; do
-    modules+=" $(instances "$unit" | head -n 1)"
-  done
+  modules="$*"
 fi
-modules=$(echo "$modules" | tr ' ' '\n' | awk 'NF && !seen[$0]++' | tr '\n' ' ')
 
 # A few runs at a time, and the top alone once they are done
 status=0

@@ -12,6 +12,8 @@ rename -hide w:*.*.* w:*.i_* w:*.o_* w:u_fence.* w:u_sweep.* w:u_repair.* %u %u 
 [gate]
 read_slang --ignore-assertions --no-implicit-memories --blackboxed-module ist_ram_sp --top ist_slice gate/ist_cfg_native_pkg.sv gate/ist_pkg.sv gate/ist_slice_pkg.sv gate/ist_ecc_syn.sv gate/ist_ecc_enc.sv gate/ist_ecc_dec.sv gate/ist_ram_sp.sv gate/ist_fifo.sv gate/ist_slice_lookup.sv gate/ist_slice_fence.sv gate/ist_slice_sweep.sv gate/ist_slice_repair.sv gate/ist_slice.sv
 prep -top ist_slice
+delete -port ist_slice/i_slice_id
+connect -set i_slice_id 4'b0000
 rename -hide w:*.*.* w:*.i_* w:*.o_* w:u_fence.* w:u_sweep.* w:u_repair.* %u %u %u %u %u w:*_r w:*.store %u %d
 
 # Registers that moved into the fence, sweep and repair units keep their names. The

@@ -4,11 +4,11 @@ module ist_tb_l1_trace
   import ist_pkg::*;
 #(
     parameter int ENTRIES = 32,
-    parameter ist_array_e ARRAY = ARR_ITLB,
-    parameter int PORT_ID = 0
+    parameter ist_array_e ARRAY = ARR_ITLB
 ) (
     input logic                             i_clk,
     input logic                             i_rst_n,
+    input logic       [         INST_W-1:0] i_port,
     input logic       [        ENTRIES-1:0] i_valid,
     input ist_entry_t                       i_data        [ENTRIES],
     input logic                             i_lookup_valid,
@@ -57,7 +57,7 @@ module ist_tb_l1_trace
   always @(posedge i_clk) begin
     if (enabled && i_rst_n) begin
       string head;
-      head = $sformatf("L1T %0d %0d %s", cycle, PORT_ID, side);
+      head = $sformatf("L1T %0d %0d %s", cycle, i_port, side);
 
       // Lookups that find no entry, with every valid entry of the same page number
       if (i_lookup_valid && i_match == '0) begin
@@ -96,11 +96,11 @@ endmodule
 
 bind ist_core_port_l1 ist_tb_l1_trace #(
     .ENTRIES(ENTRIES),
-    .ARRAY  (ARRAY),
-    .PORT_ID(PORT_ID)
+    .ARRAY  (ARRAY)
 ) u_l1_trace (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
+    .i_port        (i_inst),
     .i_valid       (valid_r),
     .i_data        (data_r),
     .i_lookup_valid(i_lookup_valid),
@@ -125,11 +125,10 @@ bind ist_core_port_l1 ist_tb_l1_trace #(
 // Miss answers that the port sends without an L1 fill
 module ist_tb_port_trace
   import ist_pkg::*;
-#(
-    parameter int PORT_ID = 0
-) (
+(
     input logic        i_clk,
     input logic        i_rst_n,
+    input logic [PORT_W-1:0] i_port,
     input logic        i_answer,
     input logic        i_entry,
     input logic        i_no_fill,
@@ -147,7 +146,7 @@ module ist_tb_port_trace
       $display(
           "L1T %0d %0d %s NOFILL vpn=%0h size=%0d",
           cycle,
-          PORT_ID,
+          i_port,
           i_access == ACC_FETCH ? "I" : "D",
           i_result.vpn,
           i_result.size
@@ -157,11 +156,10 @@ module ist_tb_port_trace
 
 endmodule
 
-bind ist_core_port ist_tb_port_trace #(
-    .PORT_ID(PORT_ID)
-) u_port_trace (
+bind ist_core_port ist_tb_port_trace u_port_trace (
     .i_clk    (i_clk),
     .i_rst_n  (i_rst_n),
+    .i_port   (i_port_id),
     .i_answer (buf_answer),
     .i_entry  (head_entry),
     .i_no_fill(head_no_fill),

@@ -61,7 +61,6 @@ module tb_core_port;
   logic dtlb_inj_taken;
 
   ist_core_port #(
-      .PORT_ID(PORT_ID),
       .NUM_SLICES(NUM_SLICES),
       .ITLB_ENTRIES(ITLB_ENTRIES),
       .DTLB_ENTRIES(DTLB_ENTRIES),
@@ -70,6 +69,7 @@ module tb_core_port;
   ) dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_port_id(PORT_W'(PORT_ID)),
       .i_global_mode(global_mode),
       .i_slices_ready(slices_ready),
       .i_fence_busy(fence_busy),

@@ -47,11 +47,11 @@ module tb_slice
   ist_retire_list_t retire;
 
   ist_slice #(
-      .SLICE_ID(SLICE_ID),
       .NUM_SETS(NUM_SETS)
   ) u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_slice_id(INST_W'(SLICE_ID)),
       .i_global_mode(global_mode),
       .i_ctrl_global_mode(ctrl_global_mode),
       .o_init_done(init_done),

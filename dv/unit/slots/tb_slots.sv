@@ -68,12 +68,12 @@ module tb_slots
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     ist_slice #(
-        .SLICE_ID(s),
         .NUM_SETS(NUM_SETS),
         .SLOTS(1'b1)
     ) u_slice (
         .i_clk(clk),
         .i_rst_n(rst_n),
+        .i_slice_id(INST_W'(s)),
         .i_global_mode(1'b1),
         .i_ctrl_global_mode(1'b1),
         .o_init_done(init_done[s]),

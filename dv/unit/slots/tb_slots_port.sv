@@ -45,7 +45,6 @@ module tb_slots_port
   ist_slot_view_t view;
 
   ist_core_port #(
-      .PORT_ID(0),
       .NUM_SLICES(NUM_SLICES),
       .ITLB_ENTRIES(32),
       .DTLB_ENTRIES(48),
@@ -53,6 +52,7 @@ module tb_slots_port
   ) u_port (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_port_id('0),
       .i_global_mode(1'b0),
       .i_slices_ready(slices_ready),
       .i_fence_busy(1'b0),
