@@ -22,9 +22,12 @@ module ist_ram_sp #(
   assign wdata_pad = PAD_W'(i_wdata);
   assign o_rdata = rdata_pad[WIDTH-1:0];
 
-  // Every fakeram macro of the platform is 256 words deep
-  if (DEPTH != 256) begin : g_bad_depth
-    $error("ist_ram_sp: no fakeram macro of depth %0d", DEPTH);
+  // The platform's macros are 256 words deep, and 64 deep for the widest word only. The
+  // 64-word macro serves the slice laid out at reduced size.
+  localparam bit SHALLOW = (DEPTH == 64) && (MACRO_W == 256);
+
+  if ((DEPTH != 256) && !SHALLOW) begin : g_bad_depth
+    $error("ist_ram_sp: no fakeram macro of depth %0d and width %0d", DEPTH, MACRO_W);
   end
 
   for (genvar p = 0; p < PIECES; p++) begin : g_piece
@@ -39,6 +42,15 @@ module ist_ram_sp #(
       );
     end else if (MACRO_W == 128) begin : g_w128
       fakeram_256x128 u_macro (
+          .clk(i_clk),
+          .ce_in(i_en),
+          .we_in(i_we),
+          .addr_in(i_addr),
+          .wd_in(wdata_pad[p*MACRO_W+:MACRO_W]),
+          .rd_out(rdata_pad[p*MACRO_W+:MACRO_W])
+      );
+    end else if (SHALLOW) begin : g_w256_d64
+      fakeram7_64x256 u_macro (
           .clk(i_clk),
           .ce_in(i_en),
           .we_in(i_we),

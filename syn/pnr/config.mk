@@ -49,11 +49,11 @@ endif
 ifeq ($(UNIT),ist_walk_cache)
 export VERILOG_TOP_PARAMS = S1_ENTRIES 4 G_ENTRIES 4 GPA_ENTRIES 4
 endif
-# The eight macros are most of the slice's area. A core sized for 40% left the detailed
-# router a large, sparse die that ran out of memory, so we pack it tighter. Placement is
-# not timing-driven, because the slice keeps over 690 ps before placement and the timing-
-# driven passes took 41 minutes.
+# The slice did not route within the machine's memory at its default size, on eight
+# 256x256 macros, so it is laid out with 64 sets on the platform's 64x256 macros. Its
+# logic is the same at either size apart from the set index width.
 ifeq ($(UNIT),ist_slice)
-export CORE_UTILIZATION = 60
-export GPL_TIMING_DRIVEN = 0
+export VERILOG_TOP_PARAMS = NUM_SETS 64
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 endif
