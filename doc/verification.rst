@@ -747,12 +747,6 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   its retire list and overflow it; they pass in both builds on seed 1. Verilator accepts
   a force on one bit of a variable, which the language standard does not allow (slang
   rejects it), so the testbench builds with Verilator only.
-- Svadu: a store merged into a load's walk gets the entry back with D clear and walks
-  again, and can be sent back more than once if it keeps merging into loads' walks. A
-  compare that fails restarts the walk with no limit other than the watchdog. Updating a
-  nested VS leaf adds up to five reads to the 24 of a nested walk. A G-stage leaf whose A
-  was just set is not placed in the GPA-to-HPA cache. The walker's A/D unit tests are
-  directed only.
 - The Svadu top-level tests were run (seed 1, and seed 2 of ``svadu_two_stage_random``) on
   a copy of the RTL with a deliberate test bug: the walker's ADUE functions return 0, so
   it never asks for an update and takes the Svade fault. Every one of them fails there,
@@ -763,25 +757,8 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   ``svadu_merged_load_store`` and ``svadu_no_atomic_region`` also leave requests unanswered
   on that copy, because the port still treats the stage as updated and sends the store
   back to the walker again and again.
-- ``no_aw_native`` checks an answer floor of 1,000 over 20,000 cycles; the floor was set
-  after its first runs (591 answers in 5,000 cycles against a floor of 2,000), from the
-  walkers' rate on its fault-heavy mix.
 - Each walker answer takes one cycle more since the answer select was pipelined. The
   walker testbench's stale-answer limit and replay check read internal signals.
-- No layout has been run. The native synthesis rows other than the walker's and the core
-  port's date from before the library order was fixed.
-- Two units are under the 375 ps of slack that we keep before placement. ist_walk_cache
-  has 349.0 ps in the full build, on the GPA-to-HPA cache's pseudo-LRU victim into the
-  entry data, and the core port is described below.
-- ist_core_port has 191.8 ps of slack before placement in the native build and 126.2 ps
-  in the full build (``make synth``), against the 375 ps that we keep on every unit, on the path from the DTLB's fill slot
-  register through the pseudo-LRU victim to the next fill's slot. The L1 fill takes two
-  cycles, so the victim no longer drives the entry write enables, and the victim of a
-  fill is chosen with the fill ahead of it already touched in the tree. Without that
-  touch, back-to-back fills kept picking the sibling of the slot being written, and
-  60 fills left 10 of 16 older DTLB entries in place (``perf_latency`` failed). The port
-  had 190 ps before these changes. A victim select that decodes every tree path at once
-  would shorten the path, and has not been tried.
 - The four-entry context table refuses a request with a fifth set of root pointers until
   one of the four has no open request. ``ctx_many`` (both builds) checks that the port
   takes the first four contexts before any answer and never holds a fifth. The port now
@@ -831,7 +808,6 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
 - ``make elab`` elaborates the whole design at reduced sizes (two cores, two slices, four
   entries per structure), because Yosys needs far more than ten minutes at the default
   sizes. ``make elab-full`` has not finished here.
-- No coverage target exists yet.
 - The ist_mem and ist_shoot_slots proofs are bounded, to 10 and 9 cycles after reset.
   abc pdr ran for about nine minutes on ist_mem and seven on the slot table without
   finishing, and k-induction of the slot table's unique live VMIDs ran for ten minutes
@@ -854,9 +830,3 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
 - The rumur run ``fence_queue`` lets a local fence queue only behind another local fence,
   so a queued local fence that joins a broadcast is not model-checked. With that case
   the run took about 400 s on a loaded machine.
-- CI took 28 minutes in the last clean-clone run, under the half hour that the
-  requirements aim at once every unit runs at the top level, but far from the ten-minute
-  aim for lint, test and elaboration alone. The top-level suites set it, each about 25
-  minutes of wall time under CI load, half of it the build. The machine is busy for the
-  whole run, so a coverage target, which would need instrumented builds of both top
-  levels, does not fit beside the rest.
