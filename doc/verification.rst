@@ -652,8 +652,8 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   compares the core would pay for its longer run has not been measured. The rumur fence
   model treats every entry as shared by all cores, so it checks neither the core compare
   of local fences nor the flush that runs before global mode takes effect. The native
-  build's shortcut for the H forms (done in the next cycle) has no unit test, because the
-  sequencer testbench runs with the H forms enabled.
+  build's shortcut for the H forms (done in the next cycle) is checked by the sequencer
+  testbench built with the native configuration (``native_h_forms``).
 - A FORM 2 broadcast without ADDR covers the VS leaf of every two-stage translation of its
   VMID (interface specification, what a command covers), and the C model now checks
   that. The model unit cases and the top-level test ``bcast_gvma_vs_leaf`` (full build,
@@ -799,6 +799,10 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
 - ``bcast_random`` and ``bcast_gvma_vs_leaf`` date a broadcast's completion by reading the
   sequencer's completed-sequence flop (the source of BCAST_COMPLETED) inside the design
   on every falling clock edge, not over APB.
+- Svadu: a compare that fails restarts the walk with no limit other than the watchdog.
+  Updating a nested VS leaf adds up to five reads to the 24 of a nested walk. A G-stage
+  leaf whose A was just set is not placed in the GPA-to-HPA cache. The walker's A/D unit
+  tests are directed only.
 - The model applies the NAPOT-sibling rule to first-stage NAPOT leaves only. A GPA wider
   than 56 bits is compared in its low 56 bits.
 - Two injected words written one after the other into one L1 entry, with no clean lookup
