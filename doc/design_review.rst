@@ -319,6 +319,7 @@ Review of the native build as built
        gives results older than any broadcast, and a port mark older than 24 broadcasts
        drops only those.
      - ``top:fence_stream_covering`` (seeds 1 to 3, both builds),
+       ``top:bcast_answer_spaced`` (seeds 1 to 3, both builds),
        ``unit:walker:answer_race``, ``unit:walker:bcast_late_port``
 
 Review of the feature-complete block

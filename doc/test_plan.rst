@@ -219,7 +219,7 @@ cover points show that the cases which make the checks meaningful occur.
      - ``top:random``, ``top:fence_race``
    * - Every request is answered exactly once within a bound
      - ``c_answer_after_1000_cycles``, ``c_reset_with_requests_open``
-     - ``top:random``, ``top:reset_traffic``
+     - ``top:random``, ``top:reset_traffic``, ``top:bcast_answer_spaced``
 
 Resources at their limits
 -------------------------

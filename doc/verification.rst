@@ -28,6 +28,119 @@ with 126 errors, all of them ``CHECK-FAIL scoreboard`` lines. With the line
 fail), ``scripts/test.sh`` still failed the run, because its failing check was the
 scoreboard. With the same line naming ``scoreboard`` instead, the run was excused, which
 shows that all 126 lines were counted, 86 of them past the limit on printed messages.
+
+Broadcast completions in the testbench
+--------------------------------------
+
+The top-level tests learn that a broadcast has completed as software does, from a read
+of BCAST_COMPLETED over APB or from ``o_irq_shoot``, and never from a signal inside the
+block. A command goes to the reference model in the cycle in which a BCAST_COMPLETED
+read returns its number, never earlier. Some tests set ``bcast_polled``, which makes a
+reader in the testbench poll the register whenever commands are outstanding, and the
+others hand commands over from their own polls.
+
+The read returns a few cycles after the completion. An APB transfer takes three cycles,
+and a poll waits while the test writes its own registers, so the delay reaches about 15
+cycles while a command is being written (five transfers). The delay loosens the checks
+and never tightens them:
+
+* The scoreboard requires a new translation only from the cycle in which the model got
+  the command, so an answer given between the completion and the read may carry the old
+  translation without failing. The floor for the PTE reads of a new translation is the
+  cycle of the BCAST_CMD write, which the delay does not move.
+* ``bcast_answer_stream`` counts a command as outstanding up to the read that shows it
+  complete, so the delay can only raise the number of walks that it allows a request.
+* ``bcast_answer_kept`` checks its own answers against the completion as the interrupt
+  dates it (IRQ_STATUS.BCAST is set in the cycle after BCAST_COMPLETED takes the
+  number), so its check of the new translation stays exact.
+* ``bcast_answer_spaced`` counts the commands of a request by their write cycles and
+  does not use the completion.
+
+Walk bound under spaced broadcasts
+----------------------------------
+
+The interface allows a request one walk for each covering broadcast that arrives while
+it is outstanding, plus its first walk. Under a dense stream of covering commands every
+request meets several of them, so the bound leaves room for walks that never happen and
+a wrong extra walk goes unseen. ``bcast_answer_spaced`` writes each command only after
+the previous one has completed and more than one walk time after its write (240 cycles
+for the Sv39 core of odd seeds and 320 for the Sv48 core of even seeds, at 40 cycles of
+memory latency plus up to 40 of delay for each of three or four reads). The sequencer is
+then idle at every write, so each command starts three cycles after its access phase,
+and a request is charged only the covering commands written from three cycles before its
+acceptance to its answer. A request whose walk one command restarted then sits exactly
+at the bound, and the test requires at least ten such requests in a run. Walks are
+counted by reads of the page's leaf PTE, so a walk cut before its leaf read is not seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build and seed
+     - Commands
+     - Requests that met a covering command
+     - At the bound
+     - Over the bound
+   * - native 1
+     - 215
+     - 250
+     - 186
+     - 0
+   * - native 2
+     - 160
+     - 139
+     - 108
+     - 0
+   * - native 3
+     - 213
+     - 220
+     - 153
+     - 0
+   * - full 1
+     - 214
+     - 237
+     - 163
+     - 0
+   * - full 2
+     - 163
+     - 201
+     - 162
+     - 0
+   * - full 3
+     - 215
+     - 247
+     - 180
+     - 0
+
+Deliberate test bugs at the top level
+-------------------------------------
+
+Each bug below was applied to a copy of the RTL outside the repository, and the native
+testbench was built over the copy. The runs stop at the first assertion of the design,
+so the table gives the first check that fired and the cycle of the stop (simulation time
+over the 10 ns clock).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Runs
+     - Outcome
+   * - A restarted walk keeps the broadcast count of its first start (``from_root`` in
+       ist_walker_next sets ``n.seen.count`` from the walk instead of the current count)
+     - ``bcast_answer_spaced`` seeds 1 to 3
+     - The design's assertion ``a_seen_restart`` fires first and stops each run, at cycles
+       534, 617 and 550, before any test check.
+   * - The same, with ``a_seen_restart`` deleted from the copy
+     - ``bcast_answer_spaced`` seeds 1 to 3
+     - The test's bound check ``spaced_walks`` fires first, at testbench cycles 960,
+       1,005 and 1,215, with 2 or 3 leaf reads against one or no covering command. It
+       fails 5, 9 and 5 requests before the design's ``a_seen_window`` stops the runs
+       at cycles 2,995, 4,317 and 3,274.
+   * - The same copy
+     - ``bcast_answer_stream`` seeds 1 and 2, ``bcast_answer_kept`` seed 1
+     - No test check fails. ``a_seen_window`` stops the runs at cycles 1,122, 1,465 and
+       4,948.
+
 Answer floors of the random tests
 ---------------------------------
 
@@ -568,7 +681,10 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   125 native rounds took three walks, every one an unmap followed by an address command
   whose restarted walk answered after the port phase. ``bcast_answer_stream`` counts every
   covering command outstanding at any time during a request, which is looser than the
-  interface bound, and does not see a walk cut before its leaf read.
+  interface bound, and does not see a walk cut before its leaf read. Both take a
+  broadcast's completion from BCAST_COMPLETED over APB, and ``bcast_answer_kept`` dates
+  its own check of the new translation by the interrupt (see "Broadcast completions in
+  the testbench").
 - The rumur fence model checks the walk bound of one request (``fence_bound``) with one port
   only. The same run with two ports passed every property, liveness included, in 392 s on
   two threads, over the five minutes that ``make model`` allows a run, so it is not in
@@ -577,7 +693,10 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   wrap, so ``fence_count_wraps`` is shown in the model only.
 - The interface bound on answers adds one walk for each covering broadcast, so it cannot
   fail while covering broadcasts come faster than one walk, and it counts one wait for a
-  walker where each reissue waits again.
+  walker where each reissue waits again. ``bcast_answer_spaced`` spaces the covering
+  broadcasts by more than one walk, where the bound binds (see "Walk bound under spaced
+  broadcasts"). It passes on seeds 1 to 3 in both builds and fails on a copy of the RTL
+  with a deliberate test bug.
 
 - ``vmid_many`` (48 guests that map the same guest addresses to different host pages,
   seeds 1 and 2) sees no wrong translation. It used to require more than 32 VMIDs
@@ -685,7 +804,9 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   answers older than their mark). On the same copy the native top-level
   ``fence_stream_covering`` seeds 1 to 3 and ``bcast_random`` seed 1 still pass, with 15, 15
   and 22 restarts against 0, 2 and 4 on the real RTL, so the top-level walk count does
-  not catch this fault.
+  not catch this fault. ``bcast_answer_spaced`` catches it when the design's assertion
+  ``a_seen_restart`` is deleted from the copy (see "Deliberate test bugs at the top
+  level"). It has been run on the native build of the copy only.
 - The count compare is exact only while every result that is not too old reaches its
   port less than 24 broadcasts behind the port's count. The queues between a walk answer
   or a slice read and the port are short, so this holds by a wide margin, but it rests on
@@ -819,9 +940,6 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   the first-stage mode there, so a fill under Sv48 also clears the Sv39 entry of the same
   address and ASID. The port test ``mode_switch`` kills it: it fills a page under Sv39,
   looks it up under Sv48 (a miss), and then expects the Sv39 entry to hit again.
-- ``bcast_random`` and ``bcast_gvma_vs_leaf`` date a broadcast's completion by reading the
-  sequencer's completed-sequence flop (the source of BCAST_COMPLETED) inside the design
-  on every falling clock edge, not over APB.
 - The model applies the NAPOT-sibling rule to first-stage NAPOT leaves only. A GPA wider
   than 56 bits is compared in its low 56 bits.
 - Two injected words written one after the other into one L1 entry, with no clean lookup

@@ -32,6 +32,7 @@ default_tests=(
   stuck_slice_word:1 stuck_giant_word:1 error_log:1 ce_threshold:1 bus_error_levels:1 watchdog_late:1
   wc_ue_shared_s1:1 r6_asid_flip:1
   bcast_answer_kept:1 bcast_answer_stream:1 bcast_answer_stream:2
+  bcast_answer_spaced:1 bcast_answer_spaced:2 bcast_answer_spaced:3
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 

@@ -33,6 +33,7 @@ default_tests=(
   bcast_gvma_vs_leaf:1 mxr_table_page:1 wc_ue_shared_s1:1 wc_ue_shared_g:1 wc_ue_shared_gpa:1
   r6_vmid_flip:1
   bcast_answer_kept:1 bcast_answer_stream:1 bcast_answer_stream:2
+  bcast_answer_spaced:1 bcast_answer_spaced:2 bcast_answer_spaced:3
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 

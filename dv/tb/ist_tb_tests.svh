@@ -762,6 +762,7 @@ end
 `IST_TEST("r6_asid_flip", test_r6_asid_flip())
 `IST_TEST("bcast_answer_kept", test_bcast_answer_kept())
 `IST_TEST("bcast_answer_stream", test_bcast_answer_stream())
+`IST_TEST("bcast_answer_spaced", test_bcast_answer_spaced())
 
 `undef IST_TEST
 

@@ -171,7 +171,7 @@ task automatic test_bcast_answer_kept();
   raise_cycle_limit(800000);
   start_block();
   bcast_reset_state();
-  bcast_date_exactly(1'b1);
+  bcast_date_by_register(1'b1);
   reg_write(REG_IRQ_ENABLE, IRQ_BCAST);
 
   round = 0;
@@ -184,7 +184,7 @@ task automatic test_bcast_answer_kept();
     end
   end
   drain();
-  bcast_date_exactly(1'b0);
+  bcast_date_by_register(1'b0);
 
   $display("answer rounds: %0d with the walk in flight at the command, %0d answered before it", stats.rounds,
            stats.late);
@@ -273,7 +273,6 @@ task automatic test_bcast_answer_stream();
   raise_cycle_limit(600000);
   start_block();
   bcast_reset_state();
-  bcast_date_exactly(1'b1);
 
   requests = 0;
   answered = 0;
@@ -361,11 +360,159 @@ task automatic test_bcast_answer_stream();
   end
   while (bcast_queue.size() > 0) stream_poll(commands);
   drain();
-  bcast_date_exactly(1'b0);
   $display("command stream: core %0d, %0d commands, %0d requests, %0d answered, %0d restarts, %0d over the walk bound",
            c, commands.size(), requests, answered, restarts, over);
   require(commands.size() > 100, "covering commands in the stream", "stream_commands");
   require(restarts > 10, "commands met walks in flight", "stream_restarts");
+endtask
+
+// Covering commands spaced wider than one walk
+
+// Covering commands written while a request was out. A command written up to three
+// cycles before the acceptance also counts, because an idle sequencer starts phase 1
+// three cycles after the BCAST_CMD access phase.
+function automatic int unsigned spaced_covering(stream_command_t list[$], longint unsigned va,
+                                                longint unsigned accepted, longint unsigned answered);
+  int unsigned n;
+  n = 0;
+  foreach (list[i]) begin
+    if (!stream_covers(list[i], va) || list[i].issued > answered || list[i].issued + 3 < accepted) continue;
+    n++;
+  end
+  return n;
+endfunction
+
+// The pages and requests of the command stream, with each command written only after
+// the one before it has completed and more than one walk time after its write. Each
+// command then starts at once, a request meets one or two of them, and the walk bound
+// counts only the covering commands written while the request was out. A request that
+// one command restarted sits exactly at the bound, so one walk more fails the check.
+task automatic test_bcast_answer_spaced();
+  stream_page_t    list[$];
+  stream_command_t commands[$];
+  int              c;
+  int              asid;
+  int              levels;
+  int unsigned     walk_cycles;
+  int unsigned     requests;
+  int unsigned     answered;
+  int unsigned     over;
+  int unsigned     at_bound;
+  int unsigned     met;
+  longint unsigned next_command;
+  longint unsigned stop;
+  if (ist_cfg_pkg::FULL_BUILD) full_setup();
+  else setup_tables();
+  // Odd seeds take an Sv39 core, even seeds an Sv48 core
+  c = seed % 2 == 1 ? $urandom_range(3) : $urandom_range(NUM_CORES - 1, 4);
+  levels = c < 4 ? 3 : 4;
+  for (int k = 0; k < NUM_CORES; k++) core_cfg[k].log_responses = 1'b1;
+  asid = int'(core_cfg[c].satp[59:44]);
+  for (int i = 0; i < 6; i++) begin
+    stream_page_t s;
+    s.page = map_page(c < 4 ? root39 : root48, levels, SZ_4K, i % 2 == 0 ? LEAF_RWX : 64'h0, 0);
+    s.va = s.page.va;
+    s.slot = s.page.slot;
+    s.waiting = 1'b0;
+    list.push_back(s);
+  end
+  u_axi.extra_delay_max = 40;
+  walk_cycles = levels * (MEM_LATENCY + u_axi.extra_delay_max);
+  raise_cycle_limit(600000);
+  start_block();
+  bcast_reset_state();
+
+  requests = 0;
+  answered = 0;
+  over = 0;
+  at_bound = 0;
+  met = 0;
+  stop = cycle + 80000;
+  next_command = cycle + walk_cycles;
+  while (cycle < stop || answered < requests) begin
+
+    // Requests answered since the last look, and new ones for idle pages
+    foreach (list[i]) begin
+      rsp_log_t    answer;
+      int unsigned n;
+      if (list[i].waiting) begin
+        n = answers_to(c, list[i].va, list[i].queued, answer);
+        if (n > 0) begin
+          int unsigned reads;
+          int unsigned covering;
+          reads = leaf_reads_of(list[i].slot) - list[i].reads_at_queue;
+          covering = spaced_covering(commands, list[i].va, answer.accept, answer.answer);
+          answered++;
+          if (covering > 0) met++;
+          if (covering > 0 && reads == covering + 1) at_bound++;
+          checked++;
+          if (n != 1)
+            tb_error($sformatf("core %0d va %h: %0d answers to one request", c, list[i].va, n), "spaced_answer_once");
+          checked++;
+          if (reads > covering + 1) begin
+            over++;
+            tb_error($sformatf(
+                     "core %0d va %h: accepted %0d answered %0d, %0d leaf reads with %0d covering commands written meanwhile",
+                     c, list[i].va, answer.accept, answer.answer, reads, covering), "spaced_walks");
+          end
+          list[i].waiting = 1'b0;
+        end
+      end
+      if (cycle < stop && !list[i].waiting && $urandom_range(1) == 0) begin
+        list[i].waiting = 1'b1;
+        list[i].queued = cycle;
+        list[i].reads_at_queue = leaf_reads_of(list[i].slot);
+        push_req(c, list[i].va + 64'(8 * $urandom_range(511)), ACC_LOAD);
+        requests++;
+      end
+    end
+
+    // The next command once the last one has completed and the spacing has passed,
+    // mostly for a page with a request out
+    if (cycle < stop && cycle >= next_command && bcast_queue.size() == 0) begin
+      stream_command_t s;
+      bcast_t          b;
+      int              busy[$];
+      int              pick;
+      int              roll;
+      foreach (list[i]) if (list[i].waiting) busy.push_back(i);
+      pick = busy.size() > 0 && $urandom_range(3) != 0 ? busy[$urandom_range(busy.size() - 1)] :
+          $urandom_range(list.size() - 1);
+      roll = $urandom_range(19);
+      s.form = roll < 15 ? 0 : roll < 18 ? 1 : 2;
+      s.va = list[pick].va;
+      if ($urandom_range(2) == 0) begin
+        list[pick].page.pte = list[pick].page.pte[0] ? 64'h0 : pte_of(random_ppn(SZ_4K), LEAF_RWX);
+        rewrite_leaf(list[pick].page, list[pick].page.pte);
+      end
+      case (s.form)
+        0: b = command(0, 1'b1, s.va + 64'(8 * $urandom_range(511)), $urandom_range(1), asid, 1'b0, 0);
+        1: b = command(0, 1'b0, 0, 1'b1, asid, 1'b0, 0);
+        default: b = command(0, 1'b0, 0, 1'b0, 0, 1'b0, 0);
+      endcase
+      issue_command(b, 4000);
+      s.seq = b.seq;
+      s.issued = b.issued;
+      s.completed = 0;
+      commands.push_back(s);
+      next_command = b.issued + walk_cycles + 1 + $urandom_range(walk_cycles);
+    end
+
+    stream_poll(commands);
+    if (cycle > stop + 4 * answer_bound) begin
+      tb_error($sformatf("%0d of %0d requests unanswered after the commands", requests - answered, requests),
+               "spaced_unanswered");
+      break;
+    end
+  end
+  while (bcast_queue.size() > 0) stream_poll(commands);
+  drain();
+  $display("spaced commands: core %0d, walk time %0d cycles, %0d commands, %0d requests, %0d answered",
+           c, walk_cycles, commands.size(), requests, answered);
+  $display("spaced commands: %0d requests met a covering command, %0d of them at the walk bound, %0d over it",
+           met, at_bound, over);
+  require(commands.size() > 50, "covering commands written", "spaced_commands");
+  require(at_bound >= 10, "requests at the walk bound", "spaced_bound_met");
 endtask
 
 endclass

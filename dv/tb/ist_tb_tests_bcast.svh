@@ -39,30 +39,6 @@ always @(posedge clk) begin
   end
 end
 
-// Broadcast completions dated by the register
-
-// Commands go to the model in the cycle in which BCAST_COMPLETED first reads their
-// number. We sample on the falling edge, after the register has taken its new value
-// and before the core monitors check the responses of that cycle.
-bit bcast_dated = 1'b0;
-
-always @(negedge clk) begin
-  if (bcast_dated && rst_n) begin
-    int unsigned completed;
-`ifdef IST_NETLIST
-    completed = 0;
-    tb_error("broadcast dating reads the sequencer, which a netlist does not show", "needs_rtl");
-`else
-    completed = u_dut.u_shoot.completed_r;
-`endif
-    while (bcast_queue.size() > 0 && int'(completed - bcast_queue[0].seq) >= 0) begin
-      bcast_t b;
-      b = bcast_queue.pop_front();
-      ist_model_broadcast_vmid(b.form, b.has_addr, b.addr, b.has_asid, b.asid, b.has_vmid, b.vmid, b.issued, cycle);
-    end
-  end
-end
-
 // Broadcast completions as software sees them
 
 // While bcast_polled is set, a reader polls BCAST_COMPLETED over APB whenever commands
@@ -95,10 +71,6 @@ always @(posedge clk) begin
 end
 
 class ist_tb_tests_bcast extends ist_tb_tests_fence;
-
-function automatic void bcast_date_exactly(bit on);
-  bcast_dated = on;
-endfunction
 
 function automatic void bcast_date_by_register(bit on);
   bcast_polled = on;
