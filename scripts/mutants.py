@@ -70,7 +70,7 @@ def find_operator(text, old):
 def unit_of(path):
     name = path.stem
     for unit in ("core_port", "router", "slice", "walker", "walk_cache", "mem", "pmp",
-                 "shoot", "ras", "regs"):
+                 "shoot", "ras", "regs", "plru"):
         if name == f"ist_{unit}" or name.startswith(f"ist_{unit}_"):
             return unit
     return None
@@ -123,14 +123,39 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def parse_ranges(specs):
+    """Line ranges by file from FILE:FIRST-LAST arguments (a single line may stand alone)."""
+    ranges = {}
+    for spec in specs:
+        name, _, span = spec.rpartition(":")
+        first, _, last = span.partition("-")
+        path = ROOT / "rtl" / Path(name).name
+        if not name or not path.exists():
+            sys.exit(f"mutants: no RTL file {name!r} in range {spec!r}")
+        ranges.setdefault(path.relative_to(ROOT).as_posix(), []).append(
+            (int(first), int(last or first)))
+    return ranges
+
+
+def in_ranges(candidate, ranges):
+    if not ranges:
+        return True
+    return any(first <= candidate[2] <= last for first, last in ranges.get(candidate[1], []))
+
+
 def draw(args):
     rows = read_table()
     taken = {(r["file"], int(r["line"])) for r in rows}
-    pool = [c for c in candidates() if (c[1], c[2]) not in taken and args.file in c[1]]
+    ranges = parse_ranges(args.range)
+    pool = [c for c in candidates() if (c[1], c[2]) not in taken and args.file in c[1] and
+            in_ranges(c, ranges)]
     control = shuf([c for c in pool if c[3] == "control"], args.seed)
     data = shuf([c for c in pool if c[3] == "data"], args.seed + 1)
-    half = args.count // 2
-    picked = control[:half] + data[:args.count - half]
+    wanted = args.count // 2 if args.control is None else min(args.control, args.count)
+    # A kind with too few lines leaves its share to the other kind
+    take = min(wanted, len(control))
+    take = max(take, args.count - len(data))
+    picked = control[:take] + data[:args.count - take]
     rng = random.Random(args.seed)
     next_id = max([int(r["id"]) for r in rows], default=0) + 1
     for unit, file, number, kind, text in picked:
@@ -146,7 +171,9 @@ def draw(args):
                 next_id += 1
                 break
     write_table(rows)
-    print(f"drew {len(picked)} mutants into {TABLE.relative_to(ROOT)}")
+    drawn_control = sum(1 for c in picked if c[3] == "control")
+    print(f"drew {len(picked)} mutants ({drawn_control} control, {len(picked) - drawn_control} data) "
+          f"from {len(pool)} lines into {TABLE.relative_to(ROOT)}")
 
 
 def locate(row, lines):
@@ -416,6 +443,10 @@ def main():
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", type=int, default=1)
     p_draw.add_argument("--file", default="", help="draw only from RTL files whose name contains this")
+    p_draw.add_argument("--range", action="append", default=[], metavar="FILE:FIRST-LAST",
+                        help="draw only from these lines of an RTL file (repeatable, ranges add up)")
+    p_draw.add_argument("--control", type=int, default=None,
+                        help="control rows among --count (default: half, rounded down)")
     p_run = sub.add_parser("run")
     p_run.add_argument("--build", default="build/mutants")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
