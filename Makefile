@@ -34,6 +34,8 @@ all: ci
 # about 20 GB.
 CI_JOBS ?= 6
 MUTANT_JOBS ?= 3
+# Comma-separated rows of the mutant table to run alone (every row when empty)
+MUTANT_ROWS ?=
 
 ci:
 	$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target coverage mutants formal lint elab
@@ -148,7 +150,7 @@ netlist-test:
 	exit $$status
 
 mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) $(if $(MUTANT_ROWS),--rows $(MUTANT_ROWS))
 
 # SymbiYosys proofs at reduced sizes, one task at a time, and the Verilator run of the
 # same properties

@@ -322,9 +322,13 @@ Mutants
 Each row of ``dv/mutants.tsv`` gives a file and line, whether the line is control or data
 logic, the old and new text, the test that runs against the mutated copy, and the row's
 status. ``scripts/mutants.py draw`` draws the lines with shuf and picks each fault from a
-fixed list of operators. A row leaves the table only when its copy does not build or its
-line is gone, and later draws only add rows. ``make mutants`` runs every row of the table,
-three at a time (``MUTANT_JOBS``).
+fixed list of operators. A draw can be limited to the files whose name contains a string
+(``--file``) or to line ranges of a file (``--range FILE:FIRST-LAST``, repeatable), and
+``--control`` sets how many of its rows are control lines (half by default). A kind with
+too few lines leaves its share to the other kind. A row leaves the table only when its
+copy does not build or its line is gone, and later draws only add rows. ``make mutants``
+runs every row of the table, three at a time (``MUTANT_JOBS``), or only the rows listed
+in ``MUTANT_ROWS``.
 
 .. list-table::
    :header-rows: 1
@@ -350,8 +354,10 @@ Every other outcome is a failure and fails the run: a ``killed`` row that surviv
 that does not build, a proof that fails or stays undecided, a missing tool, a time-out, or
 a test name that the suite does not have. A failing test that the unmutated suite also
 fails, listed in ``dv/known_failures.txt``, kills nothing. The run prints a line for each row
-and ends with the count of every outcome. On this release it ends with
-``mutants: 51 killed, 1 proven, 2 waived, 0 known survivors, 0 failures``.
+and ends with the count of every outcome. Before rows 57 to 70 were added it ended with
+``mutants: 51 killed, 1 proven, 2 waived, 0 known survivors, 0 failures``. The whole
+table has not been run since, and the new rows alone end with
+``mutants: 13 killed, 1 proven, 0 waived, 0 known survivors, 0 failures``.
 
 Mutant row 14 moved with its line from ``ist_slice.sv`` to ``ist_slice_repair.sv`` when
 the slice was split, and the five slice rows (14, 17, 27, 29 and 52) are still killed.
@@ -436,6 +442,118 @@ apply, so the victim of an exhausted table is no longer the least recently used 
 whole slot suite passed on it, and the new slot test ``victim_order`` kills it: a probe
 holds one slot for a cycle and a core runs another for a cycle, and the next exhaustion
 must retire the third oldest slot, not either of them.
+
+Rows 57 to 70 were drawn with seed 6 on the RTL that had no row yet: ist_plru, the
+slice's fence, sweep and repair units, and three rules that are only a part of their
+file. These are the walker's store join rule (``ist_may_join`` in ist_walker_pkg, lines
+166 to 173, and its use in ist_walker_req, lines 275 and 276), the flush that runs before
+global mode takes effect (ist_shoot, lines 297 to 304, 395, 396, 422 to 437 and 481) and
+the L1's lowest-set search (ist_core_port_l1, lines 66 to 80, 218 and 219). Each of the
+four files took one control and one data row, the join rule one of each, the flush two
+control rows and one data row, and the search one data row, because its lines hold no
+control logic. The pseudo-LRU is a unit of its own in the table (``plru``). The table was
+committed with the fourteen rows before any of them ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Outcome
+   * - 57
+     - ist_plru victim select
+     - a fill ahead moves the victim only when it is in another subtree
+     - killed by ``plru:n48_victim_cycle``
+   * - 58
+     - ist_plru tree walk
+     - the victim walk steps to the wrong child
+     - killed by ``plru:n16_victim_cycle``
+   * - 59
+     - ist_slice_fence entry
+     - a fence enters only while one is active, so it never runs
+     - killed by ``slice:fill_fence_s16_seed1``
+   * - 60
+     - ist_slice_fence queued-write check
+     - a probe error is never left to a queued fence write
+     - survived ``sweep_repair_race``, killed by the new ``fence_queued_error``
+   * - 61
+     - ist_slice_sweep check block
+     - the idle-sweep check is on in the full build instead of the native one
+     - killed by ``slots:retire_fence_16``
+   * - 62
+     - ist_slice_sweep start
+     - a slot sweep never becomes active
+     - killed by ``slots:retire_fence_16``
+   * - 63
+     - ist_slice_repair slot valid bits
+     - a queued repair stays only while a write cancels it
+     - killed by ``slice:scrub_once_s16_seed1``
+   * - 64
+     - ist_slice_repair free slot
+     - the free slot defaults to 1
+     - proven equivalent
+   * - 65
+     - ``ist_may_join``
+     - no load or fetch, and no store without hardware A/D updating, joins a walk
+     - killed by ``walker:native_merge_seed1``
+   * - 66
+     - ``ist_may_join``
+     - a store joins only a store's walk of another privilege
+     - killed by ``walker:full_ad_merge_store_load_seed1``
+   * - 67
+     - ist_shoot broadcast start
+     - a broadcast starts only while held
+     - killed by ``shoot:bcast_each_scope_seed1``
+   * - 68
+     - ist_shoot local pick
+     - a local fence is picked whenever the sequencer is idle, and also while it runs
+     - killed by ``shoot:mode_switch_seed1``
+   * - 69
+     - ist_shoot flush pick
+     - the flush is picked whenever the sequencer is idle
+     - killed by ``shoot:mode_switch_seed1``
+   * - 70
+     - ist_core_port_l1 lowest-set search
+     - the fill searches the unusable entries instead of the usable ones
+     - killed by ``core_port:hit_latency``
+
+
+Row 60 makes the fence unit miss a probe error on a word whose fence write is still
+queued. The probe then reports the error and queues a scrub, although the fence read has
+reported it already, so one error is reported twice. The slice test ``sweep_repair_race``
+passed on it. The new test ``fence_queued_error`` fills a word with a single-bit error,
+runs an address fence over it and sends probes of the word back to back from a later
+cycle in each of ten trials. Every trial must report the error exactly once, and at least
+one probe must read the word after the fence read and reach S3 before the fence write. On
+the RTL two of the ten trials do so at both sizes. The mutant reports twice in one trial.
+
+Row 64 sets the default of the repair unit's free slot, which only a push uses, and a push
+needs a free slot, which overwrites the default. ``dv/equiv/slice_repair_slot_default.eqy``
+proves the copy equivalent on ist_slice_repair at the full build's sizes. The slot, the
+free flag and the push are left unmatched, so that every partition that reads the slot
+also holds the logic that keeps a push from a full table. Each partition is proved by
+SymbiYosys with smtbmc, by induction of depth 5. We tried eqy's ``sat`` strategy first, as
+the PMP proof uses it, and it also passed a copy with the fault of row 63, which is not
+equivalent. The ``sby`` strategy fails that copy in the partition of the valid bits and
+passes row 64.
+
+Row 61 turns around the generate condition of the sweep unit's ``a_no_sweep`` check. It
+changes no logic. The draw took it because the script skips assertion statements but
+not the generate ``if`` around them. The slot bench builds the slice in the full build,
+so the check fires at the first sweep. Rows 61 and 62 run in the slot bench because the
+slice bench is built native and never sweeps a slot. Row 66 is killed by
+``a_slot_joined`` in ist_walker_req, which calls the same function and no longer holds
+between a store and the walk that it started. We did not look for a check of the A/D bench
+that would see the change without that assertion.
+
+``make mutants MUTANT_ROWS=57,58,59,60,61,62,63,64,65,66,67,68,69,70`` took 289 s of wall
+time and 699 s of CPU time, three rows at a time, on the 8-CPU machine while other builds
+kept its load average near 27. Each row took 14 s to 106 s, the walker's row 65 the longest.
+
+The fence engine's run script used to report a run that stopped on an assertion as a
+test that it does not have, which the mutant runner counts as an error in the table
+(rows 67 to 69 stop that way). It now reports such a run as failed under its own name.
 
 Row 24 mutates the advance input of the walker's PMP-check arbiter, a line whose text the
 walk-cache and G-cache arbiters share. When the broadcast counts moved the walker's
@@ -805,7 +923,7 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   ist_mem. Rows 41 to 47, 49 and 50 are killed.
 - Mutant rows 3 and 48 left ``dv/mutants.tsv`` when their lines changed, and rows 51 and
   52 put their faults back on the lines that now do the same jobs (see "Mutants"). The
-  table holds 54 rows. Row 52 changes nothing in either shipped build. In the full build
+  table holds 68 rows. Row 52 changes nothing in either shipped build. In the full build
   a fence of one VMID retires its slot and reads no slice, so the slice fence compare
   never sees a VMID, and the native build has no guest words. The slice test
   ``vmid_fence`` kills it on the slice alone at the native sizes, where such a fence still

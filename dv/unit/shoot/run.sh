@@ -77,8 +77,11 @@ for r in "${runs[@]}"; do
   grep -E "^(PASS|FAIL)|FAIL at|Assertion|%Error" "$log" |
     sed -E "s/^(PASS|FAIL) ([a-z0-9_]+)( |$)/\1 \2_seed$seed\3/; t; s/^/$config seed $seed: /"
   result=$(grep -E "^RESULT [0-9]+ passed, [0-9]+ failed$" "$log" | tail -1)
+  # A run that stops on an assertion or a crash fails under its own name
   if [ -z "$result" ]; then
-    echo "$config seed $seed: simulation ended without a result"
+    name=${t:-$config}
+    echo "FAIL ${name}_seed$seed ($config seed $seed: simulation ended without a result)"
+    [[ -n $t ]] && ran[$t]=$((${ran[$t]:-0} + 1))
     failed=$((failed + 1))
     continue
   fi

@@ -56,6 +56,7 @@ tests=(
   "sweep_probes 16 1" "sweep_probes 256 1"
   "sweep_fill_race 16 1" "sweep_fill_race 256 1" "sweep_fill_race 256 2"
   "sweep_repair_race 16 1" "sweep_repair_race 256 1"
+  "fence_queued_error 16 1" "fence_queued_error 256 1"
   "split_superpage_fence 16 1" "split_superpage_fence 256 1"
   "vmid_fence 16 1"
   "random 16 1" "random 16 2" "random 256 3"

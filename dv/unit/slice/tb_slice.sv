@@ -2102,6 +2102,83 @@ module tb_slice
     if (raced == 0) m.fail("no trial raced the sweep");
   endtask
 
+  // An address fence meets back-to-back probes of a word with a corrected error. A probe
+  // that reads the word after the fence read it, while the fence write is still queued,
+  // leaves the error to that write, so each trial reports the error exactly once. The
+  // probes start at a later cycle in each trial.
+  task automatic test_fence_queued_error();
+    int init_cycles;
+    int s;
+    int g;
+    int raced;
+    int reports;
+    int since;
+    longint probe_reads[$];
+    ist_entry_t x;
+    ist_fence_op_t op;
+    raced = 0;
+    for (int trial = 0; trial < 10; trial++) begin
+      do_reset(init_cycles);
+      trace_clear();
+      x = m.plain_entry(38'h25_0000_0000 + 38'(trial * 4099), SZ_4K);
+      s = m.place_set(x);
+      g = int'(m.place_group(x));
+      arm_injection(0);
+      do_fill(x);
+      if (!m.recs[m.recs.size()-1].flipped) m.fail("single-bit injection not taken by the fill");
+      reports = m.n_reports;
+
+      op = '0;
+      op.kind = FK_VMA;
+      op.has_addr = 1'b1;
+      op.vpn = x.vpn;
+      @(negedge clk);
+      drive_defaults();
+      start_fence(op);
+      #3;
+
+      since = 0;
+      probe_reads.delete();
+      while (fence_running) begin
+        if (since >= trial && since < trial + 6 && !m.drv_probe_valid) begin
+          m.drv_probe = '0;
+          m.drv_probe.probe.port = PORT_W'(m.next_mq >> MQ_W);
+          m.drv_probe.probe.mq = MQ_W'(m.next_mq);
+          m.next_mq = (m.next_mq + 1) % 128;
+          m.drv_probe.probe.key = m.key_of(x);
+          m.drv_probe_valid = 1'b1;
+          m.drv_giant_usable = 0;
+          m.drv_giant_flips = 0;
+        end
+        step();
+        if (int'(u_dut.s1_op) == 8) probe_reads.push_back(m.cyc);
+        since++;
+        if (m.cyc - fence_t_start > 8 * NUM_SETS + 100) begin
+          m.fail("fence never completes");
+          break;
+        end
+      end
+      drain();
+      repeat (4) step();
+
+      // A probe raced when its S3, two cycles after its read, came before the fence write
+      if (sweep_rd[g].exists(s) && sweep_wr[g].exists(s)) begin
+        foreach (probe_reads[i]) begin
+          if (probe_reads[i] > sweep_rd[g][s] && probe_reads[i] + 2 < sweep_wr[g][s]) begin
+            raced++;
+            break;
+          end
+        end
+      end
+      expect_miss(m.key_of(x), $sformatf("trial %0d after the fence", trial));
+      repeat (4) step();
+      if (m.n_reports - reports != 1)
+        m.fail($sformatf("trial %0d: %0d error reports, expected 1", trial, m.n_reports - reports));
+    end
+    $display("INFO %0d of 10 trials read the word while its fence write was queued", raced);
+    if (raced == 0) m.fail("no probe read the word while its fence write was queued");
+  endtask
+
   // A guest address fence leaves no 4 KiB piece of a VS 2 MiB leaf, while probes run
   task automatic test_split_superpage_fence();
     int init_cycles;
@@ -2267,6 +2344,7 @@ module tb_slice
       "sweep_probes": test_sweep_probes();
       "sweep_fill_race": test_sweep_fill_race();
       "sweep_repair_race": test_sweep_repair_race();
+      "fence_queued_error": test_fence_queued_error();
       "split_superpage_fence": test_split_superpage_fence();
       "vmid_fence": test_vmid_fence();
       "random": test_random(20000, 0);
