@@ -408,11 +408,18 @@ taken 220 s (258 s), and the whole slice suite 111 s of wall time instead of 442
 CPU against 331 s), so it keeps its flags.
 
 A proof reads the RTL as ``gold/`` and the mutated copy as ``gate/`` with Yosys's
-``read_slang``, and eqy proves every partition by SAT induction. Row 25 is proved by
+``read_slang``, and eqy hands every partition to SymbiYosys, which proves it with smtbmc
+by induction of depth 5 (the ``sby`` strategy). Row 25 is proved by
 ``dv/equiv/pmp_mode_default.eqy`` on ist_pmp at its default sizes (eight cores and sixteen
 PMP entries, which both builds share). Its fault changes the ``default`` branch of the PMP
 mode case, which the four values of the two-bit mode never reach. The same script fails,
-as it should, on a copy with the fault of row 16 instead.
+as it should, on a copy with the fault of row 16 instead (16 of 511 partitions).
+
+The two proofs used eqy's ``sat`` strategy until we found that it passes a copy that is
+not equivalent (see row 64 below). With ``sby`` the PMP proof of row 25 takes 221 s of
+wall time where ``sat`` took 50 s, and it still passes on row 25 and fails on row 16. The
+proof of the split slice (``make equiv-slice``) still uses ``sat`` and has not been run
+again.
 
 Rows 51 and 52 put back the faults of rows 3 and 48, which left the table when the VMID
 slots changed their lines. They were written by hand, not drawn, each with the operator of
@@ -534,9 +541,9 @@ proves the copy equivalent on ist_slice_repair at the full build's sizes. The sl
 free flag and the push are left unmatched, so that every partition that reads the slot
 also holds the logic that keeps a push from a full table. Each partition is proved by
 SymbiYosys with smtbmc, by induction of depth 5. We tried eqy's ``sat`` strategy first, as
-the PMP proof uses it, and it also passed a copy with the fault of row 63, which is not
-equivalent. The ``sby`` strategy fails that copy in the partition of the valid bits and
-passes row 64.
+the PMP proof then did, and it also passed a copy with the fault of row 63, which is not
+equivalent. The ``sby`` strategy fails that copy in the base case of the partition of the
+valid bits and passes row 64.
 
 Row 61 turns around the generate condition of the sweep unit's ``a_no_sweep`` check. It
 changes no logic. The draw took it because the script skips assertion statements but
@@ -571,7 +578,9 @@ default sizes of both builds. It takes the ``rtl/`` of a named commit (``SLICE_G
 the unsplit slice with the fill port of the global-mode switch) into the build folder as
 gold and runs outside CI. Every partition was proved (2,855 in the full build and 2,853
 in the native build, about 24 minutes with two jobs). The way RAMs are black boxes whose
-input nets are proved equal, and the proof is an induction of depth 5.
+input nets are proved equal, and the proof is an induction of depth 5 with eqy's ``sat``
+strategy. That strategy has since passed a copy that is not equivalent (mutant row 64 in
+"Mutants"), so this result is in doubt until the proof is run again with ``sby``.
 
 CI time
 -------

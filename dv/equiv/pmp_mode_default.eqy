@@ -7,6 +7,9 @@ prep -top ist_pmp
 read_slang --ignore-assertions --top ist_pmp gate/ist_cfg_native_pkg.sv gate/ist_pkg.sv gate/ist_pmp.sv
 prep -top ist_pmp
 
-[strategy sat]
-use sat
+# eqy's sat strategy passed a non-equivalent register fault in another unit, so each
+# partition goes to SymbiYosys
+[strategy sby]
+use sby
+engine smtbmc
 depth 5
