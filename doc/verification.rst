@@ -543,7 +543,9 @@ also holds the logic that keeps a push from a full table. Each partition is prov
 SymbiYosys with smtbmc, by induction of depth 5. We tried eqy's ``sat`` strategy first, as
 the PMP proof then did, and it also passed a copy with the fault of row 63, which is not
 equivalent. The ``sby`` strategy fails that copy in the base case of the partition of the
-valid bits and passes row 64.
+valid bits and passes row 64. The same happens on a one-bit register that keeps its value
+unless a clear input is high, against a copy that keeps it only while the clear is high:
+``sat`` passes the pair, read with ``read_slang`` or ``read_verilog``, and ``sby`` fails it.
 
 Row 61 turns around the generate condition of the sweep unit's ``a_no_sweep`` check. It
 changes no logic. The draw took it because the script skips assertion statements but
