@@ -548,9 +548,11 @@ unless a clear input is high, against a copy that keeps it only while the clear 
 ``sat`` passes the pair, read with ``read_slang`` or ``read_verilog``, and ``sby`` fails it.
 
 Row 61 turns around the generate condition of the sweep unit's ``a_no_sweep`` check. It
-changes no logic. The draw took it because the script skips assertion statements but
+changes no logic. The draw took it because the script skipped assertion statements but
 not the generate ``if`` around them. The slot bench builds the slice in the full build,
-so the check fires at the first sweep. Rows 61 and 62 run in the slot bench because the
+so the check fires at the first sweep. The row stays, and the script now also skips a
+generate ``if`` whose block holds only checks, which takes ten such lines out of later
+draws and changes no other candidate. Rows 61 and 62 run in the slot bench because the
 slice bench is built native and never sweeps a slot. Row 66 is killed by
 ``a_slot_joined`` in ist_walker_req, which calls the same function and no longer holds
 between a store and the walk that it started. We did not look for a check of the A/D bench

@@ -76,6 +76,28 @@ def unit_of(path):
     return None
 
 
+GENERATE_IF = re.compile(r"^\s*if\s*\(.*\)\s*begin\s*:")
+CHECK_LINE = re.compile(r"^\s*(//|\$(error|fatal|warning|info)\b|a_\w+\s*:|assert\b)")
+
+
+def check_block(texts, index):
+    """Whether the generate if at index only guards checks, whose fault changes no logic."""
+    indent = len(texts[index]) - len(texts[index].lstrip())
+    in_assert = False
+    for text in texts[index + 1:]:
+        stripped = text.strip()
+        if not stripped:
+            continue
+        if len(text) - len(text.lstrip()) <= indent:
+            return stripped.startswith("end")
+        if in_assert or "assert property" in text:
+            in_assert = not stripped.endswith(";")
+            continue
+        if not CHECK_LINE.match(text):
+            return False
+    return False
+
+
 def candidates():
     lines = []
     for path in sorted((ROOT / "rtl").glob("ist_*.sv")):
@@ -83,12 +105,15 @@ def candidates():
         if unit is None:
             continue
         in_assert = False
-        for number, text in enumerate(path.read_text().splitlines(), start=1):
+        texts = path.read_text().splitlines()
+        for number, text in enumerate(texts, start=1):
             stripped = text.strip()
             if "assert property" in text or in_assert:
                 in_assert = not stripped.endswith(";")
                 continue
             if not stripped or SKIP.match(text):
+                continue
+            if GENERATE_IF.match(text) and check_block(texts, number - 1):
                 continue
             if not any(find_operator(text, old) >= 0 for old, _ in OPERATORS):
                 continue
