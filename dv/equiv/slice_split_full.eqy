@@ -29,6 +29,9 @@ gate-match /u_(fence|sweep|repair)\.(.*_r)/ \2
 [collect ist_slice]
 group u_lookup.plru_r
 
-[strategy sat]
-use sat
+# eqy's sat strategy passes some register faults that are not equivalent, so each
+# partition is proved by SymbiYosys
+[strategy sby]
+use sby
+engine smtbmc
 depth 5
