@@ -72,6 +72,11 @@ def bus_name(pin):
     return re.sub(r"\[\d+\]$", "", register_name(pin))
 
 
+# A linked unit's pins carry its instance name, and the module's own logic has none
+def owner(name):
+    return name.split("/")[0] if "/" in name else ""
+
+
 def worst_path(path):
     text = read(path)
     start = re.search(r"^Startpoint: (\S+)", text, re.M)
@@ -123,10 +128,6 @@ def run_figures(unit_dir):
     return seconds, peak_kb / 1024 / 1024
 
 
-def row_name(module):
-    return re.sub(r"_0$", "", module)
-
-
 def main():
     out = Path(sys.argv[1])
     margin_ps = sys.argv[2]
@@ -143,17 +144,15 @@ def main():
             seconds, peak_gb = run_figures(out / module)
             check_link(out / module / "sta.log")
         except ReportError as error:
-            rows.append(f"| {row_name(module)} | failed: {error} | | | | | | |")
+            rows.append(f"| {module} | failed: {error} | | | | | | |")
             status = 1
             continue
         margins += [(module, *path) for path in paths]
-        if re.search(r"_[1-9]\d*$", module):
-            continue
         area_text = f"{area:,.1f}"
         if macros:
             area_text += " (plus " + ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) + ")"
         rows.append(
-            f"| {row_name(module)} | {cells:,} | {flops:,} | {area_text} | {slack:,.1f} | `{start}` to `{end}` "
+            f"| {module} | {cells:,} | {flops:,} | {area_text} | {slack:,.1f} | `{start}` to `{end}` "
             f"| {seconds / 60:.1f} | {peak_gb:.2f} |"
         )
 
@@ -161,20 +160,13 @@ def main():
     print("|---|---:|---:|---:|---:|---|---:|---:|")
     print("\n".join(rows))
     print()
-    if "ist_top" in modules and (out / "ist_top" / "stat.json").exists():
-        stat = json.loads((out / "ist_top" / "stat.json").read_text())
-        types = stat.get("design", {}).get("num_cells_by_type", {})
-        copies = sorted(name for name in types if (out / name / "copy_of.txt").exists())
-        if copies:
-            print(f"The top links copies of instance 0 in place of {', '.join(copies)}, whose own runs were not made.")
-            print()
-    print(f"Paths under {margin_ps} ps of slack, one line for each start and end register. At the top a")
-    print("path between two units is marked.")
+    print(f"Paths under {margin_ps} ps of slack, one line for each start and end register. A path")
+    print("that crosses the boundary of a linked unit is marked.")
     print()
     print("| Module | Slack (ps) | Endpoints | Start | End | Between units |")
     print("|---|---:|---:|---|---|---|")
     for module, slack, count, start, end in margins:
-        between = "yes" if module == "ist_top" and start.split("/")[0] != end.split("/")[0] else ""
+        between = "yes" if owner(start) != owner(end) else ""
         print(f"| {module} | {slack:,.1f} | {count} | `{start}` | `{end}` | {between} |")
     if not margins:
         print("| none | | | | | |")

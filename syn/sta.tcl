@@ -6,9 +6,9 @@ foreach lib [lsort [glob $::env(LIB_DIR)/*.lib]] {
   read_liberty $lib
 }
 set module $::env(MODULE)
-if {[info exists ::env(INSTANCES)]} {
-  foreach instance $::env(INSTANCES) {
-    read_verilog [file dirname $out]/$instance/$instance.v
+if {[info exists ::env(KEEP_UNITS)]} {
+  foreach unit $::env(KEEP_UNITS) {
+    read_verilog [file dirname $out]/$unit/$unit.v
   }
 }
 read_verilog $out/$module.v

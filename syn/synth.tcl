@@ -40,24 +40,21 @@ if {$units eq "" && $blackbox ne ""} {
   read_slang --ignore-assertions --top $top {*}$params {*}$sources
   hierarchy -check -top $top
 } else {
-  # Only the top's own logic is mapped here. Every unit instance is a black box named as
-  # its own run names it (ist_core_port_3 for PORT_ID 3), and the timing links them all.
+  # Only the top's own logic is mapped here. read_slang makes a module for every instance
+  # of a kept unit, and all of them map to one black box named after the unit, whose own
+  # netlist the timing links.
   read_slang --ignore-assertions --keep-hierarchy --top $top {*}$params {*}$sources
   hierarchy -check -top $top
   foreach unit $units {
     tee -q -o $out/modules.txt select -list-mod "$unit\$*"
     set list [open $out/modules.txt]
-    foreach module [split [string trim [read $list]] "\n"] {
-      if {[regexp {\[(\d+)\]\.u_[a-z_]+$} $module -> index]} {
-        set name ${unit}_$index
-      } else {
-        set name $unit
-      }
-      yosys rename $module $name
-      chtype -map $module $name
-      blackbox $name
-    }
+    set modules [split [string trim [read $list]] "\n"]
     close $list
+    yosys rename [lindex $modules 0] $unit
+    foreach module $modules {
+      chtype -map $module $unit
+    }
+    blackbox $unit
   }
   hierarchy -check -top $top
 }
