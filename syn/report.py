@@ -6,8 +6,7 @@ import sys
 from pathlib import Path
 
 SLACK = re.compile(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", re.M)
-SUMMARY_ROW = re.compile(r"^(\S+) \(\S+\) (\S+) \(\S+\)\s+(-?[\d.]+)$")
-SUMMARY_PORT_ROW = re.compile(r"^(\S+)(?: \(\S+\))? (\S+)(?: \(\S+\))?\s+(-?[\d.]+)$")
+SUMMARY_ROW = re.compile(r"^(\S+)(?: \(\S+\))?\s+(\S+)(?: \(\S+\))?\s+(-?[\d.]+)$")
 
 
 class ReportError(Exception):
@@ -97,7 +96,7 @@ def margin_paths(path):
         line = line.strip()
         if not line or line == "No paths found.":
             continue
-        match = SUMMARY_ROW.match(line) or SUMMARY_PORT_ROW.match(line)
+        match = SUMMARY_ROW.match(line)
         if not match:
             raise ReportError(f"{path.name}: unparsed line '{line}'")
         key = (bus_name(match[1]), bus_name(match[2]))
