@@ -67,8 +67,9 @@ def register_name(pin):
     return re.sub(r"\$_[A-Z0-9_]+_$", "", pin)
 
 
+# Instances of one unit share a line, as they share a netlist
 def bus_name(pin):
-    return re.sub(r"\[\d+\]$", "", register_name(pin))
+    return re.sub(r"\[\d+\]\.", "[*].", re.sub(r"\[\d+\]$", "", register_name(pin)))
 
 
 # A linked unit's pins carry its instance name, and the module's own logic has none
@@ -159,8 +160,8 @@ def main():
     print("|---|---:|---:|---:|---:|---|---:|---:|")
     print("\n".join(rows))
     print()
-    print(f"Paths under {margin_ps} ps of slack, one line for each start and end register. A path")
-    print("that crosses the boundary of a linked unit is marked.")
+    print(f"Paths under {margin_ps} ps of slack, one line for each start and end register, with the")
+    print("instances of a unit together. A path that crosses the boundary of a linked unit is marked.")
     print()
     print("| Module | Slack (ps) | Endpoints | Start | End | Between units |")
     print("|---|---:|---:|---|---|---|")
