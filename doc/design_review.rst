@@ -426,11 +426,17 @@ that shows the fix.
      - No top-level test makes a walk-cache word stuck, and no full-build test with A/D
        updates gives an AtomicCompare's R before its B.
      - coverage gap
-     - None yet. The cover points are listed as known gaps, and the walk-cache testbench
-       covers the stuck words.
-     - ``unit:walk_cache:stuck_first_stage``, ``stuck_g_stage``, ``stuck_gpa``
+     - New tests ``stuck_walk_cache_word``, which sets one stored walk-cache bit from the
+       testbench, and ``svadu_b_late``, for which the AXI model holds B back after R.
+     - ``top:stuck_walk_cache_word``, ``full:stuck_walk_cache_word``,
+       ``full:svadu_b_late``, ``full:svadu_b_late_random``
    * - C11
-     - The full-build list has no reset-under-traffic or watchdog test.
+     - The full-build list has no reset-under-traffic or watchdog test, and a cover
+       point of both builds counted when either build reached it.
      - coverage gap
-     - None yet. A cover point of both builds counts when either build reaches it.
-     - ``top:reset_traffic``, ``top:watchdog`` (native build)
+     - The full list runs ``reset_traffic``, ``reset_fences``, ``watchdog`` and
+       ``stuck_bit_retire``, and each build is judged on its own points.
+       ``reset_fences`` fails in both builds on the first-cycle rule and is a known
+       failure.
+     - ``full:reset_traffic``, ``full:reset_fences``, ``full:watchdog``,
+       ``full:stuck_bit_retire``

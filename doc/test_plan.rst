@@ -34,9 +34,9 @@ groups cannot be seen at the ports, so they are bound into a unit instead:
 A cover property is named ``c_<what>``. A covergroup bin is named
 ``<group>.<coverpoint>.<bin>``, for example ``cg_answer.cp_mode_size.sv48_512g``. Groups
 and properties whose name ends in ``guest`` or that sit in a ``g_full`` block exist in
-the full build only, and every other point exists in both builds. A point of the full
-build must be reached there, and a point of both builds in at least one of them, because
-the full-build suite runs only the tests that differ between the builds.
+the full build only, and every other point exists in both builds. Each build must reach
+every point it has, so a point of both builds is judged in each of them, and a point that
+one build leaves unreached is listed as a known gap of that build.
 
 Code coverage
 -------------
@@ -116,7 +116,8 @@ Features of the interface specification
        ``c_atomic_b_before_r``, ``c_atomic_r_with_b``, ``c_atomic_compare_fails``,
        ``c_atomic_decerr``
      - ``full:svadu_r2_d_both``, ``full:svadu_compare_fail``,
-       ``full:svadu_atomic_decerr``, ``full:svadu_two_stage_random``
+       ``full:svadu_atomic_decerr``, ``full:svadu_two_stage_random``,
+       ``full:svadu_b_late`` and ``full:svadu_b_late_random`` (B held back after R)
    * - Local fences
      - ``cg_fence.cp_insn`` (all eight instructions), ``cg_fence.cp_sfence`` (no
        operand, address, ASID, both), ``cg_fence_guest.cp_hfence_vvma`` and
@@ -151,14 +152,13 @@ Features of the interface specification
        detect), and the same for the G-stage and GPA-to-HPA caches in
        ``cg_error_guest`` (full build)
      - ``top:campaign``, ``top:inject_l1``, ``top:stuck_bit_retire``,
-       ``top:stuck_slice_word``, ``top:stuck_giant_word``, ``full:campaign``. No
-       top-level test makes a walk-cache word stuck, so ``cg_error.cp_stuck.wc_s1``
-       and the stuck bins of ``cg_error_guest`` are not reached. The walk-cache
-       testbench covers those words (``unit:walk_cache:stuck_first_stage``,
-       ``stuck_g_stage``, ``stuck_gpa``).
+       ``top:stuck_slice_word``, ``top:stuck_giant_word``, ``full:campaign``,
+       ``full:stuck_bit_retire``, and ``top:stuck_walk_cache_word`` and
+       ``full:stuck_walk_cache_word`` for the stuck walk-cache bins (the first-stage
+       cache in both builds, the G-stage and GPA-to-HPA caches in the full build)
    * - Walk watchdog
      - ``c_watchdog_expiry``
-     - ``top:watchdog``, ``top:watchdog_late``
+     - ``top:watchdog``, ``top:watchdog_late``, ``full:watchdog``
 
 Corner cases of the requirements
 --------------------------------
@@ -263,10 +263,11 @@ Reset
    * - Reset in mid-traffic
      - ``c_reset_with_requests_open``, ``c_reset_with_reads_outstanding``,
        ``c_reset_with_fence_open``
-     - ``top:reset_traffic``, ``top:reset_fences``
+     - ``top:reset_traffic``, ``top:reset_fences``, ``full:reset_traffic``,
+       ``full:reset_fences``
    * - A request in the first cycle after initialization
      - ``c_request_first_cycle_after_init``
-     - ``top:reset_traffic``
+     - ``top:reset_traffic``, ``full:reset_traffic``
    * - Reset with broadcast commands queued or running
      - ``c_reset_with_bcast_queued``: a reset while BCAST_ISSUED, as software last read
        it, is ahead of BCAST_COMPLETED

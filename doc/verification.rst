@@ -127,11 +127,14 @@ package of one build counts in that build, and one that takes none (the router a
 pseudo-LRU benches) counts in both.
 
 The target fails when either build is under 90% of its lines or branches, when a build
-has no data or no cover point, when an exclusion matches nothing, or when a cover point
-is never reached. A point of the full build must be reached there, and a point of both
-builds in at least one of them. A cover point or a build figure listed in
-``dv/coverage_known_gaps.tsv``, with its reason, is reported as a known gap instead, and
-the README lists it as a known issue. A listed gap that is met is reported as met.
+has no data or no cover point, when an exclusion matches nothing, or when a build leaves
+one of its cover points unreached. Each build is judged on its own points, so a point
+that both builds have must be reached in each of them. A row of
+``dv/coverage_known_gaps.tsv`` names a build (``native``, ``full`` or ``both``), a cover
+point or the build's ``lines`` or ``branches``, and the reason. That point or figure is
+then reported as a known gap instead, and the README lists it as a known issue. A row
+whose gap is met, or whose point the build does not have, fails the target, so the list
+never outlives its gap.
 
 A figure is per source location, summed over every instance. Verilator puts a point at
 the head of every block and on every arm of an ``if`` (including its implicit
@@ -747,6 +750,22 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   its retire list and overflow it; they pass in both builds on seed 1. Verilator accepts
   a force on one bit of a variable, which the language standard does not allow (slang
   rejects it), so the testbench builds with Verilator only.
+- ``stuck_walk_cache_word`` models a stuck cell in a walk cache, where injection is never
+  taken for a stuck bit, by setting one clear PPN bit of one stored word again at every
+  falling clock edge. The walk of a first page fills the entry clean. The walks of the
+  next two pages under it are answered from the corrected word, the first one scrubbing
+  it and the second reporting it stuck. The fourth page reads the table PTE again and
+  refills another entry, which the fifth page hits. The test checks every answer against
+  the model, the CE count after each step, the log status and location, the retire list
+  and one leaf read per page. It runs on the first-stage cache in both builds and on the
+  G-stage and GPA-to-HPA caches in the full build, and passes on seed 1 in both.
+- ``svadu_b_late`` holds the B response of each AtomicCompare 1 to 30 cycles behind its R
+  beat for a V=0 load and store, a VS leaf store, a G leaf load and a store whose late B
+  carries SLVERR. It checks each answer and each update against the model, the PTE in
+  memory, the access fault of the SLVERR case with its PTE unchanged, and that a B came
+  after its R in every case. The AXI model checks that ``rready`` and ``bready`` are low
+  in the cycle after such a B and only then. ``svadu_b_late_random`` is
+  ``svadu_two_stage_random`` with every B held back by 1 to 24 cycles. Both pass on seed 1.
 - Svadu: a store merged into a load's walk gets the entry back with D clear and walks
   again, and can be sent back more than once if it keeps merging into loads' walks. A
   compare that fails restarts the walk with no limit other than the watchdog. Updating a

@@ -30,7 +30,7 @@ default_tests=(
   stuck_bit_retire:1 napot_fence_every_region:1 bcast_irq_reset:1
   no_aw_native:1 local_fence_latency:1
   stuck_slice_word:1 stuck_giant_word:1 error_log:1 ce_threshold:1 bus_error_levels:1 watchdog_late:1
-  wc_ue_shared_s1:1 r6_asid_flip:1
+  wc_ue_shared_s1:1 r6_asid_flip:1 stuck_walk_cache_word:1
   bcast_answer_kept:1 bcast_answer_stream:1 bcast_answer_stream:2
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi

@@ -256,8 +256,9 @@ def report(build, database, rows):
     return problems, covers
 
 
-# Each known gap is a cover point, or a build's lines or branches, that may stay under its
-# target, with the reason; the README lists every one of them as a known issue
+# Each known gap names a build (native, full or both) and a cover point, or lines or
+# branches, that may stay under its target there, with the reason; the README lists
+# every one of them as a known issue
 def read_known_gaps():
     gaps = {}
     if not KNOWN_GAPS.exists():
@@ -266,19 +267,21 @@ def read_known_gaps():
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split("\t")
-        if len(fields) != 2 or not fields[1].strip():
-            fail(f"{KNOWN_GAPS.name} line {number}: want a cover point or build:lines or build:branches, and a reason")
-        gaps[fields[0].strip()] = fields[1].strip()
+        if len(fields) != 3 or fields[0] not in BUILDS + ("both",) or not fields[2].strip():
+            fail(f"{KNOWN_GAPS.name} line {number}: want a build, a cover point or lines or branches, and a reason")
+        builds = BUILDS if fields[0] == "both" else (fields[0],)
+        for build in builds:
+            gaps[(build, fields[1].strip())] = fields[2].strip()
     return gaps
 
 
 def gap_key(problem):
     match = re.match(r"(native|full) build (lines|branches) ", problem)
     if match:
-        return f"{match.group(1)}:{match.group(2)}"
-    match = re.match(r"cover point (\S+) never reached$", problem)
+        return (match.group(1), match.group(2))
+    match = re.match(r"cover point (\S+) never reached in the (native|full) build$", problem)
     if match:
-        return match.group(1)
+        return (match.group(2), match.group(1))
     return None
 
 
@@ -302,7 +305,7 @@ def main():
                 data[build].append(path)
 
     problems = []
-    reached = defaultdict(int)
+    points = {}
     for build in BUILDS:
         if not data[build]:
             problems.append(f"no coverage data of the {build} build under {out}")
@@ -311,22 +314,31 @@ def main():
         database = merge(build, data[build], out)
         found, covers = report(build, database, rows)
         problems += found
-        for name, count in covers.items():
-            reached[name] += count
+        points[build] = covers
         if args.runs:
             for name, runs in sorted(runs_of_points(data[build], out).items()):
                 print(f"  {name}: {' '.join(sorted(runs))}")
 
-    # A cover point that both builds have counts when either build reaches it
-    for name in sorted(reached):
-        if reached[name] == 0:
-            problems.append(f"cover point {name} never reached")
+    # Every build must reach each of its own points, so a point that both builds have is
+    # judged twice
+    for build in points:
+        for name in sorted(points[build]):
+            if points[build][name] == 0:
+                problems.append(f"cover point {name} never reached in the {build} build")
 
+    # A listed gap that is met, or that names a point its build lacks, is a stale row
     gaps = read_known_gaps()
     keys = {gap_key(problem) for problem in problems}
-    for key in sorted(set(gaps) - keys):
-        print(f"coverage: listed gap {key} is met")
     failures = []
+    for build, name in sorted(set(gaps) - keys):
+        if build not in points:
+            continue
+        if name in ("lines", "branches") or name in points[build]:
+            problem = f"listed gap {name} of the {build} build is met"
+        else:
+            problem = f"listed gap {name} names no cover point of the {build} build"
+        print(f"coverage: {problem}")
+        failures.append(problem)
     for problem in problems:
         if gap_key(problem) in gaps:
             print(f"coverage: known gap: {problem} ({gaps[gap_key(problem)]})")

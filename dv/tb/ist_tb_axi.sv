@@ -87,6 +87,7 @@ module ist_tb_axi
   // Knobs
   int          ready_pct;
   int          extra_delay_max;
+  int          b_delay_max;
   bit          stall;
 
   // Reads of these addresses are answered only once the test removes the address
@@ -117,6 +118,7 @@ module ist_tb_axi
   int unsigned w_beats;
   int unsigned atomic_count    [longint unsigned];
   longint unsigned ready_low_cycle;
+  int unsigned b_after_r;
 
   // Error responses by PTE address: which channels carry them (bit 0 R, bit 1 B)
   int          atomic_err_channels[longint unsigned];
@@ -187,12 +189,14 @@ module ist_tb_axi
     b.id = aw.id;
     b.resp = a.bresp;
     b.due = now + MEM_LATENCY + (extra_delay_max > 0 ? $urandom_range(extra_delay_max) : 0);
+    if (b_delay_max > 0) b.due += $urandom_range(b_delay_max, 1);
     b_pending.push_back(b);
   endfunction
 
   initial begin
     ready_pct = 100;
     extra_delay_max = 0;
+    b_delay_max = 0;
     stall = 1'b0;
     reads = 0;
     in_flight_max = 0;
@@ -211,6 +215,7 @@ module ist_tb_axi
     w_beats = 0;
     stores_landed = 0;
     ready_low_cycle = 0;
+    b_after_r = 0;
   end
 
   always @(posedge i_clk) begin
@@ -259,7 +264,10 @@ module ist_tb_axi
         b_busy[o_bid] = 1'b0;
         if (!atomic_r_busy[o_bid]) begin
           id_busy[o_bid] = 1'b0;
-          if (atomic_r_cycle[o_bid] < now) ready_low_cycle = now + 1;
+          if (atomic_r_cycle[o_bid] < now) begin
+            ready_low_cycle = now + 1;
+            b_after_r++;
+          end
         end
         foreach (atomics[i])
         if (atomics[i].id == o_bid && atomics[i].done_cycle == 0) begin

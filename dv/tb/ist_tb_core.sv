@@ -305,8 +305,8 @@ module ist_tb_core
       // A blocking fence accepted in the same cycle holds the request back
       if (init_q && !i_init && o_req_valid && !(o_fence_valid && i_fence_ready && is_blocking(o_fence.insn))) begin
         if (i_req_ready) core_stats[CORE].first_cycle_accepts++;
-        else tb_error($sformatf("core %0d: request in the first cycle after initialization refused", CORE),
-                      "first_cycle_refused");
+        else tb_error($sformatf("core %0d: request in the first cycle after initialization refused (fence valid %0d ready %0d %s)",
+                                CORE, o_fence_valid, i_fence_ready, o_fence.insn.name()), "first_cycle_refused");
       end
       init_q = i_init;
 

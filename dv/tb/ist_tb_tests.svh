@@ -762,6 +762,9 @@ end
 `IST_TEST("r6_asid_flip", test_r6_asid_flip())
 `IST_TEST("bcast_answer_kept", test_bcast_answer_kept())
 `IST_TEST("bcast_answer_stream", test_bcast_answer_stream())
+`IST_TEST("stuck_walk_cache_word", test_stuck_walk_cache_word())
+`IST_TEST("svadu_b_late", test_svadu_b_late())
+`IST_TEST("svadu_b_late_random", test_svadu_two_stage_random(24))
 
 `undef IST_TEST
 

@@ -835,7 +835,8 @@ function automatic void check_answers_updated();
                            "answer_ad_missing");
 endfunction
 
-task automatic test_svadu_two_stage_random();
+// b_delay_max holds each B response back by up to that many cycles after its R beat
+task automatic test_svadu_two_stage_random(int b_delay_max = 0);
   int group[$];
   int unsigned answers_floor;
   svadu_setup();
@@ -883,6 +884,7 @@ task automatic test_svadu_two_stage_random();
     core_cfg[c].fence_mix = 8'hff;
   end
   start_block();
+  u_axi.b_delay_max = b_delay_max;
   traffic_full(1'b1);
 
   // Floor: the walks of two_stage_random (9.1 PTE reads of 41 cycles) plus one
@@ -901,6 +903,8 @@ task automatic test_svadu_two_stage_random();
                                                               answers_floor * 4 / 10), "svadu_random_v0_floor");
   check_atomic_log();
   check_answers_updated();
+  if (b_delay_max > 0) require(u_axi.b_after_r > 0, $sformatf("B responses after their R beats (%0d)", u_axi.b_after_r),
+                               "svadu_random_b_late");
 endtask
 
 // Native build: random traffic over clean pages with ADUE set, and never an AW or W transfer
