@@ -434,9 +434,10 @@ that shows the fix.
      - The full-build list has no reset-under-traffic or watchdog test, and a cover
        point of both builds counted when either build reached it.
      - coverage gap
-     - The full list runs ``reset_traffic``, ``reset_fences``, ``watchdog`` and
-       ``stuck_bit_retire``, and each build is judged on its own points.
+     - The full list runs ``reset_traffic``, ``reset_fences``, ``watchdog``,
+       ``stuck_bit_retire``, ``regs`` and ``faults``, and each build is judged on its
+       own points.
        ``reset_fences`` fails in both builds on the first-cycle rule and is a known
        failure.
      - ``full:reset_traffic``, ``full:reset_fences``, ``full:watchdog``,
-       ``full:stuck_bit_retire``
+       ``full:stuck_bit_retire``, ``full:regs``, ``full:faults``

@@ -145,7 +145,7 @@ Features of the interface specification
      - ``top:random``, ``top:access_faults``, ``top:bus_error_levels``
    * - APB slave and interrupts
      - ``c_apb_pslverr``, ``c_ras_irq``, ``c_bcast_irq``
-     - ``top:regs``, ``top:ce_threshold``, ``top:bcast_queue_full``
+     - ``top:regs``, ``top:ce_threshold``, ``top:bcast_queue_full``, ``full:regs``
    * - Errors and recovery
      - ``cg_error.cp_uncorrectable``, ``cg_error.cp_corrected`` and
        ``cg_error.cp_stuck`` per array kind (no corrected bin for the L1s, which only
@@ -183,7 +183,7 @@ Corner cases of the requirements
    * - A misaligned superpage PPN
      - ``c_corner_misaligned_superpage``: a page fault whose leaf in the memory model is
        a superpage with PPN bits set below its size
-     - ``top:faults``, ``top:no_aw_native``
+     - ``top:faults``, ``top:no_aw_native``, ``full:faults``
    * - An uncorrectable error in a walk-cache entry shared by three merged walks
      - ``c_corner_wc_ue_three_walks``: a walk cache reports an uncorrectable error
        while three or more walks are live

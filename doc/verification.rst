@@ -766,6 +766,17 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   after its R in every case. The AXI model checks that ``rready`` and ``bready`` are low
   in the cycle after such a B and only then. ``svadu_b_late_random`` is
   ``svadu_two_stage_random`` with every B held back by 1 to 24 cycles. Both pass on seed 1.
+- ``reset_fences`` (seed 1) fails in both builds on ``first_cycle_refused``, and it is a
+  known failure. The cores keep offering fences while the block initializes, and the
+  block accepts blocking fences then. Such a fence is still open when initialization
+  ends, so the port refuses the request of the first cycle after ``o_core_init`` falls,
+  while the interface specification (Clock and reset) lets only a blocking fence
+  accepted in that same cycle hold it. In the full build, core 0's SFENCE.VMA is
+  accepted at cycle 3347, during initialization, its done comes at cycle 4166, and the
+  request of cycle 3578 is refused. The native build shows the same at cycle 3732 with
+  a fence accepted at cycle 3476. The fix belongs either in the specification, which
+  would name this case, or in the ports, which would refuse fences while they
+  initialize.
 - Svadu: a store merged into a load's walk gets the entry back with D clear and walks
   again, and can be sent back more than once if it keeps merging into loads' walks. A
   compare that fails restarts the walk with no limit other than the watchdog. Updating a

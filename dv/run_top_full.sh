@@ -33,7 +33,7 @@ default_tests=(
   bcast_gvma_vs_leaf:1 mxr_table_page:1 wc_ue_shared_s1:1 wc_ue_shared_g:1 wc_ue_shared_gpa:1
   r6_vmid_flip:1
   bcast_answer_kept:1 bcast_answer_stream:1 bcast_answer_stream:2
-  reset_traffic:1 reset_traffic:2 reset_fences:1 watchdog:1 stuck_bit_retire:1
+  reset_traffic:1 reset_traffic:2 reset_fences:1 watchdog:1 stuck_bit_retire:1 regs:1 faults:1
   stuck_walk_cache_word:1 svadu_b_late:1 svadu_b_late_random:1
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi

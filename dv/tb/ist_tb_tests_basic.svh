@@ -716,7 +716,7 @@ task automatic test_regs();
   bit          err;
   start_block();
   reg_expect(REG_ID, 32'hffff_ffff, 32'h4953_0100, "ID", "reg_id");
-  reg_expect(REG_BUILD, 32'hffff_ffff, 32'h1008_0800, "BUILD", "reg_build");
+  reg_expect(REG_BUILD, 32'hffff_ffff, 32'h1008_0800 | 32'(ist_cfg_pkg::FULL_BUILD), "BUILD", "reg_build");
   reg_expect(REG_CTRL, 32'hffff_ffff, 32'h0, "CTRL reset", "reg_ctrl_reset");
   reg_expect(REG_WD_LIMIT, 32'hffff_ffff, 32'h1000, "WD_LIMIT reset", "reg_wd_limit_reset");
   reg_expect(REG_IRQ_STATUS, 32'hffff_ffff, 32'h0, "IRQ_STATUS reset", "reg_irq_status_reset");
