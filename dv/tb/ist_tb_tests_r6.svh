@@ -136,6 +136,22 @@ endfunction
 
 // Fences
 
+// A pushed fence counts as pending only from the next clock edge, so settle() right after
+// the push can return before the core has even sent it. Wait for the queue to drain and the
+// fence to complete instead.
+task automatic local_fence(int c, ist_core_fence_t fence, string what);
+  int unsigned n;
+  directed_fence[c].push_back(fence);
+  n = 0;
+  while ((directed_fence[c].size() != 0 || fences_pending[c] != 0) && n < 40000) begin
+    @(posedge clk);
+    n++;
+  end
+  if (directed_fence[c].size() != 0 || fences_pending[c] != 0)
+    tb_error($sformatf("%s: local fence on core %0d not done after %0d cycles", what, c, n), "r6_fence_timeout");
+  settle();
+endtask
+
 task automatic flip_guest_fence(int c, int a, int kind, bit broadcast, bit has_addr, longint unsigned va,
                                 longint unsigned gpa);
   longint unsigned addr;
@@ -143,9 +159,8 @@ task automatic flip_guest_fence(int c, int a, int kind, bit broadcast, bit has_a
   if (broadcast) begin
     vmid_command_wait(kind == FLIP_GVMA ? 2 : 1, has_addr, addr, 1'b0, 0, 1'b1, guests[a].vmid);
   end else begin
-    directed_fence[c].push_back(make_hfence(kind == FLIP_GVMA ? FI_HFENCE_GVMA : FI_HFENCE_VVMA, has_addr, addr, 1'b0,
-                                            0, 1'b1, guests[a].vmid));
-    settle();
+    local_fence(c, make_hfence(kind == FLIP_GVMA ? FI_HFENCE_GVMA : FI_HFENCE_VVMA, has_addr, addr, 1'b0, 0, 1'b1,
+                               guests[a].vmid), "local HFENCE");
   end
 endtask
 
@@ -173,6 +188,17 @@ function automatic void expect_new(int c, longint unsigned new_pa, longint unsig
                          rsp_log[c][i].rsp.pa, new_pa, old_pa), "r6_stale_after_fence");
   end
 endfunction
+
+// A fence drops every giant and walk-cache word that shows an error, covered or not, so
+// no lookup after it can find the flipped word. The L1s have no such sweep.
+task automatic error_count(int array, output logic [31:0] count);
+  reg_read(REG_ERR_COUNT + 4 * array, count);
+endtask
+
+task automatic expect_no_error_since(int array, logic [31:0] count, string what);
+  reg_expect(REG_ERR_COUNT + 4 * array, 32'hffff_ffff, count, $sformatf("%s: %s error found after the fence", what,
+             ARRAY_NAMES[array]), "r6_error_after_fence");
+endtask
 
 // The giant phase arms the DTLB of the core as well, up to the top of its codeword
 function automatic bit with_dtlb(int array, int bit_index);
@@ -292,6 +318,7 @@ task automatic vmid_flip_step(int array, int c, int a, int neighbours[$], int bi
   longint unsigned gpa;
   full_result_t    old_result;
   full_result_t    new_result;
+  logic [31:0]     fenced_count;
   string           what;
 
   // Fence kind, and whether the fence names an address, by step
@@ -348,6 +375,7 @@ task automatic vmid_flip_step(int array, int c, int a, int neighbours[$], int bi
   require(!old_result.fault && !new_result.fault && old_result.pa >> 12 != new_result.pa >> 12, $sformatf(
           "%s: the mapping changes (old pa %h, new pa %h)", what, old_result.pa, new_result.pa), "r6_mapping_changed");
   flip_guest_fence(c, a, kind, broadcast, has_addr, va, gpa);
+  error_count(array, fenced_count);
 
   // Neighbours, then guest A
   neighbour_round(array, c, neighbours, bit_index, va, old_result.pa, {what, ", after the fence"});
@@ -357,6 +385,7 @@ task automatic vmid_flip_step(int array, int c, int a, int neighbours[$], int bi
   push_vreq(c, a, va + 32, ACC_FETCH);
   settle();
   expect_new(c, new_result.pa, old_result.pa, 3, what);
+  expect_no_error_since(array, fenced_count, what);
 endtask
 
 task automatic vmid_flip_phase(int array);
@@ -438,6 +467,7 @@ task automatic asid_flip_step(int c, longint unsigned root_a, longint unsigned r
   ist_core_req_t   r;
   model_result_t   old_result;
   model_result_t   new_result;
+  logic [31:0]     fenced_count;
   string           what;
   broadcast = bit_index % 2;
   has_addr = (bit_index / 2) % 2;
@@ -461,9 +491,9 @@ task automatic asid_flip_step(int c, longint unsigned root_a, longint unsigned r
   if (broadcast) begin
     vmid_command_wait(0, has_addr, p.va, 1'b1, asid, 1'b0, 0);
   end else begin
-    directed_fence[c].push_back(make_fence(FI_SFENCE_VMA, has_addr, p.va, 1'b1, asid));
-    settle();
+    local_fence(c, make_fence(FI_SFENCE_VMA, has_addr, p.va, 1'b1, asid), what);
   end
+  error_count(ARR_GIANT, fenced_count);
 
   // Neighbours, then ASID A
   asid_neighbour_round(c, root_b, asid, p.va, old_result.pa, {what, ", after the fence"});
@@ -476,6 +506,7 @@ task automatic asid_flip_step(int c, longint unsigned root_a, longint unsigned r
   end
   settle();
   expect_new(c, new_result.pa, old_result.pa, 3, what);
+  expect_no_error_since(ARR_GIANT, fenced_count, what);
 endtask
 
 // The giant array and the DTLB bit by bit, on 1 GiB pages
