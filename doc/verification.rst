@@ -553,8 +553,8 @@ own, which never names cores):
      - no
 
 We ran the tests (seed 1) on copies of the RTL with one deliberate test bug each, first
-with the tests as they stood and then, for a deliberate test bug that they missed, with
-the tests as they are now. The tests as they stood lacked the ERR_COUNT check, and their
+with the tests as they stood and then, for a deliberate test bug in a fence that they
+missed, with the tests as they are now. The tests as they stood lacked the ERR_COUNT check, and their
 local fences were not waited for (see below). On the RTL itself both tests as they are
 now pass.
 
@@ -577,29 +577,38 @@ now pass.
      - fails with 28 errors, 14 ``r6_neighbour_hit`` and 14 ``scoreboard``, one of
        each for every VMID bit of the G-stage phase, all before the fence
      - not run
+   * - In ist_walk_cache a lookup hits on its stored-bit match without the compare of the
+       corrected word
+     - ``r6_vmid_flip``
+     - passes
+     - not run
    * - In ist_router_giant a fence drops only the words that its stored-bit compare
        covers, and not the words with a check-bit error
      - ``r6_asid_flip``
      - passes, with 34 giant errors reported against 17 on the RTL
-     - not run
+     - fails with 17 errors, all ``r6_error_after_fence``, for the G bit (33) and
+       the ASID bits (34 to 49)
    * - The same as above
      - ``r6_vmid_flip``
-     - not run
-     - not run
-   * - In ist_core_port_l1 a DTLB lookup ignores the codeword check, so only a multiple
-       match drops a word
-     - ``r6_asid_flip`` and ``r6_vmid_flip``
-     - not run
-     - not run
-   * - In ist_walk_cache a lookup hits on its stored-bit match without the compare of the
-       corrected word
-     - ``r6_vmid_flip``
-     - not run
-     - not run
+     - passes, with 29 giant errors reported against 15 on the RTL
+     - fails with 14 errors, all ``r6_error_after_fence``, for the VMID bits (19
+       to 32)
    * - In ist_slice_lookup a giant word is used without the key compare of the corrected
        word
      - ``r6_asid_flip``
+     - fails with 40 errors, 20 ``r6_neighbour_hit`` and 20 ``scoreboard``, the
+       first of them on the G bit before the fence
      - not run
+   * - In ist_core_port_l1 a DTLB lookup ignores the codeword check, so only a multiple
+       match drops a word
+     - ``r6_asid_flip``
+     - fails with 134 errors, 67 ``scoreboard``, 64 ``r6_neighbour_hit``, 2
+       ``r6_stale_after_fence`` (the G bit) and 1 ``r6_injection_taken``
+     - not run
+   * - The same as above
+     - ``r6_vmid_flip``
+     - fails with 58 errors, 29 ``scoreboard``, 28 ``r6_neighbour_hit`` and 1
+       ``r6_injection_taken``
      - not run
 
 A deliberate test bug in a fence lets the flipped word through the fence, but the old
@@ -609,6 +618,17 @@ corrected word. The first neighbour that asks after the fence therefore drops th
 and gets a correct answer, and only the error count shows that the word had survived
 the fence. In the giant array a flipped G bit behaves the same way, because every
 neighbour shares the owner's VA and matches the word before the owner asks again.
+
+The deliberate test bug in the first-stage walk cache is still missed, and the test
+cannot see it as it stands. A nested walk caches the VS table pointer as the GPA that the
+PTE names. The neighbours read the owner's level-2 and level-1 tables, so the leaf-table
+GPA that a neighbour takes from the owner's word is the one that its own walk would
+read, and its own G stage then gives the page that the model expects. The copied leaf
+table behind the neighbours' G stage does not change this, because both paths reach it.
+To see the fault, a neighbour's level-1 entry must name another leaf-table GPA than the
+owner's. That needs a level-1 table of the neighbours' own in a 1 GiB region that no
+earlier step has used, because moving a table GPA that the neighbours' G-stage caches
+already hold would need a fence of their VMIDs. This has not been done.
 
 A local fence was pushed to the core and followed by ``settle()``, which counts a fence
 as pending only from the next clock edge, so it could return before the core had sent
@@ -715,8 +735,10 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
 
 - ``dv/known_failures.txt`` lists no run at present. Every run of the default lists of both
   top-level suites and of the walker suite passed on this release (native 87, full 61).
-- ``r6_vmid_flip`` and ``r6_asid_flip`` pass on seed 1 and fail on every deliberate test bug
-  of "Flipped ASID and VMID bits" above, which also lists the bits that the DTLB compares.
+- ``r6_vmid_flip`` and ``r6_asid_flip`` pass on seed 1 and fail on the deliberate test bugs
+  of "Flipped ASID and VMID bits" above, apart from a lookup without the confirm in the
+  first-stage walk cache, which ``r6_vmid_flip`` misses for the reason given there. That
+  section also lists the bits that the DTLB compares.
   Their DTLB reports an error only where a neighbour's key matches the flipped stored bits,
   so most flipped DTLB words leave it unseen, dropped by a fence or replaced. On the RTL
   it reported 23 and 29 errors in two full-build runs (304 flipped fills each) and 35 in
