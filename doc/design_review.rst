@@ -415,8 +415,7 @@ that shows the fix.
      - No test reset the block while a core fence was outstanding, so reset in
        mid-traffic was tested only without fences.
      - missed requirement
-     - New test ``reset_fences``. It fails its ``first_cycle_refused`` check and is
-       listed as a known failure.
+     - New test ``reset_fences``. Its first-cycle check follows row C12.
      - ``top:reset_fences``, cover point ``c_reset_with_fence_open``
    * - C9
      - No test wrote CTRL to clear GLOBAL, or cleared it while the flush of a switch ran.
@@ -438,7 +437,81 @@ that shows the fix.
      - The full list runs ``reset_traffic``, ``reset_fences``, ``watchdog``,
        ``stuck_bit_retire``, ``regs`` and ``faults``, and each build is judged on its
        own points.
-       ``reset_fences`` fails in both builds on the first-cycle rule and is a known
-       failure.
      - ``full:reset_traffic``, ``full:reset_fences``, ``full:watchdog``,
        ``full:stuck_bit_retire``, ``full:regs``, ``full:faults``
+
+Review of the release candidate
+-------------------------------
+
+Found by reading the RTL changed since the feature-complete review, the README and a
+clean-clone CI run, and by the first timing of the whole top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 11 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C12
+     - The interface specification said that a request in the first cycle after
+       initialization is accepted, and also that a blocking fence holds the request
+       channel. Fences are accepted during initialization, so in ``reset_fences`` a
+       fence accepted then was still open in that cycle and the check failed.
+     - specification conflict
+     - The first-cycle rule yields to every condition of request ready, an open
+       blocking fence included. The testbench check follows it. No RTL change.
+     - ``top:reset_fences``, ``full:reset_fences``
+   * - C13
+     - PORT_ID and SLICE_ID were parameters, so each of the eight ports and eight slices
+       was its own netlist. Timing the top took sixteen large runs, and the native ports
+       differed by up to 230 ps of slack between instances.
+     - timing closure cost
+     - The instance number is an input strap (``i_port_id``, ``i_slice_id``) tied at the
+       top, with an assertion that it never changes. One netlist of each unit kind.
+     - ``make synth`` (one port and one slice per build, the top linked from them);
+       unit suites of the port, slice and slot table; ``make formal``;
+       ``make equiv-slice``
+   * - C14
+     - The mutant table had no row on the pseudo-LRU, the split slice modules, the store
+       join rule, the flush before global mode or the L1's lowest-set search.
+     - test strength unknown
+     - Rows 57 to 70, drawn with seed 6 from those files and line ranges.
+     - ``make mutants`` (13 killed, 1 proven); new slice test ``fence_queued_error``
+   * - C15
+     - ``bcast_answer_kept`` and ``bcast_answer_stream`` dated a broadcast's completion
+       from a flop inside the design, and the stream test's bound could not fail while
+       covering broadcasts came faster than one walk.
+     - weak test
+     - Completion from BCAST_COMPLETED over APB or the interrupt. New test
+       ``bcast_answer_spaced`` spaces the covering broadcasts by more than one walk.
+     - ``top:bcast_answer_spaced``, ``full:bcast_answer_spaced`` (seeds 1 to 3), and
+       the deliberate test bug of "Deliberate test bugs at the top level" in the
+       verification document
+   * - C16
+     - eqy's ``sat`` strategy passes a register fault that is not equivalent, and the
+       split-slice proof and the mutant proofs used it.
+     - unsound proof
+     - Every eqy script proves its partitions with SymbiYosys.
+     - ``make equiv-slice``, ``make mutants`` (rows 25 and 64)
+   * - C17
+     - ``r6_vmid_flip`` and ``r6_asid_flip`` passed on copies whose fences keep a word
+       with a flipped ASID or VMID bit, because the first neighbour to ask drops the word
+       and gets a correct answer.
+     - weak test
+     - Each step checks that the array's error count does not move after the fence, and
+       local fences are waited for.
+     - ``top:r6_asid_flip``, ``full:r6_vmid_flip`` against the deliberate test bugs of
+       "Flipped ASID and VMID bits" in the verification document
+   * - C18
+     - The full-build top, timed whole before placement, fails the 2.5 ns clock between
+       units: the walker's GPA fill into the GPA-to-HPA cache (-544.9 ps), and the VMID
+       slot view through a core port's probe into the router's giant-array pseudo-LRU and
+       probe register (-436.6 ps). The walk cache alone has 234.4 ps on its GPA retire
+       input.
+     - timing
+     - None yet. Registering the fill and the slot view each moves a fence or slot
+       ordering rule by one cycle, so each needs its own review.
+     - ``make synth``
