@@ -2,7 +2,7 @@
 # Netlist tests at reduced sizes: dv/run_netlist.sh BUILD_DIR native|full -G NAME=VALUE ...
 # Synthesizes ist_top onto ASAP7 cells, runs one top-level test on the netlist in Verilator
 # and starts it from X in Icarus. TEST (smoke:1) picks the test, BUILD_JOBS bounds the
-# Verilator build (2).
+# Verilator build (2). Each step prints its wall time and peak memory.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -56,10 +56,20 @@ result() {
   [ "$1" = PASS ] || status=1
 }
 
+# Wall time and peak memory of a step, where GNU time is installed
+usage=$out/usage.txt
+measured() {
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -f "%e s, peak %M kB" -o "$usage" "$@"
+  else
+    echo "not measured" > "$usage"
+    "$@"
+  fi
+}
+
 # Synthesis
-start=$SECONDS
-if SOURCES=$sources OUT_DIR=$out yosys -q -l "$out/yosys.log" -c "$root/syn/netlist.tcl" > /dev/null; then
-  echo "netlist: synthesized in $((SECONDS - start)) s, $(awk '/ cells$/ {print $1; exit}' "$out/stat.txt") cells"
+if SOURCES=$sources OUT_DIR=$out measured yosys -q -l "$out/yosys.log" -c "$root/syn/netlist.tcl" > /dev/null; then
+  echo "netlist: $(awk '/ cells$/ {print $1; exit}' "$out/stat.txt") cells, synthesized in $(cat "$usage")"
 else
   result FAIL "netlist synthesis (see $out/yosys.log)"
   result FAIL "netlist $test"
@@ -69,30 +79,37 @@ fi
 
 packages=("$pkg" "$root/rtl/ist_pkg.sv" "$root/rtl/ist_regs_pkg.sv" "$root/rtl/ist_slice_pkg.sv"
   "$root/rtl/ist_walker_pkg.sv")
-models=("$root/rtl/ist_ram_sp.sv" "$cells"/*RVT*.v "$cells/empty.v")
 
-# The top-level testbench and its scoreboard on the netlist. Verilator takes over 4 GB on
-# the netlist, so the C++ is compiled after it exits rather than under --binary.
+# The top-level testbench and its scoreboard on the simulation view of the netlist. The C++
+# is compiled after Verilator exits rather than under --binary, so the two peaks do not add.
 tb=$out/top
 mkdir -p "$tb"
-start=$SECONDS
-if verilator --cc --exe --main --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint \
-  -Wno-style --x-assign unique --x-initial unique --output-split 10000 \
-  --output-split-cfuncs 2000 -I"$root/dv/tb" -CFLAGS "-I$root/dv/model" +define+IST_NETLIST \
-  --top-module ist_tb_top -Mdir "$tb" -o Vist_tb_top "${packages[@]}" "${models[@]}" \
-  "$out/ist_top_gate.v" "$root/dv/tb/ist_top_netlist.sv" "$root/dv/tb/ist_tb_pkg.sv" \
-  "$root/dv/tb/ist_tb_core.sv" "$root/dv/tb/ist_tb_axi.sv" "$root/dv/tb/ist_tb_apb.sv" \
-  "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" > "$tb/build.log" 2>&1 &&
-  make -C "$tb" -f Vist_tb_top.mk -j "${BUILD_JOBS:-2}" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+if OUT_DIR=$out RAM_MODEL=$root/rtl/ist_ram_sp.sv measured yosys -q -l "$out/yosys_sim.log" \
+  -c "$root/syn/netlist_sim.tcl" > /dev/null; then
+  echo "netlist: simulation view written in $(cat "$usage")"
+  measured verilator --cc --exe --main --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint \
+    -Wno-style --x-assign unique --x-initial unique --output-split 10000 \
+    --output-split-cfuncs 2000 -I"$root/dv/tb" -CFLAGS "-I$root/dv/model" +define+IST_NETLIST \
+    --top-module ist_tb_top -Mdir "$tb" -o Vist_tb_top "${packages[@]}" "$root/rtl/ist_ram_sp.sv" \
+    "$out/ist_top_sim.v" "$root/dv/tb/ist_top_netlist.sv" "$root/dv/tb/ist_tb_pkg.sv" \
+    "$root/dv/tb/ist_tb_core.sv" "$root/dv/tb/ist_tb_axi.sv" "$root/dv/tb/ist_tb_apb.sv" \
+    "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" > "$tb/build.log" 2>&1
+  built=$?
+  echo "netlist: Verilator ran in $(cat "$usage")"
+else
+  echo "netlist: no simulation view (see $out/yosys_sim.log)"
+  built=1
+fi
+if [ $built = 0 ] &&
+  measured make -C "$tb" -f Vist_tb_top.mk -j "${BUILD_JOBS:-2}" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
     >> "$tb/build.log" 2>&1; then
-  echo "netlist: testbench built in $((SECONDS - start)) s"
+  echo "netlist: testbench compiled in $(cat "$usage")"
   name=${test%%:*}
   seed=${test##*:}
-  start=$SECONDS
-  timeout "${TIMEOUT:-3600}" "$tb/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+  measured timeout "${TIMEOUT:-3600}" "$tb/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
     +verilator+rand+reset+2 > "$tb/${name}_$seed.log" 2>&1
   if grep -q "^RESULT $name seed $seed PASS" "$tb/${name}_$seed.log"; then
-    result PASS "netlist $test ($((SECONDS - start)) s)"
+    result PASS "netlist $test ($(grep -m1 '^responses' "$tb/${name}_$seed.log"), $(cat "$usage"))"
   else
     result FAIL "netlist $test (see $tb/${name}_$seed.log)"
   fi
@@ -103,11 +120,15 @@ fi
 # Icarus from X, with every flop and RAM word unknown until reset and initialization
 xdir=$out/x
 mkdir -p "$xdir"
-if iverilog -g2012 -o "$xdir/netlist_x.vvp" -s ist_tb_netlist_x -P "ist_tb_netlist_x.NUM_CORES=$cores" \
-  "$root/dv/tb/ist_tb_netlist_x.sv" "$out/ist_top_gate.v" "${models[@]}" > "$xdir/build.log" 2>&1 &&
-  timeout "${TIMEOUT:-3600}" vvp -n "$xdir/netlist_x.vvp" > "$xdir/run.log" 2>&1 &&
-  grep -q "^RESULT netlist_x PASS" "$xdir/run.log"; then
-  result PASS "netlist from X ($(grep -h '^RESULT' "$xdir/run.log"))"
+rm -f "$xdir/run.log"
+models=("$root/rtl/ist_ram_sp.sv" "$cells"/*RVT*.v "$cells/empty.v")
+if measured iverilog -g2012 -o "$xdir/netlist_x.vvp" -s ist_tb_netlist_x -P "ist_tb_netlist_x.NUM_CORES=$cores" \
+  "$root/dv/tb/ist_tb_netlist_x.sv" "$out/ist_top_gate.v" "${models[@]}" > "$xdir/build.log" 2>&1; then
+  echo "netlist: Icarus compiled in $(cat "$usage")"
+  measured timeout "${TIMEOUT:-3600}" vvp -n "$xdir/netlist_x.vvp" > "$xdir/run.log" 2>&1
+fi
+if grep -q "^RESULT netlist_x PASS" "$xdir/run.log" 2> /dev/null; then
+  result PASS "netlist from X ($(grep -h '^RESULT' "$xdir/run.log" | cut -d' ' -f3-), $(cat "$usage"))"
 else
   result FAIL "netlist from X (see $xdir)"
 fi
