@@ -101,8 +101,36 @@ corner (it needs the OpenROAD flow's platform files in ``FLOW_HOME``, and
 ``SYN_BUILD=full make synth`` takes the full build's file list and configuration package
 instead), and ``make elab-full`` elaborates the default sizes.
 
+``make netlist-test`` synthesizes ist_top of each build flat onto ASAP7 cells at the
+reduced sizes of ``make elab``, with the RAM wrapper kept as a black box that the
+simulators fill with its behavioral model. Two runs check each netlist:
+
+- Verilator runs the top-level test ``smoke`` against the netlist, with the testbench,
+  reference model and scoreboard of the RTL runs. It simulates a copy of the netlist in
+  which Yosys has replaced every cell by the function in its Liberty description
+  (``syn/netlist_sim.tcl``). With the vendor's Verilog cell models, the Verilator build
+  of the native netlist ran out of memory on the shared 23 GB machine, while the copy
+  needs under 4 GB.
+- Icarus runs the netlist with the vendor's cell models from X. Every flop and RAM word
+  starts unknown, and every control output (readies, valids, the
+  initialization flags, the fence and PMP handshakes, the AXI and APB handshakes and both
+  interrupts) must be known in every cycle for 2,000 cycles after reset ends.
+
+We tried the netlist test on a deliberate test bug. In a copy of the netlist wrapper
+``dv/tb/ist_top_netlist.sv``, bit 12 of the physical address in core 0's responses was
+inverted, and ``smoke`` was run against the native netlist. The run failed with 614
+errors, all of them ``CHECK-FAIL scoreboard`` lines.
+
+A netlist run and an RTL run of the same seed see different traffic from the first
+request on, whose tag already differs, so their answer counts are not compared run by
+run. The two-stage
+test ``two_stage_smoke`` is not run on the netlist, because its floor of 200 answers is
+set for the default sizes. Over seeds 1 to 30 at the reduced sizes, it failed that floor
+on the RTL for seeds 9 and 29 and on the full-build netlist for seeds 1, 5, 13 and 16,
+and passed every other run, scoreboard included.
+
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with ABC, Yices and
-Boolector, OpenSTA, gcc, Python 3, and from
+Boolector, OpenSTA, Icarus Verilog 13, gcc, Python 3, and from
 Debian ccache, gcc-riscv64-unknown-elf, picolibc-riscv64-unknown-elf, qemu-system-riscv
 and rumur.
 

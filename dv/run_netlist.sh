@@ -128,7 +128,7 @@ if measured iverilog -g2012 -o "$xdir/netlist_x.vvp" -s ist_tb_netlist_x -P "ist
   measured timeout "${TIMEOUT:-3600}" vvp -n "$xdir/netlist_x.vvp" > "$xdir/run.log" 2>&1
 fi
 if grep -q "^RESULT netlist_x PASS" "$xdir/run.log" 2> /dev/null; then
-  result PASS "netlist from X ($(grep -h '^RESULT' "$xdir/run.log" | cut -d' ' -f3-), $(cat "$usage"))"
+  result PASS "netlist from X ($(grep -h '^RESULT' "$xdir/run.log" | cut -d' ' -f4-), $(cat "$usage"))"
 else
   result FAIL "netlist from X (see $xdir)"
 fi
