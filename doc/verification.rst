@@ -108,9 +108,12 @@ simulators fill with its behavioral model. Two runs check each netlist:
 - Verilator runs the top-level test ``smoke`` against the netlist, with the testbench,
   reference model and scoreboard of the RTL runs. It simulates a copy of the netlist in
   which Yosys has replaced every cell by the function in its Liberty description
-  (``syn/netlist_sim.tcl``). With the vendor's Verilog cell models, the Verilator build
-  of the native netlist ran out of memory on the shared 23 GB machine, while the copy
-  needs under 4 GB.
+  (``syn/netlist_sim.tcl``). On the native netlist Verilator took 125 s and 2.5 GB for
+  this copy, against 401 s and 4.3 GB with the vendor's Verilog cell models. The build
+  with the vendor's models ran ``smoke`` only to 525 ns (cycle 52), where the testbench's
+  own request-stability assertion failed. The vendor's flops are clocked by the delayed
+  clock of their timing checks, which may let them sample the testbench's next inputs,
+  but we have not followed this up.
 - Icarus runs the netlist with the vendor's cell models from X. Every flop and RAM word
   starts unknown, and every control output (readies, valids, the
   initialization flags, the fence and PMP handshakes, the AXI and APB handshakes and both
