@@ -31,8 +31,8 @@ the first cycle in which the slices have cleared their arrays (256 cycles after 
 and the core has answered its PMP resynchronization (below). A request presented in the
 first cycle after ``o_core_init`` falls is accepted and served, unless a condition of
 ``o_core_req_ready`` given below holds. Fences are accepted during initialization, so
-that condition is usually a blocking fence of the core, accepted in that cycle or
-earlier and not yet done (see Core fence channel). APB accesses are served
+that condition is usually a blocking fence or an SFENCE.INVAL.IR of the core, accepted in
+that cycle or earlier and not yet done (see Core fence channel). APB accesses are served
 from the first cycle after ``i_rst_n`` rises.
 
 Core translation channel
@@ -63,7 +63,7 @@ in any order relative to other requests.
 
 ``o_core_req_ready`` does not depend on ``i_core_req_valid``, but it can depend on the
 offered request. It is low during reset and initialization, while the core's blocking
-fence is outstanding (see fences), while the port's miss queue (16 entries) could not
+fence or SFENCE.INVAL.IR is outstanding (see fences), while the port's miss queue (16 entries) could not
 take a request that misses, while the offered request would need a fifth set of root
 pointers (below), and for one cycle when a miss response has waited two cycles for the
 answer slot or the port's response buffer is full. The core must keep a request stable
@@ -425,7 +425,8 @@ the previous section requires. SINVAL.VMA, HINVAL.VVMA and HINVAL.GVMA are
 acknowledged when queued and carried out later, in order with the core's other fences.
 SFENCE.W.INVAL is acknowledged when queued. SFENCE.INVAL.IR is acknowledged once every
 earlier operation of that core has been carried out, so it plays the role of the
-blocking fence for a batch of SINVAL operations. The core must hold SINVAL batches
+blocking fence for a batch of SINVAL operations and holds the request channel in the
+same way until it is acknowledged. The core must hold SINVAL batches
 with an SFENCE.INVAL.IR before it relies on them. In the native build the H forms are
 accepted and affect nothing that is cached, because every translation is a V = 0
 translation. They are acknowledged in the cycle after they are accepted, HFENCE.VVMA

@@ -57,6 +57,7 @@ module ist_tb_core
   longint unsigned fence_accepted_at[       $];
   int              fence_record_at  [       $];
   bit              blocking_open;
+  bit              holding_open;
   longint unsigned blocking_since;
 
   bit              in_reset;
@@ -68,6 +69,11 @@ module ist_tb_core
 
   function automatic bit is_blocking(ist_fence_insn_e insn);
     return insn == FI_SFENCE_VMA || insn == FI_HFENCE_VVMA || insn == FI_HFENCE_GVMA;
+  endfunction
+
+  // Fences that hold the request channel until their done
+  function automatic bit holds_requests(ist_fence_insn_e insn);
+    return is_blocking(insn) || insn == FI_SFENCE_INVAL_IR;
   endfunction
 
   function automatic int free_tag();
@@ -216,6 +222,7 @@ module ist_tb_core
         fence_accepted_at.delete();
         fence_record_at.delete();
         blocking_open = 1'b0;
+        holding_open = 1'b0;
         in_reset = 1'b1;
       end
       if (o_req_valid && i_req_ready) tb_error($sformatf("core %0d: request accepted in reset", CORE), "req_in_reset");
@@ -302,9 +309,9 @@ module ist_tb_core
 
       // Ready rules
       if (i_init && i_req_ready) tb_error($sformatf("core %0d: ready while initializing", CORE), "ready_in_init");
-      // A blocking fence, open or accepted in this cycle, holds the request back
-      if (init_q && !i_init && o_req_valid && !blocking_open &&
-          !(o_fence_valid && i_fence_ready && is_blocking(o_fence.insn))) begin
+      // A fence that holds the channel, open or accepted in this cycle, holds the request back
+      if (init_q && !i_init && o_req_valid && !holding_open &&
+          !(o_fence_valid && i_fence_ready && holds_requests(o_fence.insn))) begin
         if (i_req_ready) core_stats[CORE].first_cycle_accepts++;
         else tb_error($sformatf("core %0d: request in the first cycle after initialization refused (fence valid %0d ready %0d %s)",
                                 CORE, o_fence_valid, i_fence_ready, o_fence.insn.name()), "first_cycle_refused");
@@ -334,6 +341,7 @@ module ist_tb_core
           blocking_open  = 1'b1;
           blocking_since = now;
         end
+        if (holds_requests(o_fence.insn)) holding_open = 1'b1;
       end
       if (i_fence_done) begin
         if (fence_inflight.size() == 0) begin
@@ -351,6 +359,7 @@ module ist_tb_core
           core_stats[CORE].fences_done++;
           core_stats[CORE].fence_kinds[f.insn]++;
           if (is_blocking(f.insn)) blocking_open = 1'b0;
+          if (holds_requests(f.insn)) holding_open = 1'b0;
         end
       end
 
