@@ -565,8 +565,8 @@ as it should, on a copy with the fault of row 16 instead (16 of 511 partitions).
 The two proofs used eqy's ``sat`` strategy until we found that it passes a copy that is
 not equivalent (see row 64 below). With ``sby`` the PMP proof of row 25 takes 221 s of
 wall time where ``sat`` took 50 s, and it still passes on row 25 and fails on row 16. The
-proof of the split slice (``make equiv-slice``) still uses ``sat`` and has not been run
-again.
+proof of the split slice (``make equiv-slice``) now uses ``sby`` too, and passes (see
+"Equivalence of the split slice").
 
 Rows 51 and 52 put back the faults of rows 3 and 48, which left the table when the VMID
 slots changed their lines. They were written by hand, not drawn, each with the operator of
@@ -728,10 +728,12 @@ Equivalence of the split slice
 default sizes of both builds. It takes the ``rtl/`` of a named commit (``SLICE_GOLD``,
 the unsplit slice with the fill port of the global-mode switch) into the build folder as
 gold and runs outside CI. Every partition was proved (2,855 in the full build and 2,853
-in the native build, about 24 minutes with two jobs). The way RAMs are black boxes whose
-input nets are proved equal, and the proof is an induction of depth 5 with eqy's ``sat``
-strategy. That strategy has since passed a copy that is not equivalent (mutant row 64 in
-"Mutants"), so this result is in doubt until the proof is run again with ``sby``.
+in the native build). The way RAMs are black boxes whose input nets are proved equal,
+and each partition is proved by SymbiYosys with smtbmc, by induction of depth 5. We first
+used eqy's ``sat`` strategy, which has since passed a copy that is not equivalent (mutant
+row 64 in "Mutants"). With ``sby`` both builds pass on this RTL, where the slice number is
+an input strap that the gate side ties to 0 to match the gold's parameter. The full build
+took 29 minutes and the native one 34, with two jobs beside other runs.
 
 Flipped ASID and VMID bits
 --------------------------

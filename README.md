@@ -20,13 +20,14 @@ VMIDs and hardware A/D updating).
 ## Status
 
 Every feature that the requirements name is built in both builds, and `make ci` passes.
-Release 1.0 waits for `make pnr`: only two units have been laid out, the whole top has
-not been timed on this RTL, and the netlist tests have run only in part (see the known
-issues). This repository holds the RTL of both builds with their file lists, the
-top-level and unit testbenches with the C reference model, the register header, the
-specification and design documents in `doc/`, the Murphi models of the fence protocol,
-the SymbiYosys proofs, the mutant table, and the synthesis and layout flows in `syn/`.
-No known issue is a wrong translation, data corruption or hang.
+This is not yet release 1.0. The full build fails the 2.5 ns clock before placement on
+two paths between units when the whole top is timed, and ist_core_port, ist_router,
+ist_walk_cache and the reduced slice have not been laid out (see the known issues). This
+repository holds the RTL of both builds with their file lists, the top-level and unit
+testbenches with the C reference model, the register header, the specification and
+design documents in `doc/`, the Murphi models of the fence protocol, the SymbiYosys
+proofs, the mutant table, and the synthesis and layout flows in `syn/`. No known issue
+is a wrong translation, data corruption or hang.
 
 ## Features
 
@@ -109,7 +110,7 @@ what these use and calls `make ci`. Outside CI:
 | `make campaign` | the injection campaign of 20,000 injections in each build |
 | `make synth` | every unit of both builds at its default sizes on ASAP7, timed with OpenSTA at the slow corner, then the top linked from every unit instance and timed across unit boundaries |
 | `make pnr` | the stock OpenROAD flow on ASAP7 for each unit of the full build, the report of `syn/pnr_report.py`, then `make netlist-test` |
-| `make netlist-test` | ist_top synthesized at the reduced sizes of `make elab`: the top-level test `smoke` against the netlist under Verilator, and a start from X in Icarus |
+| `make netlist-test` | ist_top synthesized at the reduced sizes of `make elab` in each build: the top-level test `smoke` with its scoreboard on a copy of the netlist whose cells are replaced by their Liberty functions, under Verilator, and a start from X in Icarus on the vendor's cell models |
 | `make equiv-slice` | eqy proof that the slice as split into its fence, sweep and repair modules equals the unsplit slice |
 | `make elab-full` | `make elab` at the default sizes |
 
@@ -170,54 +171,72 @@ branches, full) and ist_regs (90.5% of branches, full). Per-file figures are pri
 `make coverage`.
 
 Synthesis before placement on ASAP7 at the slow corner with a 2.5 ns clock and the port
-delays of `syn/ist.sdc` (`make synth`), from the RTL of commit 250088d, which differs from
-this RTL only in the global-mode fill input of the slices and the giant array
-(ist_slice, ist_slice_lookup, ist_router, ist_router_giant and ist_top). Each
-core port and slice instance is its own netlist, because its PORT_ID or SLICE_ID differs,
-and the table gives instance 0.
+delays of `syn/ist.sdc` (`make synth`), on this RTL. The port and slice numbers are input
+straps tied at the top, so every unit is mapped once and the top links that one netlist
+into each of its instances. ist_top is then timed whole, across the unit boundaries.
 
 | Unit | Native cells | Native flops | Native area (µm²) | Native slack (ps) | Full cells | Full flops | Full area (µm²) | Full slack (ps) |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
-| ist_core_port | 121,830 | 17,059 | 17,110.7 | 757.9 | 150,359 | 18,093 | 20,420.8 | 601.7 |
-| ist_router | not finished | | | | not finished | | | |
-| ist_slice (plus 8 macros of 256x256) | 44,758 | 5,255 | 5,998.0 | 722.7 | 47,846 | 5,301 | 6,342.9 | 690.7 |
-| ist_walker | 167,508 | 14,398 | 19,878.1 | 1,076.9 | not finished | | | |
-| ist_walk_cache | 37,323 | 4,221 | 5,426.1 | 527.7 | not finished | | | |
+| ist_core_port | 122,695 | 17,113 | 17,240.1 | 806.8 | 152,572 | 18,147 | 20,658.1 | 602.8 |
+| ist_router | 151,429 | 10,155 | 18,411.5 | 534.0 | 151,429 | 10,155 | 18,411.5 | 534.0 |
+| ist_slice (plus 8 macros of 256x256) | 44,500 | 5,259 | 5,971.8 | 694.1 | 47,701 | 5,305 | 6,327.9 | 672.2 |
+| ist_walker | 167,508 | 14,398 | 19,878.1 | 1,076.9 | 241,640 | 16,837 | 27,673.5 | 585.0 |
+| ist_walk_cache | 37,323 | 4,221 | 5,426.1 | 527.7 | 139,914 | 15,923 | 20,046.9 | 234.4 |
 | ist_mem | 3,479 | 635 | 488.4 | 1,617.6 | 5,222 | 1,016 | 753.5 | 1,583.4 |
 | ist_pmp | 33,523 | 7,524 | 5,418.5 | 525.5 | 33,523 | 7,524 | 5,418.5 | 525.5 |
 | ist_shoot | 22,240 | 3,291 | 3,190.7 | 1,284.1 | 22,154 | 3,291 | 3,186.6 | 1,309.6 |
 | ist_shoot_slots | none | | | | 10,907 | 1,768 | 1,544.8 | 726.5 |
 | ist_ras | 19,382 | 2,309 | 2,589.6 | 513.6 | 19,382 | 2,309 | 2,589.6 | 513.6 |
 | ist_regs | 2,718 | 396 | 384.4 | 1,470.6 | 2,709 | 396 | 384.3 | 1,474.8 |
+| ist_top (plus 64 macros of 256x256) | 1,775,176 | 221,905 | 241,483.7 | 382.7 | 2,229,078 | 246,835 | 295,898.4 | -544.9 |
 
-Every unit run that finished keeps the 375 ps of slack that we require before placement.
-The worst paths are the core port's ITLB match to its response (native) and slot view to
-its miss-queue key (full), the slice's fence queue count to its repair word, the walk
-cache's lookup to the first-stage entry data, the PMP request to its match flags and the
-RAS error valid to its uncorrectable-error count. The full walk cache, synthesized with
-the same RTL but the port delays of the earlier scripts (the whole cycle on every port),
-had 139,914 cells, 15,923 flops and 484.4 ps, from the GPA retire list into the
-GPA-to-HPA cache's entry data.
+The native build keeps the 375 ps of slack that we require before placement in every unit
+and at the top, where its worst path runs from port 1's miss-queue valid into the
+router's probe register. The full build misses it. The walk cache alone has 234.4 ps from
+its GPA-to-HPA retire input into the cache's entry data. At the top, the walker's GPA fill
+into the GPA-to-HPA cache fails by 544.9 ps, and the VMID slot view through a core port's
+probe into the router's giant-array pseudo-LRU and probe register by 436.6 ps (total
+negative slack -3,457 ns over 9,041 endpoints). The slot view leaves the slot table on
+one unbuffered inverter that drives sixteen units, so part of that path is an artifact of
+timing before placement. The largest unit run took 7.8 minutes and 1.7 GB, and the full
+top took 6.5 GB to time.
 
 Layout with the stock OpenROAD flow on ASAP7 (`make pnr`, full build, 2.5 ns, WC and BC
-corners):
+corners, `syn/pnr_report.py`):
 
-| Unit | Sizes | Cells | Area (µm²) | Utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result |
+| Unit | Sizes | Cells after layout | Area (µm²) | Utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | ist_regs | default | 4,465 | 532 | 55% | 1,142.3 | 40.5 | 1,590.9 | 28.5 | 0 | 0 | pass |
 | ist_mem | default | 6,026 | 833 | 48% | 1,291.0 | 31.0 | 1,804.1 | 23.5 | 0 | 0 | pass |
-| ist_slice | default, 8 macros of 256x256 | | | 13% standard cells | no violation after clock-tree synthesis | | | | | | routing not finished |
+| ist_pmp | default | 42,066 | 6,290 | 47% | 585.9 | 31.4 | 1,409.3 | 21.1 | 0 | 0 | pass |
+| ist_shoot | default | 23,434 | 3,359 | 47% | 1,054.0 | 43.8 | 1,740.7 | 28.1 | 0 | 0 | pass |
+| ist_walker | 2 ports, 2 slices, 4-entry miss queues, 2 walkers | 25,084 | 3,327 | 47% | 831.2 | 35.8 | 1,715.2 | 23.3 | 0 | 0 | pass |
+| ist_ras | default | 24,536 | 3,088 | 47% | 813.8 | 47.0 | 1,642.9 | 31.2 | 0 | 0 | pass |
 
-The units past 40,000 cells are laid out at these sizes (`syn/pnr/config.mk`):
-ist_core_port with 2 slices and 4-entry ITLB, DTLB and miss queue (35,615 cells after
-synthesis), ist_router with 2 ports, 2 slices and 4 giant entries (23,037), ist_walker
-with 2 ports, 2 slices, 4-entry miss queues and 2 walkers (24,942), and ist_walk_cache
-with 4 entries in each cache (25,495). None of the four has been laid out yet.
+The ist_regs and ist_mem layouts were taken on the RTL before the port and slice straps,
+which changed neither unit's logic. ist_pmp has 42,452 cells after the flow's own
+synthesis and was laid out whole at its default size, with 1 h 40 min of run time and a
+peak of 16 GB in detailed routing. The units past 40,000 cells are laid out at reduced
+sizes (`syn/pnr/config.mk`): ist_core_port with 2 slices and 4-entry ITLB, DTLB and miss
+queue, ist_router with 2 ports, 2 slices and 4 giant entries, ist_walker as above,
+ist_walk_cache with 4 entries in each cache, and ist_slice with 64 sets on 64x256 macros,
+because at its default size on 256x256 macros it did not route within the machine's
+memory in two attempts.
 
-The netlist of ist_top at the reduced sizes of `make elab` (native build, 167,402 cells,
-synthesized in 283 s) started from X in Icarus left reset with every control output known
-for 2,000 cycles (`make netlist-test`, this RTL). The Verilator run of `smoke` against the
-netlist has not completed, and the full-build netlist has not been tried.
+The netlists of ist_top at the reduced sizes of `make elab` pass `make netlist-test` in
+both builds on this RTL. Verilator runs `smoke` with the full scoreboard on a copy of
+each netlist whose cells are replaced by their Liberty functions, and Icarus starts the
+netlist with the vendor's cell models from X.
+
+| Build | Cells | Synthesis | `smoke` on the netlist | Start from X |
+|---|---:|---:|---|---|
+| Native | 166,897 | 253 s | pass, 614 answers, 617 checks | pass, 2,000 cycles |
+| Full | 237,884 | 449 s | pass, 620 answers, 623 checks | pass, 2,000 cycles |
+
+The whole target took 29 minutes on the 8-CPU machine beside other runs, with a peak of
+3.6 GB in the full build's Verilator run. On a copy of the netlist wrapper with a
+deliberate test bug (bit 12 of core 0's physical addresses inverted) `smoke` failed with
+614 scoreboard errors.
 
 CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 23 minutes
 (1,398 s of wall time, 8,008 s of CPU) on the 8-CPU machine, with its packages already
@@ -235,51 +254,44 @@ No run is listed in `dv/known_failures.txt`.
 
 Missed targets and work not done:
 
-- Layout: only ist_regs and ist_mem have been laid out, and both pass. The ist_slice
-  layout reached routing with no setup or hold violation after clock-tree synthesis, but
-  its detailed routing was stopped twice by the memory limit of the shared machine (14 GB
-  at eight threads, over 20 GB at four). ist_pmp, ist_shoot, ist_ras and the four units
-  at reduced sizes have not been laid out. The slice layout was taken on the RTL before
-  the split and the global-mode fill port; the split is proved equivalent by
-  `make equiv-slice`, the fill port is not.
-- Synthesis: the routers of both builds and the full walker and walk cache did not finish
-  on the shared machine (the full walker was stopped by the memory limit after 56
-  minutes), so the whole top has not been timed on this RTL, and only the native
-  ports and slices 1 to 6 (native) and 1 to 4 (full) besides instance 0 were mapped. A trial of
-  the top flow on the RTL before the pseudo-LRU change found one path between units under
-  375 ps (port 1's miss-queue valid into the router's giant-array pseudo-LRU, 343.2 ps);
-  the pseudo-LRU has changed since and the path has not been timed again. The native
-  ports differed by up to 230 ps of slack between instances on that RTL.
-- Netlist tests: the Verilator run of `smoke` against the synthesized top ran out of
-  memory three times on the shared machine, and the full-build netlist has not been
-  tried. The Icarus start from X passes on the native netlist of this RTL.
-- `c_atomic_r_before_b` is not reached: the memory model gives an AtomicCompare's R and B
-  the same due cycle unless a test adds extra delay, and no full-build test with A/D
-  updates does. It is listed in `dv/coverage_known_gaps.tsv`.
-- The VS, G-stage and GPA-to-HPA stuck bins of the cover points
-  (`cg_error.cp_stuck.wc_s1`, `cg_error_guest.cp_stuck.wc_g`, `wc_gpa`) are not reached,
-  because no top-level test makes a walk-cache word stuck. The walk-cache testbench
-  covers those words (`stuck_first_stage`, `stuck_g_stage`, `stuck_gpa`). They are
-  listed in `dv/coverage_known_gaps.tsv`.
-- The full-build top-level list has no reset-under-traffic or watchdog test; `reset_traffic`,
-  `reset_fences` and `watchdog` run in the native build only. The top-level testbench
-  cannot make an APB access in the first cycle after reset, which only the register bench
-  checks.
+- Timing of the full build before placement: at the top the walker's GPA fill into the
+  GPA-to-HPA cache has -544.9 ps and the VMID slot view through a core port's probe into
+  the router -436.6 ps, and the walk cache alone has 234.4 ps on its GPA-to-HPA retire
+  input, against the 375 ps that we keep (`make synth`). Registering the fill or the slot
+  view moves a fence or slot ordering rule by one cycle, so neither has been changed yet.
+- Layout: ist_core_port, ist_router, ist_walk_cache and ist_slice at 64 sets have not
+  been laid out, and neither has the top. The slice at its default size was stopped
+  twice by the memory limit in detailed routing (14 GB at eight threads, over 20 GB at
+  four) after clock-tree synthesis had shown no setup or hold violation.
+- Netlist tests: with the vendor's cell models in place of the Liberty functions, the
+  Verilator run of `smoke` on the native netlist stops at cycle 52 on the testbench's
+  request-stability assertion (`a_req_stable`), which has not been traced. The Icarus
+  start from X uses the vendor's models and passes.
+- The top-level testbench cannot make an APB access in the first cycle after reset,
+  which only the register bench checks.
 
 Weaknesses of the checks:
 
 - `svadu_store_under_loads` did not fail on the RTL before the store rule; the hang is
   shown by the walker test `store_among_loads`, which failed there after six tries.
-- `r6_vmid_flip` and `r6_asid_flip` fail on a copy of the RTL that uses a stored match
-  without the check against the corrected word, but a fence that ignores check-bit errors
-  shows only as a correct answer, and the DTLB part checks ASID and VMID bits 0 to 3 only,
-  because the port holds four root sets.
-- `bcast_answer_kept` and `bcast_answer_stream` date a broadcast's completion by reading a
-  flop inside the design, and `bcast_answer_stream` checks a bound looser than the
-  interface's. The interface bound adds one walk per covering broadcast, so it cannot fail
-  while covering broadcasts come faster than one walk.
-- The top-level fence tests do not catch a restarted walk that keeps the broadcast count
-  of its first start; only the walker tests `answer_race` and `bcast_late_port` do.
+- `r6_vmid_flip` and `r6_asid_flip` fail on seven of eight deliberate test bugs in the walk
+  caches, the giant array, the slice's check of giant words and the DTLB. They do not
+  catch a first-stage walk-cache lookup that skips the check against the corrected word,
+  because the neighbours share the owner's level-1 table, so the table pointer they take
+  from the owner's word is the one their own walk reads.
+- `wait_fences`, and tests that call `settle()` right after pushing a directed fence, can
+  return before the fence is sent (the `require(done)` of `fence_stale` among them). The
+  flipped-bit tests wait for their fences, and the others have not been changed.
+- `bcast_answer_stream` checks a bound looser than the interface's, because covering
+  broadcasts come faster than one walk. `bcast_answer_spaced` spaces them by more than
+  one walk so that the bound binds, and catches a restarted walk that keeps the
+  broadcast count of its first start (a deliberate test bug, native build, with the
+  design's assertion `a_seen_restart` also removed); `bcast_answer_stream` and
+  `bcast_answer_kept` do not. Every broadcast test takes completion from BCAST_COMPLETED
+  over APB or from the interrupt.
+- Mutant rows 61 and 66 are killed only by assertions. Row 61 changes the generate
+  condition of an assertion and no logic, and row 66's assertion calls the mutated
+  function.
 - The broadcast count compare rests on the assertion `a_seen_window` (results reach their
   port less than 24 broadcasts behind), not on a proof.
 - The region rule for walks that a broadcast may cover (marked once the leaf shows the
