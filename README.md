@@ -213,8 +213,9 @@ corners, `syn/pnr_report.py`):
 | ist_walker | 2 ports, 2 slices, 4-entry miss queues, 2 walkers | 25,084 | 3,327 | 47% | 831.2 | 35.8 | 1,715.2 | 23.3 | 0 | 0 | pass |
 | ist_ras | default | 24,536 | 3,088 | 47% | 813.8 | 47.0 | 1,642.9 | 31.2 | 0 | 0 | pass |
 
-The ist_regs and ist_mem layouts were taken on the RTL before the port and slice straps,
-which changed neither unit's logic. ist_pmp has 42,452 cells after the flow's own
+The ist_regs, ist_mem, ist_pmp, ist_shoot and ist_walker layouts were taken on the RTL
+before the port and slice straps, which changed none of these units' logic (the package
+only renamed the width of the instance fields). ist_pmp has 42,452 cells after the flow's own
 synthesis and was laid out whole at its default size, with 1 h 40 min of run time and a
 peak of 16 GB in detailed routing. The units past 40,000 cells are laid out at reduced
 sizes (`syn/pnr/config.mk`): ist_core_port with 2 slices and 4-entry ITLB, DTLB and miss
