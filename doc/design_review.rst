@@ -462,8 +462,10 @@ clean-clone CI run, and by the first timing of the whole top.
        fence accepted then was still open in that cycle and the check failed.
      - specification conflict
      - The first-cycle rule yields to every condition of request ready, an open
-       blocking fence included. The testbench check follows it. No RTL change.
-     - ``top:reset_fences``, ``full:reset_fences``
+       blocking fence or SFENCE.INVAL.IR included. The testbench check follows it. No
+       RTL change.
+     - ``top:reset_fences`` passes. ``full:reset_fences`` still sees three refusals with
+       no such fence open, untraced, and is a known failure.
    * - C13
      - PORT_ID and SLICE_ID were parameters, so each of the eight ports and eight slices
        was its own netlist. Timing the top took sixteen large runs, and the native ports

@@ -1013,8 +1013,14 @@ Failing runs stay in the suites and are listed in ``dv/known_failures.txt`` with
 the check that each one fails (see "Failed checks and known failures" above). A mutant
 survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none is at present.
 
-- ``dv/known_failures.txt`` lists no run at present. Every run of the default lists of both
-  top-level suites and of the walker suite passed on this release (native 87, full 61).
+- ``dv/known_failures.txt`` lists one run, the full build's ``reset_fences`` seed 1. The
+  interface specification lets the first request after initialization be refused only
+  under a condition of request ready, which is usually a blocking fence or an
+  SFENCE.INVAL.IR of the core accepted during initialization and still open. The native
+  build passes with that rule. In the full build the port still refuses that request at
+  cycles 2,510, 5,105 and 12,256 with no such fence of the core open or offered, and
+  accepts it a few cycles later. Which condition of request ready holds there has not
+  been traced.
 - ``r6_vmid_flip`` and ``r6_asid_flip`` pass on seed 1 and fail on the deliberate test bugs
   of "Flipped ASID and VMID bits" above, apart from a lookup without the confirm in the
   first-stage walk cache, which ``r6_vmid_flip`` misses for the reason given there. That

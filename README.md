@@ -145,7 +145,7 @@ Targets of the requirements, measured against a 40-cycle memory model:
 | HFENCE.GVMA broadcast of one guest physical address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_gvma_addr`) |
 | HFENCE.VVMA broadcast of one guest address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vvma_addr`) |
 | Broadcast of one VMID, nested walks in flight | at most 400 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vmid`) |
-| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.23 to 0.25 native (seeds 1 to 3), 0.17 full | `make test` (top test `campaign` of each build) |
+| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.24 to 0.27 native (seeds 1 to 3), 0.17 full | `make test` (top test `campaign` of each build) |
 | Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.17 full, on the RTL before the pseudo-LRU, store and global-switch changes | `make campaign` |
 
 The throughput figures count only answers that missed the L1, and the tests print the L1
@@ -160,15 +160,14 @@ Coverage of this RTL (`make coverage`, in the CI run described below):
 
 | Build | Lines | Branches | Before exclusions | Cover points |
 |---|---:|---:|---|---|
-| Native | 99.5% (2,574 of 2,586) | 98.9% (1,003 of 1,014) | 91.6% and 89.2% | every point of the native build reached, except the known gap below |
-| Full | 99.0% (3,244 of 3,278) | 97.7% (1,254 of 1,284) | 98.1% and 96.6% | every point reached, except the four known gaps below |
+| Native | 99.5% (2,574 of 2,586) | 98.9% (1,003 of 1,014) | 91.6% and 89.2% | all 97 points of the native build reached |
+| Full | 99.5% (3,263 of 3,278) | 98.6% (1,266 of 1,284) | 98.7% and 97.5% | all 150 points of the full build reached |
 
 Both builds meet the 90% of the requirements after the exclusions of
 `dv/coverage_exclusions.tsv`, each with its reason. In the native build the full-build
-logic is excluded, which is most of the difference before exclusions. The lowest files are
-ist_plru (92.1% of lines, 91.7% of branches in both builds), ist_walker_next (92.4% of
-branches, full) and ist_regs (90.5% of branches, full). Per-file figures are printed by
-`make coverage`.
+logic is excluded, which is most of the difference before exclusions. Each build is
+judged on its own cover points, and `dv/coverage_known_gaps.tsv` is empty. Per-file
+figures are printed by `make coverage`.
 
 Synthesis before placement on ASAP7 at the slow corner with a 2.5 ns clock and the port
 delays of `syn/ist.sdc` (`make synth`), on this RTL. The port and slice numbers are input
@@ -239,19 +238,26 @@ The whole target took 29 minutes on the 8-CPU machine beside other runs, with a 
 deliberate test bug (bit 12 of core 0's physical addresses inverted) `smoke` failed with
 614 scoreboard errors.
 
-CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 23 minutes
-(1,398 s of wall time, 8,008 s of CPU) on the 8-CPU machine, with its packages already
-installed and nothing else running. `make coverage` took 1,376 s (5,304 s of CPU), the
-native top-level suite 965 s and the full one 1,375 s, beside `make mutants` (669 s, 2,305
-s of CPU, `51 killed, 1 proven, 2 waived, 0 known survivors, 0 failures`), `make formal`
-(30 tasks and runs, all passing) and the lint and elaboration jobs. That run failed only
-on the cover point `c_atomic_r_before_b`, which is now listed as a known gap, and
-`scripts/coverage.py` passes on that run's data with the list. A machine that must first
-install the packages adds the download and installation time.
+CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 27
+minutes (1,620 s of wall time) on the 8-CPU machine, with its packages already installed
+and one layout running beside it. `make test` inside `make coverage` took 1,601 s (6,161 s
+of CPU), the native top-level suite 1,270 s and the full one 1,599 s, beside `make
+mutants` (963 s, 3,231 s of CPU, `64 killed, 2 proven, 2 waived, 0 known survivors, 0
+failures`), `make formal` (30 tasks and runs, all passing) and the lint and elaboration
+jobs. The suites gave 724 passed and 1 failed, the full-build `reset_fences` run that is
+now listed below, and the coverage judge passed. A machine that must first install the
+packages adds the download and installation time.
 
 ## Known issues
 
-No run is listed in `dv/known_failures.txt`.
+Failing runs listed in `dv/known_failures.txt` (each fails only the check named):
+
+- `top_full:reset_fences:1 first_cycle_refused`: in the full build the port refuses the
+  request of the first cycle after initialization three times in the run (cycles 2,510,
+  5,105 and 12,256) with no blocking fence or SFENCE.INVAL.IR of that core open or
+  offered, which the interface specification does not allow. The request is accepted a
+  few cycles later and answered correctly, so nothing hangs. The cause has not been
+  traced. The native build passes the same test.
 
 Missed targets and work not done:
 
