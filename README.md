@@ -21,8 +21,9 @@ VMIDs and hardware A/D updating).
 
 Every feature that the requirements name is built in both builds, and `make ci` passes.
 This is not yet release 1.0. The full build fails the 2.5 ns clock before placement on
-two paths between units when the whole top is timed, and ist_core_port, ist_router,
-ist_walk_cache and the reduced slice have not been laid out (see the known issues). This
+two paths between units when the whole top is timed, ist_core_port, ist_router and
+ist_walk_cache have not been laid out, and ist_slice has not routed at either size (see
+the known issues). This
 repository holds the RTL of both builds with their file lists, the top-level and unit
 testbenches with the C reference model, the register header, the specification and
 design documents in `doc/`, the Murphi models of the fence protocol, the SymbiYosys
@@ -266,10 +267,13 @@ Missed targets and work not done:
   the router -436.6 ps, and the walk cache alone has 234.4 ps on its GPA-to-HPA retire
   input, against the 375 ps that we keep (`make synth`). Registering the fill or the slot
   view moves a fence or slot ordering rule by one cycle, so neither has been changed yet.
-- Layout: ist_core_port, ist_router, ist_walk_cache and ist_slice at 64 sets have not
-  been laid out, and neither has the top. The slice at its default size was stopped
-  twice by the memory limit in detailed routing (14 GB at eight threads, over 20 GB at
-  four) after clock-tree synthesis had shown no setup or hold violation.
+- Layout: ist_core_port, ist_router and ist_walk_cache have not been laid out, and
+  neither has the top. ist_slice misses: at its default size it was stopped twice by the
+  memory limit in detailed routing (14 GB at eight threads, over 20 GB at four) after
+  clock-tree synthesis had shown no setup or hold violation, and at 64 sets on 64x256
+  macros (39,539 instances after the flow's synthesis, 45% core utilization) global
+  routing ended congested (GRT-0116) after its 30 extra iterations, 33 minutes into the
+  run.
 - Netlist tests: with the vendor's cell models in place of the Liberty functions, the
   Verilator run of `smoke` on the native netlist stops at cycle 52 on the testbench's
   request-stability assertion (`a_req_stable`), which has not been traced. The Icarus
