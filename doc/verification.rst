@@ -1019,8 +1019,10 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   SFENCE.INVAL.IR of the core accepted during initialization and still open. The native
   build passes with that rule. In the full build the port still refuses that request at
   cycles 2,510, 5,105 and 12,256 with no such fence of the core open or offered, and
-  accepts it a few cycles later. Which condition of request ready holds there has not
-  been traced.
+  accepts it a few cycles later. A probe on a scratch copy of the RTL showed that the
+  sequencer's busy flag for the core (``o_core_fence_busy``) holds request ready low in
+  those cycles, while the testbench had seen the done of every fence of the core that
+  holds the channel. Why the two disagree has not been traced.
 - ``r6_vmid_flip`` and ``r6_asid_flip`` pass on seed 1 and fail on the deliberate test bugs
   of "Flipped ASID and VMID bits" above, apart from a lookup without the confirm in the
   first-stage walk cache, which ``r6_vmid_flip`` misses for the reason given there. That

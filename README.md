@@ -257,8 +257,10 @@ Failing runs listed in `dv/known_failures.txt` (each fails only the check named)
   request of the first cycle after initialization three times in the run (cycles 2,510,
   5,105 and 12,256) with no blocking fence or SFENCE.INVAL.IR of that core open or
   offered, which the interface specification does not allow. The request is accepted a
-  few cycles later and answered correctly, so nothing hangs. The cause has not been
-  traced. The native build passes the same test.
+  few cycles later and answered correctly, so nothing hangs. A probe on a scratch copy
+  showed the fence sequencer's busy flag for the core still high in those cycles, while
+  the testbench had seen the done of every fence of the core that holds the channel. Why
+  the two disagree has not been traced. The native build passes the same test.
 
 Missed targets and work not done:
 
