@@ -18,7 +18,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Slice ways on the 256x256 macro
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Worst slack of each corner and the unrouted nets, for syn/pnr_report.py. The flow's own
@@ -52,8 +51,12 @@ endif
 # The slice did not route within the machine's memory at its default size, on eight
 # 256x256 macros, so it is laid out with 64 sets on the platform's 64x256 macros. Its
 # logic is the same at either size apart from the set index width.
+# At 45% utilization and a 2 um halo the router found overflow beside the macro data pins,
+# so the slice keeps the platform's 10 um halo for pin escape and a lower utilization.
 ifeq ($(UNIT),ist_slice)
 export VERILOG_TOP_PARAMS = NUM_SETS 64
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.50
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 endif
