@@ -623,6 +623,13 @@ recently used live slot that no core is running, and the port keeps waiting unti
 slot has been swept and freed. A core runs the VMID of its latest request, and a slot
 with misses in flight counts as recently used but can still be retired.
 
+The miss queue keeps whether each entry's slot is live in a flop, taken from the view of
+the cycle before, so that the view does not reach the router through the probe
+selection in one cycle. A probe may therefore carry a slot that was retired one cycle
+earlier. It cannot carry a freed or remapped slot, because a slot is freed only after
+a sweep of every slice. The slice finds such a slot dead and the probe misses, and the
+port holds the slot until the result is consumed, as for any other probe.
+
 A fence of one VMID (HFENCE.VVMA or HFENCE.GVMA with a VMID, local or broadcast, with
 or without an address or ASID) retires that VMID's slot on its phase-2 start, and the
 slices acknowledge in the next cycle. From then on no probe or fill can use the slot.

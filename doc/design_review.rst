@@ -514,6 +514,38 @@ clean-clone CI run, and by the first timing of the whole top.
        probe register (-436.6 ps). The walk cache alone has 234.4 ps on its GPA retire
        input.
      - timing
-     - None yet. Registering the fill and the slot view each moves a fence or slot
-       ordering rule by one cycle, so each needs its own review.
-     - ``make synth``
+     - Each walk cache registers a fill, encoded, and writes it in the next cycle; a
+       fill that meets a fence start or a running fence in either cycle is dropped, so
+       no fill lands while a fence runs. The miss queue keeps whether each entry's slot
+       is live in a flop from the previous cycle's view; a slot live in one cycle is at
+       worst retired in the next, never freed, so a probe carrying it misses in its
+       slice (the slot-table proof's environment now lets a port hold a slot that was
+       live in the cycle before the issue). The walk caches pick the first match with a
+       prefix tree, the G-stage and GPA caches leave retired entries out after the pick,
+       and the mapper's delay target is the clock less the input delay and the margin.
+     - ``make synth``, ``make test`` (walk cache and core port suites, top suites of
+       both builds), ``make formal`` (``shoot_slots``)
+   * - C19
+     - The late-fill and covering-command tests took the latest answer to an address on
+       a core as the answer to the request under test. Another VMID asking for the same
+       address on that core could stand in for it, so the test could report a correct
+       answer as stale, or pass a stale one. Seen once as a false failure of
+       ``vmid_late_fill`` seed 3.
+     - weak test
+     - The answer must match the request's address and its satp, vsatp, hgatp and V.
+     - ``full:vmid_late_fill``, ``full:bcast_during_gstage_read``,
+       ``top:fence_stream_covering``
+   * - C20
+     - The core model cleared its record of an open blocking fence or SFENCE.INVAL.IR at
+       the done of such a fence even when the next one had been accepted in that same
+       cycle, which the sequencer allows because its busy flag drops with the done. The
+       first-cycle check of row C12 then reported a refusal that the open fence explains
+       (the full build's ``reset_fences`` failure listed before, and native
+       ``reset_fences`` once the walk-cache timing changed), and the check that ready
+       stays low under a blocking fence was skipped for that fence.
+     - weak test
+     - Open blocking and channel-holding fences are taken from the fences still
+       outstanding after each done. A debug copy of the testbench printed the sequencer's
+       busy flags and the core's fence records at the refusal, which showed the
+       SFENCE.VMA accepted in the done cycle of an SFENCE.INVAL.IR.
+     - ``top:reset_fences``, ``full:reset_fences``

@@ -114,7 +114,9 @@ The walk cache takes one lookup per cycle on ``i_lookup_valid`` and ``i_lookup``
 answers exactly two cycles later on ``o_result_valid`` and ``o_result`` with the deepest
 cached table. ``level`` is the level of the table that ``ppn`` points to (3 is the Sv48
 root level, 0 the last). Fills arrive on ``i_fill_valid`` and ``i_fill`` and are never
-refused.
+refused. Each of the three caches registers a fill as it arrives and writes it in the
+next cycle, so a lookup finds it from the second cycle after the fill. A fill that meets
+a fence start or a running fence in either cycle is dropped.
 
 In the full build the walk cache also holds the G-stage non-leaf cache
 (``WC_G_ENTRIES``, 32) and the GPA-to-HPA cache (``WC_GPA_ENTRIES``, 64). Both are keyed

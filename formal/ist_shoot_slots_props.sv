@@ -18,8 +18,9 @@ module ist_shoot_slots_props
     input logic          [NUM_SLICES-1:0][NUM_VMID_SLOTS-1:0] i_sweep_mask
 );
 
-  // A port holds a slot only through probes issued while the slot was live, and a slice
-  // sweeps only pending slots
+  // A port holds a slot only through probes issued while the slot was live in that cycle or
+  // the one before (the miss queue reads the view a cycle late), and a slice sweeps only
+  // pending slots
   logic           [     NUM_PORTS-1:0][NUM_VMID_SLOTS-1:0] port_held;
   logic           [     NUM_PORTS-1:0][NUM_VMID_SLOTS-1:0] port_held_r;
   logic           [    NUM_SLICES-1:0][NUM_VMID_SLOTS-1:0] sweep_mask;
@@ -27,11 +28,12 @@ module ist_shoot_slots_props
   ist_slot_view_t                                          view;
   logic           [NUM_VMID_SLOTS-1:0]                     live;
   logic           [NUM_VMID_SLOTS-1:0]                     live_r;
+  logic           [NUM_VMID_SLOTS-1:0]                     live_rr;
 
   assign live = view.live;
 
   always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) port_held[p] = i_port_held[p] & (port_held_r[p] | live_r | live);
+    for (int p = 0; p < NUM_PORTS; p++) port_held[p] = i_port_held[p] & (port_held_r[p] | live_rr | live_r | live);
     for (int s = 0; s < NUM_SLICES; s++) sweep_mask[s] = i_sweep_mask[s] & sweep_pending[s];
   end
 
@@ -91,6 +93,7 @@ module ist_shoot_slots_props
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= '0;
+      live_rr <= '0;
       free_r <= '1;
       free_prev_r <= '1;
       pending_r <= '0;
@@ -99,6 +102,7 @@ module ist_shoot_slots_props
       victim_ok_r <= '0;
     end else begin
       live_r <= live;
+      live_rr <= live_r;
       free_prev_r <= free_r;
       port_held_r <= port_held;
       for (int i = 0; i < NUM_VMID_SLOTS; i++) begin

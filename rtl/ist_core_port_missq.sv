@@ -179,6 +179,8 @@ module ist_core_port_missq
 
   // VMID slots
   logic          [MISSQ_ENTRIES-1:0] mapped;
+  logic          [MISSQ_ENTRIES-1:0] alive_r;
+  logic          [MISSQ_ENTRIES-1:0] alive_nxt;
   logic          [MISSQ_ENTRIES-1:0] unmapped;
   logic          [MISSQ_ENTRIES-1:0] unmapped_oldest;
   logic          [        IDX_W-1:0] resolve_idx;
@@ -236,9 +238,32 @@ module ist_core_port_missq
 
   // A guest entry waits for a live slot of its VMID. The oldest entry without one is
   // looked up each cycle, and asks for a slot when its VMID has none.
+  //
+  // Whether an entry's slot is live is taken from the view of the cycle before, in a flop
+  // per entry, because the view comes from the slot table through every port and the
+  // probe goes on to the router in the same cycle. A slot live in one cycle is at worst
+  // retired in the next, never free or mapped to another VMID, because it is freed only
+  // after a sweep of every slice. A probe that carries a slot retired a cycle earlier
+  // therefore misses in its slice, which checks the slot against the view of its own cycle,
+  // and holds the slot until its result is consumed like any other probe.
+  // The flop also holds that a first-stage entry needs no slot, so the probe selection
+  // starts from flops alone.
   always_comb begin
     for (int i = 0; i < MISSQ_ENTRIES; i++) begin
-      mapped[i] = !SLOTS || (key_r[i].stage == STG_S) || ist_slot_alive(i_slot_view, key_r[i].slot, key_r[i].vmid);
+      alive_nxt[i] = (key_r[i].stage == STG_S) || ist_slot_alive(i_slot_view, key_r[i].slot, key_r[i].vmid);
+      if (alloc_onehot[i]) alive_nxt[i] = (i_alloc_key.stage == STG_S) || ist_slot_alive(i_slot_view, i_alloc_key.slot, i_alloc_key.vmid);
+      else if (resolve && resolve_find.found && (resolve_idx == IDX_W'(i))) alive_nxt[i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) alive_r <= '0;
+    else alive_r <= alive_nxt;
+  end
+
+  always_comb begin
+    for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+      mapped[i] = !SLOTS || alive_r[i];
     end
     unmapped = valid_r & ~issued_r & ~mapped;
     for (int i = 0; i < MISSQ_ENTRIES; i++) begin
@@ -510,6 +535,10 @@ module ist_core_port_missq
   a_seen_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_look_valid && !i_look_seen.too_old |-> (look_age == '1) || (32'(look_age) < SEEN_MARK_LIMIT));
+  logic [MISSQ_ENTRIES-1:0] first_stage;
+  always_comb for (int i = 0; i < MISSQ_ENTRIES; i++) first_stage[i] = key_r[i].stage == STG_S;
+  a_first_stage_mapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r & first_stage & ~alive_r) == '0);
   a_probe_slot_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (accepted & ~mapped) == '0);
   a_one_unmapped_oldest :

@@ -516,6 +516,28 @@ package ist_pkg;
   } ist_pc_t;
 
   // Low VPN bits ignored by a page of the given size
+  // Lowest set bit of a vector of up to PICK_MAX bits, as a one-hot vector, and the index
+  // of a one-hot vector. The OR of the lower bits is a prefix tree of log2(PICK_MAX)
+  // levels, because the carry of an increment maps to a chain as long as the vector.
+  localparam int PICK_MAX = 64;
+  localparam int PICK_W = 6;
+
+  function automatic logic [PICK_MAX-1:0] ist_lowest(input logic [PICK_MAX-1:0] vec);
+    logic [PICK_MAX-1:0] below;
+    below = vec << 1;
+    for (int d = 1; d < PICK_MAX; d = d * 2) below = below | (below << d);
+    return vec & ~below;
+  endfunction
+
+  function automatic logic [PICK_W-1:0] ist_onehot_index(input logic [PICK_MAX-1:0] onehot);
+    logic [PICK_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < PICK_MAX; i++) begin
+      if (onehot[i]) idx = idx | PICK_W'(i);
+    end
+    return idx;
+  endfunction
+
   function automatic logic [VPN_W-1:0] ist_size_mask(input ist_size_e size);
     case (size)
       SZ_4K:   return {VPN_W{1'b1}};

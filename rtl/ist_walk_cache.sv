@@ -98,13 +98,9 @@ module ist_walk_cache
         (stored.asid == key.asid) && (stored.vmid == key.vmid) && (global_mode || (stored.core == key.core));
   endfunction
 
+  // Index of the lowest set bit
   function automatic logic [IDX_W-1:0] first_index(input logic [S1_ENTRIES-1:0] vec);
-    logic [IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = S1_ENTRIES - 1; i >= 0; i--) begin
-      if (vec[i]) idx = IDX_W'(i);
-    end
-    return idx;
+    return IDX_W'(ist_onehot_index(ist_lowest(PICK_MAX'(vec))));
   endfunction
 
   // Array
@@ -150,7 +146,7 @@ module ist_walk_cache
     for (int l = LEVELS - 1; l >= 0; l--) begin
       if ((lookup_match & at_level[l]) != '0) lookup_pick = lookup_match & at_level[l];
     end
-    lookup_onehot = lookup_pick & (~lookup_pick + 1'b1);
+    lookup_onehot = S1_ENTRIES'(ist_lowest(PICK_MAX'(lookup_pick)));
 
     lookup_data   = '0;
     lookup_check  = '0;
@@ -264,6 +260,9 @@ module ist_walk_cache
   logic fence_busy_r;
   logic fence_active;
   logic fill_take;
+  logic fill_valid_r;
+  s1_word_t fill_data_r;
+  logic [CHECK_W-1:0] fill_check_r;
   logic fill_write;
 
   always_comb begin
@@ -289,8 +288,8 @@ module ist_walk_cache
   always_comb begin
     for (int i = 0; i < S1_ENTRIES; i++) begin
       fill_free[i] = !data_r[i].valid && !retired[i];
-      fill_match[i] = data_r[i].valid && !retired[i] && (data_r[i].tag == fill_data.tag) &&
-          (data_r[i].level == fill_data.level);
+      fill_match[i] = data_r[i].valid && !retired[i] && (data_r[i].tag == fill_data_r.tag) &&
+          (data_r[i].level == fill_data_r.level);
     end
     if (fill_match != '0) fill_idx = first_index(fill_match);
     else if (fill_free != '0) fill_idx = first_index(fill_free);
@@ -300,7 +299,22 @@ module ist_walk_cache
 
   // Fills that meet a fence are dropped
   assign fence_active = i_fence_start || fence_busy_r;
-  assign fill_take = i_fill_valid && !fence_active;
+  assign fill_take = fill_valid_r && !fence_active;
+
+  // A fill is encoded and registered on arrival and written in the next cycle, so that the
+  // walker's PTE decode and the choice of the entry take a cycle each. A fill that meets a fence in
+  // either cycle is dropped, so no fill lands while a fence runs, as before.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fill_valid_r <= 1'b0;
+    else fill_valid_r <= i_fill_valid && !fence_active;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fill_valid) begin
+      fill_data_r  <= fill_data;
+      fill_check_r <= fill_check;
+    end
+  end
   assign fill_write = fill_take && (retired != '1);
 
   ist_plru #(
@@ -569,7 +583,7 @@ module ist_walk_cache
     scrub_lands = scrub && !clear[s1_idx_r] && !(fill_write && (fill_idx == s1_idx_r));
     inj_on_fill = inj_ready && fill_write;
     inj_on_scrub = inj_ready && !fill_write && scrub_lands;
-    fill_code = {fill_check, fill_data} ^ (inj_on_fill ? inj_mask : '0);
+    fill_code = {fill_check_r, fill_data_r} ^ (inj_on_fill ? inj_mask : '0);
     repair_code = scrub ? ({scrub_check, fixed} ^ (inj_on_scrub ? inj_mask : '0)) : '0;
 
     // A scrub that carries an injection does not count as a scrub, or the injected error
@@ -660,8 +674,8 @@ module ist_walk_cache
                            i_fence_op.broadcast, lane_fixed_unused, lane_uncorrectable_unused};
 
   // Assertions
-  if (S1_ENTRIES < 2 || S1_ENTRIES > (1 << SET_W)) begin : g_size_check
-    $error("S1_ENTRIES must lie between 2 and the error index range");
+  if (S1_ENTRIES < 2 || S1_ENTRIES > (1 << SET_W) || S1_ENTRIES > PICK_MAX) begin : g_size_check
+    $error("S1_ENTRIES must lie between 2 and the smaller of the error index range and PICK_MAX");
   end
 
   a_sweep_clear_one :

@@ -70,13 +70,9 @@ module ist_walk_cache_g
         (global_mode || (stored.core == key.core));
   endfunction
 
+  // Index of the lowest set bit
   function automatic logic [IDX_W-1:0] first_index(input logic [ENTRIES-1:0] vec);
-    logic [IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (vec[i]) idx = IDX_W'(i);
-    end
-    return idx;
+    return IDX_W'(ist_onehot_index(ist_lowest(PICK_MAX'(vec))));
   endfunction
 
   // Array
@@ -99,6 +95,7 @@ module ist_walk_cache_g
   logic [ENTRIES-1:0] at_level[LEVELS];
   logic [ENTRIES-1:0] lookup_pick;
   logic [ENTRIES-1:0] lookup_onehot;
+  logic lookup_hit;
   g_word_t lookup_data;
   logic [CHECK_W-1:0] lookup_check;
 
@@ -111,8 +108,7 @@ module ist_walk_cache_g
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      lookup_match[i] = !retired[i] &&
-          tag_match(data_r[i].valid, data_r[i].level, data_r[i].tag, lookup_tag, i_global_mode);
+      lookup_match[i] = tag_match(data_r[i].valid, data_r[i].level, data_r[i].tag, lookup_tag, i_global_mode);
       for (int l = 0; l < LEVELS; l++) at_level[l][i] = data_r[i].level == LEVEL_W'(l);
     end
 
@@ -120,7 +116,11 @@ module ist_walk_cache_g
     for (int l = LEVELS - 1; l >= 0; l--) begin
       if ((lookup_match & at_level[l]) != '0) lookup_pick = lookup_match & at_level[l];
     end
-    lookup_onehot = lookup_pick & (~lookup_pick + 1'b1);
+    lookup_onehot = ENTRIES'(ist_lowest(PICK_MAX'(lookup_pick)));
+    // A retired entry is left out after the pick rather than before it, so that the retire
+    // list stays off the path through the pick into the data. When the picked entry is
+    // retired the lookup misses, which costs a walk and is never a wrong answer.
+    lookup_hit = (lookup_pick != '0) && ((lookup_onehot & retired) == '0);
 
     lookup_data   = '0;
     lookup_check  = '0;
@@ -148,7 +148,7 @@ module ist_walk_cache_g
 
   always_ff @(posedge i_clk) begin
     if (i_lookup_valid) begin
-      s1_hit_r <= lookup_pick != '0;
+      s1_hit_r <= lookup_hit;
       s1_idx_r <= first_index(lookup_onehot);
       s1_data_r <= lookup_data;
       s1_check_r <= lookup_check;
@@ -236,6 +236,9 @@ module ist_walk_cache_g
   logic [IDX_W-1:0] fill_idx;
   logic fence_busy_r;
   logic fill_take;
+  logic fill_valid_r;
+  g_word_t fill_data_r;
+  logic [CHECK_W-1:0] fill_check_r;
   logic fill_write;
 
   always_comb begin
@@ -259,8 +262,8 @@ module ist_walk_cache_g
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       fill_free[i] = !data_r[i].valid && !retired[i];
-      fill_match[i] = data_r[i].valid && !retired[i] && (data_r[i].tag == fill_data.tag) &&
-          (data_r[i].level == fill_data.level);
+      fill_match[i] = data_r[i].valid && !retired[i] && (data_r[i].tag == fill_data_r.tag) &&
+          (data_r[i].level == fill_data_r.level);
     end
     if (fill_match != '0) fill_idx = first_index(fill_match);
     else if (fill_free != '0) fill_idx = first_index(fill_free);
@@ -270,7 +273,22 @@ module ist_walk_cache_g
 
   // Fills that meet a fence are dropped
   assign fence_active = i_fence_start || fence_busy_r;
-  assign fill_take = i_fill_valid && !fence_active;
+  assign fill_take = fill_valid_r && !fence_active;
+
+  // A fill is encoded and registered on arrival and written in the next cycle, so that the
+  // walker's PTE decode and the choice of the entry take a cycle each. A fill that meets a fence in
+  // either cycle is dropped, so no fill lands while a fence runs, as before.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fill_valid_r <= 1'b0;
+    else fill_valid_r <= i_fill_valid && !fence_active;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fill_valid) begin
+      fill_data_r  <= fill_data;
+      fill_check_r <= fill_check;
+    end
+  end
   assign fill_write = fill_take && (retired != '1);
 
   ist_plru #(
@@ -440,7 +458,7 @@ module ist_walk_cache_g
     scrub_lands = scrub && !clear[s1_idx_r] && !(fill_write && (fill_idx == s1_idx_r));
     inj_on_fill = inj_ready && fill_write;
     inj_on_scrub = inj_ready && !fill_write && scrub_lands;
-    fill_code = {fill_check, fill_data} ^ (inj_on_fill ? inj_mask : '0);
+    fill_code = {fill_check_r, fill_data_r} ^ (inj_on_fill ? inj_mask : '0);
     repair_code = scrub ? ({scrub_check, fixed} ^ (inj_on_scrub ? inj_mask : '0)) : '0;
 
     for (int i = 0; i < ENTRIES; i++) begin
@@ -529,8 +547,8 @@ module ist_walk_cache_g
                            lane_uncorrectable_unused};
 
   // Assertions
-  if (ENTRIES < 2 || ENTRIES > (1 << SET_W)) begin : g_size_check
-    $error("ENTRIES must lie between 2 and the error index range");
+  if (ENTRIES < 2 || ENTRIES > (1 << SET_W) || ENTRIES > PICK_MAX) begin : g_size_check
+    $error("ENTRIES must lie between 2 and the smaller of the error index range and PICK_MAX");
   end
 
   a_result_latency :
@@ -557,7 +575,7 @@ module ist_walk_cache_g
   a_stuck_corrected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid && o_err.stuck |-> o_err.corrected);
   a_no_retired_lookup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lookup_match & retired) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_valid && lookup_hit |-> (lookup_onehot & retired) == '0);
   a_fill_not_retired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_write |-> !retired[fill_idx]);
   a_retired_cleared :

@@ -27,6 +27,10 @@ export SDC_FILE=$here/ist.sdc
 CLOCK_PS=$(awk '$1 == "set" && $2 == "clock_period" { print $3 }' "$SDC_FILE")
 export CLOCK_PS
 export SLACK_MARGIN_PS=375
+# The latest input delay of the SDC, which the mapper's delay target leaves out
+INPUT_DELAY_PS=$(awk '$1 == "set_input_delay" && $2 == "-max" { print $3 }' "$SDC_FILE")
+[ -n "$INPUT_DELAY_PS" ] || { echo "no maximum input delay in $SDC_FILE" >&2; exit 1; }
+export INPUT_DELAY_PS
 
 # Slow-corner RVT libraries and the slice macros, unpacked once
 platform=$FLOW_HOME/platforms/asap7/lib/NLDM

@@ -78,7 +78,13 @@ close $constr
 # Yosys's own delay script, because the flow's speed script had not finished the port
 # after twenty minutes. Note that yosys-abc can segfault on the largest units: it did
 # on the port with its earlier L1 check, and on the present port when mapped for area.
-abc {*}$cell_args {*}$dont_use_args -constr $out/abc.constr -D $clock_ps
+#
+# The delay target is the clock less the latest input delay and the slack that we keep
+# before placement, because ABC times from the port as if the input arrived at the edge,
+# and with the whole clock as its target it trades a prefix tree of a priority pick back
+# for a chain as long as the vector, which meets the clock but not the margin.
+set abc_target [expr {$clock_ps - $::env(INPUT_DELAY_PS) - $::env(SLACK_MARGIN_PS)}]
+abc {*}$cell_args {*}$dont_use_args -constr $out/abc.constr -D $abc_target
 
 splitnets
 opt_clean -purge

@@ -358,8 +358,14 @@ module ist_tb_core
                                     int'(f.has_vmid), int'(f.vmid), now);
           core_stats[CORE].fences_done++;
           core_stats[CORE].fence_kinds[f.insn]++;
-          if (is_blocking(f.insn)) blocking_open = 1'b0;
-          if (holds_requests(f.insn)) holding_open = 1'b0;
+          // A fence may be accepted in the cycle of the previous one's done, so what is open
+          // is taken from the fences still outstanding
+          blocking_open = 1'b0;
+          holding_open  = 1'b0;
+          foreach (fence_inflight[i]) begin
+            if (is_blocking(fence_inflight[i].insn)) blocking_open = 1'b1;
+            if (holds_requests(fence_inflight[i].insn)) holding_open = 1'b1;
+          end
         end
       end
 

@@ -98,14 +98,18 @@ task automatic issue_command(inout bcast_t b, input int unsigned limit);
   end
 endtask
 
-function automatic rsp_log_t last_answer(int c, longint unsigned va);
+// The latest answer to a request of the same address and translation context. Another
+// VMID or address space on the same core may ask for the same address.
+function automatic rsp_log_t last_answer(int c, ist_core_req_t req);
   rsp_log_t found;
   found.req = '0;
   found.rsp = '0;
   found.accept = 0;
   found.answer = 0;
   for (int i = rsp_log[c].size() - 1; i >= 0; i--) begin
-    if (rsp_log[c][i].req.va == va) return rsp_log[c][i];
+    if (rsp_log[c][i].req.va == req.va && rsp_log[c][i].req.virt == req.virt && rsp_log[c][i].req.satp == req.satp &&
+        rsp_log[c][i].req.vsatp == req.vsatp && rsp_log[c][i].req.hgatp == req.hgatp)
+      return rsp_log[c][i];
   end
   return found;
 endfunction
@@ -481,7 +485,7 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
   end
 
   // An answer after the completion of a command that followed the change is the new translation
-  answer = last_answer(v.core, v.req.va);
+  answer = last_answer(v.core, v.req);
   if (remapped && remap_seen != 0 && answered_at > remap_seen + 1) begin
     require(answer.answer > remap_seen && !answer.rsp.fault, $sformatf(
             "core %0d va %h: answered after the covering command %0d completed with the new translation (fault %0d cause %0d)",
@@ -938,7 +942,7 @@ task automatic test_bcast_during_gstage_read();
     settle();
 
     // The answer is the new translation, from a walk that read the changed PTE again
-    answer = last_answer(c, va);
+    answer = last_answer(c, req);
     require(answer.answer > 0 && !answer.rsp.fault && expected.fault == 0 && 64'(answer.rsp.pa) == expected.pa,
             $sformatf("round %0d kind %0d: answer pa %h fault %0d, expected the new pa %h", n, kind, answer.rsp.pa,
                       answer.rsp.fault, expected.pa), "gstage_new_pa");

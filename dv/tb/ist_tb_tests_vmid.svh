@@ -445,7 +445,7 @@ task automatic late_fill_round(int round);
   settle();
 
   // A gets its new page, and a third pass of every VMID finds its own page
-  answer = last_answer(0, req.va);
+  answer = last_answer(0, req);
   require(answer.answer > 0 && !answer.rsp.fault && expected.fault == 0 && 64'(answer.rsp.pa) == expected.pa,
           $sformatf("round %0d kind %0d: VMID %0d answered pa %h fault %0d, expected the new pa %h", round, kind, g.vmid,
                     answer.rsp.pa, answer.rsp.fault, expected.pa), "late_fill_new_pa");
