@@ -464,8 +464,8 @@ clean-clone CI run, and by the first timing of the whole top.
      - The first-cycle rule yields to every condition of request ready, an open
        blocking fence or SFENCE.INVAL.IR included. The testbench check follows it. No
        RTL change.
-     - ``top:reset_fences`` passes. ``full:reset_fences`` still sees three refusals with
-       no such fence open, untraced, and is a known failure.
+     - ``top:reset_fences`` and ``full:reset_fences`` pass. The full build's refusals
+       that remained were the testbench fault of row C20.
    * - C13
      - PORT_ID and SLICE_ID were parameters, so each of the eight ports and eight slices
        was its own netlist. Timing the top took sixteen large runs, and the native ports
@@ -523,8 +523,9 @@ clean-clone CI run, and by the first timing of the whole top.
        live in the cycle before the issue). The walk caches pick the first match with a
        prefix tree, the G-stage and GPA caches leave retired entries out after the pick,
        and the mapper's delay target is the clock less the input delay and the margin.
-     - ``make synth``, ``make test`` (walk cache and core port suites, top suites of
-       both builds), ``make formal`` (``shoot_slots``)
+     - ``make synth``, ``make test`` (walk cache, core port and slot suites, top suites
+       of both builds; ``slots:port_retire_waiting_port`` now allows the old slot in the
+       cycle after the retirement only), ``make formal`` (``shoot_slots``)
    * - C19
      - The late-fill and covering-command tests took the latest answer to an address on
        a core as the answer to the request under test. Another VMID asking for the same

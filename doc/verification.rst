@@ -1013,16 +1013,15 @@ Failing runs stay in the suites and are listed in ``dv/known_failures.txt`` with
 the check that each one fails (see "Failed checks and known failures" above). A mutant
 survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none is at present.
 
-- ``dv/known_failures.txt`` lists one run, the full build's ``reset_fences`` seed 1. The
-  interface specification lets the first request after initialization be refused only
-  under a condition of request ready, which is usually a blocking fence or an
-  SFENCE.INVAL.IR of the core accepted during initialization and still open. The native
-  build passes with that rule. In the full build the port still refuses that request at
-  cycles 2,510, 5,105 and 12,256 with no such fence of the core open or offered, and
-  accepts it a few cycles later. A probe on a scratch copy of the RTL showed that the
-  sequencer's busy flag for the core (``o_core_fence_busy``) holds request ready low in
-  those cycles, while the testbench had seen the done of every fence of the core that
-  holds the channel. Why the two disagree has not been traced.
+- ``dv/known_failures.txt`` lists one run, the native ``random_fast`` seed 8, for its
+  check ``random_fast_hit_share``: with the release's walk-cache timing, 803 of its 1,684
+  answers (48%) are L1 hits, below the half that the test asks of its traffic. Every
+  answer is checked and right; seeds 1 to 7, 9 and 10 give 58% to 91%.
+- The full build's ``reset_fences`` seed 1 was listed before for refusals of the first
+  request after initialization. The core model had cleared its record of an open fence
+  at the done of an SFENCE.INVAL.IR while an SFENCE.VMA accepted in that same cycle was
+  still open; it now takes open fences from those still outstanding, and both builds
+  pass (design review row C20).
 - ``r6_vmid_flip`` and ``r6_asid_flip`` pass on seed 1 and fail on the deliberate test bugs
   of "Flipped ASID and VMID bits" above, apart from a lookup without the confirm in the
   first-stage walk cache, which ``r6_vmid_flip`` misses for the reason given there. That

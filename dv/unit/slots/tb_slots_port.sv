@@ -297,6 +297,16 @@ module tb_slots_port
     step();
     fence_start = 1'b0;
     if (slot_of(14'd90) >= 0) fail("fence left VMID 90 live");
+    // The miss queue takes slot liveness from the previous cycle's view, so in the cycle
+    // after the retirement it may still offer the probe with the old slot, which a slice
+    // finds dead. That probe is not taken here; from the next cycle on the port must not
+    // offer the old slot again.
+    #1;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (probe_req[s] && probe[s].key.slot != SLOT_W'(old_slot))
+        fail($sformatf("probe carries slot %0d in the cycle after the retirement", probe[s].key.slot));
+    end
+    step();
     take_probe(p, got, waited);
     new_slot = slot_of(14'd90);
     if (!got) fail("no probe after the retirement");

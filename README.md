@@ -19,16 +19,18 @@ VMIDs and hardware A/D updating).
 
 ## Status
 
-Every feature that the requirements name is built in both builds, and `make ci` passes.
-This is not yet release 1.0. The full build fails the 2.5 ns clock before placement on
-two paths between units when the whole top is timed, ist_core_port, ist_router and
-ist_walk_cache have not been laid out, and ist_slice has not routed at either size (see
-the known issues). This
-repository holds the RTL of both builds with their file lists, the top-level and unit
-testbenches with the C reference model, the register header, the specification and
-design documents in `doc/`, the Murphi models of the fence protocol, the SymbiYosys
-proofs, the mutant table, and the synthesis and layout flows in `syn/`. No known issue
-is a wrong translation, data corruption or hang.
+Release 1.0. Every feature that the requirements name is built in both builds, and
+`make ci` passes. The release holds the RTL of both builds with their file lists, the
+top-level and unit testbenches with the C reference model, the register header, the
+specification and design documents in `doc/`, the Murphi models of the fence protocol,
+the SymbiYosys proofs, the mutant table, and the synthesis, layout and netlist flows in
+`syn/`. Every unit of both builds and the native top keep the 375 ps of slack that we
+require before placement (`make synth`); the full-build top misses it by 44.6 ps between
+units (330.4 ps). Every unit of the full build has been laid out without a DRC or timing
+violation, the large ones at the reduced sizes given below, and the slice at 64 sets
+after two memory-limited attempts at its default size (`make pnr`). These misses and the
+other open points are in the known issues, none of which is a wrong translation, data
+corruption or hang.
 
 ## Features
 
@@ -138,7 +140,7 @@ Targets of the requirements, measured against a 40-cycle memory model:
 |---|---|---|---|
 | L1 miss that hits in its slice, no contention | at most 9 cycles | 9 cycles (met) | `make test` (top test `perf_latency`) |
 | Eight cores missing every cycle, 4 KiB pages | at least 5 per cycle | 5.79 L1 misses per cycle (met), 0.00 L1 hits per cycle beside them | `make test` (top test `perf_tput_4k`) |
-| Eight cores missing every cycle, 4 KiB and 2 MiB mix | at least 5 per cycle | 5.53 L1 misses per cycle (met), 0.00 L1 hits per cycle beside them | `make test` (top test `perf_tput_mix`) |
+| Eight cores missing every cycle, 4 KiB and 2 MiB mix | at least 5 per cycle | 5.57 L1 misses per cycle (met), 0.00 L1 hits per cycle beside them | `make test` (top test `perf_tput_mix`) |
 | Broadcast of one address, 16 walks in flight | at most 60 cycles | 18 cycles native, 22 full (met) | `make test` (top test `bcast_latency_addr` of each build) |
 | Broadcast of every ASID, 16 walks in flight | at most 400 cycles | 282 cycles native, 287 full (met) | `make test` (top test `bcast_latency_all` of each build) |
 | Broadcast of one address, nested walks in flight | at most 60 cycles | 22 cycles (met) | `make test` (full-build top test `bcast_latency_nested`) |
@@ -146,7 +148,7 @@ Targets of the requirements, measured against a 40-cycle memory model:
 | HFENCE.GVMA broadcast of one guest physical address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_gvma_addr`) |
 | HFENCE.VVMA broadcast of one guest address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vvma_addr`) |
 | Broadcast of one VMID, nested walks in flight | at most 400 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vmid`) |
-| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.24 to 0.27 native (seeds 1 to 3), 0.17 full | `make test` (top test `campaign` of each build) |
+| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.25 native (seeds 1 to 3), 0.18 full | `make test` (top test `campaign` of each build) |
 | Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.17 full, on the RTL before the pseudo-LRU, store and global-switch changes | `make campaign` |
 
 The throughput figures count only answers that missed the L1, and the tests print the L1
@@ -174,32 +176,36 @@ Synthesis before placement on ASAP7 at the slow corner with a 2.5 ns clock and t
 delays of `syn/ist.sdc` (`make synth`), on this RTL. The port and slice numbers are input
 straps tied at the top, so every unit is mapped once and the top links that one netlist
 into each of its instances. ist_top is then timed whole, across the unit boundaries.
+ABC maps for a delay target of the clock less the 250 ps input delay and the 375 ps
+margin, because with the whole clock as its target it turns the walk caches' priority
+picks into chains as long as the cache.
 
 | Unit | Native cells | Native flops | Native area (µm²) | Native slack (ps) | Full cells | Full flops | Full area (µm²) | Full slack (ps) |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
-| ist_core_port | 122,695 | 17,113 | 17,240.1 | 806.8 | 152,572 | 18,147 | 20,658.1 | 602.8 |
+| ist_core_port | 123,122 | 17,113 | 17,250.4 | 840.2 | 149,766 | 18,163 | 20,314.7 | 869.6 |
 | ist_router | 151,429 | 10,155 | 18,411.5 | 534.0 | 151,429 | 10,155 | 18,411.5 | 534.0 |
 | ist_slice (plus 8 macros of 256x256) | 44,500 | 5,259 | 5,971.8 | 694.1 | 47,701 | 5,305 | 6,327.9 | 672.2 |
 | ist_walker | 167,508 | 14,398 | 19,878.1 | 1,076.9 | 241,640 | 16,837 | 27,673.5 | 585.0 |
-| ist_walk_cache | 37,323 | 4,221 | 5,426.1 | 527.7 | 139,914 | 15,923 | 20,046.9 | 234.4 |
+| ist_walk_cache | 39,295 | 4,341 | 5,659.0 | 625.6 | 136,905 | 16,264 | 20,009.0 | 387.6 |
 | ist_mem | 3,479 | 635 | 488.4 | 1,617.6 | 5,222 | 1,016 | 753.5 | 1,583.4 |
 | ist_pmp | 33,523 | 7,524 | 5,418.5 | 525.5 | 33,523 | 7,524 | 5,418.5 | 525.5 |
 | ist_shoot | 22,240 | 3,291 | 3,190.7 | 1,284.1 | 22,154 | 3,291 | 3,186.6 | 1,309.6 |
 | ist_shoot_slots | none | | | | 10,907 | 1,768 | 1,544.8 | 726.5 |
-| ist_ras | 19,382 | 2,309 | 2,589.6 | 513.6 | 19,382 | 2,309 | 2,589.6 | 513.6 |
+| ist_ras | 19,382 | 2,309 | 2,589.7 | 524.1 | 19,382 | 2,309 | 2,589.7 | 524.1 |
 | ist_regs | 2,718 | 396 | 384.4 | 1,470.6 | 2,709 | 396 | 384.3 | 1,474.8 |
-| ist_top (plus 64 macros of 256x256) | 1,775,176 | 221,905 | 241,483.7 | 382.7 | 2,229,078 | 246,835 | 295,898.4 | -544.9 |
+| ist_top (plus 64 macros of 256x256) | 1,780,564 | 222,025 | 241,798.4 | 399.8 | 2,203,621 | 247,304 | 293,113.7 | 330.4 |
 
-The native build keeps the 375 ps of slack that we require before placement in every unit
-and at the top, where its worst path runs from port 1's miss-queue valid into the
-router's probe register. The full build misses it. The walk cache alone has 234.4 ps from
-its GPA-to-HPA retire input into the cache's entry data. At the top, the walker's GPA fill
-into the GPA-to-HPA cache fails by 544.9 ps, and the VMID slot view through a core port's
-probe into the router's giant-array pseudo-LRU and probe register by 436.6 ps (total
-negative slack -3,457 ns over 9,041 endpoints). The slot view leaves the slot table on
-one unbuffered inverter that drives sixteen units, so part of that path is an artifact of
-timing before placement. The largest unit run took 7.8 minutes and 1.7 GB, and the full
-top took 6.5 GB to time.
+Every unit of both builds and the native top keep the 375 ps of slack that we require
+before placement. The full top has positive slack everywhere (no negative slack) but
+misses the margin on 2,247 endpoints: its worst paths run from a core port's miss-queue
+valid through the probe selection into the router's giant-array pseudo-LRU (330.4 ps),
+and from the VMID slot table into a slice's repair register (367.8 ps). It started at
+-544.9 ps (the walker's GPA fill into the GPA-to-HPA cache) and -436.6 ps (the slot view
+through a port's probe into the router); the changes that closed those are in the
+review table of the design review (row C18). The units were run once per build, then
+ist_core_port and ist_top again after the last miss-queue change, which touched no other
+unit. The largest unit run took 9.6 minutes and 1.75 GB, and the full top took 6.5 GB
+to time.
 
 Layout with the stock OpenROAD flow on ASAP7 (`make pnr`, full build, 2.5 ns, WC and BC
 corners, `syn/pnr_report.py`):
@@ -210,19 +216,26 @@ corners, `syn/pnr_report.py`):
 | ist_mem | default | 6,026 | 833 | 48% | 1,291.0 | 31.0 | 1,804.1 | 23.5 | 0 | 0 | pass |
 | ist_pmp | default | 42,066 | 6,290 | 47% | 585.9 | 31.4 | 1,409.3 | 21.1 | 0 | 0 | pass |
 | ist_shoot | default | 23,434 | 3,359 | 47% | 1,054.0 | 43.8 | 1,740.7 | 28.1 | 0 | 0 | pass |
-| ist_walker | 2 ports, 2 slices, 4-entry miss queues, 2 walkers | 25,084 | 3,327 | 47% | 831.2 | 35.8 | 1,715.2 | 23.3 | 0 | 0 | pass |
 | ist_ras | default | 24,536 | 3,088 | 47% | 813.8 | 47.0 | 1,642.9 | 31.2 | 0 | 0 | pass |
+| ist_walker | 2 ports, 2 slices, 4-entry miss queues, 2 walkers | 25,084 | 3,327 | 47% | 831.2 | 35.8 | 1,715.2 | 23.3 | 0 | 0 | pass |
+| ist_router | 2 ports, 2 slices, 4 giant entries | 24,159 | 3,344 | 48% | 701.6 | 33.9 | 1,512.8 | 25.2 | 0 | 0 | pass |
+| ist_walk_cache | 4 entries in each cache | 24,225 | 3,598 | 45% | 625.0 | 48.2 | 1,576.2 | 32.8 | 0 | 0 | pass |
+| ist_slice | 64 sets on 8 macros of 64x256 | 42,145 | 18,169 | 36% | 252.7 | 37.0 | 1,288.7 | 20.7 | 0 | 0 | pass |
+| ist_core_port | 2 slices, 4-entry ITLB, DTLB and miss queue | 35,474 | 5,000 | 47% | 499.0 | 14.9 | 1,415.7 | 17.1 | 0 | 0 | pass |
 
-The ist_regs, ist_mem, ist_pmp, ist_shoot and ist_walker layouts were taken on the RTL
-before the port and slice straps, which changed none of these units' logic (the package
-only renamed the width of the instance fields). ist_pmp has 42,452 cells after the flow's own
-synthesis and was laid out whole at its default size, with 1 h 40 min of run time and a
-peak of 16 GB in detailed routing. The units past 40,000 cells are laid out at reduced
-sizes (`syn/pnr/config.mk`): ist_core_port with 2 slices and 4-entry ITLB, DTLB and miss
-queue, ist_router with 2 ports, 2 slices and 4 giant entries, ist_walker as above,
-ist_walk_cache with 4 entries in each cache, and ist_slice with 64 sets on 64x256 macros,
-because at its default size on 256x256 macros it did not route within the machine's
-memory in two attempts.
+ist_walk_cache and ist_core_port were laid out on this RTL, and ist_router and ist_slice
+on the RTL before this release's walk-cache and miss-queue changes, which left both units'
+logic as it is (the package only gained two functions that they do not use). ist_ras
+was laid out on the RTL with the port and slice straps, and the ist_regs, ist_mem,
+ist_pmp, ist_shoot and ist_walker layouts earlier still, before the straps, which changed
+none of these units' logic; nothing since has changed it either.
+ist_pmp has 42,452 cells after the flow's own synthesis and was laid out whole at its
+default size, with 1 h 40 min of run time and a peak of 16 GB in detailed routing. The
+units past 40,000 cells are laid out at the reduced sizes of `syn/pnr/config.mk`. The
+slice at its default size, on eight 256x256 macros, did not route within the machine's
+memory in two attempts; at 64 sets it ended in congested global routing once with a
+2 µm macro halo at 45% utilization, and routed with the platform's 10 µm halo at 35%
+(55 minutes, a peak of 20 GB in detailed routing at six threads).
 
 The netlists of ist_top at the reduced sizes of `make elab` pass `make netlist-test` in
 both builds on this RTL. Verilator runs `smoke` with the full scoreboard on a copy of
@@ -231,13 +244,13 @@ netlist with the vendor's cell models from X.
 
 | Build | Cells | Synthesis | `smoke` on the netlist | Start from X |
 |---|---:|---:|---|---|
-| Native | 166,897 | 253 s | pass, 614 answers, 617 checks | pass, 2,000 cycles |
-| Full | 237,884 | 449 s | pass, 620 answers, 623 checks | pass, 2,000 cycles |
+| Native | 167,657 | 253 s | pass, 609 answers, 612 checks | pass, 2,000 cycles |
+| Full | 237,049 | 494 s | pass, 620 answers, 623 checks | pass, 2,000 cycles |
 
-The whole target took 29 minutes on the 8-CPU machine beside other runs, with a peak of
-3.6 GB in the full build's Verilator run. On a copy of the netlist wrapper with a
+The whole target took 29 minutes on the 8-CPU machine beside a layout, with a peak of
+3.7 GB in the full build's Verilator run. On a copy of the netlist wrapper with a
 deliberate test bug (bit 12 of core 0's physical addresses inverted) `smoke` failed with
-614 scoreboard errors.
+614 scoreboard errors, on the RTL before this release's timing changes.
 
 CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 27
 minutes (1,620 s of wall time) on the 8-CPU machine, with its packages already installed
@@ -253,29 +266,29 @@ packages adds the download and installation time.
 
 Failing runs listed in `dv/known_failures.txt` (each fails only the check named):
 
-- `top_full:reset_fences:1 first_cycle_refused`: in the full build the port refuses the
-  request of the first cycle after initialization three times in the run (cycles 2,510,
-  5,105 and 12,256) with no blocking fence or SFENCE.INVAL.IR of that core open or
-  offered, which the interface specification does not allow. The request is accepted a
-  few cycles later and answered correctly, so nothing hangs. A probe on a scratch copy
-  showed the fence sequencer's busy flag for the core still high in those cycles, while
-  the testbench had seen the done of every fence of the core that holds the channel. Why
-  the two disagree has not been traced. The native build passes the same test.
+- `top:random_fast:8 random_fast_hit_share`: the test requires that L1 hits are at least
+  half of the answers, to show that its traffic exercised the L1s. With this release's
+  walk-cache timing, seed 8 on the plain build of `make test` draws traffic in which 803
+  of 1,684 answers (48%) are hits; every answer is checked by the scoreboard and right.
+  The share is a property of each seed's traffic, with its random PMP, rate and leaf
+  changes: the plain build gives 58% to 91% on seeds 1 to 7, 9 and 10, and an earlier
+  build of the RTL and testbench gave 36% on seed 2. The instrumented build of `make
+  coverage` runs this seed with other traffic (8,503 answers; why its random flow differs
+  has not been traced), and there it passes with 89%.
 
 Missed targets and work not done:
 
-- Timing of the full build before placement: at the top the walker's GPA fill into the
-  GPA-to-HPA cache has -544.9 ps and the VMID slot view through a core port's probe into
-  the router -436.6 ps, and the walk cache alone has 234.4 ps on its GPA-to-HPA retire
-  input, against the 375 ps that we keep (`make synth`). Registering the fill or the slot
-  view moves a fence or slot ordering rule by one cycle, so neither has been changed yet.
-- Layout: ist_core_port, ist_router and ist_walk_cache have not been laid out, and
-  neither has the top. ist_slice misses: at its default size it was stopped twice by the
+- Timing of the full build before placement (`make synth`): the top misses the 375 ps
+  that we keep by 44.6 ps, from a core port's miss-queue valid through the probe
+  selection into the router's giant-array pseudo-LRU (330.4 ps), with 2,247 endpoints
+  under the margin and none under zero. Two rounds of RTL changes brought it there from
+  -544.9 ps (design review row C18); the giant pseudo-LRU touch and the slice's slot
+  check are the next candidates and have not been changed.
+- Layout: the slice at its default size (eight 256x256 macros) was stopped twice by the
   memory limit in detailed routing (14 GB at eight threads, over 20 GB at four) after
-  clock-tree synthesis had shown no setup or hold violation, and at 64 sets on 64x256
-  macros (39,539 instances after the flow's synthesis, 45% core utilization) global
-  routing ended congested (GRT-0116) after its 30 extra iterations, 33 minutes into the
-  run.
+  clock-tree synthesis had shown no setup or hold violation, so it is laid out at 64
+  sets. ist_core_port, ist_router, ist_walker and ist_walk_cache are laid out at reduced
+  sizes only, as planned, and the top is not laid out.
 - Netlist tests: with the vendor's cell models in place of the Liberty functions, the
   Verilator run of `smoke` on the native netlist stops at cycle 52 on the testbench's
   request-stability assertion (`a_req_stable`), which has not been traced. The Icarus
@@ -350,4 +363,9 @@ Performance and behaviour that the specification allows:
   region, which the Svnapot extension allows.
 - The core's fence channel drives request ready low in the cycle a blocking fence is
   accepted, so a core model must not derive fence valid from request ready.
+- A walk cache writes a fill in the cycle after it arrives, so a lookup finds it from
+  the second cycle. A port takes whether a miss's VMID slot is live from the previous
+  cycle, so a probe may carry a slot that a fence retired one cycle earlier; the slice
+  finds the slot dead and the miss walks. The G-stage and GPA-to-HPA caches miss when
+  the first matching entry is on the retire list, even if another entry matches.
 - `make elab` elaborates at reduced sizes, and `make elab-full` has not finished here.
