@@ -148,14 +148,16 @@ Targets of the requirements, measured against a 40-cycle memory model:
 | HFENCE.GVMA broadcast of one guest physical address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_gvma_addr`) |
 | HFENCE.VVMA broadcast of one guest address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vvma_addr`) |
 | Broadcast of one VMID, nested walks in flight | at most 400 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vmid`) |
-| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.25 native (seeds 1 to 3), 0.18 full | `make test` (top test `campaign` of each build) |
+| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.23 to 0.26 native (seeds 1 to 3), 0.15 full | `make test` (top test `campaign` of each build) |
 | Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.17 full, on the RTL before the pseudo-LRU, store and global-switch changes | `make campaign` |
 
 The throughput figures count only answers that missed the L1, and the tests print the L1
 hits beside them. Each core cycles over 256 pages, so a 48-entry DTLB whose pseudo-LRU
 serves every entry gets no hits. Before the pseudo-LRU change entries 33 to 47 of a DTLB
 were never replaced, and 0.32 hits per cycle came from them. The figures come from the
-coverage builds of the CI run below, which give the same cycle counts as plain builds.
+coverage builds of the CI run below. The plain builds of `make test` give the same
+latency and throughput figures; their campaigns draw other traffic, with means of 0.25
+native (each of seeds 1 to 3) and 0.18 full.
 Local fences with sixteen walks in flight, from acceptance to done, are reported without a
 target by `local_fence_latency` (`doc/verification.rst`).
 
@@ -163,8 +165,8 @@ Coverage of this RTL (`make coverage`, in the CI run described below):
 
 | Build | Lines | Branches | Before exclusions | Cover points |
 |---|---:|---:|---|---|
-| Native | 99.5% (2,574 of 2,586) | 98.9% (1,003 of 1,014) | 91.6% and 89.2% | all 97 points of the native build reached |
-| Full | 99.5% (3,263 of 3,278) | 98.6% (1,266 of 1,284) | 98.7% and 97.5% | all 150 points of the full build reached |
+| Native | 99.5% (2,584 of 2,596) | 98.9% (1,009 of 1,020) | 91.6% and 89.2% | all 97 points of the native build reached |
+| Full | 99.5% (3,282 of 3,297) | 98.6% (1,277 of 1,295) | 98.7% and 97.5% | all 150 points of the full build reached |
 
 Both builds meet the 90% of the requirements after the exclusions of
 `dv/coverage_exclusions.tsv`, each with its reason. In the native build the full-build
@@ -252,15 +254,15 @@ The whole target took 29 minutes on the 8-CPU machine beside a layout, with a pe
 deliberate test bug (bit 12 of core 0's physical addresses inverted) `smoke` failed with
 614 scoreboard errors, on the RTL before this release's timing changes.
 
-CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 27
-minutes (1,620 s of wall time) on the 8-CPU machine, with its packages already installed
-and one layout running beside it. `make test` inside `make coverage` took 1,601 s (6,161 s
-of CPU), the native top-level suite 1,270 s and the full one 1,599 s, beside `make
-mutants` (963 s, 3,231 s of CPU, `64 killed, 2 proven, 2 waived, 0 known survivors, 0
-failures`), `make formal` (30 tasks and runs, all passing) and the lint and elaboration
-jobs. The suites gave 724 passed and 1 failed, the full-build `reset_fences` run that is
-now listed below, and the coverage judge passed. A machine that must first install the
-packages adds the download and installation time.
+CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 21
+minutes (1,234 s of wall time) on the 8-CPU machine, with its packages already installed
+and nothing else running. `make test` inside `make coverage` took 1,229 s (5,369 s of
+CPU), the native top-level suite 960 s and the full one 1,228 s, beside `make mutants`
+(810 s, 2,870 s of CPU, `64 killed, 2 proven, 2 waived, 0 known survivors, 0 failures`),
+`make formal` (30 tasks and runs, all passing) and the lint and elaboration jobs. The
+suites gave 725 passed and 0 failed; the listed `random_fast` seed 8 passed in this
+instrumented build (see the known issues), and the coverage judge passed. A machine that
+must first install the packages adds the download and installation time.
 
 ## Known issues
 
