@@ -164,8 +164,20 @@ Register map
      - BCAST_CTRL
      - RW
      - ``0x00000000``
-   * - ``0x124`` to ``0x1FC``
-     - reserved for the broadcast command queue
+   * - ``0x124``
+     - IOMMU_STATUS
+     - RO
+     - ``0x00000000``
+   * - ``0x128``
+     - IOMMU_ACCEPTED
+     - RO
+     - ``0x00000000``
+   * - ``0x12C``
+     - IOMMU_ERRORS
+     - RO
+     - ``0x00000000``
+   * - ``0x130`` to ``0x1FC``
+     - reserved for the broadcast and IOMMU command queues
      - PSLVERR
      -
    * - ``0x200`` to ``0x2FC``

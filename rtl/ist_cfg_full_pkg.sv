@@ -16,6 +16,7 @@ package ist_cfg_pkg;
   localparam int WC_G_ENTRIES = 32;
   localparam int WC_GPA_ENTRIES = 64;
   localparam int PMP_ENTRIES = 16;
+  localparam int IOMMU_QUEUE = 4;
 
   // Physical memory attributes
   // Addresses outside every region are I/O, and an implicit access there takes an access fault.

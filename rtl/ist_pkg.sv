@@ -303,6 +303,33 @@ package ist_pkg;
     logic              broadcast; // every L1, not only the issuing core's
   } ist_fence_op_t;
 
+  // IOMMU invalidation channel. A request carries the operands of a broadcast command
+  // and an ID that its completion returns.
+  localparam int IOMMU_ID_W = 8;
+
+  typedef enum logic [1:0] {
+    IOMMU_FORM_VMA  = 2'd0,  // SFENCE.VMA
+    IOMMU_FORM_VVMA = 2'd1,  // HFENCE.VVMA
+    IOMMU_FORM_GVMA = 2'd2,  // HFENCE.GVMA
+    IOMMU_FORM_RSVD = 2'd3   // reserved, completes with an error status
+  } ist_iommu_form_e;
+
+  typedef struct packed {
+    ist_iommu_form_e       form;
+    logic                  has_addr;
+    logic [VPN_W-1:0]      vpn;       // address bits 49:12, a GPA for FORM 2
+    logic                  has_asid;
+    logic [ASID_W-1:0]     asid;
+    logic                  has_vmid;
+    logic [VMID_W-1:0]     vmid;
+    logic [IOMMU_ID_W-1:0] id;
+  } ist_iommu_req_t;
+
+  typedef enum logic [1:0] {
+    IOMMU_OK       = 2'd0,
+    IOMMU_BAD_FORM = 2'd1
+  } ist_iommu_status_e;
+
   // VMID slots. A live slot maps one VMID, and a slice word of a guest translation is
   // alive only while its slot is live and still maps the word's VMID. A guest fence
   // retires slots, the slices sweep retired slots in the background, and a slot is free

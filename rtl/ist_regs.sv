@@ -66,6 +66,9 @@ module ist_regs
   localparam logic [APB_ADDR_W-1:0] REG_BCAST_STATUS = 12'h118;
   localparam logic [APB_ADDR_W-1:0] REG_BCAST_REFUSED = 12'h11C;
   localparam logic [APB_ADDR_W-1:0] REG_BCAST_CTRL = 12'h120;
+  localparam logic [APB_ADDR_W-1:0] REG_IOMMU_STATUS = 12'h124;
+  localparam logic [APB_ADDR_W-1:0] REG_IOMMU_ACCEPTED = 12'h128;
+  localparam logic [APB_ADDR_W-1:0] REG_IOMMU_ERRORS = 12'h12C;
 
   // Per-array banks, one word per array kind
   localparam logic [APB_ADDR_W-1:0] BANK_THRESHOLD = 12'h080;
@@ -260,6 +263,9 @@ module ist_regs
         writable = 1'b1;
         read_value[0] = bcast_hold_r;
       end
+      REG_IOMMU_STATUS: read_value[IOMMU_COUNT_W-1:0] = i_shoot_stat.iommu_count;
+      REG_IOMMU_ACCEPTED: read_value = i_shoot_stat.iommu_accepted;
+      REG_IOMMU_ERRORS: read_value = i_shoot_stat.iommu_errors;
       REG_RETIRE_STATUS: begin
         writable = 1'b1;
         read_value[NUM_ARRAYS-1:0] = i_ras_stat.retire_overflow;

@@ -44,6 +44,9 @@ package ist_regs_pkg;
   localparam int BCAST_COUNT_W = $clog2(BCAST_DEPTH + 1);
   localparam int SEQ_W = 32;
 
+  // IOMMU command queue occupancy as software reads it
+  localparam int IOMMU_COUNT_W = 8;
+
   typedef struct packed {
     ist_fence_kind_e   form;
     logic              has_addr;
@@ -69,6 +72,9 @@ package ist_regs_pkg;
     logic [BCAST_COUNT_W-1:0] bcast_count;      // commands accepted and not completed
     logic [SEQ_W-1:0]         bcast_issued;     // sequence number of the last accepted command
     logic [SEQ_W-1:0]         bcast_completed;  // sequence number of the last completed command
+    logic [IOMMU_COUNT_W-1:0] iommu_count;      // IOMMU commands accepted and not completed
+    logic [SEQ_W-1:0]         iommu_accepted;   // IOMMU requests accepted, wraps
+    logic [SEQ_W-1:0]         iommu_errors;     // IOMMU completions with an error status, wraps
   } ist_shoot_stat_t;
 
 endpackage

@@ -16,10 +16,21 @@ module ist_shoot
     parameter int NUM_CORES   = 8,
     parameter int NUM_SLICES  = 8,
     parameter int QUEUE_DEPTH = 4,
+    parameter int IOMMU_QUEUE = 4,
     parameter bit V_FORMS     = ist_cfg_pkg::FULL_BUILD
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_init,  // slices still initializing
+
+    // IOMMU invalidation channel
+    input  logic                  i_iommu_rst_n,
+    input  logic                  i_iommu_req_valid,
+    output logic                  o_iommu_req_ready,
+    input  ist_iommu_req_t        i_iommu_req,
+    output logic                  o_iommu_cpl_valid,
+    output logic [IOMMU_ID_W-1:0] o_iommu_cpl_id,
+    output ist_iommu_status_e     o_iommu_cpl_status,
 
     // Core fence channels
     input  logic                            i_core_fence_valid[NUM_CORES],
@@ -481,6 +492,14 @@ module ist_shoot
       if ((seq_cores_r[c] || seq_mode_r) && !seq_bcast_r) o_port_fence_op[c].core = CORE_W'(c);
     end
   end
+
+  // IOMMU channel, refused until its queue joins the sequencer
+  logic unused_iommu;
+  assign unused_iommu = ^{i_init, i_iommu_rst_n, i_iommu_req_valid, i_iommu_req, IOMMU_QUEUE};
+  assign o_iommu_req_ready = 1'b0;
+  assign o_iommu_cpl_valid = 1'b0;
+  assign o_iommu_cpl_id = '0;
+  assign o_iommu_cpl_status = IOMMU_OK;
 
   always_comb begin
     o_stat = '0;

@@ -17,7 +17,8 @@ module ist_top
     parameter int WC_S1_ENTRIES = ist_cfg_pkg::WC_S1_ENTRIES,
     parameter int WC_G_ENTRIES = ist_cfg_pkg::WC_G_ENTRIES,
     parameter int WC_GPA_ENTRIES = ist_cfg_pkg::WC_GPA_ENTRIES,
-    parameter int PMP_ENTRIES = ist_cfg_pkg::PMP_ENTRIES
+    parameter int PMP_ENTRIES = ist_cfg_pkg::PMP_ENTRIES,
+    parameter int IOMMU_QUEUE = ist_cfg_pkg::IOMMU_QUEUE
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -91,6 +92,16 @@ module ist_top
     output logic [          31:0] o_apb_prdata,
     output logic                  o_apb_pready,
     output logic                  o_apb_pslverr,
+
+    // IOMMU invalidation channel
+    input  logic                  i_iommu_rst_n,
+    input  logic                  i_iommu_req_valid,
+    output logic                  o_iommu_req_ready,
+    input  ist_iommu_req_t        i_iommu_req,
+    output logic                  o_iommu_cpl_valid,
+    output logic [IOMMU_ID_W-1:0] o_iommu_cpl_id,
+    output ist_iommu_status_e     o_iommu_cpl_status,
+    output logic                  o_iommu_init,
 
     // Interrupts
     output logic o_irq_ras,
@@ -521,12 +532,23 @@ module ist_top
   );
 
   // Fence ordering
+  assign o_iommu_init = !i_rst_n || !slices_ready;
+
   ist_shoot #(
-      .NUM_CORES (NUM_CORES),
-      .NUM_SLICES(NUM_SLICES)
+      .NUM_CORES  (NUM_CORES),
+      .NUM_SLICES (NUM_SLICES),
+      .IOMMU_QUEUE(IOMMU_QUEUE)
   ) u_shoot (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_init(!slices_ready),
+      .i_iommu_rst_n(i_iommu_rst_n),
+      .i_iommu_req_valid(i_iommu_req_valid),
+      .o_iommu_req_ready(o_iommu_req_ready),
+      .i_iommu_req(i_iommu_req),
+      .o_iommu_cpl_valid(o_iommu_cpl_valid),
+      .o_iommu_cpl_id(o_iommu_cpl_id),
+      .o_iommu_cpl_status(o_iommu_cpl_status),
       .i_core_fence_valid(i_core_fence_valid),
       .o_core_fence_ready(o_core_fence_ready),
       .i_core_fence(i_core_fence),

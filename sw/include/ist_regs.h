@@ -48,6 +48,9 @@
 #define IST_REG_BCAST_STATUS 0x118u
 #define IST_REG_BCAST_REFUSED 0x11Cu
 #define IST_REG_BCAST_CTRL 0x120u
+#define IST_REG_IOMMU_STATUS 0x124u
+#define IST_REG_IOMMU_ACCEPTED 0x128u
+#define IST_REG_IOMMU_ERRORS 0x12Cu
 
 /* Reserved ranges, PSLVERR in this release */
 #define IST_REG_VMID_SLOT_BASE 0x200u
