@@ -225,7 +225,10 @@ needs.
 On its way each probe is compared with the 16-entry giant array. A matching giant
 word travels with the probe and is decoded and confirmed in the slice's S2 and S3
 like a ninth way, so every probe has exactly one response path and a fence meets every
-entry in one place. The response crossbar has nine sources (eight slices and the
+entry in one place. A giant hit updates the array's pseudo-LRU in the cycle after its
+lookup, from the slice's probe register, so that the probe allocation does not reach
+the replacement state in one cycle. A late update can only change which entry the next
+giant fill replaces. The response crossbar has nine sources (eight slices and the
 walker pool) and gives each port one result per cycle. Fills from the walker pool
 also pass through the router, which writes giant leaves itself and sends the rest to
 the slice of their page.
@@ -651,9 +654,16 @@ can stop there for these reasons:
 * Walks and parked requests never hold a slot. The walker builds its key from the
   request's context, and it fills and answers with the VMID only.
 * A fill takes the live slot of its VMID when the slice accepts it, and its word is
-  written only if that slot is still live and maps the VMID in the cycle of the write.
-  A word with a slot is therefore only ever written while the slot is live, and a pass
-  that starts after the retirement finds every word that the slot was written with.
+  valid only if that slot is still live and maps the VMID in the cycle of the write.
+  Otherwise the fill writes an invalid word into the way it was given. A valid word
+  with a slot is therefore only ever written while the slot is live, and a pass that
+  starts after the retirement finds every word that the slot was written with.
+* A scrub or drop writes back a word that an earlier read found, and its scrub slot
+  looks at no slot state. It still cannot bring a word of a retired slot back after the
+  pass has judged it. The pass invalidates a word only after reading it, and a queued
+  scrub is cancelled by any later write to its way, so the scrub lands before that
+  invalidation or not at all. A read that meets the invalidation in its S2 or S3 queues
+  no scrub in the first place.
 
 Take the late fill of the design review. A nested walk of VMID A waits on a held read
 while a broadcast HFENCE.GVMA of A retires A's slot 3, and a burst of new VMIDs then

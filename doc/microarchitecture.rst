@@ -500,9 +500,11 @@ its slot is live and maps its VMID. The oldest entry without such a slot is look
 again each cycle, and if its VMID has no live slot the port asks for one. A slice compares
 the probe's slot and VMID with the word, and answers a guest hit only while the
 probe's slot is live and maps the probe's VMID. A fill takes the live slot of its
-VMID when the slice accepts it, and its word is written only when that slot is still
-live and maps the VMID in the cycle of the write. Otherwise only the overlapping words
-that the fill would have replaced are cleared.
+VMID when the slice accepts it, and its word is valid only when that slot is still
+live and maps the VMID in the cycle of the write. Otherwise the way that the fill was
+given is written with an invalid word, and the overlapping words that the fill would
+have replaced are cleared as well. The slot check only decides the valid bit and its
+check bits, so it stays off the slice's write mask.
 
 A slice sweeps in passes. A pass starts when the slice is idle in its sweep and some
 slot is pending, and it takes the pending slots as its mask. It reads both groups of

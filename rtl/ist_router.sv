@@ -75,6 +75,9 @@ module ist_router
   logic             [   NUM_SLICES-1:0] probe_valid_r;
   ist_slice_probe_t                     probe_r          [ NUM_SLICES];
   logic             [       SEEN_W-1:0] giant_seen_count;
+  logic             [   NUM_SLICES-1:0] take_r;
+  logic             [   NUM_SLICES-1:0] giant_touch;
+  logic             [      GIANT_W-1:0] giant_touch_idx  [ NUM_SLICES];
 
   // Fill path
   logic                                 hold_valid_r;
@@ -128,11 +131,12 @@ module ist_router
       .i_global_mode(i_global_mode),
       .i_ctrl_global_mode(i_ctrl_global_mode),
       .i_lookup_key(chosen_key),
-      .i_lookup_taken(slice_take),
       .o_lookup_hit(giant_hit),
       .o_lookup_idx(giant_idx),
       .o_lookup_data(giant_data),
       .o_lookup_check(giant_check),
+      .i_touch_valid(giant_touch),
+      .i_touch_idx(giant_touch_idx),
       .i_fill_valid(hold_valid_r && hold_giant),
       .i_fill(hold_r),
       .o_fill_taken(giant_fill_taken),
@@ -172,6 +176,17 @@ module ist_router
         probe_r[s].seen.count <= giant_seen_count;
       end
     end
+  end
+
+  // Giant hits touch the pseudo-LRU from the probe registers, a cycle after the lookup
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) take_r <= '0;
+    else take_r <= slice_take;
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_giant_touch
+    assign giant_touch[s] = take_r[s] && probe_r[s].giant_hit;
+    assign giant_touch_idx[s] = probe_r[s].giant_idx;
   end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_probe_out

@@ -19,11 +19,14 @@ module ist_router_giant
 
     // Lookups, one per slice
     input  ist_key_t                     i_lookup_key  [NUM_SLICES],
-    input  logic     [   NUM_SLICES-1:0] i_lookup_taken,
     output logic     [   NUM_SLICES-1:0] o_lookup_hit,
     output logic     [      GIANT_W-1:0] o_lookup_idx  [NUM_SLICES],
     output logic     [ GIANT_DATA_W-1:0] o_lookup_data [NUM_SLICES],
     output logic     [GIANT_CHECK_W-1:0] o_lookup_check[NUM_SLICES],
+
+    // Hits that slices took in the previous cycle
+    input logic [NUM_SLICES-1:0] i_touch_valid,
+    input logic [   GIANT_W-1:0] i_touch_idx  [NUM_SLICES],
 
     // Fill from the router's fill register
     input  logic       i_fill_valid,
@@ -391,15 +394,17 @@ module ist_router_giant
 
   assign o_err = err_r;
 
-  // Replacement: fills touch first, else the lowest slice that took a hit
+  // Replacement: fills touch first, else the lowest slice that took a hit. A hit touches
+  // a cycle after its lookup, which keeps the probe allocation out of the pseudo-LRU.
+  // The late touch only changes the victim, even when the entry has been refilled since.
   always_comb begin
     touch = o_fill_taken;
     touch_idx = fill_idx;
     if (!o_fill_taken) begin
       for (int s = NUM_SLICES - 1; s >= 0; s--) begin
-        if (i_lookup_taken[s] && o_lookup_hit[s]) begin
+        if (i_touch_valid[s]) begin
           touch = 1'b1;
-          touch_idx = o_lookup_idx[s][IDX_W-1:0];
+          touch_idx = i_touch_idx[s][IDX_W-1:0];
         end
       end
     end
@@ -455,6 +460,9 @@ module ist_router_giant
     a_no_retired_hit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_lookup_hit[s] |-> !retired[o_lookup_idx[s][IDX_W-1:0]]);
+    a_touch_index :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_touch_valid[s] |-> 32'(i_touch_idx[s]) < GIANT_ENTRIES);
   end
 
   if (GIANT_ENTRIES > (1 << GIANT_W) || GIANT_ENTRIES < 2) begin : g_bad_size

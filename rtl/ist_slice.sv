@@ -120,6 +120,7 @@ module ist_slice
   logic                                              fill_unmapped_r;
   logic                                              fill_alive;
   logic                                              fill_write;
+  logic                                              fill_dead;
 
   // Scrub and drop slots
   logic                                              repair_busy;
@@ -148,6 +149,7 @@ module ist_slice
   logic             [          WAYS-1:0]             wr_mask;
   ist_slice_word_t                                   wr_word;
   logic             [  WORD_CHECK_W-1:0]             wr_check;
+  logic             [  WORD_CHECK_W-1:0]             valid_column;
   logic             [        CODE_W-1:0]             wr_code;
   logic             [        CODE_W-1:0]             inj_flip;
   logic             [          WAYS-1:0]             wr_zero;
@@ -314,9 +316,24 @@ module ist_slice
       .o_check(wr_check)
   );
 
-  assign inj_take = (s1_op == S1_FILL_WR) && fill_write && i_inj.armed && (i_inj.inst == i_slice_id);
+  // Check bits of the valid bit alone, a constant
+  ist_ecc_enc #(
+      .DATA_W (WORD_W),
+      .CHECK_W(WORD_CHECK_W)
+  ) u_valid_enc (
+      .i_data ({1'b1, (WORD_W - 1)'(0)}),
+      .o_check(valid_column)
+  );
+
+  // A fill whose slot died after it entered is written as an invalid word. The code is
+  // linear, so clearing the valid bit only flips its own column of check bits, and the
+  // slot check reaches neither the write mask nor the repair and hazard logic behind it.
+  assign fill_dead = (s1_op == S1_FILL_WR) && !fill_alive;
+  assign inj_take = (s1_op == S1_FILL_WR) && fill_write && fill_alive && i_inj.armed &&
+      (i_inj.inst == i_slice_id);
   assign inj_flip = (CODE_W'(1) << i_inj.bit0) | (i_inj.two ? (CODE_W'(1) << i_inj.bit1) : '0);
-  assign wr_code = {wr_check, wr_word} ^ (inj_take ? inj_flip : '0);
+  assign wr_code = {wr_check, wr_word} ^ (inj_take ? inj_flip : '0) ^
+      (fill_dead ? {valid_column, 1'b1, (WORD_W - 1)'(0)} : '0);
   assign wr_zero = (s1_op == S1_FILL_WR) ? fill_kill_r : '0;
 
   // Way RAMs
@@ -421,14 +438,14 @@ module ist_slice
     end
   end
 
-  // A guest fill takes its VMID's live slot as it enters, and is written only if that
-  // slot is still live and maps the VMID when the word is written. A fill for a VMID
-  // without a live slot is dropped.
+  // A guest fill takes its VMID's live slot as it enters, and its word is valid only if
+  // that slot is still live and maps the VMID when the word is written. A fill for a
+  // VMID without a live slot is dropped.
   assign fill_find = ist_slot_find(i_slot_view, i_fill.vmid);
-  assign fill_alive = !SLOTS || (fill_r.stage == STG_S) || (!fill_unmapped_r && ist_slot_alive(
+  assign fill_alive = !SLOTS || (fill_r.stage == STG_S) || ist_slot_alive(
       i_slot_view, fill_r.slot, fill_r.vmid
-  ));
-  assign fill_write = fill_placed_r && fill_alive;
+  );
+  assign fill_write = fill_placed_r && !(SLOTS && (fill_r.stage != STG_S) && fill_unmapped_r);
 
   always_ff @(posedge i_clk) begin
     if (fill_accept) begin
@@ -680,7 +697,8 @@ module ist_slice
       (o_probe_ready || o_fill_ready) |-> init_done_r);
   a_fill_slot_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s1_op == S1_FILL_WR) && wr_mask[fill_way_r] && !wr_zero[fill_way_r] && SLOTS && (wr_word.stage != STG_S) |->
+      (s1_op == S1_FILL_WR) && wr_mask[fill_way_r] && !wr_zero[fill_way_r] && wr_code[WORD_W-1] && SLOTS &&
+      (wr_word.stage != STG_S) |->
       ist_slot_alive(
       i_slot_view, wr_word.slot, wr_word.vmid
   ));

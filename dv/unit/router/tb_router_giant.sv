@@ -13,6 +13,8 @@ module tb_router_giant
   logic                     rst_n = 1'b0;
   ist_key_t                 lookup_key  [NS];
   logic     [       NS-1:0] lookup_taken;
+  logic     [       NS-1:0] touch_valid;
+  logic     [  GIANT_W-1:0] touch_idx   [NS];
   logic     [       NS-1:0] lookup_hit;
   logic     [  GIANT_W-1:0] lookup_idx  [NS];
   logic     [GIANT_DATA_W-1:0] lookup_data [NS];
@@ -32,6 +34,16 @@ module tb_router_giant
 
   always #5 clk = !clk;
 
+  // Taken hits touch a cycle later, as the router's probe registers give them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      touch_valid <= '0;
+    end else begin
+      touch_valid <= lookup_taken & lookup_hit;
+    end
+    touch_idx <= lookup_idx;
+  end
+
   ist_router_giant #(
       .NUM_SLICES(NS),
       .GIANT_ENTRIES(NG)
@@ -41,11 +53,12 @@ module tb_router_giant
       .i_global_mode(1'b0),
       .i_ctrl_global_mode(1'b0),
       .i_lookup_key(lookup_key),
-      .i_lookup_taken(lookup_taken),
       .o_lookup_hit(lookup_hit),
       .o_lookup_idx(lookup_idx),
       .o_lookup_data(lookup_data),
       .o_lookup_check(lookup_check),
+      .i_touch_valid(touch_valid),
+      .i_touch_idx(touch_idx),
       .i_fill_valid(fill_valid),
       .i_fill(fill),
       .o_fill_taken(fill_taken),

@@ -59,6 +59,8 @@ tests=(
   "fence_queued_error 16 1" "fence_queued_error 256 1"
   "split_superpage_fence 16 1" "split_superpage_fence 256 1"
   "vmid_fence 16 1"
+  "slot_repair_race 16 1" "slot_repair_race 256 1"
+  "slot_fill_race 16 1" "slot_fill_race 256 1"
   "random 16 1" "random 16 2" "random 256 3"
   "random_reset 16 4" "random_reset 256 5"
 )
@@ -86,46 +88,54 @@ if [[ -n ${TESTS:-} ]]; then
   done
   tests=("${selected[@]}")
 fi
+# The slot tests need a slice built with VMID slots, which the other tests leave out
+config_of() {
+  if [[ $1 == slot_* ]]; then echo "${2}_slots"; else echo "$2"; fi
+}
 declare -A needed
 for t in "${tests[@]}"; do
   read -r name sets seed <<< "$t"
-  needed[$sets]=1
+  needed[$(config_of "$name" "$sets")]=1
 done
 
 declare -A built
 build_one() {
-  local sets=$1
+  local config=$1
+  local sets=${config%_slots}
+  local slots=0
+  [[ $config == *_slots ]] && slots=1
   verilator --binary -j 4 --output-split 20000 --output-split-cfuncs 2000 \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timing --assert \
     -Wno-fatal -Wno-lint -Wno-style "${cover[@]}" \
-    -GNUM_SETS="$sets" --top-module tb_slice -Mdir "$build/sets$sets" -o tb_slice \
-    "${rtl[@]}" "$root/dv/unit/slice/tb_slice.sv" > "$build/build_sets$sets.log" 2>&1
+    -GNUM_SETS="$sets" -GSLOTS="$slots" --top-module tb_slice -Mdir "$build/sets$config" -o tb_slice \
+    "${rtl[@]}" "$root/dv/unit/slice/tb_slice.sv" > "$build/build_sets$config.log" 2>&1
 }
 declare -A pids
-for sets in "${!needed[@]}"; do
-  build_one "$sets" &
-  pids[$sets]=$!
+for config in "${!needed[@]}"; do
+  build_one "$config" &
+  pids[$config]=$!
 done
-for sets in "${!needed[@]}"; do
-  if wait "${pids[$sets]}"; then
-    built[$sets]=1
+for config in "${!needed[@]}"; do
+  if wait "${pids[$config]}"; then
+    built[$config]=1
   else
-    echo "BUILD FAILED: $sets sets, see $build/build_sets$sets.log"
-    tail -n 20 "$build/build_sets$sets.log"
-    built[$sets]=0
+    echo "BUILD FAILED: $config sets, see $build/build_sets$config.log"
+    tail -n 20 "$build/build_sets$config.log"
+    built[$config]=0
   fi
 done
 
 for t in "${tests[@]}"; do
   read -r name sets seed <<< "$t"
   id="${name}_s${sets}_seed${seed}"
-  if [[ ${built[$sets]} != 1 ]]; then
+  config=$(config_of "$name" "$sets")
+  if [[ ${built[$config]} != 1 ]]; then
     echo "FAIL: $id (no build)"
     fail=$((fail + 1))
     continue
   fi
   log="$build/$id.log"
-  timeout 600 "$build/sets$sets/tb_slice" +test="$name" +seed="$seed" $(cover_file "$build/$id.native.dat") > "$log" 2>&1
+  timeout 600 "$build/sets$config/tb_slice" +test="$name" +seed="$seed" $(cover_file "$build/$id.native.dat") > "$log" 2>&1
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q "^PASS $name" "$log" && ! grep -qE "^ERROR|%Error|Assertion failed" "$log"; then
     echo "PASS: $id"

@@ -2,7 +2,8 @@
 module tb_slice
   import ist_pkg::*;
 #(
-    parameter int NUM_SETS = 16
+    parameter int NUM_SETS = 16,
+    parameter bit SLOTS = 1'b0
 );
 
   localparam int SLICE_ID = 5;
@@ -45,9 +46,13 @@ module tb_slice
   ist_inj_t         inj;
   logic             inj_taken;
   ist_retire_list_t retire;
+  ist_slot_view_t   slot_view;
+  logic [NUM_VMID_SLOTS-1:0] sweep_pending;
+  logic             sweep_done;
 
   ist_slice #(
-      .NUM_SETS(NUM_SETS)
+      .NUM_SETS(NUM_SETS),
+      .SLOTS(SLOTS)
   ) u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -73,9 +78,9 @@ module tb_slice
       .i_fence_start(fence_start),
       .i_fence_op(fence_op),
       .o_fence_done(fence_done),
-      .i_slot_view('0),
-      .i_sweep_pending('0),
-      .o_sweep_done(),
+      .i_slot_view(slot_view),
+      .i_sweep_pending(sweep_pending),
+      .o_sweep_done(sweep_done),
       .o_sweep_mask(),
       .i_retire(retire),
       .o_err(err),
@@ -1763,10 +1768,12 @@ module tb_slice
   // ---------------------------------------------------------------------------
   // Sweeps under traffic. The trace below watches S1 from outside: for each group and
   // set, the last cycle in which a fence read it and wrote it, and the cycle of each
-  // fill write. S1 op codes: 2 blind write, 3 fence write, 4 fence read, 5 fill write,
-  // 8 probe.
+  // fill write, and the same for the slot sweep. S1 op codes: 2 blind write, 3 fence
+  // write, 4 fence read, 5 fill write, 8 probe, 9 slot sweep write, 10 slot sweep read.
   longint sweep_rd [2][int];
   longint sweep_wr [2][int];
+  longint slot_rd  [2][int];
+  longint slot_wr  [2][int];
   longint fill_wr_at[int];
   int     trace_probe_reads;
 
@@ -1781,6 +1788,12 @@ module tb_slice
         end
         4: for (int g = 0; g < 2; g++) sweep_rd[g][int'(u_dut.rd_addr[g])] = m.cyc;
         5: if (m.fill_rec >= 0) fill_wr_at[m.fill_rec] = m.cyc;
+        9: begin
+          for (int g = 0; g < 2; g++) begin
+            if (u_dut.wr_mask[4*g+:4] != '0) slot_wr[g][int'(u_dut.wr_addr[g])] = m.cyc;
+          end
+        end
+        10: for (int g = 0; g < 2; g++) slot_rd[g][int'(u_dut.rd_addr[g])] = m.cyc;
         8: trace_probe_reads++;
         default: ;
       endcase
@@ -1791,6 +1804,8 @@ module tb_slice
     for (int g = 0; g < 2; g++) begin
       sweep_rd[g].delete();
       sweep_wr[g].delete();
+      slot_rd[g].delete();
+      slot_wr[g].delete();
     end
     fill_wr_at.delete();
     trace_probe_reads = 0;
@@ -2271,6 +2286,224 @@ module tb_slice
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // VMID slots, on a build with SLOTS set. Slot 3 maps VMID 155 and is retired by the
+  // tests, slot 7 maps VMID 2aa and stays live. A retired slot is swept and then given
+  // to its VMID again, which brings back any word of it that the sweep left behind.
+  localparam int OLD_SLOT = 3;
+  localparam int KEPT_SLOT = 7;
+  localparam logic [VMID_W-1:0] OLD_VMID = VMID_W'('h155);
+  localparam logic [VMID_W-1:0] KEPT_VMID = VMID_W'('h2aa);
+
+  function automatic ist_entry_t guest_entry(input ist_entry_t e, input int slot, input logic [VMID_W-1:0] vmid);
+    e.stage = STG_VS;
+    e.slot = SLOT_W'(slot);
+    e.vmid = vmid;
+    return e;
+  endfunction
+
+  function automatic void slots_live();
+    slot_view = '0;
+    slot_view.live[OLD_SLOT] = 1'b1;
+    slot_view.vmid[OLD_SLOT] = OLD_VMID;
+    slot_view.live[KEPT_SLOT] = 1'b1;
+    slot_view.vmid[KEPT_SLOT] = KEPT_VMID;
+    sweep_pending = '0;
+  endfunction
+
+  // Called right after a falling edge: the slot is dead from this cycle on, for the
+  // model as for the slice
+  function automatic void retire_old_slot();
+    slot_view.live[OLD_SLOT] = 1'b0;
+    sweep_pending[OLD_SLOT] = 1'b1;
+    foreach (m.recs[i]) begin
+      if (m.recs[i].e.stage != STG_S && int'(m.recs[i].e.slot) == OLD_SLOT && m.rec_alive(i))
+        m.recs[i].t_dead = m.cyc;
+    end
+  endfunction
+
+  // Steps until the slice reports the pass over the retired slot done
+  task automatic finish_slot_sweep();
+    int cycles;
+    cycles = 0;
+    while (!(sweep_done && rst_n)) begin
+      step();
+      cycles++;
+      if (cycles > 20 * NUM_SETS + 200) begin
+        m.fail("slot sweep never completes");
+        break;
+      end
+    end
+    sweep_pending = '0;
+  endtask
+
+  // No valid guest word of the retired slot may be left in the array
+  task automatic check_no_old_words(input string what);
+    ist_slice_pkg::ist_slice_word_t w;
+    for (int way = 0; way < 8; way++) begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        w = ist_slice_pkg::ist_slice_word_t'(get_word(way, set)[SLICE_WORD_W-1:0]);
+        if (w.valid && w.stage != STG_S && int'(w.slot) == OLD_SLOT)
+          m.fail($sformatf("%s: way %0d set %0d holds a word of the swept slot", what, way, set));
+      end
+    end
+  endtask
+
+  // Give the slot back to its VMID and look for the retired words
+  task automatic reuse_old_slot(input ist_entry_t gone[$], input ist_entry_t kept, input string what);
+    @(negedge clk);
+    drive_defaults();
+    slot_view.live[OLD_SLOT] = 1'b1;
+    #3;
+    check_no_old_words(what);
+    foreach (gone[i]) expect_miss(m.key_of(gone[i]), $sformatf("%s, word %0d of the reused slot", what, i));
+    expect_hit(kept, $sformatf("%s, word of the live slot", what));
+  endtask
+
+  // A scrub or drop of a word of the retired slot races the slot sweep's read and write
+  // of its set. The probe misses, because the slot is dead, but its read still reports
+  // the error and queues the repair. Written back after the sweep has passed the set,
+  // the corrected word would hit again once the slot is reused.
+  task automatic test_slot_repair_race();
+    int init_cycles;
+    int distance;
+    int s;
+    int g;
+    int raced;
+    int cycles;
+    longint probe_at;
+    ist_entry_t x;
+    ist_entry_t kept;
+    ist_entry_t gone[$];
+    raced = 0;
+    for (int trial = 0; trial < 24; trial++) begin
+      distance = trial % 8 - 2;
+      slots_live();
+      do_reset(init_cycles);
+      trace_clear();
+      x = guest_entry(m.plain_entry(38'h26_0000_0000 + 38'(trial * 8191), SZ_4K), OLD_SLOT, OLD_VMID);
+      s = m.place_set(x);
+      g = int'(m.place_group(x));
+      kept = guest_entry(same_set(x, 0), KEPT_SLOT, KEPT_VMID);
+      do_fill(kept);
+      arm_injection(trial >= 16);
+      do_fill(x);
+      if (!(m.recs[m.recs.size()-1].flipped || m.recs[m.recs.size()-1].broken))
+        m.fail("injection not taken by the fill");
+
+      @(negedge clk);
+      drive_defaults();
+      retire_old_slot();
+      #3;
+      probe_at = -1;
+      cycles = 0;
+      while (!sweep_done) begin
+        if (probe_at < 0 && !m.drv_probe_valid && u_dut.u_sweep.sweep_active_r &&
+            int'(u_dut.u_sweep.sweep_idx_r) >= s - distance) begin
+          m.drv_probe = '0;
+          m.drv_probe.probe.port = PORT_W'(m.next_mq >> MQ_W);
+          m.drv_probe.probe.mq = MQ_W'(m.next_mq);
+          m.next_mq = (m.next_mq + 1) % 128;
+          m.drv_probe.probe.key = m.key_of(x);
+          m.drv_probe_valid = 1'b1;
+          m.drv_giant_usable = 0;
+          m.drv_giant_flips = 0;
+          probe_at = 0;
+        end
+        step();
+        if (probe_at == 0 && !m.drv_probe_valid) probe_at = m.cyc;
+        cycles++;
+        if (cycles > 20 * NUM_SETS + 200) begin
+          m.fail("slot sweep never completes");
+          break;
+        end
+      end
+      sweep_pending = '0;
+      drain();
+      repeat (4) step();
+
+      // The probe read the set between the sweep's read and write, or its repair was
+      // still queued when the sweep read the set
+      if (probe_at > 0 && slot_rd[g].exists(s) && slot_wr[g].exists(s) && probe_at + 3 >= slot_rd[g][s] &&
+          probe_at <= slot_wr[g][s])
+        raced++;
+      gone.delete();
+      gone.push_back(x);
+      reuse_old_slot(gone, kept, $sformatf("repair trial %0d", trial));
+    end
+    $display("INFO %0d of 24 trials put the probe's read or repair inside the slot sweep's window", raced);
+    if (raced == 0) m.fail("no trial raced the slot sweep");
+  endtask
+
+  // A fill of the slot races its retirement and the sweep that follows. The fill
+  // replaces a word of its own page that carries a corrected error, so the fill's read
+  // queues a scrub that its write must cancel. A fill written after the retirement must
+  // leave no live word, even where the sweep has already read its set.
+  task automatic test_slot_fill_race();
+    int init_cycles;
+    int delay;
+    int early;
+    int late;
+    int cycles;
+    longint retired_at;
+    ist_entry_t x;
+    ist_entry_t f;
+    ist_entry_t kept;
+    ist_entry_t gone[$];
+    int rec;
+    early = 0;
+    late = 0;
+    for (int trial = 0; trial < 16; trial++) begin
+      delay = trial % 8;
+      slots_live();
+      do_reset(init_cycles);
+      trace_clear();
+      // A page in set 0, which the sweep reads first
+      x = m.plain_entry(38'h27_0000_0000 + 38'(trial * 4099), SZ_4K);
+      for (int k = 0; k < 4096 && m.place_set(x) != 0; k++) x.vpn = x.vpn + 1'b1;
+      x = guest_entry(x, OLD_SLOT, OLD_VMID);
+      kept = guest_entry(same_set(x, 0), KEPT_SLOT, KEPT_VMID);
+      do_fill(kept);
+      arm_injection(0);
+      do_fill(x);
+      f = x;
+      f.ppn = x.ppn + 44'h200;
+
+      m.drv_fill = f;
+      m.drv_fill_valid = 1'b1;
+      while (m.drv_fill_valid) step();
+      rec = m.recs.size() - 1;
+      repeat (delay) step();
+      @(negedge clk);
+      drive_defaults();
+      retire_old_slot();
+      retired_at = m.cyc;
+      #3;
+      cycles = 0;
+      while (!sweep_done) begin
+        step();
+        cycles++;
+        if (cycles > 20 * NUM_SETS + 200) begin
+          m.fail("slot sweep never completes");
+          break;
+        end
+      end
+      sweep_pending = '0;
+      drain();
+      repeat (4) step();
+
+      if (!fill_wr_at.exists(rec)) m.fail($sformatf("fill trial %0d: no trace of the fill's write", trial));
+      else if (fill_wr_at[rec] >= retired_at) late++;
+      else early++;
+      gone.delete();
+      gone.push_back(x);
+      gone.push_back(f);
+      reuse_old_slot(gone, kept, $sformatf("fill trial %0d", trial));
+    end
+    $display("INFO %0d fills written before the retirement, %0d after it", early, late);
+    if (early < 2 || late < 2) m.fail("too few fills on each side of the retirement");
+  endtask
+
   // Reset with probes, a fill and a fence in flight
   task automatic test_reset_mid();
     int init_cycles;
@@ -2308,6 +2541,8 @@ module tb_slice
     m.drv_fill = '0;
     inj = '0;
     retire = '0;
+    slot_view = '0;
+    sweep_pending = '0;
     inj_pending = 0;
     fence_running = 0;
     probe_at_init = 0;
@@ -2347,6 +2582,8 @@ module tb_slice
       "fence_queued_error": test_fence_queued_error();
       "split_superpage_fence": test_split_superpage_fence();
       "vmid_fence": test_vmid_fence();
+      "slot_repair_race": test_slot_repair_race();
+      "slot_fill_race": test_slot_fill_race();
       "random": test_random(20000, 0);
       "random_reset": test_random(20000, 1);
       default: m.fail({"unknown test ", test_name});
