@@ -96,6 +96,7 @@ module ist_walker
   logic             [NUM_WALKERS-1:0] walk_kill;
   logic             [NUM_WALKERS-1:0] walk_end;
   logic             [NUM_WALKERS-1:0] walk_free;
+  logic             [NUM_WALKERS-1:0] walk_release;
   ist_walk_answer_t                   walk_answer     [NUM_WALKERS];
   logic             [NUM_WALKERS-1:0] merged_any;
   logic             [     SEEN_W-1:0] seen_count;
@@ -126,6 +127,7 @@ module ist_walker
       .i_walk_kill(walk_kill),
       .i_walk_end(walk_end),
       .i_walk_free(walk_free),
+      .i_walk_release(walk_release),
       .i_walk_answer(walk_answer),
       .o_merged_any(merged_any),
       .i_fence_start(i_fence_start),
@@ -153,6 +155,7 @@ module ist_walker
       .o_walk_kill(walk_kill),
       .o_walk_end(walk_end),
       .o_walk_free(walk_free),
+      .o_walk_release(walk_release),
       .o_walk_answer(walk_answer),
       .o_fill_valid(o_fill_valid),
       .o_fill(o_fill),

@@ -56,6 +56,10 @@ module ist_walker_next
     input logic      i_fence_mark,
     input logic      i_fence_broadcast,
     input ist_size_e i_fence_size,
+    input logic      i_fence_asid,
+    input logic      i_fence_g_mark,
+    input logic      i_fence_g_suspect,
+    input ist_size_e i_fence_g_size,
 
     // Pool count of broadcasts, including one whose start is in this cycle
     input logic [SEEN_W-1:0] i_seen_count,
@@ -66,7 +70,8 @@ module ist_walker_next
     input ist_walk_start_t i_start,
 
     output ist_walk_t o_walk,
-    output logic      o_restart
+    output logic      o_restart,
+    output logic      o_release
 );
 
   function automatic logic [LEVEL_W-1:0] root_level(input logic mode);
@@ -93,6 +98,9 @@ module ist_walker_next
     n.amo = 1'b0;
     n.tbl_write = 1'b0;
     n.vs_seen = 1'b0;
+    n.g_used = '0;
+    n.g_known = 1'b0;
+    n.g_suspect = 1'b0;
     if (w.key.stage == STG_G) begin
       n.state  = WS_GPA_REQ;
       n.gfinal = 1'b1;
@@ -113,6 +121,7 @@ module ist_walker_next
     if (w.key.stage == STG_VSG) begin
       n.state  = WS_GPA_REQ;
       n.gfinal = 1'b0;
+      n.g_known = 1'b0;
       n.gpa    = n.read_addr;
     end else begin
       n.state = WS_PMP_REQ;
@@ -158,6 +167,7 @@ module ist_walker_next
     if (w.key.stage == STG_VSG) begin
       n.state  = WS_GPA_REQ;
       n.gfinal = 1'b1;
+      n.g_known = 1'b0;
       n.gpa    = {w.leaf_ppn | {{(PPN_W - VPN_W) {1'b0}}, w.key.vpn & ~ist_size_mask(w.leaf_size)}, 12'h000};
     end else begin
       n = decide(n, OUT_LEAF);
@@ -195,6 +205,15 @@ module ist_walker_next
     host_ppn = (w.g_leaf_ppn & {{(PPN_W - VPN_W) {1'b1}}, g_mask}) |
         {{(PPN_W - VPN_W) {1'b0}}, w.gpa[49:12] & ~g_mask};
     n.gphase = 1'b0;
+    n.g_known = ist_cfg_pkg::FULL_BUILD;
+
+    // A VS table page translated again for the leaf update keeps the larger of its two sizes
+    if (ist_cfg_pkg::FULL_BUILD && !w.gfinal) begin
+      n.g_used[w.level].valid = 1'b1;
+      n.g_used[w.level].page = w.gpa[49:12];
+      if (!w.g_used[w.level].valid || (w.g_size > w.g_used[w.level].size)) n.g_used[w.level].size = w.g_size;
+    end
+
     if (!w.gfinal) begin
       // Implicit VS table read. MXR applies to explicit loads only, so the page needs R.
       if (!w.gperm.r) begin
@@ -227,18 +246,22 @@ module ist_walker_next
   always_comb begin
     ist_walk_t walk;
     logic restart;
+    logic release_walk;
     ist_gperm_t gperm;
     logic set_a;
     logic set_d;
     walk = i_walk;
     restart = 1'b0;
+    release_walk = 1'b0;
     gperm = '0;
     set_a = 1'b0;
     set_d = 1'b0;
 
-    // Age of the walk's count, in broadcasts
-    if (i_seen_step && (SEEN_W'(i_seen_count - i_walk.seen.count) == SEEN_W'(SEEN_WALK_LIMIT))) begin
-      walk.seen.too_old = 1'b1;
+    // A G-stage suspect is settled by the lookup or read that it waits for, which may
+    // come back in this very cycle, so it is taken before the results
+    if (i_fence_g_suspect) begin
+      if (!walk.g_suspect || (i_fence_g_size < walk.g_suspect_size)) walk.g_suspect_size = i_fence_g_size;
+      walk.g_suspect = 1'b1;
     end
 
     // Issued steps
@@ -281,7 +304,7 @@ module ist_walker_next
     if (i_wc_valid) begin
       walk.wc_pend = 1'b0;
       if (i_walk.state == WS_WC_WAIT) begin
-        if (i_walk.marked) restart = 1'b1;
+        if (i_walk.marked) release_walk = 1'b1;
         else begin
           if (i_wc.hit) begin
             walk.level = i_wc.level;
@@ -312,10 +335,13 @@ module ist_walker_next
       end
     end
     if ((i_walk.state == WS_GPA_WAIT) && !i_walk.gc_pend && !i_walk.gpa_pend) begin
-      if (i_walk.marked) restart = 1'b1;
+      if (i_walk.marked) release_walk = 1'b1;
       else if (i_walk.g_hit && !(i_walk.tbl_write && !i_walk.gperm.w) && !g_need_d(i_walk, i_walk.gperm)) begin
+        if (walk.g_suspect && (i_walk.g_size >= walk.g_suspect_size)) walk.marked = 1'b1;
+        walk.g_suspect = 1'b0;
         walk = g_leaf(walk);
       end else begin
+        walk.g_suspect = 1'b0;
         walk.gphase = 1'b1;
         walk.read_addr = ist_g_pte_addr(i_walk.g_table_ppn, i_walk.gpa, i_walk.g_level,
                                         i_walk.g_level == root_level(i_walk.key.g_mode));
@@ -327,7 +353,7 @@ module ist_walker_next
     if (i_pmp_valid) begin
       walk.pmp_pend = 1'b0;
       if (i_walk.state == WS_PMP_WAIT) begin
-        if (i_walk.marked) restart = 1'b1;
+        if (i_walk.marked) release_walk = 1'b1;
         else if (i_pmp_ok) walk.state = i_walk.amo ? WS_AMO_REQ : WS_MEM_REQ;
         else walk = decide(walk, OUT_ACCESS);
       end
@@ -337,7 +363,15 @@ module ist_walker_next
     if (i_rsp_valid) begin
       walk.mem_pend = 1'b0;
       if (i_walk.state == WS_MEM_WAIT) begin
-        if (i_walk.marked) restart = 1'b1;
+        // A G-stage suspect is covered by a leaf of its size or more, and by a fault or an
+        // error at this level
+        if (walk.g_suspect && (i_rsp_err || i_pte_fault ||
+                               (i_pte_leaf && (!i_pte_perm.u || (i_pte_size >= walk.g_suspect_size))))) begin
+          walk.marked = 1'b1;
+        end
+        walk.g_suspect = 1'b0;
+
+        if (i_walk.marked) release_walk = 1'b1;
         else if (i_rsp_err) walk = decide(walk, OUT_ACCESS);
         else if (i_walk.gphase) begin
           // G-stage PTE, every access counted as a user access
@@ -353,6 +387,7 @@ module ist_walker_next
             walk.g_napot = i_pte_napot;
             walk.gperm = gperm;
             walk.g_pbmt = i_pte_pbmt;
+            walk.g_known = 1'b1;
             walk.pte = i_rsp_data;
             // The implicit read and write of a VS table page are checked before any update
             if (!i_walk.gfinal && (!gperm.r ||
@@ -410,7 +445,7 @@ module ist_walker_next
     if (i_amo_valid) begin
       walk.amo_pend = 1'b0;
       if (i_walk.state == WS_AMO_WAIT) begin
-        if (i_walk.marked) restart = 1'b1;
+        if (i_walk.marked) release_walk = 1'b1;
         else if (i_rsp_err) walk = decide(walk, OUT_ACCESS);
         else if (i_rsp_data != i_walk.pte) walk = from_root(walk, i_seen_count);
         else begin
@@ -427,41 +462,56 @@ module ist_walker_next
       end
     end
 
-    // Restart of a marked walk once nothing of it is outstanding
+    // A marked walk gives up its context once nothing of it is outstanding, and its
+    // requesters wait for a walker again
     if (i_walk.marked && ((i_walk.state == WS_WC_REQ) || (i_walk.state == WS_GPA_REQ) ||
                           (i_walk.state == WS_PMP_REQ) || (i_walk.state == WS_MEM_REQ) ||
                           (i_walk.state == WS_AMO_REQ) ||
                           (i_walk.state == WS_ANSWER) || ((i_walk.state == WS_FILL) && !i_fill_shown))) begin
-      restart = 1'b1;
+      release_walk = 1'b1;
     end
-    if (restart) walk = from_root(walk, i_seen_count);
+    if (release_walk) walk.state = WS_IDLE;
 
     // Answered
     if (i_end) walk.state = WS_IDLE;
 
-    // Suspect walk, settled once its page size is known. It is marked when the page is
-    // covered and cleared when the walk has gone below the covered size.
+    // Suspect walk, settled once its page size and G bit are known. It is marked when the
+    // page is covered, and cleared when the walk has gone below the covered size or has
+    // found a global table that its ASID broadcasts pass over.
     if (walk.suspect) begin
       if (walk.decided) begin
         walk.suspect = 1'b0;
-        if (decided_size(walk.outcome, walk.leaf_size, walk.level) >= walk.suspect_size) walk.marked = 1'b1;
-      end else if (ist_level_size(walk.level) < walk.suspect_size) begin
+        if ((decided_size(walk.outcome, walk.leaf_size, walk.level) >= walk.suspect_size) &&
+            (walk.suspect_global || !walk.glob)) begin
+          walk.marked = 1'b1;
+        end
+      end else if ((ist_level_size(walk.level) < walk.suspect_size) || (walk.glob && !walk.suspect_global)) begin
         walk.suspect = 1'b0;
       end
     end
 
-    // Fence marks. A broadcast that covers the walk only if its page turns out large
-    // leaves it running as a suspect, because restarting for a smaller page would let a
-    // stream of commands for other pages hold the walk back forever.
+    // Fence marks. A broadcast that covers the walk only if its page turns out large, or
+    // only if its leaf is not global, leaves it running as a suspect, because restarting
+    // it for a page that the broadcast does not cover would let a stream of commands for
+    // other pages or ASIDs hold the walk back forever.
     if (i_fence_mark) begin
       if (!i_fence_broadcast) begin
         walk.no_fill = 1'b1;
-      end else if (walk.decided || (i_fence_size == SZ_4K)) begin
+      end else if (walk.decided || ((i_fence_size == SZ_4K) && !i_fence_asid)) begin
         walk.marked = 1'b1;
       end else begin
+        if (!walk.suspect) walk.suspect_global = 1'b0;
         if (!walk.suspect || (i_fence_size < walk.suspect_size)) walk.suspect_size = i_fence_size;
+        if (!i_fence_asid) walk.suspect_global = 1'b1;
         walk.suspect = 1'b1;
       end
+    end
+    if (i_fence_g_mark) walk.marked = 1'b1;
+
+    // A broadcast that does not cover the walk leaves nothing of it older than the
+    // broadcast, and neither does one that made it a suspect once the suspect clears
+    if (!walk.marked && !walk.suspect && !walk.g_suspect && (i_seen_step || i_walk.suspect || i_walk.g_suspect)) begin
+      walk.seen.count = i_seen_count;
     end
 
     // Watchdog expiry
@@ -473,10 +523,11 @@ module ist_walker_next
       walk.state = WS_IDLE;
     end
     if ((walk.state == WS_IDLE) || (walk.state == WS_DRAIN)) begin
-      walk.marked  = 1'b0;
-      walk.suspect = 1'b0;
-      walk.no_fill = 1'b0;
-      walk.decided = 1'b0;
+      walk.marked    = 1'b0;
+      walk.suspect   = 1'b0;
+      walk.g_suspect = 1'b0;
+      walk.no_fill   = 1'b0;
+      walk.decided   = 1'b0;
     end
 
     // New walk
@@ -493,6 +544,7 @@ module ist_walker_next
 
     o_walk = walk;
     o_restart = restart;
+    o_release = release_walk && !i_kill;
   end
 
 endmodule

@@ -2,16 +2,18 @@
 package ist_walker_pkg;
   import ist_pkg::*;
 
-  // Requester slot states
-  typedef enum logic [2:0] {
-    SLOT_FREE   = 3'd0,
-    SLOT_WAIT   = 3'd1,
-    SLOT_MERGED = 3'd2,
-    SLOT_PARKED = 3'd3,
-    SLOT_RETRY  = 3'd4,
-    SLOT_ABORT  = 3'd5,
-    SLOT_BADVA  = 3'd6,
-    SLOT_BADGPA = 3'd7
+  // Requester slot states. A REJOIN slot lost its walk to a broadcast and waits for its
+  // turn to enter the waiting queue again.
+  typedef enum logic [3:0] {
+    SLOT_FREE   = 4'd0,
+    SLOT_WAIT   = 4'd1,
+    SLOT_MERGED = 4'd2,
+    SLOT_PARKED = 4'd3,
+    SLOT_RETRY  = 4'd4,
+    SLOT_ABORT  = 4'd5,
+    SLOT_BADVA  = 4'd6,
+    SLOT_BADGPA = 4'd7,
+    SLOT_REJOIN = 4'd8
   } ist_slot_state_e;
 
   // Walk context states. The GPA and AMO states are reached only in the full build.
@@ -60,14 +62,25 @@ package ist_walker_pkg;
     ist_req_attr_t    own;  // request that started the walk
   } ist_walk_start_t;
 
+  // G-stage translations that a nested walk has used for its VS table pages, one per
+  // VS level, each as the GPA page and the G-stage leaf size
+  localparam int G_USES = 4;
+
+  typedef struct packed {
+    logic             valid;
+    logic [VPN_W-1:0] page;
+    ist_size_e        size;
+  } ist_g_use_t;
+
   // One walk context
   typedef struct packed {
     ist_walk_state_e    state;
     logic               marked;    // broadcast: no fill, no answer, restart
     logic               suspect;   // broadcast that covers the walk only for a page of suspect_size or more
     ist_size_e          suspect_size;
+    logic               suspect_global;  // one of those broadcasts also covers a global leaf
     logic               no_fill;   // local fence: answer but fill nothing
-    ist_seen_t          seen;      // pool count at the start or latest restart
+    ist_seen_t          seen;      // pool count, kept current while the walk is neither marked nor suspect
     logic               decided;
     ist_walk_outcome_e  outcome;
     ist_walk_key_t      key;
@@ -98,6 +111,11 @@ package ist_walker_pkg;
     ist_gperm_t         gperm;
     logic [1:0]         g_pbmt;
     logic               implicit;
+    // G-stage translations used, for FORM 2 commands with an address
+    ist_g_use_t [G_USES-1:0] g_used;
+    logic               g_known;   // G-stage leaf of gpa known and used
+    logic               g_suspect; // a G-stage read or lookup in flight may return a covered leaf
+    ist_size_e          g_suspect_size;
     // Hardware A/D updating
     ist_req_attr_t      own;
     logic [63:0]        pte;        // PTE as read, the compare value

@@ -42,6 +42,7 @@ module ist_walker_req
     input  logic             [NUM_WALKERS-1:0] i_walk_kill,
     input  logic             [NUM_WALKERS-1:0] i_walk_end,
     input  logic             [NUM_WALKERS-1:0] i_walk_free,
+    input  logic             [NUM_WALKERS-1:0] i_walk_release,
     input  ist_walk_answer_t                   i_walk_answer    [NUM_WALKERS],
     output logic             [NUM_WALKERS-1:0] o_merged_any,
 
@@ -101,6 +102,18 @@ module ist_walker_req
   logic            [  SLOT_IDX_W-1:0] arrive_slot      [NUM_SLICES];
   logic            [     COUNT_W-1:0] arrive_pos       [NUM_SLICES];
   logic            [     COUNT_W-1:0] push_count;
+
+  // Slots that lost their walk to a broadcast, sent back to the queue one per cycle
+  logic            [       SLOTS-1:0] rejoin_cand;
+  // Only the index of the winner is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [       SLOTS-1:0] rejoin_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [  SLOT_IDX_W-1:0] rejoin_idx;
+  logic                               rejoin_any;
+  logic                               rejoin_valid_r;
+  logic            [  SLOT_IDX_W-1:0] rejoin_slot_r;
+  logic            [     COUNT_W-1:0] rejoin_pos;
 
   // Arrival-order queue of waiting slots
   logic            [  SLOT_IDX_W-1:0] queue_r          [     SLOTS];
@@ -188,7 +201,38 @@ module ist_walker_req
       arrive_pos[k]  = pos;
       if (arrive_valid_r[k]) pos = pos + 1'b1;
     end
+    rejoin_pos = pos;
+    if (rejoin_valid_r) pos = pos + 1'b1;
     push_count = pos;
+  end
+
+  // Rejoining slots queue behind every slot that was waiting when their walk gave up its
+  // context. The pick is registered, so the slot still shows REJOIN in its push cycle.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      rejoin_cand[s] = (slot_state_r[s] == SLOT_REJOIN) && !(rejoin_valid_r && (32'(rejoin_slot_r) == s));
+    end
+  end
+
+  ist_rr_arb #(
+      .N(SLOTS)
+  ) u_rejoin_arb (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req(rejoin_cand),
+      .i_advance(1'b1),
+      .o_grant(rejoin_grant),
+      .o_grant_idx(rejoin_idx),
+      .o_valid(rejoin_any)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rejoin_valid_r <= 1'b0;
+    else rejoin_valid_r <= rejoin_any;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rejoin_any) rejoin_slot_r <= rejoin_idx;
   end
 
   // Context read for the queue head
@@ -332,6 +376,7 @@ module ist_walker_req
         queue_r[ptr_add(tail_r, arrive_pos[k])] <= arrive_slot[k];
       end
     end
+    if (rejoin_valid_r) queue_r[ptr_add(tail_r, rejoin_pos)] <= rejoin_slot_r;
   end
 
   // Answer selection. We pick a slot a cycle ahead, per port and then across the ports,
@@ -516,13 +561,15 @@ module ist_walker_req
       for (int k = 0; k < NUM_SLICES; k++) begin
         if (arrive_valid_r[k] && (32'(arrive_slot[k]) == s)) state = SLOT_WAIT;
       end
+      if (rejoin_valid_r && (32'(rejoin_slot_r) == s)) state = SLOT_WAIT;
       if (start_done && (32'(start_slot_r) == s)) begin
         state = start_state;
         walk  = start_walk;
       end
       if (answer_take && (32'(pick_slot_r) == s)) state = SLOT_FREE;
       if ((state == SLOT_MERGED) && i_walk_kill[walk]) state = SLOT_ABORT;
-      if ((state == SLOT_PARKED) && (i_walk_kill[walk] || i_walk_end[walk])) state = SLOT_RETRY;
+      if ((state == SLOT_MERGED) && i_walk_release[walk]) state = SLOT_REJOIN;
+      if ((state == SLOT_PARKED) && (i_walk_kill[walk] || i_walk_end[walk] || i_walk_release[walk])) state = SLOT_RETRY;
       slot_state_nxt[s] = state;
       slot_walk_nxt[s]  = walk;
     end
@@ -611,6 +658,11 @@ module ist_walker_req
   ));
   a_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start_valid |-> i_walk_free[o_start_walk]);
+  a_rejoin_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rejoin_valid_r |-> (slot_state_r[rejoin_slot_r] == SLOT_REJOIN) && outstanding_r[rejoin_slot_r]);
+  a_release_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_walk_release & i_walk_kill) == '0);
 `endif
 
 endmodule

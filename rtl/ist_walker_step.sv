@@ -29,6 +29,7 @@ module ist_walker_step
     output logic             [NUM_WALKERS-1:0] o_walk_kill,
     output logic             [NUM_WALKERS-1:0] o_walk_end,
     output logic             [NUM_WALKERS-1:0] o_walk_free,
+    output logic             [NUM_WALKERS-1:0] o_walk_release,
     output ist_walk_answer_t                   o_walk_answer    [NUM_WALKERS],
 
     // Leaf fill
@@ -93,6 +94,11 @@ module ist_walker_step
   logic            [NUM_WALKERS-1:0] live;
   logic            [NUM_WALKERS-1:0] covered;
   ist_size_e                         cover_size     [NUM_WALKERS];
+  logic                              g_addr_fence;
+  logic            [NUM_WALKERS-1:0] g_covered;
+  logic            [NUM_WALKERS-1:0] g_suspect;
+  ist_size_e                         g_suspect_size [NUM_WALKERS];
+  logic            [NUM_WALKERS-1:0] release_walk;
   ist_entry_t                        walk_entry   [NUM_WALKERS];
 
   // Arbiters
@@ -206,10 +212,12 @@ module ist_walker_step
       probe.asid = walk_r[w].key.asid;
       probe.vmid = walk_r[w].key.vmid;
       probe.core = walk_r[w].key.core;
+      probe.glob = walk_r[w].glob;
       probe.leaf_size = (walk_r[w].decided && (walk_r[w].outcome == OUT_LEAF)) ? walk_r[w].leaf_size :
           ist_level_size(walk_r[w].level);
       probe.size = probe.leaf_size;
-      covered[w] = ist_fence_covers(probe, i_fence_op, 1'b0, '0);
+      covered[w] = ist_fence_covers(probe, i_fence_op, 1'b0, '0) &&
+          !(g_addr_fence && (walk_r[w].key.stage == STG_VSG));
 
       // Smallest page size that the fence covers
       cover_size[w] = probe.leaf_size;
@@ -225,13 +233,65 @@ module ist_walker_step
     end
   end
 
+  // A FORM 2 broadcast with an address covers a nested walk only through the G-stage
+  // translations that the walk has used, each compared at its own leaf size. A lookup or
+  // read in flight may still bring back a covered leaf, so such a walk becomes a G-stage
+  // suspect at the smallest size at which the command page and the GPA agree. A local
+  // HFENCE.GVMA with an address keeps the wider cover of every nested walk of the VMID.
+  assign g_addr_fence = ist_cfg_pkg::FULL_BUILD && i_fence_op.broadcast && (i_fence_op.kind == FK_GVMA) &&
+      i_fence_op.has_addr;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      logic vmid_ok;
+      logic used;
+      logic in_flight;
+      ist_size_e bound;
+      vmid_ok = !i_fence_op.has_vmid || (walk_r[w].key.vmid == i_fence_op.vmid);
+
+      // Used translations
+      used = 1'b0;
+      for (int k = 0; k < G_USES; k++) begin
+        if (walk_r[w].g_used[k].valid && (((walk_r[w].g_used[k].page ^ i_fence_op.vpn) &
+                                            ist_size_mask(walk_r[w].g_used[k].size)) == '0)) begin
+          used = 1'b1;
+        end
+      end
+      if (walk_r[w].g_known && (((walk_r[w].gpa[49:12] ^ i_fence_op.vpn) & ist_size_mask(walk_r[w].g_size)) == '0)) begin
+        used = 1'b1;
+      end
+      // A walk that stopped on a G-stage PTE answers for the whole range of that level
+      if (walk_r[w].decided && walk_r[w].gphase && !walk_r[w].g_known &&
+          (((walk_r[w].gpa[49:12] ^ i_fence_op.vpn) & ist_size_mask(ist_level_size(walk_r[w].g_level))) == '0)) begin
+        used = 1'b1;
+      end
+
+      // Lookup or read in flight
+      in_flight = !walk_r[w].decided && !walk_r[w].g_known &&
+          ((walk_r[w].state == WS_GPA_WAIT) || (walk_r[w].gphase && (walk_r[w].state == WS_MEM_WAIT)));
+      bound = (walk_r[w].state == WS_GPA_WAIT) ? ist_level_size(walk_r[w].key.g_mode ? LEVEL_W'(3) : LEVEL_W'(2)) :
+          ist_level_size(walk_r[w].g_level);
+      g_suspect_size[w] = SZ_4K;
+      g_suspect[w] = 1'b0;
+      for (int z = int'(SZ_512G); z >= int'(SZ_4K); z--) begin
+        if ((z <= int'(bound)) && (((walk_r[w].gpa[49:12] ^ i_fence_op.vpn) & ist_size_mask(ist_size_e'(z))) == '0)) begin
+          g_suspect[w] = in_flight;
+          g_suspect_size[w] = ist_size_e'(z);
+        end
+      end
+
+      g_covered[w] = g_addr_fence && (walk_r[w].key.stage == STG_VSG) && vmid_ok && used;
+      g_suspect[w] = g_suspect[w] && g_addr_fence && (walk_r[w].key.stage == STG_VSG) && vmid_ok && !used;
+    end
+  end
+
   // Status toward the requester table
   always_comb begin
     for (int w = 0; w < NUM_WALKERS; w++) begin
       live[w] = (walk_r[w].state != WS_IDLE) && (walk_r[w].state != WS_DRAIN);
       o_walk_key[w] = walk_r[w].key;
       o_walk_own[w] = walk_r[w].own;
-      o_walk_open[w] = !walk_r[w].no_fill;
+      o_walk_open[w] = !walk_r[w].no_fill && !walk_r[w].marked;
       o_walk_decided[w] = walk_r[w].decided;
       o_walk_answerable[w] = (walk_r[w].state == WS_ANSWER) && !walk_r[w].marked;
       o_walk_kill[w] = i_watchdog_expire[w] && live[w];
@@ -248,6 +308,7 @@ module ist_walker_step
   end
 
   assign o_walk_live = live;
+  assign o_walk_release = release_walk;
   assign o_walk_active = live;
   assign o_walk_restart = restart_r;
 
@@ -567,12 +628,17 @@ module ist_walker_step
         .i_fence_mark(i_fence_start && live[w] && covered[w]),
         .i_fence_broadcast(i_fence_op.broadcast),
         .i_fence_size(cover_size[w]),
+        .i_fence_asid(i_fence_op.has_asid && (walk_r[w].key.stage != STG_G)),
+        .i_fence_g_mark(i_fence_start && live[w] && g_covered[w]),
+        .i_fence_g_suspect(i_fence_start && live[w] && g_suspect[w]),
+        .i_fence_g_size(g_suspect_size[w]),
         .i_seen_count(seen_count_nxt),
         .i_seen_step(seen_step),
         .i_start_valid(i_start_valid && (32'(i_start_walk) == w)),
         .i_start(i_start),
         .o_walk(walk_nxt[w]),
-        .o_restart(restart_nxt[w])
+        .o_restart(restart_nxt[w]),
+        .o_release(release_walk[w])
     );
   end
 
@@ -670,7 +736,14 @@ module ist_walker_step
   for (genvar w = 0; w < NUM_WALKERS; w++) begin : g_walk_chk
     a_seen_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live[w] && !walk_r[w].seen.too_old |-> 32'(SEEN_W'(seen_count_r - walk_r[w].seen.count)) < SEEN_WALK_LIMIT);
+        live[w] && !walk_r[w].marked && !walk_r[w].suspect && !walk_r[w].g_suspect |->
+        (walk_r[w].seen.count == seen_count_r) && !walk_r[w].seen.too_old);
+    a_g_suspect_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        walk_r[w].g_suspect |-> (walk_r[w].state == WS_GPA_WAIT) ||
+        (walk_r[w].gphase && (walk_r[w].state == WS_MEM_WAIT)));
+    a_release_marked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) release_walk[w] |-> walk_r[w].marked && live[w]);
     a_seen_restart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         restart_r[w] |-> (walk_r[w].seen.count == seen_count_r) && !walk_r[w].seen.too_old);

@@ -151,6 +151,13 @@ module tb_walker #(
   bit    region_bcast;  // broadcasts name the neighbour page of hot page 0
   int    answer_limit;  // cycles from acceptance to the answer of a request no broadcast covered
   bit    late_port;     // the port phase of a broadcast comes later, and answers wait before the port
+  int    directed;      // directed broadcast stream: 0 none, 1 count, 2 rotate, 3 G-stage address
+  int    stream_gap;    // least cycles between the starts of two stream broadcasts
+  longint stream_end;   // no stream broadcast starts after this cycle
+  longint cover_t;      // start of the one covering broadcast of the count test
+  int    cover_limit;   // cycles from a port mark to the answer of the marked request
+  bit    bound_all;     // answer_limit also holds for requests that ports marked
+  bit    sticky_marks;  // a port mark stays after it drops an answer, as in the port
   bit    debug;
   int    stale_picks = 0;
 
@@ -255,6 +262,10 @@ module tb_walker #(
     logic [SEEN_W-1:0] drop_count;  // the marking broadcast's number
     longint          t_ready;    // earliest reissue
     int              retries;
+    int              covers;     // port marks while outstanding
+    int              drops;      // answers dropped by a mark
+    longint          t_cover;    // latest port mark
+    int              mark_bcast; // broadcasts counted when the mark was set
   } requester_t;
   requester_t slot[SLOTS];
   int issued = 0;
@@ -286,6 +297,20 @@ module tb_walker #(
     longint      due;
   } held_answer_t;
   held_answer_t held[$];
+
+  // Directed requests
+  typedef struct {
+    longint          t;
+    int              slot;
+    int              ctx;
+    longint unsigned va;
+    ist_access_e     access;
+  } plan_t;
+  plan_t plan[$];
+  int stream_ctx = 0;   // context whose walks the stream covers or passes by
+  bit cover_sent = 0;
+  bit g_change_made = 0;  // the G-stage leaf of VMID 3's VS root table page was just changed
+  int g_covers = 0;
   longint answer_rx_t;
   longint port_mark_t = -1;
   longint port_mark_done_t = -1;
@@ -1273,7 +1298,182 @@ module tb_walker #(
     slot[s].ever_covered = 0;
     slot[s].t_ready = cycle;
     slot[s].retries = 0;
+    slot[s].covers = 0;
+    slot[s].drops = 0;
+    slot[s].t_cover = -1;
     issued++;
+  endfunction
+
+  // A request of a directed test, as a supervisor access with SUM set
+  static function automatic void plan_request(input plan_t p);
+    int s;
+    s = p.slot;
+    slot[s] = '{default: 0};
+    slot[s].ctx_id = p.ctx;
+    slot[s].va = p.va;
+    slot[s].attr = '0;
+    slot[s].attr.access = p.access;
+    slot[s].attr.priv = PRIV_S;
+    slot[s].attr.status.sum = 1;
+    slot[s].attr.status.m_pbmte = ctxs[p.ctx].pbmte;
+    if (ctxs[p.ctx].virt) begin
+      slot[s].attr.virt = 1;
+      slot[s].attr.status.mxr = ctxs[p.ctx].mxr;
+      slot[s].attr.status.vsum = 1;
+      slot[s].attr.status.h_pbmte = ctxs[p.ctx].h_pbmte;
+    end
+    slot[s].busy = 1;
+    slot_overdue[s] = 0;
+    slot[s].reissue = 1;
+    slot[s].t_first = -1;
+    slot[s].t_req = -1;
+    slot[s].t_ready = cycle;
+    slot[s].t_cover = -1;
+    issued++;
+  endfunction
+
+  // Directed requests: count and rotate tests use first-stage contexts, the G-stage test
+  // nested ones. Each request takes its own slot and page.
+  static function automatic void plan_scenario();
+    int n;
+    int next_slot;
+    longint unsigned used_page[$];
+    next_slot = 0;
+    n = 0;
+    if (directed == 1) begin
+      // Six pages with a leaf and six with none, all of one context
+      stream_ctx = 0;
+      for (int tries = 0; tries < 20000 && n < 12; tries++) begin
+        longint unsigned va;
+        model_t m;
+        ist_req_attr_t attr;
+        bit dup;
+        attr = '0;
+        if (n < 6) begin
+          int k;
+          k = $urandom % mapped_va.size();
+          if (mapped_ctx[k] != stream_ctx) continue;
+          va = mapped_va[k];
+        end else begin
+          va = 0;
+          for (int i = 0; i < levels_of(ctxs[stream_ctx].satp); i++) va |= longint'($urandom % 512) << (12 + 9 * i);
+          va = sext_va(va, levels_of(ctxs[stream_ctx].satp));
+        end
+        m = model_ctx(va, stream_ctx, attr, 0, 0);
+        if ((n < 6) == m.walk_fault) continue;
+        dup = 0;
+        foreach (used_page[i]) if (used_page[i] == (va >> 12)) dup = 1;
+        if (dup) continue;
+        used_page.push_back(va >> 12);
+        plan.push_back('{t: 100 + n, slot: next_slot, ctx: stream_ctx, va: va, access: ACC_LOAD});
+        next_slot += MQ + 1;
+        n++;
+      end
+    end else if (directed == 2) begin
+      // Twenty requests of context 0 on pages of their own, then four of context 1
+      for (int c = 0; c < 2; c++) begin
+        int want;
+        want = c == 0 ? 20 : 4;
+        for (int k = 0; k < mapped_va.size() && want > 0; k++) begin
+          bit dup;
+          if (mapped_ctx[k] != c) continue;
+          dup = 0;
+          foreach (used_page[i]) if (used_page[i] == (mapped_va[k] >> 12)) dup = 1;
+          if (dup) continue;
+          used_page.push_back(mapped_va[k] >> 12);
+          plan.push_back('{t: c == 0 ? 100 + n : 160 + n, slot: next_slot % SLOTS, ctx: c, va: mapped_va[k],
+                           access: ACC_LOAD});
+          next_slot += 5;
+          n++;
+          want--;
+        end
+      end
+    end else begin
+      // Misses of nested contexts 0 and 1 (VMIDs 3 and 4)
+      for (int c = 0; c < 2; c++) begin
+        int want;
+        want = c == 0 ? 24 : 8;
+        for (int k = 0; k < mapped_va.size() && want > 0; k++) begin
+          bit dup;
+          if (mapped_ctx[k] != c) continue;
+          dup = 0;
+          foreach (used_page[i]) if (used_page[i] == (mapped_va[k] >> 12)) dup = 1;
+          if (dup) continue;
+          used_page.push_back(mapped_va[k] >> 12);
+          plan.push_back('{t: 100 + n, slot: next_slot % SLOTS, ctx: c, va: mapped_va[k], access: ACC_LOAD});
+          next_slot += 3;
+          n++;
+          want--;
+        end
+      end
+    end
+    n_requests = plan.size();
+  endfunction
+
+  // Next broadcast of a directed stream. The count test first sends one broadcast that
+  // covers every walk and then broadcasts of pages that no request uses. The rotate test
+  // covers every walk of context 0 with each broadcast. The G-stage test unmaps guest
+  // pages of VMID 3 far above every GPA that its tables and leaves use.
+  static function automatic fence_rec_t stream_fence();
+    fence_rec_t f;
+    f.t = cycle;
+    f.op = '0;
+    f.op.broadcast = 1;
+    f.op.core = CORE_W'($urandom % NP);
+    f.va = 0;
+    if (directed == 1 && !cover_sent) begin
+      f.op.kind = FK_VMA;
+      cover_sent = 1;
+    end else if (directed == 1) begin
+      bit clash;
+      do begin
+        f.va = sext_va(64'h5a_0000_0000 ^ (longint'($urandom % 64'h800000) << 12), levels_of(ctxs[stream_ctx].satp));
+        f.op.kind = FK_VMA;
+        f.op.has_addr = 1;
+        f.op.vpn = f.va[49:12];
+        f.op.has_asid = $urandom % 2;
+        f.op.asid = ctxs[stream_ctx].satp[59:44];
+        clash = 0;
+        for (int q = 0; q < SLOTS; q++) if (slot[q].busy && fence_covers(f, slot[q].va, slot[q].ctx_id)) clash = 1;
+      end while (clash);
+    end else if (directed == 2) begin
+      f.op.kind = FK_VMA;
+      f.op.has_asid = 1;
+      f.op.asid = ctxs[0].satp[59:44];
+    end else begin
+      f.op.kind = FK_GVMA;
+      f.op.has_vmid = 1;
+      f.op.vmid = ctxs[0].hgatp[57:44];
+      f.op.has_addr = 1;
+      f.va = 64'h10_0000_0000 | (longint'($urandom % 64'h40000) << 12);
+      // After a change of the G-stage leaf that maps the VS root table, the command
+      // names the root table page, which every walk of VMID 3 has used
+      if (g_change_made) begin
+        f.va = {ctxs[0].satp[43:0], 12'h000};
+        g_change_made = 0;
+        g_covers++;
+      end
+      f.op.vpn = f.va[49:12];
+    end
+    return f;
+  endfunction
+
+  // Address of the G-stage leaf PTE that maps a GPA
+  static function automatic longint unsigned g_leaf_addr(input int c, input longint unsigned gpa);
+    longint unsigned a;
+    longint unsigned pa;
+    longint unsigned pte;
+    int levels;
+    levels = g_levels(ctxs[c].hgatp);
+    a = ctxs[c].hgatp[43:0] & ~64'h3;
+    pa = 0;
+    for (int i = levels - 1; i >= 0; i--) begin
+      pa  = (a << 12) + g_index(gpa, i, levels) * 8;
+      pte = mem_now(pa);
+      if (!pte[0] || pte[1] || pte[3]) break;
+      a = pte[53:10];
+    end
+    return pa;
   endfunction
 
   static function automatic bit fence_covers(input fence_rec_t f, input longint unsigned va, input int c);
@@ -1368,7 +1568,11 @@ module tb_walker #(
     // when the broadcast started (in the answer FIFO, the selected-answer stage or on
     // their way to the port) may be older. A newer answer is checked against memory as it
     // stood after the broadcast.
-    if (slot[s].dropped && !r.seen.too_old && !ist_seen_older(r.seen.count, slot[s].drop_count)) begin
+    // The port stops comparing counts once SEEN_MARK_LIMIT broadcasts have followed
+    // its mark, and then drops only too_old answers
+    if (slot[s].dropped && !r.seen.too_old &&
+        ((sticky_marks && (bcasts_counted - slot[s].mark_bcast >= SEEN_MARK_LIMIT)) ||
+         !ist_seen_older(r.seen.count, slot[s].drop_count))) begin
       if (answer_rx_t > fence_log[slot[s].drop_fence].t && answer_rx_t <= port_mark_done_t) late_kept++;
       slot[s].t_req = fence_log[slot[s].drop_fence].t;
       slot[s].dropped = 0;
@@ -1401,11 +1605,16 @@ module tb_walker #(
         if (stale_answers[slot[s].drop_fence] > answers_chosen[slot[s].drop_fence])
           fail($sformatf("slot %0d answered from a walk that a broadcast marked", s), "answer_from_marked_walk");
       end
-      slot[s].dropped = 0;
+      if (!sticky_marks) slot[s].dropped = 0;
       slot[s].t_req = -1;
       slot[s].reissue = 1;
       slot[s].t_ready = cycle + 1 + $urandom % 8;
       drops++;
+      // Each covering broadcast may cost a request one walk, and no more
+      slot[s].drops++;
+      if (sticky_marks && slot[s].drops > slot[s].covers)
+        fail($sformatf("slot %0d va %h dropped %0d answers with %0d covering broadcasts", s, slot[s].va,
+                       slot[s].drops, slot[s].covers), "drops_over_covers");
       return;
     end
     candidate_times(slot[s].va, slot[s].ctx_id, slot[s].t_req, cycle, times);
@@ -1632,8 +1841,32 @@ module tb_walker #(
       fences++;
     end
 
+    // Directed broadcast stream. In the G-stage test every fiftieth command follows a
+    // change of U in the G-stage leaf of VMID 3's VS root table page.
+    if (directed == 3 && !fence_active && port_mark_t < 0 && cycle >= fence_t_next && cycle <= stream_end &&
+        !g_change_made && broadcasts % 50 == 49) begin
+      longint unsigned a;
+      a = g_leaf_addr(0, {ctxs[0].satp[43:0], 12'h000});
+      changes.push_back('{t: cycle, addr: a, old_value: mem_now(a)});
+      mem[a] = mem_now(a) ^ 64'h10;
+      g_change_made = 1;
+      fence_t_next = cycle + 1 + $urandom % 3;
+    end else if (directed != 0 && !fence_active && port_mark_t < 0 && cycle >= fence_t_next && cycle <= stream_end &&
+        (directed != 1 || cycle >= cover_t)) begin
+      fence_rec_t f;
+      f = stream_fence();
+      broadcasts++;
+      fence_log.push_back(f);
+      fence_start <= 1'b1;
+      fence_op <= f.op;
+      fence_active = 1;
+      fence_t_start = cycle;
+      fence_t_next = cycle + stream_gap + $urandom % (stream_gap / 2 + 1);
+      fences++;
+    end
+
     // Fences, each after a change of one leaf PTE
-    if (fences_on && !region_bcast && !fence_active && port_mark_t < 0 && cycle >= fence_t_next &&
+    if (fences_on && !region_bcast && directed == 0 && !fence_active && port_mark_t < 0 && cycle >= fence_t_next &&
         leaf_addr.size() > 0) begin
       if (fence_pending_change < 0) begin
         int k;
@@ -1700,14 +1933,22 @@ module tb_walker #(
       idle = !miss_valid[k] || miss_taken[k];
       if (miss_taken[k]) miss_valid[k] <= 1'b0;
       miss_taken[k] = 0;
-      if (idle && ($urandom % 100) < p_issue) begin
+      if (idle && plan.size() > 0 && plan[0].t <= cycle && !slot[plan[0].slot].busy) begin
+        int s;
+        s = plan[0].slot;
+        plan_request(plan.pop_front());
+        slot[s].reissue = 0;
+        drv_slot[k] = s;
+        miss_valid[k] <= 1'b1;
+        miss[k] <= make_probe(s);
+      end else if (idle && ($urandom % 100) < p_issue) begin
         int s;
         int found;
         found = -1;
         for (int tries = 0; tries < 8 && found < 0; tries++) begin
           s = $urandom % SLOTS;
           if (slot[s].busy && slot[s].reissue && slot[s].t_ready <= cycle) found = s;
-          else if (!slot[s].busy && issued < n_requests) begin
+          else if (!slot[s].busy && issued < n_requests && directed == 0) begin
             new_request(s);
             found = s;
           end
@@ -1784,6 +2025,9 @@ module tb_walker #(
           slot[s].ever_covered = 1;
           slot[s].drop_fence = fence_log.size() - 1;
           slot[s].drop_count = SEEN_W'(bcasts_counted);
+          slot[s].mark_bcast = bcasts_counted;
+          slot[s].covers++;
+          slot[s].t_cover = cycle;
           bcast_marks++;
         end
       end
@@ -1916,7 +2160,10 @@ module tb_walker #(
 
     // Requests that wait too long
     for (int s = 0; s < SLOTS; s++) begin
-      if (answer_limit > 0 && slot[s].busy && slot[s].t_first >= 0 && !slot[s].ever_covered &&
+      if (cover_limit > 0 && slot[s].busy && slot[s].t_cover >= 0 && cycle - slot[s].t_cover == cover_limit)
+        fail($sformatf("slot %0d va %h unanswered %0d cycles after its latest covering broadcast", s, slot[s].va,
+                       cover_limit), "answer_after_cover");
+      if (answer_limit > 0 && slot[s].busy && slot[s].t_first >= 0 && (!slot[s].ever_covered || bound_all) &&
           cycle - slot[s].t_first == answer_limit)
         fail($sformatf("slot %0d va %h unanswered %0d cycles after acceptance", s, slot[s].va, answer_limit), "answer_limit");
       if (slot[s].busy && !slot_overdue[s] && slot[s].t_first >= 0 && cycle - slot[s].t_first > 40000) begin
@@ -1961,6 +2208,13 @@ module tb_walker #(
     region_bcast = 0;
     late_port = 0;
     answer_limit = 0;
+    directed = 0;
+    stream_gap = 0;
+    stream_end = 0;
+    cover_t = 0;
+    cover_limit = 0;
+    bound_all = 0;
+    sticky_marks = 0;
     global_mode = 1'b0;
     case (test_name)
       "random_sv39": sv48_pct = 0;
@@ -2078,6 +2332,56 @@ module tb_walker #(
         fence_gap = 30;
         answer_limit = 3000;
       end
+      // One broadcast covers twelve Sv48 walks in flight, half of them to pages with no
+      // leaf, and broadcasts of other pages then follow every 12 to 18 cycles for 3,000
+      // cycles. Each request must lose at most one answer, and a walk of four reads of at
+      // most 60 cycles each is far inside 1,500 cycles.
+      "bcast_stream_count": begin
+        directed = 1;
+        global_mode = 1'b1;
+        wc_on = 0;
+        sv48_pct = 100;
+        p_bad = 0;
+        mem_lat_min = 40;
+        mem_lat_span = 21;
+        stream_gap = 12;
+        cover_t = 160;
+        stream_end = 3200;
+        cover_limit = 1500;
+        sticky_marks = 1;
+      end
+      // Twenty walks of context 0 under broadcasts that cover all of them every 20 to 30
+      // cycles for 4,000 cycles, and four misses of context 1 that none covers. Those four
+      // must get a walker and their answer within 1,500 cycles.
+      "bcast_rotate": begin
+        directed = 2;
+        global_mode = 1'b1;
+        wc_on = 0;
+        sv48_pct = 100;
+        p_bad = 0;
+        mem_lat_min = 40;
+        mem_lat_span = 21;
+        stream_gap = 20;
+        stream_end = 4000;
+        answer_limit = 1500;
+        cover_limit = 1500;
+        sticky_marks = 1;
+      end
+      // FORM 2 commands of VMID 3 with an address above 64 GiB every 20 to 30 cycles for
+      // 8,000 cycles while nested walks of VMIDs 3 and 4 run. No walk uses those pages, so
+      // every request is answered within 4,000 cycles although the ports mark it.
+      "bcast_gvma_stream": begin
+        directed = 3;
+        nested = 1;
+        global_mode = 1'b1;
+        mem_lat_min = 20;
+        mem_lat_span = 21;
+        stream_gap = 20;
+        stream_end = 8000;
+        answer_limit = 4000;
+        bound_all = 1;
+        sticky_marks = 1;
+      end
       "watchdog": begin
         stall_on = 1;
         wc_on = 0;
@@ -2146,6 +2450,10 @@ module tb_walker #(
     for (int c = 0; c < NCTX; c++) ctxs[c] = '{default: 0};
     if (nested) bench::build_nested();
     else bench::build_tables();
+    if (directed != 0) begin
+      bench::plan_scenario();
+      fence_t_next = 150;
+    end
     for (int h = 0; h < 4; h++) begin
       int k;
       if (fences_on) begin
@@ -2204,7 +2512,9 @@ module tb_walker #(
         $fflush();
       end
       if (stall_on && !stall_released && cycle > 20000) stall_released = 1;
-      if (issued >= n_requests && answered == issued && !fence_active && port_mark_t < 0 && cycle > 100) break;
+      if (issued >= n_requests && answered == issued && !fence_active && port_mark_t < 0 && cycle > 100 &&
+          (directed == 0 || cycle > stream_end))
+        break;
       if (cycle > 400000) begin
         fail($sformatf("cycle limit reached with %0d of %0d answered", answered, issued), "cycle_limit");
         break;
@@ -2226,9 +2536,15 @@ module tb_walker #(
     if (fences_on && fences == 0) fail("no fence ran", "fence_seen");
     if (p_broadcast > 0 && (broadcasts == 0 || bcast_marks == 0)) fail("no broadcast covered a miss in flight", "bcast_drop_seen");
     if (region_bcast && (suspects == 0 || hot0_answers == 0)) fail("no walk kept running under a neighbour broadcast", "region_bcast_seen");
-    if (entries == 0 || page_faults == 0) fail("no entries or no page faults", "entries_faults_seen");
-    if (nested && (guest_faults == 0 || implicit_faults == 0)) fail("no guest-page fault or none from an implicit access", "guest_fault_seen");
-    if (nested && wc_on && (gpa_hits == 0 || wcg_hits == 0)) fail("no G-stage cache hit", "g_cache_hit_seen");
+    if (directed == 0) begin
+      if (entries == 0 || page_faults == 0) fail("no entries or no page faults", "entries_faults_seen");
+      if (nested && (guest_faults == 0 || implicit_faults == 0)) fail("no guest-page fault or none from an implicit access", "guest_fault_seen");
+      if (nested && wc_on && (gpa_hits == 0 || wcg_hits == 0)) fail("no G-stage cache hit", "g_cache_hit_seen");
+    end else begin
+      if (entries == 0 || broadcasts < 50 || bcast_marks == 0) fail("stream too short or nothing covered", "stream_seen");
+      if (directed == 1 && page_faults == 0) fail("no page fault among the covered walks", "stream_fault_seen");
+      if (directed == 3 && g_covers < 3) fail("fewer than three covering G-stage commands", "g_cover_seen");
+    end
     $display(
         "requests %0d answers %0d entries %0d page faults %0d access faults %0d retries %0d fills %0d walks %0d expiries %0d guest faults %0d implicit %0d G hits %0d %0d fences %0d broadcasts %0d drops %0d stale %0d stale picks %0d late kept %0d max outstanding %0d checks %0d",
         issued, answered, entries, page_faults, access_faults, retries, fills, starts, expiries, guest_faults, implicit_faults, gpa_hits, wcg_hits, fences,
