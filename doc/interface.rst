@@ -35,6 +35,10 @@ that condition is usually a blocking fence or an SFENCE.INVAL.IR of the core, ac
 that cycle or earlier and not yet done (see Core fence channel). APB accesses are served
 from the first cycle after ``i_rst_n`` rises.
 
+The IOMMU invalidation channel has a synchronous reset input of its own,
+``i_iommu_rst_n``, so that the system IOMMU can be reset alone. It affects only that
+channel and is described under IOMMU invalidation channel.
+
 Core translation channel
 ------------------------
 
@@ -588,35 +592,62 @@ The timing effects are these:
 With more than 32 VMIDs in use at once, guests therefore walk more often, but no
 request is refused or answered for another VMID.
 
-Sharing the sequencer with local fences
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Sharing the sequencer
+~~~~~~~~~~~~~~~~~~~~~
 
-Local fences and broadcast commands share one sequencer that runs one operation at a
-time. When a command waits at the head of the queue and a local fence waits as well,
-they take turns, so neither can starve the other. A command that reaches the head of
-the queue starts after at most one local operation besides the operation running at
-that moment. A local operation is one core's fence together with the queued fences of
-other cores that it covers, and a command likewise takes the queued local fences it
-covers. Merged fences add no time to an operation, because phases 1 and 2 run once
-and phase 3 starts every port in any case, so the bounds below count operations and
-T_L is the longest single local fence.
+Local fences, broadcast commands from APB and commands from the IOMMU channel share one
+sequencer that runs one operation at a time. A local operation is one core's fence
+together with the queued fences of other cores that it covers, and an APB or IOMMU
+command likewise takes the queued local fences it covers. A command of one source never
+merges with a command of the other, because each has its own completion. Merged fences
+add no time to an operation, because phases 1 and 2 run once and phase 3 starts every
+port in any case, so the bounds below count operations and T_L is the longest single
+local fence.
 
-Let T_L be the duration of the longest local fence and T_B that of the longest
-command, each counted from the cycle of its phase-1 start to the cycle of its last
-port done. Two operations start at least T + 2 cycles apart, where T is the duration
-of the first. A command whose BCAST_CMD access phase is in cycle A, with k commands
-ahead of it in the queue, waits for at most k + 1 local fences and starts by cycle
-A + 3 + (k + 1)(T_L + 2) + k(T_B + 2). It completes T_B + 1 cycles after its start at
-most. With an empty queue and an idle sequencer it starts in cycle A + 3, and behind
-one local fence by cycle A + T_L + 5. A local fence likewise waits for at most one
-command between two local fences. An ASID-wide local fence is the longest and
-spends up to 515 cycles in its slice sweep, or up to 589 cycles while probes reach
-its slices in every cycle. With T_L and T_B near 600 cycles, a command with three
-commands ahead of it therefore starts within about 4,200 cycles of its BCAST_CMD
-write, however many cores have fences queued. These bounds assume that CTRL.GLOBAL
-does not change. Each CTRL write that sets GLOBAL in hart-local mode adds one flush
-operation ahead of the waiting work, which takes as long as a local fence with no
-operands.
+The three kinds of waiting work take turns. When the sequencer is free it starts the
+first waiting kind in the order local, APB, IOMMU that follows the kind it started last,
+so each kind waits for at most one operation of each other kind besides the one running.
+A command waits when it is at the head of its queue (and, for APB, BCAST_CTRL.HOLD is
+clear). An IOMMU request with a reserved FORM never reaches the sequencer.
+
+Let T_L, T_B and T_I be the durations of the longest local fence, APB command and IOMMU
+command, each counted from the cycle of its phase-1 start to the cycle of its last port
+done. An IOMMU command runs exactly as the APB command with the same operands, so
+T_I = T_B for the same mix of commands. Two operations start at least T + 2 cycles
+apart, where T is the duration of the first, and exactly T + 2 apart when work is
+waiting. The start bounds are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Waiting work
+     - Arrives in cycle
+     - Starts by cycle
+     - Idle sequencer, empty queue
+   * - APB command with k commands ahead of it in its queue
+     - A, the BCAST_CMD access phase
+     - A + 3 + (k + 1)(T_L + 2) + (k + 1)(T_I + 2) + k(T_B + 2)
+     - A + 3
+   * - IOMMU command with k requests ahead of it in its queue
+     - R, the cycle of acceptance
+     - R + 2 + (k + 1)(T_L + 2) + (k + 1)(T_B + 2) + k(T_I + 2)
+     - R + 2
+   * - local fence at the head of its core's queue, with j fences of other cores
+       waiting
+     - F, its first cycle at the head
+     - F + 1 + (j + 1)(T_L + 2) + (j + 1)(T_B + 2) + (j + 1)(T_I + 2)
+     - F + 1
+
+The k commands ahead include the one running, and for the IOMMU they include requests
+with a reserved FORM. A command completes T + 1 cycles after its start at most, T being
+its own duration. An ASID-wide local fence is the longest operation and spends up to
+515 cycles in its slice sweep, or up to 589 cycles while probes reach its slices in every
+cycle. With T_L, T_B and T_I near 600 cycles, an APB command with three commands ahead
+of it therefore starts within about 6,600 cycles of its BCAST_CMD write, however many
+cores have fences queued and while the IOMMU keeps its queue full. These bounds assume
+that CTRL.GLOBAL does not change. Each CTRL write that sets GLOBAL in hart-local mode
+adds one flush operation ahead of the waiting work, which takes as long as a local fence
+with no operands.
 
 Where a command meets other work
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -670,6 +701,163 @@ which the answer bound below allows for. A request makes at most one walk for ea
 covering command that arrives while it is outstanding, plus its first walk (and one more
 for a store that found D clear in a cached entry). A command that arrives while the
 request waits for a walker costs it no walk.
+
+IOMMU invalidation channel
+--------------------------
+
+The system IOMMU relays invalidations to every agent that caches translations, for
+example when a device and a process share page tables or when a hypervisor unmaps a
+guest page. It reaches the block through a request channel and a completion channel of
+its own, in both builds, so that invalidating CPU translations needs no software on a
+core. The channel is synchronous to ``i_clk``. An IOMMU on another clock is bridged
+outside the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``i_iommu_rst_n``
+     - in
+     - synchronous active-low reset from the IOMMU side
+   * - ``i_iommu_req_valid``, ``o_iommu_req_ready``, ``i_iommu_req``
+     - in, out, in
+     - one request per transfer, accepted when valid and ready are high together
+   * - ``o_iommu_cpl_valid``
+     - out
+     - one completion, at most one per cycle, no backpressure
+   * - ``o_iommu_cpl_id``
+     - out
+     - ID of the completed request (``IOMMU_ID_W`` = 8 bits)
+   * - ``o_iommu_cpl_status``
+     - out
+     - ``ist_iommu_status_e`` of the completed request
+   * - ``o_iommu_init``
+     - out
+     - the block is in reset or its slices are initializing
+
+A request (``ist_iommu_req_t``) carries the operands of a broadcast command and an ID
+that the IOMMU chooses. The block does not look at the ID, so IDs may repeat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``form``
+     - 2
+     - 0 SFENCE.VMA, 1 HFENCE.VVMA, 2 HFENCE.GVMA, 3 reserved
+   * - ``has_addr``, ``vpn``
+     - 1, 38
+     - limit the request to one page, ``vpn`` being bits 49:12 of the VA, the guest VA
+       (FORM 1) or the guest physical address (FORM 2)
+   * - ``has_asid``, ``asid``
+     - 1, 16
+     - limit the request to one ASID (FORM 0 and 1, ignored for FORM 2)
+   * - ``has_vmid``, ``vmid``
+     - 1, 14
+     - limit the request to one VMID (FORM 1 and 2, ignored for FORM 0)
+   * - ``id``
+     - 8
+     - returned with the completion
+
+Requests and completions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block holds up to ``IOMMU_QUEUE`` requests (four) from acceptance until they
+finish. ``o_iommu_req_ready`` is high exactly when ``i_rst_n`` and ``i_iommu_rst_n``
+are high, ``o_iommu_init`` is low and fewer than four requests are held. It depends
+neither on ``i_iommu_req_valid`` nor on the offered request, and a request that
+finishes in a cycle does not free its place until the next cycle. The IOMMU may change
+or withdraw a request that has not been accepted.
+
+A request of FORM 0, 1 or 2 covers exactly what the APB broadcast command with the same
+FORM, ADDR, ASID and VMID covers (see What a command covers), and it is carried out in
+the same way: covered walks restart, every L1, slice, giant-page entry and walk cache
+loses the covered translations, VMID slots are retired where the APB command retires
+them, and covered misses in flight are reissued when their results are older than the
+request. It counts as a broadcast in every rule above, for example in the answer bound.
+In the native build FORM 1 and 2 complete with status OK and remove nothing, as APB
+commands do.
+
+From the cycle in which a completion is given, every response to any core for a
+translation that the request covers equals a walk of memory whose PTE reads were all
+made after the cycle in which the request was accepted. Memory stores that the IOMMU's
+requester made visible before that cycle are therefore seen by every later response. A
+response given before the completion may carry the old or the new translation.
+
+Completions are given in the order of acceptance, one per cycle at most, with the
+request's ID and one of these status values:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Value
+     - Given for
+   * - ``IOMMU_OK``
+     - 0
+     - FORM 0, 1 or 2, after the invalidation has finished
+   * - ``IOMMU_BAD_FORM``
+     - 1
+     - FORM 3, which invalidates nothing
+
+A request of FORM 0, 1 or 2 completes in the cycle after the last port acknowledges its
+phase 3, so with an idle sequencer and an empty queue a request accepted in cycle R
+starts in cycle R + 2 and completes by cycle R + T_I + 3. A request with a reserved FORM
+takes a place in the queue like any other and completes two cycles after its
+acceptance, or one cycle after the request ahead of it finishes, whichever is later. It
+never reaches the sequencer and is counted in IOMMU_ERRORS. The start bounds of IOMMU
+commands are given under Sharing the sequencer.
+
+Resets
+~~~~~~
+
+A reset of the block (``i_rst_n`` low) abandons every held request without a
+completion, and IOMMU_STATUS, IOMMU_ACCEPTED and IOMMU_ERRORS read zero afterwards.
+Because the reset also empties every L1, slice, giant-page entry, walk cache and walk,
+the IOMMU may treat every request outstanding at a block reset as complete.
+``o_iommu_init`` is high while ``i_rst_n`` is low and afterwards until the slices have
+cleared their arrays (256 cycles), and a request presented in the first cycle after
+``o_iommu_init`` falls is accepted and served.
+
+While ``i_iommu_rst_n`` is low, ``o_iommu_req_ready`` is low, and the completion of
+every request accepted before it rose is suppressed. Those requests still carry out
+their invalidations to the end and keep their places in the queue (and in IOMMU_STATUS)
+until then, so a completion never answers a request that was sent after an IOMMU reset.
+A request presented in the first cycle after ``i_iommu_rst_n`` rises is accepted and
+served unless four requests are still held. ``o_iommu_cpl_valid`` is low in every cycle
+in which ``i_rst_n`` or ``i_iommu_rst_n`` is low.
+
+Where IOMMU requests meet other work
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - An IOMMU command, an APB command and a local fence wait together
+     - They run one after the other in turn (see Sharing the sequencer).
+   * - An IOMMU command and an APB command with the same operands
+     - Both run and each gives its own completion. Which runs first is free.
+   * - An IOMMU command that covers a local fence at the head of its core's queue
+     - The fence runs with the command and is acknowledged at its completion.
+   * - A request accepted in the cycle of a completion with four requests held
+     - Not possible. Ready is low in that cycle and rises in the next.
+   * - BCAST_CTRL.HOLD set
+     - IOMMU commands are not held.
+   * - A CTRL write that sets GLOBAL
+     - The mode flush goes ahead of waiting IOMMU commands, as ahead of APB commands.
+   * - The IOMMU is reset while requests are held
+     - No completion is given for them. Their invalidations finish, and a new request is
+       accepted once a place is free.
+   * - The IOMMU is reset in the cycle in which a completion would be given
+     - The completion is not given.
+   * - The block is reset while requests are held
+     - They are abandoned with no completion.
 
 Core PMP channel
 ----------------
@@ -1036,5 +1224,15 @@ Performance targets
    * - Broadcast invalidation of every ASID (FORM 0 without ADDR and ASID), measured
        the same way
      - at most 400 cycles
+   * - IOMMU request of one address with 16 walks in flight, from the cycle of
+       acceptance to the cycle of its completion, with an empty IOMMU queue and no local
+       fence waiting
+     - at most 60 cycles
+   * - IOMMU request of every ASID (FORM 0 without ADDR and ASID), measured the same
+       way
+     - at most 400 cycles
+
+The broadcast figures are measured with no IOMMU request held and the IOMMU figures with
+no APB command queued or running.
 
 .. include:: registers.rst

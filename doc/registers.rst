@@ -808,6 +808,59 @@ starts. A command that had started before HOLD was set runs to completion. Clear
 HOLD lets the queue run again, which is useful to issue a batch at once or to test a
 full queue.
 
+IOMMU_STATUS (``0x124``)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 7:0
+     - COUNT
+     - RO
+     - 0
+     - IOMMU requests held, 0 to 4
+
+A request is held from its acceptance until it finishes. A request accepted in cycle
+``t`` is counted from cycle ``t + 1``, and a request leaves the count in the cycle in
+which its completion is given. Requests whose completion an IOMMU reset suppressed stay
+in the count until their invalidation finishes, so COUNT can be non-zero while the IOMMU
+has nothing outstanding.
+
+IOMMU_ACCEPTED (``0x128``) and IOMMU_ERRORS (``0x12C``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - IOMMU_ACCEPTED
+     - 31:0
+     - COUNT
+     - RO
+     - 0
+     - requests accepted on the IOMMU channel, wraps
+   * - IOMMU_ERRORS
+     - 31:0
+     - COUNT
+     - RO
+     - 0
+     - completions given with status ``IOMMU_BAD_FORM``, wraps
+
+IOMMU_ACCEPTED counts a request accepted in cycle ``t`` from cycle ``t + 1``, and
+IOMMU_ERRORS counts a completion given in cycle ``t`` from cycle ``t + 1``. A completion
+that an IOMMU reset suppressed is not counted. Neither count changes when the IOMMU is
+reset alone, and a reset of the block clears both.
+
 RETIRE_STATUS (``0x300``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
