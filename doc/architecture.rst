@@ -34,6 +34,7 @@ Block diagram
    | ist_shoot        |--------->| ist_walker (16 walk contexts,        |
    |  fence sources   |  marks   |  128 requester slots)                |
    |  broadcast queue |          +--------------------------------------+
+   |  IOMMU queue     |<-- IOMMU requests, completions
    |  VMID slots      |             |  ^          |  ^          |  ^
    +------------------+             v  |          v  |          v  |
             ^                  ist_walk_cache   ist_pmp      ist_mem ---> AXI4 master
@@ -82,7 +83,7 @@ Units
      - check of every implicit access
    * - ist_shoot
      - 1
-     - fence sources, broadcast command queue, VMID slot table
+     - fence sources, broadcast command queue, IOMMU command queue, VMID slot table
      - runs every fence through its three phases
    * - ist_ras
      - 1
@@ -484,10 +485,10 @@ Fences
 ------
 
 ist_shoot takes the cores' fences (SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA, the Svinval
-forms and SFENCE.INVAL.IR) and the broadcast commands that software queues over APB,
-and runs them one operation at a time through three phases. An operation is one
-broadcast command or one local fence, and it may carry the queued fences of other
-cores that it covers (see Merging below). Each phase starts every target at once and
+forms and SFENCE.INVAL.IR), the broadcast commands that software queues over APB and
+the commands of the system IOMMU, and runs them one operation at a time through three
+phases. An operation is one broadcast command or one local fence, and it may carry the
+queued fences of other cores that it covers (see Merging below). Each phase starts every target at once and
 waits for all of their done pulses.
 
 1. **Walks.** The pool marks every walk that the fence could cover, and the walk
@@ -603,6 +604,44 @@ extension requires software to fence every 4 KiB region of the range (or fence w
 rs1 = x0) when it changes the mapping, and until it has, either translation may be
 used. The block relies on that, so an L1 may rebuild a fenced NAPOT page from a piece
 in another set.
+
+Invalidations from the system IOMMU
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The SoC's IOMMU relays invalidations to every agent that caches translations, for
+example when a device and a process share page tables. It reaches the block through a
+request channel and a completion channel of its own, so an invalidation of CPU
+translations needs no software on a core. A request carries the operands of an APB
+broadcast command and an 8-bit ID. ist_shoot keeps the requests in a queue of their
+own (``IOMMU_QUEUE``, four entries) and runs each one exactly as the APB command with
+the same operands. It is a broadcast in every respect: it restarts covered walks, counts
+in the broadcast counts that the walker, slices, giant array and ports keep, retires
+VMID slots, and takes the queued local fences that it covers. A command of one source
+never merges with a command of the other, because each has its own completion.
+
+Completions leave in acceptance order, at most one per cycle, and have no backpressure.
+The IOMMU can bound its own outstanding requests by the queue size, so we need no
+completion buffer. A request with the reserved FORM 3 takes a queue entry like any
+other and completes with ``IOMMU_BAD_FORM`` when it reaches the head, without running.
+Giving it an entry keeps the order rule simple, because a fast error could otherwise
+overtake a slow sweep that was accepted before it.
+
+The IOMMU can be reset alone, so the channel has a synchronous reset input of its own.
+While it is low, request ready is low, and every request held at that moment is marked
+silent: it runs to the end, but its completion is dropped. The marked requests are
+always the oldest ones in the queue, because nothing is accepted during the reset, so a
+count of silent entries is all we keep. Without this an old completion could answer a
+new request that reused its ID. For example, the IOMMU sends ID 2 for page A behind a
+long sweep, resets, and sends ID 2 for page B. The completion of A is dropped, and the
+only completion with ID 2 that follows is the one for B.
+
+The sequencer now has three kinds of waiting work: local fences, APB commands and IOMMU
+commands. When it is free it takes the next kind that waits in the order local, APB,
+IOMMU, counting from the kind it ran last. Each kind therefore waits for at most one
+operation of each other kind besides the one running, and the start bounds of the
+interface specification follow. The APB and IOMMU latency targets are each measured
+with the other source idle, because a command that waits behind a sweep of the other
+source cannot meet 60 cycles.
 
 VMID slots
 ~~~~~~~~~~

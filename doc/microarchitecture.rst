@@ -318,6 +318,36 @@ every unit, runs as a local operation with every port as a target, and has no me
 fence to acknowledge. ist_shoot drives ``o_global_mode`` to the other units, and it
 rises in the cycle after that operation completes.
 
+The operation comes from one of four places, chosen when the sequencer is idle: the
+mode flush first, then the local pick, the APB queue head or the IOMMU queue head in
+turn (``last_kind_r`` holds the kind that ran last). The IOMMU queue lives in
+``ist_shoot_iommu``, which gives the sequencer ``o_cmd_valid`` and ``o_cmd_op`` for its
+head and takes ``i_cmd_finish`` when that operation has passed phase 3. A head with the
+reserved FORM is never offered and leaves the queue in the cycle it reaches the head.
+The completion is registered, so it goes out in the cycle after the entry leaves the
+queue, and it is gated by both resets. ``silent_r`` counts the oldest entries whose
+completion an IOMMU reset has dropped. It is loaded with the occupancy in every cycle of
+an IOMMU reset and counts down as entries leave.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction at ist_shoot_iommu
+     - Meaning
+   * - ``o_cmd_valid``
+     - out
+     - the queue head can run (FORM 0, 1 or 2)
+   * - ``o_cmd_op``
+     - out
+     - the head as an ``ist_fence_op_t`` with ``broadcast`` set
+   * - ``i_cmd_finish``
+     - in
+     - the head's operation had its last port done this cycle
+   * - ``o_count``, ``o_accepted``, ``o_errors``
+     - out
+     - IOMMU_STATUS, IOMMU_ACCEPTED and IOMMU_ERRORS
+
 Walks that start after the flush has marked the pool are ordinary hart-local walks,
 and their fills can land in a slice set or the giant array after the flush has
 cleared it. If fill placement kept comparing the core, two cores that walk one page

@@ -5,10 +5,23 @@ module ist_shoot_packed
 #(
     parameter int NUM_CORES   = 2,
     parameter int NUM_SLICES  = 2,
-    parameter int QUEUE_DEPTH = 2
+    parameter int QUEUE_DEPTH = 2,
+    parameter int IOMMU_QUEUE = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_init,
+
+    input  logic                  i_iommu_rst_n,
+    input  logic                  i_iommu_req_valid,
+    output logic                  o_iommu_req_ready,
+    input  ist_iommu_req_t        i_iommu_req,
+    output logic                  o_iommu_cpl_valid,
+    output logic [IOMMU_ID_W-1:0] o_iommu_cpl_id,
+    output ist_iommu_status_e     o_iommu_cpl_status,
+
+    // Source of the running operation, which the fence operation does not show
+    output logic o_iommu_running,
 
     input  logic            [NUM_CORES-1:0] i_core_fence_valid,
     output logic            [NUM_CORES-1:0] o_core_fence_ready,
@@ -56,10 +69,19 @@ module ist_shoot_packed
   ist_shoot #(
       .NUM_CORES  (NUM_CORES),
       .NUM_SLICES (NUM_SLICES),
-      .QUEUE_DEPTH(QUEUE_DEPTH)
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .IOMMU_QUEUE(IOMMU_QUEUE)
   ) u_shoot (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_init(i_init),
+      .i_iommu_rst_n(i_iommu_rst_n),
+      .i_iommu_req_valid(i_iommu_req_valid),
+      .o_iommu_req_ready(o_iommu_req_ready),
+      .i_iommu_req(i_iommu_req),
+      .o_iommu_cpl_valid(o_iommu_cpl_valid),
+      .o_iommu_cpl_id(o_iommu_cpl_id),
+      .o_iommu_cpl_status(o_iommu_cpl_status),
       .i_core_fence_valid(fence_valid),
       .o_core_fence_ready(fence_ready),
       .i_core_fence(fence),
@@ -80,5 +102,7 @@ module ist_shoot_packed
       .i_ctrl_global_mode(i_ctrl_global_mode),
       .o_global_mode(o_global_mode)
   );
+
+  assign o_iommu_running = u_shoot.seq_iommu_r;
 
 endmodule

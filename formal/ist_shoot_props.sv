@@ -6,6 +6,7 @@ module ist_shoot_props
     parameter int                NUM_CORES   = 2,
     parameter int                NUM_SLICES  = 2,
     parameter int                QUEUE_DEPTH = 2,
+    parameter int                IOMMU_QUEUE = 2,
     parameter logic [ VPN_W-1:0] VPN_MASK    = '1,
     parameter logic [ASID_W-1:0] ASID_MASK   = '1,
     parameter logic [VMID_W-1:0] VMID_MASK   = '1
@@ -23,6 +24,12 @@ module ist_shoot_props
     // Core fences, offered only while the channel is ready
     input logic            [NUM_CORES-1:0] i_fence_valid,
     input ist_core_fence_t [NUM_CORES-1:0] i_fence,
+
+    // IOMMU channel; a request is taken only while ready
+    input logic           i_iommu_rst_n,
+    input logic           i_iommu_valid,
+    input ist_iommu_req_t i_iommu_req,
+    input logic           i_iommu_track,
 
     // Phase acknowledgements, passed only where the sequencer waits for them
     input logic                  i_walk_done,
@@ -159,16 +166,41 @@ module ist_shoot_props
   logic                          array_start;
   logic                          port_start;
   logic                          global_mode;
+  logic                          iommu_ready;
+  logic                          iommu_valid;
+  ist_iommu_req_t                iommu_req;
+  logic                          cpl_valid;
+  logic         [IOMMU_ID_W-1:0] cpl_id;
+  logic         [           1:0] cpl_status;
+  logic                          iommu_running;
 
   assign fence_valid = i_fence_valid & fence_ready;
+  assign iommu_valid = i_iommu_valid && iommu_ready;
+
+  always_comb begin
+    iommu_req = i_iommu_req;
+    iommu_req.vpn = i_iommu_req.vpn & VPN_MASK;
+    iommu_req.asid = i_iommu_req.asid & ASID_MASK;
+    iommu_req.vmid = i_iommu_req.vmid & VMID_MASK;
+  end
 
   ist_shoot_packed #(
       .NUM_CORES  (NUM_CORES),
       .NUM_SLICES (NUM_SLICES),
-      .QUEUE_DEPTH(QUEUE_DEPTH)
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .IOMMU_QUEUE(IOMMU_QUEUE)
   ) u_shoot (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_init(1'b0),
+      .i_iommu_rst_n(i_iommu_rst_n),
+      .i_iommu_req_valid(iommu_valid),
+      .o_iommu_req_ready(iommu_ready),
+      .i_iommu_req(iommu_req),
+      .o_iommu_cpl_valid(cpl_valid),
+      .o_iommu_cpl_id(cpl_id),
+      .o_iommu_cpl_status(cpl_status),
+      .o_iommu_running(iommu_running),
       .i_core_fence_valid(fence_valid),
       .o_core_fence_ready(fence_ready),
       .i_core_fence(i_fence),
@@ -345,7 +377,7 @@ module ist_shoot_props
         P_IDLE: begin
           if (walk_start) begin
             phase_r <= P_WALK;
-            bcast_r <= fence_op.broadcast;
+            bcast_r <= fence_op.broadcast && !iommu_running;
           end
           walk_given_r <= 1'b0;
           wc_given_r   <= 1'b0;
@@ -375,7 +407,7 @@ module ist_shoot_props
 
   logic bcast_start;
 
-  assign bcast_start = walk_start && fence_op.broadcast;
+  assign bcast_start = walk_start && fence_op.broadcast && !iommu_running;
 
   // A broadcast starts only with a command in the queue, and with the tracked one once
   // no command is ahead of it
@@ -439,6 +471,98 @@ module ist_shoot_props
     else if (refuse_full) refused_r <= 1'b1;
   end
 
+  // IOMMU requests. The register count shows when a request leaves the queue, one at a
+  // time. One request that the environment picks is followed to its completion, which
+  // must come in the cycle it leaves, with its ID and status, unless an IOMMU reset came
+  // after its acceptance.
+  localparam int HELD_W = $clog2(IOMMU_QUEUE + 1) + 1;
+
+  logic              [    HELD_W-1:0] held_r;
+  logic              [    HELD_W-1:0] held_now;
+  logic                             iommu_accept;
+  logic                             retire;
+  logic                             held_wrong;
+  logic                             i_tracked_in_r;
+  logic                             i_silent_r;
+  logic                             i_started_r;
+  logic              [    HELD_W-1:0] i_ahead_r;
+  ist_iommu_req_t                   i_tracked_r;
+  logic                             i_take;
+  logic                             i_out;
+  logic              [           1:0] local_starts_r;
+  logic              [           1:0] apb_starts_r;
+  logic                             i_waiting;
+  logic                             i_waiting_idle_r;
+  logic                             iommu_start;
+  logic                             apb_start;
+  logic                             local_start;
+
+  assign iommu_accept = iommu_valid;
+  assign held_now = HELD_W'(shoot_stat.iommu_count);
+  assign retire = held_now != held_r;
+  assign held_wrong = held_now != held_r && held_now != held_r - 1'b1;
+  assign i_take = iommu_accept && i_iommu_track && !i_tracked_in_r;
+  assign i_out = i_tracked_in_r && retire && i_ahead_r == '0;
+  assign iommu_start = walk_start && iommu_running;
+  assign apb_start = walk_start && fence_op.broadcast && !iommu_running;
+  assign local_start = walk_start && !fence_op.broadcast && fence_op.kind != FK_ALL;
+  assign i_waiting = i_tracked_in_r && i_ahead_r == '0 && !i_started_r && i_tracked_r.form != IOMMU_FORM_RSVD;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+      i_tracked_in_r <= 1'b0;
+      i_silent_r <= 1'b0;
+      i_started_r <= 1'b0;
+      local_starts_r <= '0;
+      apb_starts_r <= '0;
+      i_waiting_idle_r <= 1'b0;
+    end else begin
+      held_r <= held_now + HELD_W'(iommu_accept);
+      if (i_take) i_tracked_in_r <= 1'b1;
+      else if (i_out) i_tracked_in_r <= 1'b0;
+      if (i_take) i_silent_r <= 1'b0;
+      else if (!i_iommu_rst_n) i_silent_r <= 1'b1;
+      if (i_take) i_started_r <= 1'b0;
+      else if (iommu_start && i_tracked_in_r && i_ahead_r == '0) i_started_r <= 1'b1;
+      if (!i_waiting) begin
+        local_starts_r <= '0;
+        apb_starts_r <= '0;
+      end else begin
+        if (local_start && local_starts_r != 2'd3) local_starts_r <= local_starts_r + 1'b1;
+        if (apb_start && apb_starts_r != 2'd3) apb_starts_r <= apb_starts_r + 1'b1;
+      end
+      i_waiting_idle_r <= i_waiting && idle && !mode_pending;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_take) begin
+      i_tracked_r <= iommu_req;
+      i_ahead_r <= held_now;
+    end else if (retire && i_ahead_r != '0) begin
+      i_ahead_r <= i_ahead_r - 1'b1;
+    end
+  end
+
+  logic cpl_unexpected;
+  logic cpl_wrong;
+  logic i_start_wrong;
+  logic i_turns_wrong;
+  logic i_stalled;
+  logic i_ready_wrong;
+
+  assign cpl_unexpected = cpl_valid && !retire;
+  assign cpl_wrong = i_out && (cpl_valid != (!i_silent_r && i_iommu_rst_n) ||
+      (cpl_valid && (cpl_id != i_tracked_r.id ||
+      cpl_status != (i_tracked_r.form == IOMMU_FORM_RSVD ? IOMMU_BAD_FORM : IOMMU_OK))));
+  assign i_start_wrong = iommu_start && (held_now == '0 || (i_tracked_in_r && i_ahead_r == '0 &&
+      (i_tracked_r.form == IOMMU_FORM_RSVD || fence_op.kind != ist_fence_kind_e'(i_tracked_r.form) ||
+      fence_op.has_addr != i_tracked_r.has_addr || op_seen.vpn != i_tracked_r.vpn)));
+  assign i_turns_wrong = local_starts_r > 2'd1 || apb_starts_r > 2'd1;
+  assign i_stalled = i_waiting_idle_r && !walk_start;
+  assign i_ready_wrong = iommu_ready != (i_iommu_rst_n && held_now != HELD_W'(IOMMU_QUEUE));
+
   // Checks
   logic refuse_wrong;
   logic count_wrong;
@@ -461,7 +585,7 @@ module ist_shoot_props
   assign order_wrong = array_start != array_due_r || port_start != port_due_r;
   assign op_moved = phase_r != P_IDLE && op_seen != op_r;
   assign stalled = bcast_waiting_r && !walk_start;
-  assign turn_missed = bcast_waiting_r && last_local_r && walk_start && !fence_op.broadcast;
+  assign turn_missed = bcast_waiting_r && last_local_r && walk_start && !(fence_op.broadcast && !iommu_running);
   assign irq_wrong = shoot_stat.bcast_done && (!completion_r || (tracked_done_r && !tracked_r.irq));
   assign irq_missed = tracked_done_r && tracked_r.irq && !shoot_stat.bcast_done;
   assign pin_wrong = irq_shoot != (irq_status_r && irq_enable_r);
@@ -504,6 +628,27 @@ module ist_shoot_props
 
   c_full_then_done :
   cover property (@(posedge i_clk) i_rst_n && refused_r && completion_r);
+
+  a_iommu_held :
+  assert property (@(posedge i_clk) !i_rst_n || !held_wrong);
+  a_iommu_ready :
+  assert property (@(posedge i_clk) !i_rst_n || !i_ready_wrong);
+  a_iommu_cpl_retires :
+  assert property (@(posedge i_clk) !i_rst_n || !cpl_unexpected);
+  a_iommu_cpl_tracked :
+  assert property (@(posedge i_clk) !i_rst_n || !cpl_wrong);
+  a_iommu_head :
+  assert property (@(posedge i_clk) !i_rst_n || !i_start_wrong);
+  a_iommu_turns :
+  assert property (@(posedge i_clk) !i_rst_n || !i_turns_wrong);
+  a_iommu_no_stall :
+  assert property (@(posedge i_clk) !i_rst_n || !i_stalled);
+
+  c_iommu_silent :
+  cover property (@(posedge i_clk) i_rst_n && i_out && i_silent_r && held_r > 1);
+  c_iommu_turns :
+  cover property (@(posedge i_clk) i_rst_n && iommu_start && i_tracked_in_r && local_starts_r == 2'd1 &&
+                  apb_starts_r == 2'd1);
 `else
   a_refuse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access_r |-> pslverr == (write_cmd && !accept));
@@ -538,6 +683,27 @@ module ist_shoot_props
 
   c_full_then_done :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) refused_r && completion_r);
+
+  a_iommu_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_now == held_r || held_now == held_r - 1'b1);
+  a_iommu_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      iommu_ready == (i_iommu_rst_n && held_now != HELD_W'(IOMMU_QUEUE)));
+  a_iommu_cpl_retires :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_valid |-> retire);
+  a_iommu_cpl_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_out |-> cpl_valid == (!i_silent_r && i_iommu_rst_n) && (!cpl_valid || (cpl_id == i_tracked_r.id &&
+      cpl_status == (i_tracked_r.form == IOMMU_FORM_RSVD ? IOMMU_BAD_FORM : IOMMU_OK))));
+  a_iommu_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start_wrong);
+  a_iommu_turns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_waiting |-> local_starts_r <= 2'd1 && apb_starts_r <= 2'd1);
+  a_iommu_no_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_waiting_idle_r |-> walk_start);
+
+  c_iommu_silent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_out && i_silent_r && held_r > 1);
 `endif
 
 endmodule

@@ -39,7 +39,7 @@ if verilator --binary --timing --assert -j 0 -Wno-fatal --top-module tb_props \
   "$root/rtl/ist_cfg_full_pkg.sv" "$root/rtl/ist_pkg.sv" "$root/rtl/ist_fifo.sv" "$root/rtl/ist_rr_arb.sv" \
   "$root/rtl/ist_mem.sv" "$root/rtl/ist_shoot_slots.sv" "$root/rtl/ist_core_port_missq.sv" \
   "$root/rtl/ist_ecc_syn.sv" "$root/rtl/ist_ecc_enc.sv" "$root/rtl/ist_ecc_dec.sv" \
-  "$root/rtl/ist_regs_pkg.sv" "$root/rtl/ist_shoot.sv" "$root/rtl/ist_regs.sv" "$root/formal/ist_shoot_packed.sv" "$root/rtl/ist_plru.sv" \
+  "$root/rtl/ist_regs_pkg.sv" "$root/rtl/ist_shoot_iommu.sv" "$root/rtl/ist_shoot.sv" "$root/rtl/ist_regs.sv" "$root/formal/ist_shoot_packed.sv" "$root/rtl/ist_plru.sv" \
   "$root"/formal/ist_*_props.sv "$root/formal/tb_props.sv" \
   >"$build/verilator-build.log" 2>&1; then
   "$obj/Vtb_props" +verilator+error+limit+100000 >"$build/verilator-run.log" 2>&1

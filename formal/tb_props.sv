@@ -319,6 +319,10 @@ module tb_props;
   logic            [            31:0] shoot_write_data;
   logic                               shoot_write_strobe_full;
   logic                               shoot_track;
+  logic                               shoot_iommu_rst_n;
+  logic                               shoot_iommu_valid;
+  ist_iommu_req_t                     shoot_iommu_req;
+  logic                               shoot_iommu_track;
   logic            [ SHOOT_CORES-1:0] shoot_fence_valid;
   ist_core_fence_t [ SHOOT_CORES-1:0] shoot_fence;
   logic                               shoot_walk_done;
@@ -341,6 +345,10 @@ module tb_props;
       .i_write_data(shoot_write_data),
       .i_write_strobe_full(shoot_write_strobe_full),
       .i_track(shoot_track),
+      .i_iommu_rst_n(shoot_iommu_rst_n),
+      .i_iommu_valid(shoot_iommu_valid),
+      .i_iommu_req(shoot_iommu_req),
+      .i_iommu_track(shoot_iommu_track),
       .i_fence_valid(shoot_fence_valid),
       .i_fence(shoot_fence),
       .i_walk_done(shoot_walk_done),
@@ -364,6 +372,10 @@ module tb_props;
     shoot_write_data <= shoot_data;
     shoot_write_strobe_full <= $urandom_range(99) < 95;
     shoot_track <= $urandom_range(99) < 20;
+    shoot_iommu_rst_n <= $urandom_range(999) >= 5;
+    shoot_iommu_valid <= $urandom_range(99) < (shoot_phase == 0 ? 60 : 15);
+    shoot_iommu_req <= ist_iommu_req_t'({$urandom, $urandom, $urandom, $urandom});
+    shoot_iommu_track <= $urandom_range(99) < 20;
     for (int c = 0; c < SHOOT_CORES; c++) begin
       shoot_fence_valid[c] <= $urandom_range(99) < 10;
       shoot_fence[c] <= ist_core_fence_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});

@@ -32,6 +32,7 @@ ist_walk_cache_gpa.sv
 ist_walk_cache.sv
 ist_mem.sv
 ist_pmp.sv
+ist_shoot_iommu.sv
 ist_shoot.sv
 ist_ras.sv
 ist_regs.sv

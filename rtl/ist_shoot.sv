@@ -1,14 +1,13 @@
-// Fence engine for the cores' local fences and the broadcast command queue.
+// Fence engine for the cores' local fences, the APB broadcast queue and the IOMMU queue.
 // Each core has a short queue of invalidations. Blocking fences and SFENCE.INVAL.IR hold
 // the core busy until they finish, and the Svinval forms are acknowledged as soon as they
-// are queued. Software queues broadcast commands through ist_regs, and a command stays
-// in its queue until it completes, so the queue count is what software sees. One
-// sequencer runs a local fence or a broadcast at a time through the walk, shared-array
-// and port phases, and takes the two sources in turn when both wait. When it starts an
-// operation it also takes the queue head of every other core that the operation covers,
-// and each of those fences finishes with it. The engine also owns the mode that the
-// arrays see: a CTRL write to global mode takes effect only after an operation that
-// removes every entry of every core.
+// are queued. Broadcast commands from APB and from the IOMMU stay in their queues until
+// they complete. One sequencer runs one operation at a time through the walk,
+// shared-array and port phases, and takes the three kinds of waiting work in turn. When
+// it starts an operation it also takes the queue head of every other core that the
+// operation covers, and each of those fences finishes with it. The engine also owns the
+// mode that the arrays see: a CTRL write to global mode takes effect only after an
+// operation that removes every entry of every core.
 module ist_shoot
   import ist_pkg::*;
   import ist_regs_pkg::*;
@@ -120,11 +119,13 @@ module ist_shoot
   logic         [ NUM_CORES-1:0] seq_cores_r;
   logic         [ NUM_CORES-1:0] seq_blocking_r;
   logic                          seq_bcast_r;
+  logic                          seq_iommu_r;
   logic         [ NUM_CORES-1:0] pick;
   logic         [CORE_IDX_W-1:0] pick_idx;
   logic                          pick_valid;
   logic                          pick_local;
   logic                          pick_bcast;
+  logic                          pick_iommu;
   logic                          pick_mode;
   logic                          seq_start;
   logic                          seq_mode_r;
@@ -133,6 +134,7 @@ module ist_shoot
   logic                          mode_pending;
   logic         [ NUM_CORES-1:0] absorb;
   logic         [ NUM_CORES-1:0] bcast_absorb;
+  logic         [ NUM_CORES-1:0] iommu_absorb;
   logic         [ NUM_CORES-1:0] queue_blocking;
 
   // Per-core queues and acknowledgement
@@ -242,7 +244,6 @@ module ist_shoot
   logic                               bcast_push_ready;
   logic                               bcast_finish;
   logic                               bcast_done_r;
-  logic                               last_bcast_r;
   ist_bcast_cmd_t                     bcast_head;
   logic           [BCAST_COUNT_W-1:0] bcast_count;
   logic           [        SEQ_W-1:0] issued_r;
@@ -292,6 +293,37 @@ module ist_shoot
     end
   end
 
+  // IOMMU command queue
+  logic                     iommu_valid;
+  logic                     iommu_finish;
+  ist_fence_op_t            iommu_op;
+  logic [IOMMU_COUNT_W-1:0] iommu_count;
+  logic [        SEQ_W-1:0] iommu_accepted;
+  logic [        SEQ_W-1:0] iommu_errors;
+
+  ist_shoot_iommu #(
+      .IOMMU_QUEUE(IOMMU_QUEUE)
+  ) u_iommu (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_init(i_init),
+      .i_iommu_rst_n(i_iommu_rst_n),
+      .i_req_valid(i_iommu_req_valid),
+      .o_req_ready(o_iommu_req_ready),
+      .i_req(i_iommu_req),
+      .o_cpl_valid(o_iommu_cpl_valid),
+      .o_cpl_id(o_iommu_cpl_id),
+      .o_cpl_status(o_iommu_cpl_status),
+      .o_cmd_valid(iommu_valid),
+      .o_cmd_op(iommu_op),
+      .i_cmd_finish(iommu_finish),
+      .o_count(iommu_count),
+      .o_accepted(iommu_accepted),
+      .o_errors(iommu_errors)
+  );
+
+  assign iommu_finish = seq_finish && seq_iommu_r;
+
   // Round-robin pick among the queue heads
   ist_rr_arb #(
       .N(NUM_CORES)
@@ -305,14 +337,45 @@ module ist_shoot
       .o_valid(pick_valid)
   );
 
-  // A pending switch to global mode goes first. Otherwise local fences and broadcasts
-  // take turns when both wait.
+  // A pending switch to global mode goes first. Otherwise the three kinds of work take
+  // turns in the order local, APB, IOMMU, starting after the kind that ran last.
+  typedef enum logic [1:0] {
+    K_LOCAL = 2'd0,
+    K_APB   = 2'd1,
+    K_IOMMU = 2'd2
+  } kind_e;
+
+  kind_e last_kind_r;
+  logic  pick_open;
+
   assign mode_pending = i_ctrl_global_mode && !mode_r;
   assign bcast_ready = bcast_valid && !i_cfg.bcast_hold;
+  assign pick_open = seq_idle && !mode_pending;
   assign pick_mode = seq_idle && mode_pending;
-  assign pick_bcast = seq_idle && !mode_pending && bcast_ready && (!pick_valid || !last_bcast_r);
-  assign pick_local = seq_idle && !mode_pending && pick_valid && !pick_bcast;
-  assign seq_start = pick_mode || pick_bcast || pick_local;
+
+  always_comb begin
+    pick_bcast = 1'b0;
+    pick_iommu = 1'b0;
+    case (last_kind_r)
+      K_APB: begin
+        pick_iommu = iommu_valid;
+        pick_bcast = bcast_ready && !iommu_valid && !pick_valid;
+      end
+      K_IOMMU: begin
+        pick_bcast = bcast_ready && !pick_valid;
+        pick_iommu = iommu_valid && !pick_valid && !bcast_ready;
+      end
+      default: begin
+        pick_bcast = bcast_ready;
+        pick_iommu = iommu_valid && !bcast_ready;
+      end
+    endcase
+    pick_bcast = pick_bcast && pick_open;
+    pick_iommu = pick_iommu && pick_open;
+  end
+
+  assign pick_local = pick_open && pick_valid && !pick_bcast && !pick_iommu;
+  assign seq_start = pick_mode || pick_bcast || pick_iommu || pick_local;
 
   // Heads that the chosen operation covers join it. Each pair of heads is compared every
   // cycle, so only an AND-OR with the grant follows the arbiter.
@@ -332,10 +395,16 @@ module ist_shoot
 
     for (int other = 0; other < NUM_CORES; other++) begin
       bcast_absorb[other] = queue_valid[other] && merge_covers(bcast_op, queue_head[other].op);
+      iommu_absorb[other] = queue_valid[other] && merge_covers(iommu_op, queue_head[other].op);
     end
   end
 
-  assign queue_pop = pick_local ? (pick | absorb) : pick_bcast ? bcast_absorb : '0;
+  always_comb begin
+    queue_pop = '0;
+    if (pick_local) queue_pop = pick | absorb;
+    else if (pick_bcast) queue_pop = bcast_absorb;
+    else if (pick_iommu) queue_pop = iommu_absorb;
+  end
 
   // Phase sequencer
   typedef enum logic [1:0] {
@@ -390,8 +459,9 @@ module ist_shoot
       seq_cores_r <= '0;
       seq_blocking_r <= '0;
       seq_bcast_r <= 1'b0;
+      seq_iommu_r <= 1'b0;
       seq_mode_r <= 1'b0;
-      last_bcast_r <= 1'b0;
+      last_kind_r <= K_LOCAL;
       fences_done_r <= '0;
     end else begin
       state_r <= state_nxt;
@@ -403,8 +473,11 @@ module ist_shoot
         seq_cores_r <= queue_pop;
         seq_blocking_r <= queue_pop & queue_blocking;
         seq_bcast_r <= pick_bcast;
+        seq_iommu_r <= pick_iommu;
         seq_mode_r <= pick_mode;
-        if (!pick_mode) last_bcast_r <= pick_bcast;
+        if (pick_local) last_kind_r <= K_LOCAL;
+        else if (pick_bcast) last_kind_r <= K_APB;
+        else if (pick_iommu) last_kind_r <= K_IOMMU;
       end
       if (seq_finish) fences_done_r <= fences_done_r + COUNT_W'($countones(seq_cores_r));
     end
@@ -427,6 +500,7 @@ module ist_shoot
     if (!i_rst_n) op_r <= '0;
     else if (pick_mode) op_r <= mode_op;
     else if (pick_bcast) op_r <= bcast_op;
+    else if (pick_iommu) op_r <= iommu_op;
     else if (pick_local) op_r <= local_op;
   end
 
@@ -489,17 +563,9 @@ module ist_shoot
     for (int c = 0; c < NUM_CORES; c++) begin
       o_port_fence_op[c] = op_r;
       o_port_fence_op[c].by_core = 1'b0;
-      if ((seq_cores_r[c] || seq_mode_r) && !seq_bcast_r) o_port_fence_op[c].core = CORE_W'(c);
+      if ((seq_cores_r[c] || seq_mode_r) && !op_r.broadcast) o_port_fence_op[c].core = CORE_W'(c);
     end
   end
-
-  // IOMMU channel, refused until its queue joins the sequencer
-  logic unused_iommu;
-  assign unused_iommu = ^{i_init, i_iommu_rst_n, i_iommu_req_valid, i_iommu_req, IOMMU_QUEUE};
-  assign o_iommu_req_ready = 1'b0;
-  assign o_iommu_cpl_valid = 1'b0;
-  assign o_iommu_cpl_id = '0;
-  assign o_iommu_cpl_status = IOMMU_OK;
 
   always_comb begin
     o_stat = '0;
@@ -508,6 +574,9 @@ module ist_shoot
     o_stat.bcast_count = bcast_count;
     o_stat.bcast_issued = issued_r;
     o_stat.bcast_completed = completed_r;
+    o_stat.iommu_count = iommu_count;
+    o_stat.iommu_accepted = iommu_accepted;
+    o_stat.iommu_errors = iommu_errors;
   end
 
   // Phase and handshake checks
@@ -542,13 +611,18 @@ module ist_shoot
   a_bcast_runs_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_bcast_r && !seq_idle |-> bcast_valid);
   a_bcast_op_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_idle |-> op_r.broadcast == seq_bcast_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !seq_idle |-> op_r.broadcast == (seq_bcast_r || seq_iommu_r));
+  a_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({seq_bcast_r, seq_iommu_r, seq_mode_r}));
+  a_iommu_runs_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_iommu_r && !seq_idle |-> iommu_valid);
   a_chosen_core_runs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !seq_idle && !seq_bcast_r && !seq_mode_r |-> seq_cores_r[seq_core_r] && (op_r.core == CORE_W'(seq_core_r)));
+      !seq_idle && !op_r.broadcast && !seq_mode_r |-> seq_cores_r[seq_core_r] && (op_r.core == CORE_W'(seq_core_r)));
   a_members_compared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !seq_idle && op_r.by_core |-> !seq_bcast_r && !seq_mode_r && (op_r.cores == (2 ** CORE_W)'(seq_cores_r)));
+      !seq_idle && op_r.by_core |-> !op_r.broadcast && !seq_mode_r && (op_r.cores == (2 ** CORE_W)'(seq_cores_r)));
   a_mode_flush_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_mode |-> queue_pop == '0);
   a_global_after_flush :
@@ -557,9 +631,13 @@ module ist_shoot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_pop & ~queue_valid) == '0);
   a_cores_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_idle |=> $stable(seq_cores_r));
-  a_sources_alternate :
+  a_one_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({pick_mode, pick_local, pick_bcast, pick_iommu}));
+  a_kind_waits_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seq_start && !pick_mode && pick_valid && bcast_ready |-> pick_bcast != last_bcast_r);
+      seq_start && !pick_mode && (pick_local ? K_LOCAL : pick_bcast ? K_APB : K_IOMMU) == last_kind_r |->
+      (last_kind_r == K_LOCAL || !pick_valid) && (last_kind_r == K_APB || !bcast_ready) &&
+      (last_kind_r == K_IOMMU || !iommu_valid));
 
   a_start_on_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != S_IDLE && $past(

@@ -25,7 +25,7 @@ common=(
 benches=(tb_regs tb_regs_bcast)
 declare -A extra=(
   [tb_regs]="$rtl/ist_ras.sv"
-  [tb_regs_bcast]="$rtl/ist_fifo.sv $rtl/ist_rr_arb.sv $rtl/ist_shoot.sv"
+  [tb_regs_bcast]="$rtl/ist_fifo.sv $rtl/ist_rr_arb.sv $rtl/ist_shoot_iommu.sv $rtl/ist_shoot.sv"
 )
 
 # TESTS names tests or runs as they are reported (counters, counters_seed2), and each of

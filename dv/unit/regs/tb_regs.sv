@@ -34,6 +34,9 @@ module tb_regs;
   localparam logic [11:0] BCAST_STATUS = 12'h118;
   localparam logic [11:0] BCAST_REFUSED = 12'h11C;
   localparam logic [11:0] BCAST_CTRL = 12'h120;
+  localparam logic [11:0] IOMMU_STATUS = 12'h124;
+  localparam logic [11:0] IOMMU_ACCEPTED = 12'h128;
+  localparam logic [11:0] IOMMU_ERRORS = 12'h12C;
   localparam logic [31:0] ID_VALUE = 32'h4953_0100;
   localparam logic [31:0] BUILD_NATIVE = 32'h1008_0800;
   localparam logic [31:0] IRQ_MASK = 32'h0001_017F;
@@ -215,7 +218,7 @@ module tb_regs;
       LOG_STATUS, LOG_LOCATION, LOG_SYNDROME, INJ_CTRL, INJ_BITS, INJ_PENDING:
       return 1'b1;
       BCAST_ADDR_LO, BCAST_ADDR_HI, BCAST_ID, BCAST_CMD, BCAST_ISSUED, BCAST_COMPLETED, BCAST_STATUS,
-      BCAST_REFUSED, BCAST_CTRL:
+      BCAST_REFUSED, BCAST_CTRL, IOMMU_STATUS, IOMMU_ACCEPTED, IOMMU_ERRORS:
       return 1'b1;
       default: ;
     endcase
@@ -260,6 +263,9 @@ module tb_regs;
       BCAST_COMPLETED: return shoot_stat.bcast_completed;
       BCAST_STATUS: return {23'b0, shoot_stat.bcast_count == 4'd8, 4'b0, shoot_stat.bcast_count};
       BCAST_CTRL: return model_bcast_ctrl;
+      IOMMU_STATUS: return {24'b0, shoot_stat.iommu_count};
+      IOMMU_ACCEPTED: return shoot_stat.iommu_accepted;
+      IOMMU_ERRORS: return shoot_stat.iommu_errors;
       default: ;
     endcase
     for (int a = 0; a < NUM_ARRAYS; a++) begin
@@ -733,7 +739,10 @@ module tb_regs;
         BCAST_ISSUED,
         BCAST_COMPLETED,
         BCAST_STATUS,
-        BCAST_REFUSED
+        BCAST_REFUSED,
+        IOMMU_STATUS,
+        IOMMU_ACCEPTED,
+        IOMMU_ERRORS
     };
     logic [11:0] writable[$] = '{
         CTRL,
@@ -1196,6 +1205,15 @@ module tb_regs;
       @(negedge clk);
       shoot_stat.fences_done = 16'($urandom);
       rd(FENCE_COUNT);
+    end
+    for (int i = 0; i < 20; i++) begin
+      @(negedge clk);
+      shoot_stat.iommu_count = 8'($urandom_range(0, 4));
+      shoot_stat.iommu_accepted = $urandom;
+      shoot_stat.iommu_errors = $urandom;
+      rd(IOMMU_STATUS);
+      rd(IOMMU_ACCEPTED);
+      rd(IOMMU_ERRORS);
     end
   endtask
 

@@ -20,6 +20,9 @@ module tb_regs_bcast;
   localparam logic [11:0] STATUS = 12'h118;
   localparam logic [11:0] REFUSED = 12'h11C;
   localparam logic [11:0] CTRL = 12'h120;
+  localparam logic [11:0] IOMMU_STATUS = 12'h124;
+  localparam logic [11:0] IOMMU_ACCEPTED = 12'h128;
+  localparam logic [11:0] IOMMU_ERRORS = 12'h12C;
   localparam logic [31:0] IRQ_BCAST = 32'h0001_0000;
   localparam logic [31:0] CMD_ADDR = 32'h10;
   localparam logic [31:0] CMD_ASID = 32'h20;
@@ -63,6 +66,12 @@ module tb_regs_bcast;
   logic walk_done = 1'b0;
   logic array_done = 1'b0;
   logic port_done = 1'b0;
+  logic iommu_req_valid = 1'b0;
+  logic iommu_req_ready;
+  ist_iommu_req_t iommu_req = '0;
+  logic iommu_cpl_valid;
+  logic [IOMMU_ID_W-1:0] iommu_cpl_id;
+  ist_iommu_status_e iommu_cpl_status;
 
   initial begin
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -99,6 +108,14 @@ module tb_regs_bcast;
   ) u_shoot (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_init(1'b0),
+      .i_iommu_rst_n(1'b1),
+      .i_iommu_req_valid(iommu_req_valid),
+      .o_iommu_req_ready(iommu_req_ready),
+      .i_iommu_req(iommu_req),
+      .o_iommu_cpl_valid(iommu_cpl_valid),
+      .o_iommu_cpl_id(iommu_cpl_id),
+      .o_iommu_cpl_status(iommu_cpl_status),
       .i_core_fence_valid(core_fence_valid),
       .o_core_fence_ready(core_fence_ready),
       .i_core_fence(core_fence),
@@ -199,6 +216,30 @@ module tb_regs_bcast;
     return op;
   endfunction
 
+  // IOMMU requests and completions as counted here, to compare with the registers
+  bit          iommu_traffic = 1'b0;
+  int          iommu_percent = 0;
+  logic [31:0] iommu_accepts = '0;
+  logic [31:0] iommu_cpls = '0;
+  logic [31:0] iommu_bad_cpls = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      iommu_accepts <= '0;
+      iommu_cpls <= '0;
+      iommu_bad_cpls <= '0;
+    end else begin
+      if (iommu_req_valid && iommu_req_ready) iommu_accepts <= iommu_accepts + 1;
+      if (iommu_cpl_valid) iommu_cpls <= iommu_cpls + 1;
+      if (iommu_cpl_valid && iommu_cpl_status == IOMMU_BAD_FORM) iommu_bad_cpls <= iommu_bad_cpls + 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    iommu_req_valid = rst_n && $urandom_range(0, 99) < iommu_percent;
+    iommu_req = {$urandom, $urandom, $urandom, $urandom};
+  end
+
   // Operations in order, completion steps by one, interrupt one cycle after completion
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -211,7 +252,8 @@ module tb_regs_bcast;
         got = fence_op;
         got.core = '0;
         check(fence_op.broadcast, "only broadcasts run here");
-        if (accepted.size() == 0) check(1'b0, "start with no command accepted");
+        if (iommu_traffic) ;
+        else if (accepted.size() == 0) check(1'b0, "start with no command accepted");
         else check(got == expected_op(accepted[0]), $sformatf("operation of command %0d", accepted[0].seq));
       end
       if (shoot_stat.bcast_completed != last_completed) begin
@@ -528,6 +570,57 @@ module tb_regs_bcast;
     #1;
   endtask
 
+  // The three IOMMU registers read through APB while requests stream in; a request
+  // leaves IOMMU_STATUS in the cycle of its completion
+  task automatic t_iommu_registers();
+    int nonzero;
+    int full;
+    logic [31:0] held;
+    nonzero = 0;
+    full = 0;
+    iommu_traffic = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      max_delay = round == 0 ? 1 : 15;
+      iommu_percent = 30 + 30 * round;
+      for (int i = 0; i < 150; i++) begin
+        rd(IOMMU_STATUS);
+        held = iommu_accepts - iommu_cpls - 32'(iommu_cpl_valid);
+        check_eq(last_rdata, held, "IOMMU_STATUS");
+        if (last_rdata != 0) nonzero++;
+        if (last_rdata == 4) full++;
+        rd(IOMMU_ACCEPTED);
+        check_eq(last_rdata, iommu_accepts, "IOMMU_ACCEPTED");
+        rd(IOMMU_ERRORS);
+        check_eq(last_rdata, iommu_bad_cpls, "IOMMU_ERRORS");
+      end
+    end
+    iommu_percent = 0;
+    idle(2000);
+    rd(IOMMU_STATUS);
+    check_eq(last_rdata, '0, "IOMMU_STATUS drained");
+    check(nonzero > 100 && full > 20, $sformatf("requests held in %0d reads, four in %0d", nonzero, full));
+    check(iommu_bad_cpls > 10, "error completions counted");
+    for (int r = 0; r < 3; r++) begin
+      apb(1'b1, IOMMU_STATUS + 12'(4 * r), '1);
+      check(last_err, "write to a read-only IOMMU register refused");
+    end
+
+    // A block reset with requests held clears the three registers
+    iommu_percent = 100;
+    idle(30);
+    do_reset(2);
+    rst_n = 1'b1;
+    iommu_percent = 0;
+    rd(IOMMU_STATUS);
+    check_eq(last_rdata, '0, "IOMMU_STATUS after reset");
+    rd(IOMMU_ACCEPTED);
+    check_eq(last_rdata, '0, "IOMMU_ACCEPTED after reset");
+    rd(IOMMU_ERRORS);
+    check_eq(last_rdata, '0, "IOMMU_ERRORS after reset");
+    idle(100);
+    iommu_traffic = 1'b0;
+  endtask
+
   task automatic run(input string name);
     string only;
     if ($value$plusargs("test=%s", only) && only != name) return;
@@ -539,6 +632,7 @@ module tb_regs_bcast;
       "queue_full": t_queue_full();
       "interrupt": t_interrupt();
       "reset_queued": t_reset_queued();
+      "iommu_registers": t_iommu_registers();
       default: check(1'b0, {"unknown test ", name});
     endcase
     if (test_errors == 0) begin
@@ -562,6 +656,7 @@ module tb_regs_bcast;
     run("queue_full");
     run("interrupt");
     run("reset_queued");
+    run("iommu_registers");
     $display("RESULT %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -37,6 +37,7 @@ for config in "${configs[@]}"; do
     "$rtl/ist_regs_pkg.sv"
     "$rtl/ist_fifo.sv"
     "$rtl/ist_rr_arb.sv"
+    "$rtl/ist_shoot_iommu.sv"
     "$rtl/ist_shoot.sv"
     "$root/dv/unit/shoot/tb_shoot.sv"
   )

@@ -6,6 +6,7 @@ module tb_shoot;
   localparam int NUM_CORES = 8;
   localparam int NUM_SLICES = 8;
   localparam int QUEUE_DEPTH = 4;
+  localparam int IOMMU_QUEUE = ist_cfg_pkg::IOMMU_QUEUE;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int DONE_WAIT = 3;  // cycles allowed between the cause of a done and the pulse
   localparam bit V_FORMS = ist_cfg_pkg::FULL_BUILD;
@@ -36,6 +37,14 @@ module tb_shoot;
   ist_shoot_stat_t shoot_stat;
   logic ctrl_global_mode = 1'b0;
   logic global_mode;
+  logic init = 1'b0;
+  logic iommu_rst_n = 1'b1;
+  logic iommu_req_valid = 1'b0;
+  logic iommu_req_ready;
+  ist_iommu_req_t iommu_req = '0;
+  logic iommu_cpl_valid;
+  logic [IOMMU_ID_W-1:0] iommu_cpl_id;
+  ist_iommu_status_e iommu_cpl_status;
 
   initial begin
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -47,10 +56,19 @@ module tb_shoot;
   ist_shoot #(
       .NUM_CORES (NUM_CORES),
       .NUM_SLICES(NUM_SLICES),
+      .IOMMU_QUEUE(IOMMU_QUEUE),
       .V_FORMS   (V_FORMS)
   ) u_shoot (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_init(init),
+      .i_iommu_rst_n(iommu_rst_n),
+      .i_iommu_req_valid(iommu_req_valid),
+      .o_iommu_req_ready(iommu_req_ready),
+      .i_iommu_req(iommu_req),
+      .o_iommu_cpl_valid(iommu_cpl_valid),
+      .o_iommu_cpl_id(iommu_cpl_id),
+      .o_iommu_cpl_status(iommu_cpl_status),
       .i_core_fence_valid(core_fence_valid),
       .o_core_fence_ready(core_fence_ready),
       .i_core_fence(core_fence),
@@ -169,12 +187,47 @@ module tb_shoot;
   bit bcast_done_expected = 1'b0;
   int bcasts_completed = 0;
 
-  // Turn taking between the two sources
-  bit both_waited = 1'b0;
-  bit last_was_bcast = 1'b0;
+  // IOMMU requests from acceptance on; the head may be running
+  typedef struct {
+    ist_iommu_req_t req;
+    bit             silent;        // accepted before an IOMMU reset
+    int             accept_cycle;
+    int             ahead;         // requests held when it was accepted
+    int             start_by;      // start bound from the restated formula, -1 when not yet known
+  } iommu_entry_t;
+
+  iommu_entry_t iommu_queue[$];
+  bit iommu_running = 1'b0;
+  bit cpl_due = 1'b0;
+  logic [IOMMU_ID_W-1:0] cpl_id_expected;
+  ist_iommu_status_e cpl_status_expected;
+  logic [31:0] iommu_accepted_expected = '0;
+  logic [31:0] iommu_errors_expected = '0;
+  int iommu_completions = 0;
+  int iommu_suppressed = 0;
+  int iommu_bad_forms = 0;
+  int iommu_started = 0;
+  int iommu_full_seen = 0;
+  int iommu_direct_starts = 0;
+
+  // Turn taking among the three kinds of waiting work, in the order local, APB, IOMMU
+  typedef enum int {
+    KIND_LOCAL = 0,
+    KIND_APB   = 1,
+    KIND_IOMMU = 2
+  } kind_e;
+
+  bit waited[3] = '{0, 0, 0};
+  bit idle_with_work = 1'b0;
+  kind_e last_kind = KIND_LOCAL;
   int turn_checks = 0;
-  int locals_while_head_waits = 0;
-  int max_locals_while_head_waits = 0;
+  int starts_while_kind_waits[3][3];
+  int max_other_starts = 0;
+  int longest[3] = '{0, 0, 0};
+  int cur_start_cycle = 0;
+  int bcast_arrival[$];
+  int bcast_ahead[$];
+  int bound_checks = 0;
 
   // Fence in progress
   bit in_fence = 1'b0;
@@ -185,6 +238,8 @@ module tb_shoot;
   bit [NUM_CORES-1:0] cur_cores;
   int cur_core;
   bit cur_bcast;
+  bit cur_iommu;
+  kind_e cur_kind;
   bit walk_seen;
   bit wc_seen;
   bit giant_seen;
@@ -250,9 +305,17 @@ module tb_shoot;
     issued_expected = '0;
     completed_expected = '0;
     bcast_done_expected = 1'b0;
-    both_waited = 1'b0;
-    last_was_bcast = 1'b0;
-    locals_while_head_waits = 0;
+    iommu_queue.delete();
+    iommu_running = 1'b0;
+    cpl_due = 1'b0;
+    iommu_accepted_expected = '0;
+    iommu_errors_expected = '0;
+    waited = '{0, 0, 0};
+    idle_with_work = 1'b0;
+    last_kind = KIND_LOCAL;
+    for (int k = 0; k < 3; k++) for (int j = 0; j < 3; j++) starts_while_kind_waits[k][j] = 0;
+    bcast_arrival.delete();
+    bcast_ahead.delete();
     model_global = 1'b0;
     flush_kept = 1'b0;
     flush_due = 1'b0;
@@ -273,6 +336,40 @@ module tb_shoot;
     op.vmid = cmd.vmid;
     op.broadcast = 1'b1;
     return op;
+  endfunction
+
+  function automatic ist_fence_op_t expected_iommu_op(input ist_iommu_req_t req);
+    ist_bcast_cmd_t cmd;
+    cmd = '0;
+    cmd.form = ist_fence_kind_e'(req.form);
+    cmd.has_addr = req.has_addr;
+    cmd.vpn = req.vpn;
+    cmd.has_asid = req.has_asid;
+    cmd.asid = req.asid;
+    cmd.has_vmid = req.has_vmid;
+    cmd.vmid = req.vmid;
+    return expected_bcast_op(cmd);
+  endfunction
+
+  function automatic bit iommu_waiting();
+    return iommu_queue.size() > 0 && !iommu_running && iommu_queue[0].req.form != IOMMU_FORM_RSVD;
+  endfunction
+
+  // Start bound of the interface specification for work that arrives in cycle t with k
+  // of its own kind ahead, from the longest operation of each kind seen so far
+  function automatic int start_bound(input kind_e kind, input int t, input int k);
+    int step[3];
+    for (int i = 0; i < 3; i++) step[i] = longest[i] + 2;
+    case (kind)
+      KIND_APB: return t + 2 + (k + 1) * step[KIND_LOCAL] + (k + 1) * step[KIND_IOMMU] + k * step[KIND_APB];
+      default: return t + 2 + (k + 1) * step[KIND_LOCAL] + (k + 1) * step[KIND_APB] + k * step[KIND_IOMMU];
+    endcase
+  endfunction
+
+  function automatic bit local_accepted_now();
+    for (int c = 0; c < NUM_CORES; c++)
+      if (core_fence_valid[c] && core_fence_ready[c] && runs(core_fence[c].insn)) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit local_waiting();
@@ -299,10 +396,18 @@ module tb_shoot;
   // Everything is sampled at the rising edge, before the design's registers move
   always @(posedge clk) begin
     if (!rst_n) begin
+      check(!iommu_req_ready, "IOMMU ready during reset");
+      check(!iommu_cpl_valid, "IOMMU completion during reset");
       clear_model();
     end else begin
       bit bcast_waits;
       bit mode_next;
+      bit now_waiting[3];
+      bit popped;
+      bit was_in_fence;
+      kind_e start_kind;
+      popped = 1'b0;
+      was_in_fence = in_fence;
       check(global_mode == (model_global && ctrl_global_mode), $sformatf(
             "global mode %b, expected %b", global_mode, model_global && ctrl_global_mode));
       mode_next = model_global;
@@ -316,24 +421,65 @@ module tb_shoot;
       check(shoot_stat.bcast_done == bcast_done_expected, "broadcast interrupt pulse");
       bcast_done_expected = 1'b0;
 
-      // A start shown now was decided in the previous cycle, whose waiting sources
-      // were recorded at the previous edge before any update
+      // IOMMU channel as the model expects it in the sampled cycle
+      check(iommu_req_ready == (iommu_rst_n && !init && iommu_queue.size() < IOMMU_QUEUE), $sformatf(
+            "IOMMU ready %b with %0d held, init %b, IOMMU reset %b", iommu_req_ready, iommu_queue.size(), init,
+            !iommu_rst_n));
+      check(int'(shoot_stat.iommu_count) == iommu_queue.size(), $sformatf(
+            "IOMMU count %0d, expected %0d", shoot_stat.iommu_count, iommu_queue.size()));
+      check(shoot_stat.iommu_accepted == iommu_accepted_expected, "IOMMU accepted count");
+      check(shoot_stat.iommu_errors == iommu_errors_expected, "IOMMU error count");
+      if (iommu_queue.size() == IOMMU_QUEUE) iommu_full_seen++;
+      check(iommu_cpl_valid == (cpl_due && iommu_rst_n), $sformatf(
+            "IOMMU completion %b, expected %b", iommu_cpl_valid, cpl_due && iommu_rst_n));
+      if (iommu_cpl_valid && cpl_due) begin
+        check(iommu_cpl_id == cpl_id_expected && iommu_cpl_status == cpl_status_expected, $sformatf(
+              "IOMMU completion ID %0d status %s, expected ID %0d status %s", iommu_cpl_id,
+              iommu_cpl_status.name(), cpl_id_expected, cpl_status_expected.name()));
+      end
+      if (cpl_due && !iommu_rst_n) iommu_suppressed++;
+      if (iommu_cpl_valid) begin
+        iommu_completions++;
+        if (iommu_cpl_status == IOMMU_BAD_FORM) iommu_errors_expected++;
+      end
+      cpl_due = 1'b0;
+
+      // A start shown now was decided in the previous cycle, whose waiting work was
+      // recorded at the previous edge before any update
       bcast_waits = bcast_queue.size() > 0 && !bcast_running && !shoot_cfg.bcast_hold;
+      now_waiting[KIND_LOCAL] = local_waiting();
+      now_waiting[KIND_APB] = bcast_waits;
+      now_waiting[KIND_IOMMU] = iommu_waiting();
       if (walk_start) check((fence_op.kind == FK_ALL) == flush_due, $sformatf(
             "operation of kind %s with a switch to global %0s", fence_op.kind.name(), flush_due ? "due" : "not due"));
+      if (idle_with_work) check(walk_start, "sequencer idle while work waits");
+      start_kind = KIND_LOCAL;
       if (walk_start && fence_op.kind != FK_ALL) begin
-        if (both_waited) begin
-          turn_checks++;
-          check(fence_op.broadcast != last_was_bcast, "sources take turns when both wait");
-          if (!fence_op.broadcast) locals_while_head_waits++;
+        bit found;
+        found = 1'b0;
+        for (int step = 1; step <= 3 && !found; step++) begin
+          kind_e k;
+          k = kind_e'((int'(last_kind) + step) % 3);
+          if (waited[k]) begin
+            start_kind = k;
+            found = 1'b1;
+          end
         end
-        if (fence_op.broadcast) locals_while_head_waits = 0;
-        last_was_bcast = fence_op.broadcast;
-        if (locals_while_head_waits > max_locals_while_head_waits)
-          max_locals_while_head_waits = locals_while_head_waits;
-        check(locals_while_head_waits <= 1, "at most one local fence while a command waits");
+        check(found, "start with nothing waiting");
+        check(fence_op.broadcast == (start_kind != KIND_LOCAL), $sformatf(
+              "%0s operation where the turn is %s", fence_op.broadcast ? "broadcast" : "local", start_kind.name()));
+        if (waited[0] + waited[1] + waited[2] > 1) turn_checks++;
+        for (int k = 0; k < 3; k++) begin
+          if (k == int'(start_kind) || !waited[k]) continue;
+          starts_while_kind_waits[k][start_kind]++;
+          if (starts_while_kind_waits[k][start_kind] > max_other_starts)
+            max_other_starts = starts_while_kind_waits[k][start_kind];
+          check(starts_while_kind_waits[k][start_kind] <= 1, $sformatf(
+                "%s started twice while kind %0d waited", start_kind.name(), k));
+        end
+        for (int j = 0; j < 3; j++) starts_while_kind_waits[start_kind][j] = 0;
+        last_kind = start_kind;
       end
-      both_waited = bcast_waits && local_waiting();
 
       // Responder outputs must answer a start
       if (walk_done) check(in_fence && phase == 1 && !walk_seen, "walk done without start");
@@ -346,7 +492,7 @@ module tb_shoot;
         for (int p = 0; p < NUM_CORES; p++) begin
           ist_fence_op_t want;
           want = cur_op;
-          if (!cur_bcast && (cur_cores[p] || cur_mode)) want.core = 3'(p);
+          if (!cur_op.broadcast && (cur_cores[p] || cur_mode)) want.core = 3'(p);
           want.by_core = 1'b0;
           check(port_fence_op[p] == want, $sformatf("port %0d operation", p));
         end
@@ -366,8 +512,11 @@ module tb_shoot;
         phase = 1;
         cur_op = fence_op;
         cur_core = int'(fence_op.core);
-        cur_bcast = fence_op.broadcast;
+        cur_kind = start_kind;
+        cur_bcast = fence_op.broadcast && cur_kind == KIND_APB;
+        cur_iommu = fence_op.broadcast && cur_kind == KIND_IOMMU;
         cur_mode = fence_op.kind == FK_ALL;
+        cur_start_cycle = cycle;
         cur_cores = '0;
         walk_seen = 1'b0;
         wc_seen = 1'b0;
@@ -394,7 +543,36 @@ module tb_shoot;
           end else begin
             check(got == expected_bcast_op(bcast_queue[0]), "broadcast operation of the queue head");
             check(!bcast_hold, "broadcast start while held");
+            if (bcast_arrival[0] >= 0)
+              check(cycle <= start_bound(KIND_APB, bcast_arrival[0], bcast_ahead[0]), $sformatf(
+                  "APB command pushed in cycle %0d with %0d ahead started in cycle %0d, bound %0d", bcast_arrival[0],
+                  bcast_ahead[0], cycle, start_bound(KIND_APB, bcast_arrival[0], bcast_ahead[0])));
+            bound_checks++;
             bcast_running = 1'b1;
+            take_covered_heads(-1);
+          end
+        end else if (cur_iommu) begin
+          ist_fence_op_t got;
+          got = fence_op;
+          got.core = '0;
+          cur_serial = -1;
+          if (!iommu_waiting()) begin
+            check(1'b0, "IOMMU start with no request waiting");
+          end else begin
+            check(got == expected_iommu_op(iommu_queue[0].req), "IOMMU operation of the queue head");
+            check(cycle <= start_bound(KIND_IOMMU, iommu_queue[0].accept_cycle, iommu_queue[0].ahead), $sformatf(
+                  "IOMMU request accepted in cycle %0d with %0d ahead started in cycle %0d, bound %0d",
+                  iommu_queue[0].accept_cycle, iommu_queue[0].ahead, cycle,
+                  start_bound(KIND_IOMMU, iommu_queue[0].accept_cycle, iommu_queue[0].ahead)));
+            if (iommu_queue[0].start_by >= 0) begin
+              check(cycle == iommu_queue[0].start_by, $sformatf(
+                    "IOMMU request accepted in cycle %0d into an idle engine started in cycle %0d",
+                    iommu_queue[0].accept_cycle, cycle));
+              iommu_direct_starts++;
+            end
+            bound_checks++;
+            iommu_running = 1'b1;
+            iommu_started++;
             take_covered_heads(-1);
           end
         end else if (queued_ops[cur_core].size() == 0) begin
@@ -416,7 +594,7 @@ module tb_shoot;
         ops_started++;
 
         // round robin: no core starts twice while another one waits
-        if (!cur_bcast && !cur_mode) for (int d = 0; d < NUM_CORES; d++) begin
+        if (!fence_op.broadcast && !cur_mode) for (int d = 0; d < NUM_CORES; d++) begin
           if (d != cur_core && wait_from[d] >= 0) begin
             starts_while_waiting[d][cur_core]++;
             check(starts_while_waiting[d][cur_core] <= 1, $sformatf(
@@ -451,12 +629,24 @@ module tb_shoot;
         phase = 0;
         ops_completed++;
         if (cur_mode) mode_next = flush_kept;
+        if (!cur_mode && cycle - cur_start_cycle > longest[cur_kind]) longest[cur_kind] = cycle - cur_start_cycle;
         if (cur_bcast) begin
           bcasts_completed++;
           completed_expected++;
           bcast_done_expected = bcast_queue[0].irq;
           void'(bcast_queue.pop_front());
+          void'(bcast_arrival.pop_front());
+          void'(bcast_ahead.pop_front());
           bcast_running = 1'b0;
+        end
+        if (cur_iommu) begin
+          iommu_entry_t head;
+          head = iommu_queue.pop_front();
+          cpl_due = !head.silent && iommu_rst_n;
+          cpl_id_expected = head.req.id;
+          cpl_status_expected = IOMMU_OK;
+          iommu_running = 1'b0;
+          popped = 1'b1;
         end
         for (int d = 0; d < NUM_CORES; d++) begin
           if (!cur_cores[d]) continue;
@@ -467,6 +657,20 @@ module tb_shoot;
           end
         end
       end
+
+      // A reserved FORM leaves as soon as it is at the head, without the sequencer
+      if (!popped && iommu_queue.size() > 0 && iommu_queue[0].req.form == IOMMU_FORM_RSVD) begin
+        iommu_entry_t head;
+        check(!iommu_running, "reserved FORM at the head of a running queue");
+        head = iommu_queue.pop_front();
+        cpl_due = !head.silent && iommu_rst_n;
+        cpl_id_expected = head.req.id;
+        cpl_status_expected = IOMMU_BAD_FORM;
+        iommu_bad_forms++;
+      end
+
+      // An IOMMU reset silences every request held after this cycle
+      if (!iommu_rst_n) foreach (iommu_queue[i]) iommu_queue[i].silent = 1'b1;
 
       // IR becomes due once nothing earlier of its core is queued or running
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -543,8 +747,37 @@ module tb_shoot;
       if (shoot_cfg.bcast_push) begin
         check(bcast_queue.size() < BCAST_DEPTH, "push only with room");
         bcast_queue.push_back(shoot_cfg.bcast_cmd);
+        bcast_arrival.push_back(shoot_cfg.bcast_hold ? -1 : cycle);
+        bcast_ahead.push_back(bcast_queue.size() - 1);
         issued_expected++;
       end
+
+      // The start bound does not hold for a command that HOLD kept waiting
+      if (shoot_cfg.bcast_hold) foreach (bcast_arrival[i]) bcast_arrival[i] = -1;
+
+      // IOMMU acceptance. Into an empty queue of an idle engine with nothing else waiting,
+      // the request must start two cycles later.
+      if (iommu_req_valid && iommu_req_ready) begin
+        iommu_entry_t entry;
+        entry.req = iommu_req;
+        entry.silent = 1'b0;
+        entry.accept_cycle = cycle;
+        entry.ahead = iommu_queue.size();
+        entry.start_by = -1;
+        if (iommu_queue.size() == 0 && !in_fence && !walk_start && !now_waiting[KIND_LOCAL] &&
+            !now_waiting[KIND_APB] && !flush_due && iommu_req.form != IOMMU_FORM_RSVD &&
+            ctrl_global_mode == model_global && !shoot_cfg.bcast_push && !local_accepted_now())
+          entry.start_by = cycle + 2;
+        iommu_queue.push_back(entry);
+        iommu_accepted_expected++;
+      end
+
+      // Waiting work of this cycle, for the start seen two edges on
+      for (int k = 0; k < 3; k++) begin
+        waited[k] = now_waiting[k];
+        if (!now_waiting[k]) for (int j = 0; j < 3; j++) starts_while_kind_waits[k][j] = 0;
+      end
+      idle_with_work = !was_in_fence && !walk_start && (now_waiting[0] || now_waiting[1] || now_waiting[2]);
 
       // A write back to hart-local mode takes effect at once and voids a running flush
       if (!ctrl_global_mode) begin
@@ -667,6 +900,47 @@ module tb_shoot;
     end
   end
 
+  // IOMMU requests. The channel lets the IOMMU withdraw or change a request that was
+  // not taken, so the driver draws a new one every cycle.
+  int iommu_percent = 0;
+  int iommu_reserved_percent = 10;
+  ist_iommu_req_t iommu_scripted[$];
+
+  function automatic ist_iommu_req_t random_iommu_req();
+    ist_iommu_req_t req;
+    req.form = $urandom_range(0, 99) < iommu_reserved_percent ? IOMMU_FORM_RSVD :
+        ist_iommu_form_e'($urandom_range(0, 2));
+    req.has_addr = 1'($urandom);
+    req.vpn = VPN_W'({$urandom, $urandom});
+    req.has_asid = 1'($urandom);
+    req.asid = 16'($urandom);
+    req.has_vmid = 1'($urandom);
+    req.vmid = 14'($urandom);
+    req.id = IOMMU_ID_W'($urandom);
+    if (narrow_values) begin
+      req.vpn = VPN_W'($urandom_range(1, 2));
+      req.asid = 16'($urandom_range(1, 2));
+      req.vmid = 14'($urandom_range(1, 2));
+    end
+    return req;
+  endfunction
+
+  logic iommu_ready_sampled = 1'b0;
+
+  always @(posedge clk) iommu_ready_sampled <= iommu_req_ready && iommu_req_valid;
+
+  always @(negedge clk) begin
+    if (iommu_scripted.size() > 0 && iommu_req_valid && iommu_ready_sampled) void'(iommu_scripted.pop_front());
+    iommu_req_valid = 1'b0;
+    if (iommu_scripted.size() > 0) begin
+      iommu_req_valid = 1'b1;
+      iommu_req = iommu_scripted[0];
+    end else if (rst_n && $urandom_range(0, 99) < iommu_percent) begin
+      iommu_req_valid = 1'b1;
+      iommu_req = random_iommu_req();
+    end
+  end
+
   task automatic idle(input int n);
     repeat (n) @(posedge clk);
   endtask
@@ -679,7 +953,9 @@ module tb_shoot;
       bit busy;
       @(posedge clk);
       bcast_percent = 0;
-      busy = in_fence || bcast_queue.size() > 0 || shoot_cfg.bcast_push;
+      iommu_percent = 0;
+      busy = in_fence || bcast_queue.size() > 0 || shoot_cfg.bcast_push || iommu_queue.size() > 0 || cpl_due ||
+          iommu_scripted.size() > 0;
       for (int c = 0; c < NUM_CORES; c++)
       if (pending[c].size() > 0 || queued_ops[c].size() > 0 || core_fence_valid[c] || scripted[c].size() > 0)
         busy = 1'b1;
@@ -827,14 +1103,14 @@ module tb_shoot;
     issue_percent = 100;
     bcast_percent = 100;
     turn_checks = 0;
-    max_locals_while_head_waits = 0;
+    max_other_starts = 0;
     locals_before = int'(count_expected);
     bcasts_before = bcasts_completed;
     idle(6000);
     check(turn_checks > 200, $sformatf("both sources waited often (%0d)", turn_checks));
     check(bcasts_completed - bcasts_before > 100, "commands progress under local fences");
     check(int'(count_expected) - locals_before > 100, "local fences progress under commands");
-    check(max_locals_while_head_waits <= 1, "one local fence at most while a command waits");
+    check(max_other_starts <= 1, "one operation of each other kind at most while a command waits");
     drain();
   endtask
 
@@ -1032,6 +1308,218 @@ module tb_shoot;
     check(h_forms_done - h_before > 200, $sformatf("H forms among the others (%0d)", h_forms_done - h_before));
   endtask
 
+  // Every form and scope of IOMMU request alone on an idle engine, each started two
+  // cycles after acceptance; FORM 3 completes with an error and runs nothing
+  task automatic t_iommu_each_form();
+    int completions_before;
+    int direct_before;
+    int errors_before;
+    enable_cores(0);
+    max_delay = 2;
+    completions_before = iommu_completions;
+    direct_before = iommu_direct_starts;
+    errors_before = int'(iommu_errors_expected);
+    for (int form = 0; form < 4; form++) begin
+      for (int scope = 0; scope < 8; scope++) begin
+        ist_iommu_req_t req;
+        int starts_before;
+        starts_before = iommu_started;
+        req = random_iommu_req();
+        req.form = ist_iommu_form_e'(form);
+        {req.has_vmid, req.has_asid, req.has_addr} = 3'(scope);
+        req.id = IOMMU_ID_W'(8 * form + scope);
+        iommu_scripted.push_back(req);
+        drain();
+        check(iommu_started - starts_before == (form == 3 ? 0 : 1), $sformatf("form %0d ran %0d operations", form,
+                                                                             iommu_started - starts_before));
+      end
+    end
+    check(iommu_completions - completions_before == 32, "every request completed");
+    check(iommu_direct_starts - direct_before == 24, "every runnable request started two cycles after acceptance");
+    check(int'(shoot_stat.iommu_errors) - errors_before == 8, "reserved forms counted as errors");
+  endtask
+
+  // Slow phases keep the queue full, so ready falls and rises with the completions
+  task automatic t_iommu_queue_full();
+    int completions_before;
+    enable_cores(0);
+    completions_before = iommu_completions;
+    iommu_full_seen = 0;
+    iommu_reserved_percent = 10;
+    for (int round = 0; round < 3; round++) begin
+      max_delay = round == 0 ? 2 : 40;
+      iommu_percent = 100;
+      idle(1500);
+      drain();
+    end
+    check(iommu_full_seen > 500, $sformatf("queue full in %0d cycles", iommu_full_seen));
+    check(iommu_completions - completions_before > 100, "requests completed");
+  endtask
+
+  // Reserved forms among runnable ones and local fences complete in order
+  task automatic t_iommu_reserved();
+    int bad_before;
+    enable_cores(NUM_CORES);
+    set_weights(3, 2, 2, 3, 2, 2, 1, 2);
+    bad_before = iommu_bad_forms;
+    iommu_reserved_percent = 50;
+    for (int round = 0; round < 3; round++) begin
+      max_delay = round == 0 ? 1 : 12;
+      issue_percent = 10;
+      iommu_percent = 40;
+      idle(2000);
+      drain();
+    end
+    iommu_reserved_percent = 10;
+    check(iommu_bad_forms - bad_before > 100, $sformatf("reserved forms (%0d)", iommu_bad_forms - bad_before));
+  endtask
+
+  // The IOMMU is reset alone in mid-stream. Earlier requests still run but complete
+  // silently, and a request in the first cycle after the reset is taken and answered.
+  task automatic t_iommu_reset();
+    int taken_first;
+    int silenced_rounds;
+    enable_cores(NUM_CORES);
+    set_weights(2, 1, 1, 2, 1, 1, 1, 1);
+    taken_first = 0;
+    silenced_rounds = 0;
+    for (int round = 0; round < 12; round++) begin
+      ist_iommu_req_t req;
+      int held;
+      max_delay = round % 3 == 0 ? 2 : 8;
+      issue_percent = round % 2 == 0 ? 2 : 8;
+      bcast_percent = 2;
+      iommu_percent = 4;
+      idle(100 + $urandom_range(0, 150));
+      @(negedge clk);
+      iommu_rst_n = 1'b0;
+      repeat ($urandom_range(1, 3)) @(negedge clk);
+      // presented in the last reset cycle and held into the first one after it
+      iommu_percent = 0;
+      req = random_iommu_req();
+      req.form = ist_iommu_form_e'(round % 4);
+      req.id = IOMMU_ID_W'(200 + round);
+      iommu_scripted.push_back(req);
+      @(posedge clk);
+      #1;
+      held = iommu_queue.size();
+      if (held > 0) silenced_rounds++;
+      @(negedge clk);
+      iommu_rst_n = 1'b1;
+      @(posedge clk);
+      #1;
+      if (held < IOMMU_QUEUE) begin
+        check(iommu_queue.size() > 0 && iommu_queue[$].req.id == req.id && iommu_queue[$].accept_cycle == cycle - 1,
+              "request in the first cycle after the IOMMU reset taken");
+        taken_first++;
+      end
+      drain();
+    end
+    check(taken_first >= 6, $sformatf("first-cycle requests taken (%0d)", taken_first));
+    check(silenced_rounds >= 6, $sformatf("resets with requests held (%0d)", silenced_rounds));
+    check(iommu_suppressed > 0 || silenced_rounds > 0, "completions suppressed");
+  endtask
+
+  // The block is reset with IOMMU requests held. Nothing completes for them, ready stays
+  // low through initialization, and a request in the first cycle after it is served.
+  task automatic t_iommu_block_reset();
+    int completions_before;
+    enable_cores(NUM_CORES);
+    set_weights(2, 1, 1, 2, 1, 1, 1, 1);
+    for (int round = 0; round < 6; round++) begin
+      ist_iommu_req_t req;
+      max_delay = 10;
+      issue_percent = 20;
+      bcast_percent = 10;
+      iommu_percent = 50;
+      idle(150 + $urandom_range(0, 100));
+      check(iommu_queue.size() > 0 || cpl_due, "requests held at reset");
+      issue_percent = 0;
+      bcast_percent = 0;
+      iommu_percent = 0;
+      @(negedge clk);
+      rst_n = 1'b0;
+      init = 1'b1;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      req = random_iommu_req();
+      req.form = ist_iommu_form_e'(round % 3);
+      req.id = IOMMU_ID_W'(100 + round);
+      iommu_scripted.push_back(req);
+      repeat (round == 0 ? 1 : 20) @(negedge clk);
+      completions_before = iommu_completions;
+      init = 1'b0;
+      @(posedge clk);
+      #1;
+      check(iommu_queue.size() == 1 && iommu_queue[0].req.id == req.id && iommu_queue[0].accept_cycle == cycle - 1,
+            "request in the first cycle after initialization taken");
+      drain();
+      check(iommu_completions - completions_before == 1, "only the new request completes");
+      check(shoot_stat.iommu_accepted == 32'd1, "accepted count restarts at reset");
+    end
+  endtask
+
+  // All three kinds wait most of the time; each waits for at most one of each other kind
+  task automatic t_three_sources();
+    int locals_before;
+    int bcasts_before;
+    int iommus_before;
+    enable_cores(NUM_CORES);
+    max_delay = 3;
+    set_weights(2, 1, 1, 1, 1, 1, 0, 0);
+    issue_percent = 100;
+    bcast_percent = 100;
+    iommu_percent = 100;
+    iommu_reserved_percent = 5;
+    turn_checks = 0;
+    max_other_starts = 0;
+    bound_checks = 0;
+    locals_before = int'(count_expected);
+    bcasts_before = bcasts_completed;
+    iommus_before = iommu_started;
+    idle(8000);
+    check(turn_checks > 300, $sformatf("several kinds waited often (%0d)", turn_checks));
+    check(bcasts_completed - bcasts_before > 100, "APB commands progress");
+    check(iommu_started - iommus_before > 100, "IOMMU commands progress");
+    check(int'(count_expected) - locals_before > 100, "local fences progress");
+    check(max_other_starts == 1, $sformatf("most operations of one kind while another waited: %0d", max_other_starts));
+    check(bound_checks > 200, "start bounds checked");
+    drain();
+    iommu_reserved_percent = 10;
+  endtask
+
+  // Random traffic of the three sources, with IOMMU resets, the hold bit and narrow
+  // operands so that commands of both sources take local fences
+  task automatic t_iommu_random();
+    int completions_before;
+    completions_before = iommu_completions;
+    enable_cores(NUM_CORES);
+    set_weights(3, 2, 2, 3, 2, 2, 1, 2);
+    for (int round = 0; round < 6; round++) begin
+      narrow_values = round[0];
+      max_delay = (round % 3 == 0) ? 1 : (round % 3 == 1 ? 6 : 25);
+      issue_percent = 5 + 8 * round;
+      bcast_percent = 3 + 4 * round;
+      iommu_percent = 5 + 10 * round;
+      for (int i = 0; i < 10; i++) begin
+        @(negedge clk);
+        shoot_cfg.bcast_hold = $urandom_range(0, 3) == 0;
+        if ($urandom_range(0, 4) == 0) begin
+          iommu_rst_n = 1'b0;
+          repeat ($urandom_range(1, 4)) @(negedge clk);
+          iommu_rst_n = 1'b1;
+        end
+        idle(150);
+      end
+      @(negedge clk);
+      shoot_cfg.bcast_hold = 1'b0;
+      drain();
+    end
+    narrow_values = 1'b0;
+    check(iommu_completions - completions_before > 150, $sformatf("IOMMU completions (%0d)",
+                                                                 iommu_completions - completions_before));
+  endtask
+
   task automatic run(input string test);
     string only;
     string name;
@@ -1055,6 +1543,13 @@ module tb_shoot;
       "merge_random": t_merge_random();
       "mode_switch": t_mode_switch();
       "h_forms": t_h_forms();
+      "iommu_each_form": t_iommu_each_form();
+      "iommu_queue_full": t_iommu_queue_full();
+      "iommu_reserved": t_iommu_reserved();
+      "iommu_reset": t_iommu_reset();
+      "iommu_block_reset": t_iommu_block_reset();
+      "three_sources": t_three_sources();
+      "iommu_random": t_iommu_random();
       default: check(1'b0, {"unknown test ", name});
     endcase
     if (ops_started == 0) check(1'b0, "no fence ran");
@@ -1091,6 +1586,13 @@ module tb_shoot;
     run("mode_switch");
     run("merge_random");
     if (!V_FORMS) run("h_forms");
+    run("iommu_each_form");
+    run("iommu_queue_full");
+    run("iommu_reserved");
+    run("iommu_reset");
+    run("iommu_block_reset");
+    run("three_sources");
+    run("iommu_random");
     $display("RESULT %0d passed, %0d failed", passed, failed);
     $finish;
   end
