@@ -388,7 +388,7 @@ split it this way because a single round robin over all 128 slots, fed by the wa
 status, did not fit in 2.5 ns. A fence, a watchdog expiry or the end of a walk can land
 between the two cycles, so a pick that no longer qualifies is dropped, which costs one
 answer cycle. For example, a requester merged into a walk that a broadcast marks in
-that cycle is not answered, and it waits for the restarted walk. The pick stage adds
+that cycle is not answered, and it waits for a new walk. The pick stage adds
 one cycle to every walker answer.
 
 A walk follows the privileged specification's translation process for Sv39, Sv48,
@@ -495,13 +495,24 @@ waits for all of their done pulses.
    walk no-fill. The walk goes on and answers the requesters it already holds, which
    were all accepted before the fence, but it fills nothing (no slice, giant-array or
    walk-cache fill) and takes no new merges, so a later miss for the same page starts
-   its own walk. A broadcast marks a walk for restart. The walk neither fills nor
-   answers, and it restarts from the root once its outstanding reads have returned.
-   A broadcast whose address covers the walk only if the walk ends on a large page
-   waits for the leaf before it marks, so a command for another page never restarts
-   the walk.
-   Every covering broadcast marks again, even a walk that an earlier one has
-   restarted, and no fence ever waits for a walk. From the start until its done the
+   its own walk. A broadcast marks the walks it covers. A marked walk neither fills
+   nor answers, and once its outstanding reads have returned it gives up its walk
+   context. Its requesters go back to the end of the waiting list and walk again from
+   the root when their turn comes. We free the context rather than restart the walk in
+   place because a stream of commands that cover sixteen walks would otherwise hold
+   every context, and a request that none of them covers would never get a walker.
+   A broadcast whose address covers the walk only if the walk ends on a large page,
+   and an ASID broadcast that covers it only if its leaf is not global, wait for the
+   leaf before they mark, so a command for another page or ASID never costs the walk
+   anything. A FORM 2 command with an address names a guest physical page, and it
+   covers a nested walk only when the walk has used a G-stage translation that contains
+   that page, for a VS table page or for its final GPA. A page-by-page unmap of guest
+   memory therefore leaves the guest's other misses alone.
+   Every covering broadcast marks again, and no fence ever waits for a walk. A walk
+   that a broadcast passes over takes the pool's new broadcast count, as a new walk
+   does, because it has read nothing that the broadcast covers. Its answer is then
+   never dropped as older than that broadcast, however many broadcasts the walk
+   outlives. From the start until its done the
    pool presents no new fill, and its done waits until every fill it presented
    earlier has been written into its slice or the giant array.
 2. **Shared arrays.** The giant array invalidates by compare. A slice first lets any
@@ -531,8 +542,9 @@ before the fence can land in a slice after the slice has been cleaned. The slice
 before the ports, so a probe that a port reissues can never find a stale slice entry.
 The ports go last, so a result that was already on its way when the slices were
 cleaned is thrown away rather than put into an L1. For example, suppose a walk has
-just read the old leaf when a broadcast arrives. Phase 1 marks it and it restarts, and
-if it had already presented its fill, phase 1 waits until that fill is written.
+just read the old leaf when a broadcast arrives. Phase 1 marks it and its requesters
+walk again, and if it had already presented its fill, phase 1 waits until that fill is
+written.
 Phase 2 then removes the fill from the slice, and phase 3 drops the old answer if it
 had already gone out. Over-invalidation is always allowed. Every fence also
 invalidates walk-cache and giant-array entries whose check bits show an error, because
@@ -735,9 +747,11 @@ Budgets
      - about 1,400 cycles
      - 24 reads and up to 7 AtomicCompares with no walk-cache hits, plus 5 reads when the VS leaf is updated
    * - Answer bound without memory stalls
-     - two walks plus the wait for a walker, plus one walk per covering broadcast
-     - local fences never restart a walk or reissue a miss, and a broadcast restarts
-       a walk at most once
+     - two walks plus the wait for a walker, plus one wait and one walk per covering
+       broadcast
+     - local fences never restart a walk or reissue a miss, a broadcast costs a
+       request at most one walk, and broadcasts that do not cover a walk leave its
+       count and its walker alone
    * - Recovery from an injected error
      - at most one walk
      - every error is a drop and a re-walk, and stuck words are retired

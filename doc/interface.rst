@@ -544,9 +544,14 @@ How a command is carried out
 The command runs through the same three phases as a local fence, as an
 ``ist_fence_op_t`` with ``broadcast`` set, and matches entries of every core in both
 modes. Phase 1 marks every walk in flight that the command covers: the walk fills
-nothing, answers nobody and restarts from the root once its outstanding reads have
-returned. A walk restarts once for each covering command, and no command or fence ever
-waits for a walk to end. Phase 2 reads and writes the 4 KiB and 2 MiB sets of a
+nothing, answers nobody and gives up its walker once its outstanding reads have
+returned. Its requests then wait for a walker again, behind every request that was
+waiting already, and walk from the root. A request walks again once for each covering
+command, a stream of covering commands never keeps a walker from a request that none of
+them covers, and no command or fence ever waits for a walk to end. A FORM 2 command
+with ADDR covers a two-stage walk only when the walk has used a G-stage translation
+that contains the named guest physical page, for one of its VS table pages or as its
+final GPA. Phase 2 reads and writes the 4 KiB and 2 MiB sets of a
 first-stage address command once in each slice, writes every word invalid without reading for a
 command with neither address nor ASID (256 cycles), and reads and writes every set for
 a first-stage ASID command and for a VVMA or GVMA command without a VMID (up to 512
@@ -559,8 +564,8 @@ one cycle in eight, so with a probe for it in every cycle a sweep takes at most 
 cycles and a blind sweep at most 296. Phase 3 invalidates the covered entries of every
 L1, and every covered miss in flight at any port drops a response that was read before
 the command reached the state it came from, whenever that response arrives, and probes
-again. A response from a walk that started or restarted after phase 1 began, or from a
-slice read after that slice finished phase 2, is kept. Each request is still
+again. A response from a walk that started after phase 1 began or that phase 1 found
+not covered, or from a slice read after that slice finished phase 2, is kept. Each request is still
 answered exactly once.
 
 VMID slots
@@ -637,15 +642,21 @@ Where a command meets other work
    * - A request of any core, answered after the completion
      - New translation, by a walk that read memory after the BCAST_CMD write.
    * - A covered walk in flight, for example a nested walk waiting on a G-stage read
-     - It restarts from the root, once per covering command, and answers only from
-       the restarted walk. No fence or command waits for it.
+     - It is abandoned once the read returns, and its requests wait for a walker and
+       walk again from the root, once per covering command. They are answered only from
+       the new walk. No fence or command waits for it.
    * - A covered miss whose response is on its way
      - The response is dropped and the probe reissued when it was read before the
        command reached its source, and kept otherwise. The request is answered once.
-   * - A covered walk restarted by the command answers before phase 3 reaches the
-       port
-     - The answer is kept, because the restarted walk read memory after the
-       BCAST_CMD write. The command costs the request this one walk.
+   * - The new walk of a request that the command covered answers before phase 3
+       reaches the port
+     - The answer is kept, because the new walk read memory after the BCAST_CMD
+       write. The command costs the request this one walk.
+   * - A FORM 2 command with ADDR and a two-stage walk of its VMID that has not used a
+       G-stage translation of that page
+     - The walk goes on and its answer is kept. An answer of that VMID read before
+       the command and still on its way to the port is dropped, and the request
+       probes again.
    * - A walk fill presented before the command
      - It is written before phase 2 and removed there, so it never survives the
        completion.
@@ -665,11 +676,11 @@ Where a command meets other work
      - Every command is abandoned without completion or interrupt, and BCAST_ISSUED,
        BCAST_COMPLETED and BCAST_STATUS read zero.
 
-Each covering command can add one walk to the time a request waits for its answer,
-which the answer bound below allows for. A request makes at most one walk for each
-covering command that arrives while it is outstanding, plus its first walk (and one more
-for a store that found D clear in a cached entry). A command that arrives while the
-request waits for a walker costs it no walk.
+Each covering command can add one wait for a walker and one walk to the time a request
+waits for its answer, which the answer bound below allows for. A request makes at most
+one walk for each covering command that arrives while it is outstanding, plus its first
+walk (and one more for a store that found D clear in a cached entry). A command that
+arrives while the request waits for a walker costs it no walk.
 
 Core PMP channel
 ----------------
@@ -864,8 +875,9 @@ word or not.
 Walk watchdog
 ~~~~~~~~~~~~~
 
-Each walk context counts the cycles of its walk from its last start or restart, and it
-expires at the limit in WD_LIMIT. On expiry the walk ends at once. Every request that
+Each walk context counts the cycles of its walk from the walk's start, and it expires at
+the limit in WD_LIMIT. A walk that a broadcast covers gives up its context, and its
+requests are counted again from the start of their next walk. On expiry the walk ends at once. Every request that
 was merged into it is answered with an access fault of its own access type (cause 1, 5
 or 7), and every request that was waiting for it to end goes back to its slice and is
 served again. A fill that the walk offered in the cycle of the expiry or earlier may
@@ -959,8 +971,9 @@ Where requests meet
        starts its own walk. A covered miss in flight at the issuing port is answered
        and does not fill the L1.
    * - A broadcast against a walk in flight that it covers
-     - See broadcast invalidation: the walk restarts from the root once per covering
-       command, and covered misses in flight at every port are reissued.
+     - See broadcast invalidation: the walk is abandoned and its requests walk again,
+       once per covering command, and covered misses in flight at every port are
+       reissued.
    * - A miss response and an L1 hit due in the same cycle
      - The hit is answered on time. The miss response waits in a buffer and takes the
        next free slot. After two cycles of waiting the port refuses one request, so the
@@ -1001,8 +1014,16 @@ Bounds
 ------
 
 Absent memory stalls, every accepted request is answered within the time of two walks
-plus the wait for a free walker, plus one walk for each covering broadcast that arrives
-while it is outstanding. A store that finds D clear in a cached entry (see hardware A/D
+plus the wait for a free walker, plus one more wait for a walker and one more walk for
+each covering broadcast that arrives while it is outstanding. A broadcast covers a
+request here when it covers the request's translation, or when the request's answer
+was read before the broadcast and has not yet reached the port. A FORM 2 command with
+ADDR covers the walk of a two-stage request only when that walk has used a G-stage
+translation of the named page. Broadcasts that do not cover a request add nothing to
+its bound, however fast they come and however long its walk lasts. The wait for a
+walker ends once every request that was waiting before it has been given one, and a
+request whose walk a broadcast covers waits again behind the requests waiting at that
+time. A store that finds D clear in a cached entry (see hardware A/D
 updating) adds one walk, at most once, because it never merges into a walk that does
 not set D for it. Loads that keep missing on the page, for example because fences of
 the page fall between them, therefore cannot hold a store off. Each failed

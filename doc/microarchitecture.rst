@@ -267,7 +267,9 @@ B came last is answered from its data slot, so the walker never sees two respons
 once.
 
 ``o_walk_active[w]`` is high while walk context ``w`` holds a walk, and
-``o_walk_restart[w]`` pulses when the walk starts or restarts. ist_ras raises
+``o_walk_restart[w]`` pulses when a walk starts in it. A walk that a failed
+AtomicCompare sends back to the root keeps its context and does not pulse it, and a
+walk that a broadcast covers gives its context up (see Fences). ist_ras raises
 ``i_watchdog_expire[w]`` for one cycle when an active walk has run for the programmed
 limit since its last start. The walker then answers every requester of that walk with
 an access fault, frees the requesters, and keeps the context out of use until
@@ -281,10 +283,14 @@ ist_shoot runs one fence at a time in three phases and drives ``o_fence_op`` sta
 from the first start pulse until the last done.
 
 1. ``o_walk_fence_start`` goes to the walker pool and the walk cache. The pool marks
-   every walk that the fence could cover. A marked walk neither fills nor answers and
-   restarts from the root once its outstanding memory responses have returned. Every
-   covering fence marks a walk again, so a walk restarts once for each covering fence.
-   The pool counts a broadcast in the cycle of its start pulse. The pool holds back every fill from the start pulse until its done pulse, and it
+   every walk that the fence could cover. A walk marked by a broadcast neither fills
+   nor answers, and once its outstanding memory responses have returned it gives up
+   its context. Its merged requesters go back to the tail of the waiting queue, one per
+   cycle, behind every slot that was waiting already, and its parked requesters are
+   told to probe again. When they reach the head they merge, park or start a walk as
+   any new miss does, so a requester pays one more wait for a walker and one more walk
+   for each covering fence. A marked walk takes no new merges. The pool counts a
+   broadcast in the cycle of its start pulse. The pool holds back every fill from the start pulse until its done pulse, and it
    pulses ``o_fence_done`` once no fill of its own is pending and ``i_fill_idle`` is
    high. The walk cache invalidates what the fence covers, and every entry whose check
    bits show an error, and pulses its done.
@@ -331,18 +337,46 @@ way group when global mode takes effect.
 A walk could cover an address fence when the fence page agrees with the walk's page at
 the page size of the level that the walk is reading, and a miss-queue entry when they
 agree at the largest page size of the entry's translation mode. Both also need the
-stage kind and the ASID and VMID filters of ``ist_fence_covers`` to agree.
+stage kind and the ASID and VMID filters of ``ist_fence_covers`` to agree. The walk's
+G bit, taken from the PTEs it has read so far, counts as the entry's, so an ASID
+broadcast passes over a walk that has already found a global table.
 
 A broadcast that could cover a walk is not always a covering one, because the page is
 only known at the leaf. Take a walk for 0x4_2d9f_d208 that reads its Sv48 root when a
 command for 0x5_33e9_8380 arrives. Both addresses lie in one 512 GiB page but in
 different 4 KiB pages, so the command covers the walk only if the walk finds a 512 GiB
-leaf. We therefore mark a walk for restart at once only when the command covers it at
-4 KiB or the walk has already decided its answer. Otherwise the walk keeps running as
-a suspect with the smallest page size that the command covers. A suspect is marked
-when it decides an answer for a page at least that large (a leaf of that size, or a
-page fault at a level of that size), and it is cleared as soon as it reaches a level
-whose pages are smaller. Guest-page and access faults count as the largest page.
+leaf. We therefore mark a walk at once only when the command covers it at 4 KiB and
+names no ASID, or the walk has already decided its answer. Otherwise the walk keeps
+running as a suspect with the smallest page size that the command covers. A command
+with an ASID also waits for the leaf, because it passes over a global page, and the
+suspect remembers whether any of its commands had no ASID. A suspect is marked when it
+decides an answer for a page at least that large (a leaf of that size, or a page fault
+at a level of that size) that is not global, or global when one of its commands had no
+ASID. It is cleared as soon as it reaches a level whose pages are smaller, or reads a
+global table while all of its commands had an ASID. Guest-page and access faults count
+as the largest page.
+
+A FORM 2 broadcast with an address (``FK_GVMA`` with ``has_addr``) names a guest
+physical page, and a nested walk is covered only through the G-stage translations it
+has used. Each walk keeps the GPA page and G-stage leaf size of the translation it used
+for each VS table page (``g_used``, one per VS level) and of its current GPA once the
+leaf is known (``g_known``), which for a decided leaf is the final GPA. The command
+marks the walk when its page lies in one of those translations, compared at that
+translation's leaf size, because a command covers every G-stage leaf that contains its
+GPA. For example, a walk whose final GPA 0x4020_3000 sits in a 2 MiB G-stage leaf is
+marked by a command for 0x4030_0000 and not by one for 0x4060_0000. A walk that has
+decided a fault on a G-stage PTE is compared at the page size of that PTE's level.
+
+A G-stage lookup or read in flight at the start pulse may bring back a leaf that the
+command covers, and the walk cannot tell until it arrives. Such a walk becomes a G-stage
+suspect with the smallest page size at which the command page and its GPA agree (up to
+the size of the root level for a lookup, or of the level being read). When the lookup
+or read returns, a leaf of at least that size, a fault or an error marks the walk, and
+anything else clears the suspect. Later reads start after the pulse and are new. Slice
+and L1 entries hold no GPA, so phase 2 still drops the VMID's slice entries and every
+port still marks every two-stage miss of the VMID. A local HFENCE.GVMA with an address
+keeps the wider rule and marks every two-stage walk of its VMID no-fill, which costs
+those walks nothing but their fill.
 
 The ports apply the same rule to results. A fault result carries the size of the page
 that it answers for in ``entry.leaf_size`` (the level of a page fault, the leaf of a
@@ -356,8 +390,8 @@ Broadcast counts
 
 A broadcast that covers a page must drop a result only when that result was read
 before the broadcast reached the state it came from. Dropping every covered result in
-flight would also drop the answer of a walk that the same broadcast had already
-restarted, so one broadcast could cost a request two walks, and a steady stream of
+flight would also drop the answer of a walk that the same broadcast had already sent
+back to walk again, so one broadcast could cost a request two walks, and a steady stream of
 covering broadcasts could starve it. Each result therefore says how many broadcasts
 its source had finished when it was read, and the port compares that count with the
 broadcast that marked the entry.
@@ -375,10 +409,8 @@ giant array's, and theirs at most one ahead of a port's. ``ist_result_t.seen``
    * - Result
      - ``seen``
    * - Walk answer (leaf or fault)
-     - The pool's count at the walk's start or latest restart, including a broadcast
-       whose start pulse is in that cycle. Every merged requester gets the walk's
-       value. A walk restarts from the root with nothing outstanding and the walk
-       caches invalidate on the start pulse, so nothing the walk uses is older.
+     - The walk's count, which is the pool's count whenever the walk can answer (see
+       below). Every merged requester gets the walk's value when its answer is taken.
    * - Slice hit
      - The older of the slice's count in the S1 cycle of the probe and the giant
        array's count in the cycle that the probe crossed the router.
@@ -387,11 +419,22 @@ giant array's, and theirs at most one ahead of a port's. ``ist_result_t.seen``
    * - Retry, bad address and watchdog faults
      - The pool's count when the answer is chosen, because no translation was read.
 
-``too_old`` is set for a walk that has outlived ``SEEN_WALK_LIMIT`` broadcasts since
-its start or restart, that is when the pool's count reaches the walk's count plus the
-limit. It makes the result older than any broadcast, which can only drop a result that
-could have been kept. The port also stops comparing a mark once ``SEEN_MARK_LIMIT``
-broadcasts have followed it, and the mark then drops only ``too_old`` results. A result
+A walk takes the pool's count when it starts, including a broadcast whose start pulse
+is in that cycle, and it takes the new count at the start pulse of every broadcast that
+does not cover it. A walk that a broadcast covers is either marked, and then never
+answers, or a suspect. A suspect keeps its count, and when it clears without a mark it
+takes the pool's count, because by then every broadcast since its count is known not
+to cover it. The walk caches invalidate on the start pulse, so a walk that a broadcast
+passes over has read nothing that the broadcast covers, and nothing it reads later is
+older. Every walk that can answer therefore carries exactly the pool's count, however
+many broadcasts it has outlived and however long memory stalls it. A stream of
+broadcasts for other pages never ages a walk's answer, and the port drops it only when
+a broadcast marked the entry after the answer was taken.
+
+No unit sets ``too_old`` any more. The field stays in ``ist_seen_t`` and a port still
+drops every result that carries it. The port also stops comparing a mark once
+``SEEN_MARK_LIMIT`` broadcasts have followed it, and the mark then drops only
+``too_old`` results. A result
 waits only in short queues (the walker's answer queue, a slice result queue, the
 crossbar and the port buffer), while the sequencer needs at least eight cycles for each
 broadcast, so a result that is not ``too_old`` reaches the port with a count between one
@@ -409,9 +452,6 @@ on a proof, and the port asserts it for every result.
    * - ``SEEN_W``
      - 6
      - Width of every broadcast count
-   * - ``SEEN_WALK_LIMIT``
-     - 8
-     - Broadcasts after which a walk's results are ``too_old``
    * - ``SEEN_MARK_LIMIT``
      - 24
      - Broadcasts after which a port mark drops only ``too_old`` results
@@ -426,17 +466,19 @@ signed ``SEEN_W``-bit number, is negative). A result at the head of the port buf
 the cycle of the port start pulse meets the new mark in that cycle. A local fence never
 drops a result, so counts play no part in it.
 
-Take a walk for page P that broadcast 5 restarts in phase 1 while the slice sweep of
-that broadcast runs for 200 cycles. The restarted walk takes count 5, answers, and its
-result waits in the port buffer when phase 3 marks the entry with number 5. The result
+Take a walk for page P that broadcast 5 marks in phase 1 while the slice sweep of
+that broadcast runs for 200 cycles. The walk gives up its context, its requester gets
+a new walk that takes count 5 (or more, if further broadcasts pass it over), and the
+answer waits in the port buffer when phase 3 marks the entry with number 5. The result
 is not older than the mark, so the port keeps it. A slice hit on P read before the
 slice's phase 2 carries count 4 and is dropped, and its reissued probe either hits a
 word filled after the sweep (count 5) or walks.
 
-The following invariants carry assertions. The walker pool checks that the count of a
-live walk that is not ``too_old`` is neither ahead of the pool's nor
-``SEEN_WALK_LIMIT`` behind it, and that a walk takes the pool's count when it starts or
-restarts. A slice checks that its count changes only with its done
+The following invariants carry assertions. The walker pool checks that every live walk
+that is neither marked nor a suspect carries exactly the pool's count and is not
+``too_old``, that a walk takes the pool's count when it starts, that a walk gives up
+its context only while it is marked, and that a G-stage suspect exists only while its
+lookup or read is in flight. A slice checks that its count changes only with its done
 pulse of a broadcast. A port checks that every result that is not ``too_old`` arrives
 with a count in the window above, and that a mark that is still compared is less than
 ``SEEN_MARK_LIMIT`` behind the port's count.

@@ -1133,7 +1133,8 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   that. The model unit cases and the top-level test ``bcast_gvma_vs_leaf`` (full build,
   seed 1, every core and both L1s, with and without VMID) pass. VS-stage table entries
   are not covered by FORM 2, and a FORM 2 command with ADDR covers only the G-stage
-  translations of that page, which no test checks.
+  translations of that page. The walker unit test ``bcast_gvma_stream`` checks this
+  for walks in flight (see below), and no top-level test checks it.
 - Implicit VS table reads need R in the G-stage leaf whatever mstatus.MXR holds, as the
   interface specification now states, because the hypervisor chapter gives MXR to
   explicit loads only. The walker, the walker testbench's reference line and the C model
@@ -1165,8 +1166,45 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
 - The count compare is exact only while every result that is not too old reaches its
   port less than 24 broadcasts behind the port's count. The queues between a walk answer
   or a slice read and the port are short, so this holds by a wide margin, but it rests on
-  the assertion ``a_seen_window`` of the port's miss queue and not on a proof. A walk that
-  outlives eight broadcasts gives results that every broadcast mark drops.
+  the assertion ``a_seen_window`` of the port's miss queue and not on a proof. No unit
+  sets ``too_old`` now, because a walk that a broadcast passes over takes the new count.
+- Broadcast streams (design review rows L1, I1 and I2) have three directed walker unit
+  tests. Their port model keeps a mark after it drops an answer and stops comparing its
+  count after ``SEEN_MARK_LIMIT`` broadcasts, as the port does. ``bcast_stream_count``
+  covers twelve Sv48 walks, six of them to pages with no leaf, with one broadcast and
+  then sends a broadcast of another page every 12 to 18 cycles for 3,000 cycles. A
+  request may lose at most one answer per covering broadcast (``drops_over_covers``) and
+  must be answered within 1,500 cycles of its latest mark (``answer_after_cover``).
+  ``bcast_rotate`` covers twenty walks of one ASID every 20 to 30 cycles for 4,000
+  cycles, and four misses of another ASID must be answered within 1,500 cycles
+  (``answer_limit``). ``bcast_gvma_stream`` (full build) sends FORM 2 commands of VMID 3
+  with addresses above 64 GiB every 20 to 30 cycles for 8,000 cycles while nested walks
+  of VMIDs 3 and 4 run, and every request must be answered within 4,000 cycles although
+  the ports mark it. Every fiftieth command follows a change of U in the G-stage leaf of
+  VMID 3's VS root table page and names that page, so the scoreboard also sees whether
+  a walk that used the old translation answers from it. The first two run in both
+  builds on seeds 1 and 2.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Run
+       - Release 1.0 RTL
+       - This RTL
+     * - ``native_bcast_stream_count`` seeds 1, 2
+       - fail: ``answer_count_old`` 61 and 75, ``drops_over_covers`` 55 and 69,
+         ``answer_after_cover`` 4 and 6
+       - pass, 24 walks for 12 requests, no answer dropped
+     * - ``native_bcast_rotate`` seeds 1, 2
+       - fail: ``answer_limit`` for 7 and 5 requests
+       - pass, 348 and 346 walks for 24 requests
+     * - ``full_bcast_gvma_stream`` seeds 1, 2
+       - fail: ``answer_limit`` for all 32 requests, 3,837 and 3,819 walks
+       - pass, 32 and 35 walks for 32 requests
+
+  The release RTL runs of ``bcast_gvma_stream`` were made before the covering commands
+  were added to the test. The full-build runs of the first two tests were not made on
+  the release RTL.
 - Each port keeps a broadcast mark (a six-bit count and two flags) for each of five page
   sizes in each of its sixteen miss-queue entries, 640 flops a port, and compares every
   set mark with its count when a broadcast is counted. With the marks the port
@@ -1184,8 +1222,10 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   command covers it. The walker test ``bcast_region`` (broadcasts for the page next to a hot
   page, seeds 1 and 2 pass) checks that such walks are not held back, but it has not been
   run on a copy without the rule to show that it fails there, no test covers the marking
-  at the leaf, and the rumur fence model does not include the rule. A walk is still
-  restarted for an ASID command when its leaf turns out to be global.
+  at the leaf, and the rumur fence model does not include the rule. An ASID command is
+  held the same way until the leaf shows whether it is global, and
+  ``bcast_rotate`` (see below) keeps a global page of the covered ASID answered under an
+  ASID stream.
 - VMID slots: a guest fence or broadcast without a VMID, and HFENCE.GVMA of a GPA for
   every VMID, still sweep every slice set (276 and 277 cycles in ``local_fence_latency``).
   A slot is retired for one VMID only. The slot sweep takes one slice cycle in four from
