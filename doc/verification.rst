@@ -735,6 +735,53 @@ row 64 in "Mutants"). With ``sby`` both builds pass on this RTL, where the slice
 an input strap that the gate side ties to 0 to match the gold's parameter. The full build
 took 29 minutes and the native one 34, with two jobs beside other runs.
 
+Since then a full-build fill whose slot died before its write is written as an invalid
+word, where the gold leaves its way unwritten, so the full-build proof no longer holds
+against that gold and has not been run again. The native slice has no slots and its
+logic is unchanged.
+
+Slot sweeps against scrubs and late fills
+-----------------------------------------
+
+Two slice tests run on a slice built with VMID slots (``SLOTS`` set in the slice
+testbench), where every other slice test runs the native slice. Both retire slot 3 of
+VMID 155, wait for the slice's pass over it, and then give the slot back to the same
+VMID and probe every page that the slot held. A word that the pass left behind would hit
+there, and the test also scans the way RAMs for a valid word of the slot. A word of a
+live slot in the same set must still hit afterwards.
+
+``slot_repair_race`` fills a word of the slot with an injected error (one bit in 16
+trials, two bits in 8) and probes it when the pass is at a chosen distance from its set.
+The probe misses, because the slot is dead, but its read still reports the error and
+queues a scrub or a drop. At 16 sets the probe's read or its queued repair fell between
+the pass's read and write of the set in 19 of the 24 trials.
+
+``slot_fill_race`` refills a page of the slot in set 0, which the pass reads first. The
+old word carries a corrected error, so the fill's own read queues a scrub that the fill's
+write must cancel. The slot is retired 0 to 7 cycles after the slice accepts the fill,
+and 8 of the 16 fills were written before the retirement and 8 after it, as invalid
+words.
+
+Each deliberate test bug below was applied to a copy of the RTL outside the repository,
+and both tests were run at 16 sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Outcome
+   * - A fill whose slot died is written valid (``fill_dead`` tied to 0 in ist_slice)
+     - ``slot_fill_race`` stops on the design's assertion ``a_fill_slot_live`` in its
+       first late fill. ``slot_repair_race`` passes.
+   * - A probe whose read meets a write in S3 still queues its repair (``hazard`` in
+       ist_slice_lookup without ``s3_write_hit``)
+     - ``slot_repair_race`` fails in trial 3: the scrub lands after the pass wrote the
+       word invalid, the scan finds the word, and the probe after the slot's reuse hits
+       on it. ``slot_fill_race`` passes.
+   * - A queued repair is never cancelled (``repair_cancel`` left out of ist_slice_repair)
+     - Both tests fail on their bound: a repair slot then never empties, so the pass
+       never finishes.
+
 Flipped ASID and VMID bits
 --------------------------
 
