@@ -808,8 +808,9 @@ A request of FORM 0, 1 or 2 completes in the cycle after the last port acknowled
 phase 3, so with an idle sequencer and an empty queue a request accepted in cycle R
 starts in cycle R + 2 and completes by cycle R + T_I + 3. A request with a reserved FORM
 takes a place in the queue like any other and completes two cycles after its
-acceptance, or one cycle after the request ahead of it finishes, whichever is later. It
-never reaches the sequencer and is counted in IOMMU_ERRORS. The start bounds of IOMMU
+acceptance, or in the cycle after the completion of the request ahead of it (given or
+suppressed), whichever is later. It never reaches the sequencer and is counted in
+IOMMU_ERRORS. The start bounds of IOMMU
 commands are given under Sharing the sequencer.
 
 Resets

@@ -345,6 +345,14 @@ target.
      - A broadcast starts only while a command is queued. A followed command starts once every command ahead of it has completed, with its own form, flags and operands, so it completes once and in order. The completion interrupt pulses only in the cycle after a completion, and at the followed command's completion exactly when that command set IRQ. A broadcast that waits unheld after a local fence runs next.
      - same
      - bounded, 22 cycles (abc bmc3)
+   * - ist_shoot with ist_regs, IOMMU channel
+     - IOMMU_STATUS changes only by the acceptances and by at most one departure per cycle. Request ready is high exactly when the IOMMU is out of reset and fewer than ``IOMMU_QUEUE`` requests are held. A completion comes only in a cycle in which a request leaves the queue. An IOMMU command that waits at the head while the sequencer is free starts in the next cycle.
+     - 2 cores, 2 slices, 2-entry core fence queues, 2-entry IOMMU queue, full build
+     - unbounded (abc pdr)
+   * - ist_shoot with ist_regs, one followed IOMMU request
+     - The followed request leaves after every request ahead of it, and its completion comes in the cycle it leaves, with its ID and status, unless an IOMMU reset came after its acceptance, in which case none comes. It starts with its own form and operands and never with FORM 3. While it waits at the head, at most one local operation and one APB command start.
+     - same
+     - bounded, 22 cycles (abc bmc3)
    * - ist_plru
      - The victim is always in range, is never the entry touched last, and is never the entry that a fill ahead is writing. In a run of victim-only fills no entry is chosen twice before every entry has been chosen once.
      - N = 3, 4, 6 and 16
@@ -375,7 +383,13 @@ queue is checked as software sees it. The property module writes the broadcast
 registers over APB, offers core fences only while their channel is ready, and
 acknowledges a phase only for targets that the sequencer waits for, in any later cycle.
 It follows one command that the environment picks among the accepted writes and counts
-the commands ahead of it, as the FIFO proof does. Operands are compared in VPN bits 37
+the commands ahead of it, as the FIFO proof does. The IOMMU channel is driven the same
+way, with the IOMMU reset low now and then, and one request is followed. The environment
+sees the departures of IOMMU requests only through IOMMU_STATUS, which the first IOMMU
+check pins down, and tells an IOMMU command from an APB command through the sequencer's
+source flag, because both send the same fence operation. The IOMMU planted bugs were run
+as bounded checks (smtbmc with Yices, 16 cycles) of every shoot property on a copy of the
+RTL. Operands are compared in VPN bits 37
 and 8, ASID bit 15 and VMID bit 0 in the proof, and in every bit in the Verilator run.
 abc pdr proves the first group in about 10 s. It did not finish the followed command or
 the turn rule (400 s for each alone, 20 minutes for all together), so those are bounded.
@@ -426,6 +440,27 @@ per unit, and each failed:
    * - ist_shoot raises the completion interrupt whether or not the command asked for one
      - ``a_irq`` (bounded task, step 13)
      - ``a_irq``
+   * - IOMMU queue clears its silent count on an IOMMU reset instead of loading it
+     - ``a_iommu_cpl_tracked``
+     - not run
+   * - IOMMU completion also given in the cycle the request leaves
+     - ``a_iommu_cpl_retires``
+     - not run
+   * - IOMMU_STATUS leaves out the silent requests
+     - ``a_iommu_held`` (with the other IOMMU checks removed, ``a_iommu_head`` fails first)
+     - not run
+   * - IOMMU request ready ignores the IOMMU reset
+     - ``a_iommu_ready``
+     - not run
+   * - A FORM 3 head is offered to the sequencer
+     - ``a_iommu_head``
+     - not run
+   * - After an APB command the sequencer prefers APB again
+     - ``a_iommu_turns`` (24 cycles)
+     - not run
+   * - An IOMMU head waits one cycle behind a completion
+     - ``a_iommu_no_stall``
+     - not run
 
 
 The task times below were taken on the 8-CPU machine with other builds running (load

@@ -506,7 +506,9 @@ module ist_shoot_props
   assign iommu_start = walk_start && iommu_running;
   assign apb_start = walk_start && fence_op.broadcast && !iommu_running;
   assign local_start = walk_start && !fence_op.broadcast && fence_op.kind != FK_ALL;
-  assign i_waiting = i_tracked_in_r && i_ahead_r == '0 && !i_started_r && i_tracked_r.form != IOMMU_FORM_RSVD;
+  // The followed request is at the head from the cycle in which the one ahead of it leaves
+  assign i_waiting = i_tracked_in_r && (i_ahead_r == '0 || (i_ahead_r == HELD_W'(1) && retire)) && !i_started_r &&
+      i_tracked_r.form != IOMMU_FORM_RSVD;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

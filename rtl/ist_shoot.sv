@@ -294,12 +294,12 @@ module ist_shoot
   end
 
   // IOMMU command queue
-  logic                     iommu_valid;
-  logic                     iommu_finish;
-  ist_fence_op_t            iommu_op;
-  logic [IOMMU_COUNT_W-1:0] iommu_count;
-  logic [        SEQ_W-1:0] iommu_accepted;
-  logic [        SEQ_W-1:0] iommu_errors;
+  logic                              iommu_valid;
+  logic                              iommu_finish;
+  ist_fence_op_t                     iommu_op;
+  logic          [IOMMU_COUNT_W-1:0] iommu_count;
+  logic          [        SEQ_W-1:0] iommu_accepted;
+  logic          [        SEQ_W-1:0] iommu_errors;
 
   ist_shoot_iommu #(
       .IOMMU_QUEUE(IOMMU_QUEUE)
@@ -375,7 +375,7 @@ module ist_shoot
   end
 
   assign pick_local = pick_open && pick_valid && !pick_bcast && !pick_iommu;
-  assign seq_start = pick_mode || pick_bcast || pick_iommu || pick_local;
+  assign seq_start  = pick_mode || pick_bcast || pick_iommu || pick_local;
 
   // Heads that the chosen operation covers join it. Each pair of heads is compared every
   // cycle, so only an AND-OR with the grant follows the arbiter.

@@ -14,13 +14,13 @@ module ist_shoot_iommu
     input logic i_init,
 
     // IOMMU side
-    input  logic                  i_iommu_rst_n,
-    input  logic                  i_req_valid,
-    output logic                  o_req_ready,
-    input  ist_iommu_req_t        i_req,
-    output logic                  o_cpl_valid,
-    output logic [IOMMU_ID_W-1:0] o_cpl_id,
-    output ist_iommu_status_e     o_cpl_status,
+    input  logic                               i_iommu_rst_n,
+    input  logic                               i_req_valid,
+    output logic                               o_req_ready,
+    input  ist_iommu_req_t                     i_req,
+    output logic                               o_cpl_valid,
+    output logic              [IOMMU_ID_W-1:0] o_cpl_id,
+    output ist_iommu_status_e                  o_cpl_status,
 
     // Sequencer side
     output logic          o_cmd_valid,
@@ -43,10 +43,10 @@ module ist_shoot_iommu
   logic                               cpl_valid_r;
   logic              [IOMMU_ID_W-1:0] cpl_id_r;
   ist_iommu_status_e                  cpl_status_r;
-  logic              [   HELD_W-1:0] count;
-  logic              [   HELD_W-1:0] silent_r;
-  logic              [       SEQ_W-1:0] accepted_r;
-  logic              [       SEQ_W-1:0] errors_r;
+  logic              [    HELD_W-1:0] count;
+  logic              [    HELD_W-1:0] silent_r;
+  logic              [     SEQ_W-1:0] accepted_r;
+  logic              [     SEQ_W-1:0] errors_r;
   ist_iommu_req_t                     head;
 
   // Acceptance
@@ -116,7 +116,7 @@ module ist_shoot_iommu
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       accepted_r <= '0;
-      errors_r <= '0;
+      errors_r   <= '0;
     end else begin
       if (accept) accepted_r <= accepted_r + 1'b1;
       if (o_cpl_valid && (o_cpl_status == IOMMU_BAD_FORM)) errors_r <= errors_r + 1'b1;

@@ -219,6 +219,11 @@
 /* Command n is complete once this is true; at most eight are outstanding */
 #define IST_BCAST_DONE(completed, n) ((int32_t)((uint32_t)(completed) - (uint32_t)(n)) >= 0)
 
+/* IOMMU_STATUS; IOMMU_ACCEPTED and IOMMU_ERRORS are whole 32-bit counts */
+#define IST_IOMMU_STATUS_COUNT_SHIFT 0u
+#define IST_IOMMU_STATUS_COUNT_MASK 0x000000FFu
+#define IST_IOMMU_QUEUE_DEPTH 4u
+
 /* RETIRE_STATUS */
 #define IST_RETIRE_STATUS_OVERFLOW_SHIFT 0u
 #define IST_RETIRE_STATUS_OVERFLOW_MASK 0x0000007Fu

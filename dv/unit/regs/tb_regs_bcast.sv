@@ -277,7 +277,10 @@ module tb_regs_bcast;
     end
   end
 
-  // APB master
+  // APB master, with the IOMMU counts of the access phase
+  logic [31:0] held_at_read;
+  logic [31:0] accepts_at_read;
+  logic [31:0] errors_at_read;
   logic [31:0] last_rdata;
   logic        last_err;
   logic [31:0] shadow_addr_lo = '0;
@@ -299,6 +302,9 @@ module tb_regs_bcast;
     check(pready === 1'b1, "pready");
     last_rdata = prdata;
     last_err = pslverr;
+    held_at_read = iommu_accepts - iommu_cpls - 32'(iommu_cpl_valid);
+    accepts_at_read = iommu_accepts;
+    errors_at_read = iommu_bad_cpls;
     @(posedge clk);
     #1;
     psel = 1'b0;
@@ -584,14 +590,14 @@ module tb_regs_bcast;
       iommu_percent = 30 + 30 * round;
       for (int i = 0; i < 150; i++) begin
         rd(IOMMU_STATUS);
-        held = iommu_accepts - iommu_cpls - 32'(iommu_cpl_valid);
+        held = held_at_read;
         check_eq(last_rdata, held, "IOMMU_STATUS");
         if (last_rdata != 0) nonzero++;
         if (last_rdata == 4) full++;
         rd(IOMMU_ACCEPTED);
-        check_eq(last_rdata, iommu_accepts, "IOMMU_ACCEPTED");
+        check_eq(last_rdata, accepts_at_read, "IOMMU_ACCEPTED");
         rd(IOMMU_ERRORS);
-        check_eq(last_rdata, iommu_bad_cpls, "IOMMU_ERRORS");
+        check_eq(last_rdata, errors_at_read, "IOMMU_ERRORS");
       end
     end
     iommu_percent = 0;
