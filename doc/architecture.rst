@@ -509,9 +509,9 @@ waits for all of their done pulses.
    fence once and writes the matches. A fence with neither address nor ASID writes
    every word invalid without reading (256 cycles), and a fence with an ASID and no
    address reads and writes every set (at most 512 cycles). Probes and fills go on
-   during these sweeps (see Fences in a slice). In the full build a guest fence with
-   a VMID, with or without an address, retires that VMID's slot instead, and the
-   slices acknowledge in the next cycle (see VMID slots).
+   during these sweeps (see Fences in a slice). In the full build every guest fence
+   retires slots instead, its own VMID's slot or, without a VMID, every live slot,
+   and the slices acknowledge in the next cycle (see VMID slots).
 3. **Ports.** The covered L1s invalidate, which is the L1 of every core whose fence
    the operation carries for a local fence and every L1 for a broadcast. Each target port marks its covered miss-queue
    entries that have a probe out. After a local fence a marked entry still answers
@@ -666,6 +666,43 @@ under another VMID, and the VMID compare in the slice word would stop it if it d
 A local fence in hart-local mode that retires a slot also drops the slice entries of
 other cores that run the same VMID. That is allowed over-invalidation, and it costs no
 more than the sweep it replaces.
+
+Guest fences without a VMID
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An HFENCE.VVMA or HFENCE.GVMA without a VMID (FORM 1 or 2 without VMID, or a local
+HFENCE.GVMA with rs2 = x0) covers guest translations of every VMID. A read sweep of
+every set would take up to 589 cycles, against 60 for one address and 400 for every
+ASID, so such a fence retires every live slot on its phase-2 start instead, and the
+slices acknowledge in the next cycle as for a fence of one VMID. Host words carry no
+slot and stay. The fence drops every guest word in the slices whatever its address and
+ASID, which is allowed over-invalidation.
+
+The cost moves to the guests. Every guest miss after the fence needs a new slot, and
+with all 32 slots live none is free until the sweep has run. A pass takes every slot
+that is pending when it starts, so the 32 retirements cost one pass per slice and not
+32. All slots that no miss still carries are freed in the same cycle, and the table
+maps them again at one per cycle. A slot retired while a pass runs waits for the next
+one, so a guest waits at most two passes. We measured the wait in the slot testbench
+(two slices of 256 sets, all 32 slots live, each holding guest words in both slices):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - First guest mapped again
+   * - Idle slices
+     - 270 cycles after the fence
+   * - A probe offered to each slice in every cycle
+     - 1,147 cycles after the fence
+   * - A pass for one VMID already half done, idle slices
+     - 423 cycles after the fence
+
+For example, a hypervisor that sends FORM 2 without VMID after it changed the G-stage
+tables of several guests completes within the address target, and each guest then
+walks its next misses after a pause of a few hundred cycles. Slots that were free
+before the fence are mapped at once, so a cluster that runs fewer than 32 VMIDs waits
+only for the free ones to run out.
 
 Errors and recovery
 -------------------

@@ -549,11 +549,11 @@ returned. A walk restarts once for each covering command, and no command or fenc
 waits for a walk to end. Phase 2 reads and writes the 4 KiB and 2 MiB sets of a
 first-stage address command once in each slice, writes every word invalid without reading for a
 command with neither address nor ASID (256 cycles), and reads and writes every set for
-a first-stage ASID command and for a VVMA or GVMA command without a VMID (up to 512
-cycles). A VVMA or GVMA command with a VMID, with or without an address or ASID, reads
-no slice in the full build. It retires the VMID's slot (see VMID slots below), and the
-slices acknowledge in the next cycle, so its phase 2 takes no longer than that of a
-first-stage address command. Local fences use the same
+a first-stage ASID command (up to 512 cycles). A VVMA or GVMA command reads no slice in
+the full build, whatever its operands. With a VMID it retires that VMID's slot, and
+without one it retires every live slot (see VMID slots below). The slices acknowledge
+in the next cycle, so its phase 2 takes no longer than that of a first-stage address
+command, and every form of command meets the address and all-ASID targets. Local fences use the same
 slice operations. A slice keeps answering probes and taking fills while it sweeps, at
 one cycle in eight, so with a probe for it in every cycle a sweep takes at most 589
 cycles and a blind sweep at most 296. Phase 3 invalidates the covered entries of every
@@ -574,16 +574,24 @@ fence covers them and its slot is not taken for another VMID.
 
 The timing effects are these:
 
-* An HFENCE.VVMA or HFENCE.GVMA of one VMID, local or broadcast, with or without an
-  address, completes within the bound of a first-stage address fence. The slice entries
-  of that VMID are dropped whatever the address, which is allowed over-invalidation.
+* An HFENCE.VVMA or HFENCE.GVMA, local or broadcast, with or without an address, ASID
+  or VMID, completes within the bound of a first-stage address fence. The slice entries
+  of the named VMID are dropped whatever the address, and a fence without a VMID drops
+  the slice entries of every VMID, which is allowed over-invalidation.
+* After a fence without a VMID every guest miss needs a new slot. Slots that were free
+  before the fence are mapped within a few cycles. The retired ones come back together
+  once every slice has finished one sweep pass, or two when a pass was already running
+  at the fence. With all 32 slots live, the first guest was mapped again 270 cycles after
+  the fence with idle slices and 1,147 cycles after it with a probe for each slice in
+  every cycle, and 423 cycles when a pass was already running (unit testbench, 256 sets).
 * A guest miss whose VMID has no slot waits for one before it looks in the slices. A
   free slot is mapped within a few cycles. When all 32 are live, the least recently
   used slot that no core is running is taken, and its slice entries are dropped. The
   miss then waits until every slice has swept that slot, which takes 256 sweep reads
   per slice and, with a probe for the slice in every cycle, about four times as long.
 * A slot that a fence retired is reused only after every slice has swept it and
-  every miss in flight that carried it has been answered.
+  every miss in flight that carried it has been answered. A miss that still carries a
+  retired slot keeps only that slot from coming back.
 
 With more than 32 VMIDs in use at once, guests therefore walk more often, but no
 request is refused or answered for another VMID.

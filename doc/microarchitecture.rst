@@ -290,10 +290,11 @@ from the first start pulse until the last done.
    bits show an error, and pulses its done.
 2. ``o_array_fence_start`` goes to the router, the slices and, in the full build, the
    slot table. The router invalidates the covered giant entries and every giant entry
-   with a check-bit error. A fence for which ``ist_fence_by_slot`` holds (HFENCE.VVMA
-   or HFENCE.GVMA of one VMID, with or without an address or ASID) retires the VMID's
-   slot in the slot table on the start pulse, and each slice pulses its done in the
-   next cycle without reading anything. For any other fence a slice first lets its
+   with a check-bit error. A fence for which ``ist_fence_by_slot`` holds (every
+   HFENCE.VVMA and HFENCE.GVMA, with or without a VMID, address or ASID) retires slots
+   in the slot table on the start pulse, the VMID's own slot when the fence names a
+   VMID and every live slot when it does not. Each slice pulses its done in the next
+   cycle without reading anything. For any other fence a slice first lets its
    pipeline drain of fills, then holds probes and fills and invalidates the covered
    words (one read and one write of the 4 KiB and 2 MiB sets for an address fence, a
    blind write of every word for a fence without address or ASID, and a read and write
@@ -490,9 +491,13 @@ does exactly that). Use order is kept as a 32 by 32 matrix, and every slot that 
 runs or holds moves ahead of the others in every cycle. The port keeps asking until
 its VMID is live, and each port asks for the VMID of its oldest miss without a slot.
 
-A slot is retired on the array start pulse of a fence for its VMID, or as a victim.
-A retired slot sets a pending sweep for every slice, and it becomes free in the first
-cycle in which no slice has its sweep pending and no port holds it.
+A slot is retired on the array start pulse of a guest fence for its VMID or of a guest
+fence without a VMID, or as a victim. A retired slot sets a pending sweep for every
+slice, and it becomes free in the first cycle in which no slice has its sweep pending
+and no port holds it. A guest fence without a VMID can retire all 32 slots in one cycle.
+The slices then sweep them together, so every slot that no port holds becomes free in
+the same cycle, and the table maps them again one per cycle in round-robin order of the
+asking ports.
 
 A port looks up the VMID of every guest request in its lookup cycle and keeps the
 slot in the miss-queue entry's key. A guest entry is offered to the router only while
@@ -505,7 +510,9 @@ live and maps the VMID in the cycle of the write. Otherwise only the overlapping
 that the fill would have replaced are cleared.
 
 A slice sweeps in passes. A pass starts when the slice is idle in its sweep and some
-slot is pending, and it takes the pending slots as its mask. It reads both groups of
+slot is pending, and it takes every pending slot as its mask, so one pass serves any
+number of retirements made before it started. A slot retired while a pass runs waits
+for the next pass, so a slot is free at most two passes after its retirement. It reads both groups of
 every set and invalidates each guest word whose slot is in the mask, and every word
 with an uncorrectable error. Invalidations wait in a four-entry queue, and a read is
 issued only when the queue has room for every sweep read in flight. The sweep takes one

@@ -111,7 +111,8 @@ module ist_shoot_slots_props
         for (int s = 0; s < NUM_SLICES; s++) begin
           pending_r[i][s] <= pending_expected[i][s] && !(i_sweep_done[s] && sweep_mask[s][i]);
         end
-        fence_hit_r[i] <= i_fence_start && ist_fence_by_slot(i_fence_op) && live[i] && view.vmid[i] == i_fence_op.vmid;
+        fence_hit_r[i] <= i_fence_start && ist_fence_by_slot(i_fence_op) && live[i] &&
+            (!i_fence_op.has_vmid || (view.vmid[i] == i_fence_op.vmid));
         victim_ok_r[i] <= i_req_valid != '0 && idle_free == '0 && !running_any[i];
       end
     end
@@ -190,6 +191,8 @@ module ist_shoot_slots_props
 
   c_reuse :
   cover property (@(posedge i_clk) i_rst_n && raised[0] && retired_once_r);
+  c_retire_two :
+  cover property (@(posedge i_clk) i_rst_n && (retired_now & (retired_now - 1'b1)) != '0);
 `else
   a_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !duplicate);
@@ -208,6 +211,8 @@ module ist_shoot_slots_props
 
   c_reuse :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) raised[0] && retired_once_r);
+  c_retire_two :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !$onehot0(retired_now));
 `endif
 
 endmodule

@@ -346,11 +346,12 @@ package ist_pkg;
     logic [SLOT_W-1:0] slot;
   } ist_slot_find_t;
 
-  // Fences that retire the VMID's slot in the slices instead of reading them. A guest
-  // address fence is one of them, because a VS superpage over smaller G-stage pages is
-  // kept as pieces in the sets of other addresses.
+  // Guest fences retire slots in the slices instead of reading them: the VMID's own slot,
+  // or every live slot when no VMID is named. Only guest words carry a slot, so host
+  // words survive. An address never narrows the retirement, because a VS superpage over
+  // smaller G-stage pages is kept as pieces in the sets of other addresses.
   function automatic logic ist_fence_by_slot(input ist_fence_op_t f);
-    return f.has_vmid && ((f.kind == FK_VVMA) || (f.kind == FK_GVMA));
+    return (f.kind == FK_VVMA) || (f.kind == FK_GVMA);
   endfunction
 
   function automatic logic ist_slot_alive(input ist_slot_view_t view, input logic [SLOT_W-1:0] slot,

@@ -1,9 +1,10 @@
 // VMID slot table of the full build.
 // Each of the 32 slots is free, live (mapping one VMID) or retired. A port asks for a slot
 // when a miss of its core names a VMID without one, and we map a free slot, or retire the
-// least recently used slot that no core is running and let the port wait. A VMID-wide
-// fence retires its VMID's slot when the slices take the fence, and a retired slot is free
-// again once every slice has swept it and no port holds an issued probe that carries it.
+// least recently used slot that no core is running and let the port wait. A guest fence
+// retires its VMID's slot when the slices take the fence, or every live slot when it names
+// no VMID, and a retired slot is free again once every slice has swept it and no port
+// holds an issued probe that carries it.
 module ist_shoot_slots
   import ist_pkg::*;
 #(
@@ -119,7 +120,7 @@ module ist_shoot_slots
   always_comb begin
     for (int i = 0; i < NUM_VMID_SLOTS; i++) begin
       pick_match[i]  = live[i] && (vmid_r[i] == pick_vmid);
-      fence_match[i] = live[i] && (vmid_r[i] == i_fence_op.vmid);
+      fence_match[i] = live[i] && (!i_fence_op.has_vmid || (vmid_r[i] == i_fence_op.vmid));
     end
   end
 
@@ -229,7 +230,7 @@ module ist_shoot_slots
   a_request_vmid_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick_match));
   a_fence_vmid_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fence_match));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fence_op.has_vmid |-> $onehot0(fence_match));
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_onehot & ~free) == '0);
   a_retire_live :

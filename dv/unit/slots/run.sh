@@ -56,6 +56,8 @@ tests=(
   "late_fill 16" "late_fill 256"
   "held 16" "held_full 16"
   "reset_mid 16" "reset_mid 256"
+  "retire_all 16" "retire_all 256" "retire_all_busy 16" "retire_all_busy 256"
+  "retire_all_mid_pass 16" "retire_all_mid_pass 256" "retire_all_race 16"
   "port_request port" "port_retire_waiting port" "port_held port"
 )
 

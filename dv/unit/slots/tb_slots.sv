@@ -360,6 +360,82 @@ module tb_slots
     if (cycles >= WAIT_LIMIT) fail($sformatf("slot %0d never freed", slot));
   endtask
 
+
+  // Host probes offered to both slices in every cycle while traffic_on is set, so that a
+  // sweep gets only its own share of S1. Results are taken and dropped.
+  // A probe stays offered until it is taken, and the last one is taken before traffic stops.
+  bit traffic_on;
+  int traffic_count;
+  bit traffic_taken[NUM_SLICES];
+
+  always @(negedge clk) begin
+    if ((traffic_on || traffic_count != 0) && rst_n) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (traffic_taken[s] || !probe_valid[s]) begin
+          probe_valid[s] = traffic_on;
+          if (traffic_on) begin
+            probe[s] = '0;
+            probe[s].probe.key.vpn = 38'h3_0000 + 38'(traffic_count * 7 + s);
+            probe[s].probe.key.stage = STG_S;
+          end
+        end
+      end
+      traffic_count++;
+      #1;
+      for (int s = 0; s < NUM_SLICES; s++) traffic_taken[s] = probe_valid[s] && probe_ready[s];
+      if (!traffic_on && !probe_valid[0] && !probe_valid[1]) traffic_count = 0;
+    end
+  end
+
+  function automatic ist_fence_op_t guest_fence(input ist_fence_kind_e kind, input bit has_addr,
+                                                input logic [VPN_W-1:0] vpn);
+    ist_fence_op_t op;
+    op = '0;
+    op.kind = kind;
+    op.has_addr = has_addr;
+    op.vpn = vpn;
+    op.broadcast = 1'b1;
+    return op;
+  endfunction
+
+  function automatic ist_entry_t host_entry(input logic [VPN_W-1:0] vpn, input logic [PPN_W-1:0] ppn);
+    ist_entry_t e;
+    e = guest_entry(14'd0, 0, vpn, ppn);
+    e.stage = STG_S;
+    e.vmid = '0;
+    return e;
+  endfunction
+
+  function automatic ist_key_t host_key(input logic [VPN_W-1:0] vpn);
+    ist_key_t k;
+    k = key_of(14'd0, 0, vpn);
+    k.stage = STG_S;
+    return k;
+  endfunction
+
+  // Map VMIDs base + 1 to base + 32 so that every slot is live, and give each a guest word
+  // at its own address in both slices
+  task automatic fill_table(input int base, output int slots[NUM_VMID_SLOTS]);
+    int waited;
+    for (int v = 0; v < NUM_VMID_SLOTS; v++) begin
+      map_vmid(v % NUM_PORTS, 14'(base + v + 1), slots[v], waited);
+      for (int s = 0; s < NUM_SLICES; s++) do_fill(s, guest_entry(14'(base + v + 1), slots[v], 38'h4_0000 + 38'(v * 4099),
+                                                                   44'h0d000 + 44'(v)));
+    end
+    if (view.live != '1) fail("32 VMIDs did not fill the table");
+  endtask
+
+  // Cycles from now until the slot table has a free slot again
+  task automatic wait_any_free(output int cycles);
+    cycles = 0;
+    while (cycles < 8 * WAIT_LIMIT) begin
+      for (int i = 0; i < NUM_VMID_SLOTS; i++) if (u_slots.state_r[i] == STATE_FREE) return;
+      step();
+      cycles++;
+    end
+    fail("no slot freed after the retirement");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests
 
@@ -631,6 +707,217 @@ module tb_slots
     $display("INFO new VMID mapped %0d cycles after its request with a held slot retired", waited);
   endtask
 
+  // A guest fence without a VMID retires every live slot at once. The slices acknowledge in
+  // a cycle, host words stay, one sweep pass per slice frees every slot in the same cycle,
+  // and a held slot alone stays retired until its probe is answered.
+  task automatic test_retire_all();
+    int slots[NUM_VMID_SLOTS];
+    int passes_before[NUM_SLICES];
+    int cycles;
+    int wait_free;
+    int waited;
+    int slot;
+    int held_slot;
+    ist_fence_op_t op;
+    ist_entry_t host;
+    fill_table(1000, slots);
+    host = host_entry(38'h4_0000, 44'h0e000);
+    for (int s = 0; s < NUM_SLICES; s++) do_fill(s, host);
+    held_slot = slots[5];
+    held[1][held_slot] = 1'b1;
+    for (int s = 0; s < NUM_SLICES; s++) passes_before[s] = sweeps_seen[s];
+    op = guest_fence(FK_VVMA, 1'b1, 38'h0_0123);
+    op.has_asid = 1'b1;
+    op.asid = 16'h0077;
+    array_fence(op, cycles);
+    if (cycles > 2) fail($sformatf("slices took %0d cycles for a guest fence without a VMID", cycles));
+    step();
+    if (view.live != '0) fail($sformatf("slots still live after a guest fence without a VMID: %h", view.live));
+    for (int v = 0; v < NUM_VMID_SLOTS; v += 7) begin
+      expect_miss(v % NUM_SLICES, key_of(14'(1000 + v + 1), slots[v], 38'h4_0000 + 38'(v * 4099)),
+                  $sformatf("VMID %0d right after the retirement", 1000 + v + 1));
+    end
+    expect_ppn(0, host_key(38'h4_0000), 44'h0e000, "host word after the retirement");
+    // The guest of the first slot asks again from now on
+    req_valid[0] = 1'b1;
+    req_vmid[0] = 14'd1001;
+    wait_any_free(wait_free);
+    for (int i = 0; i < NUM_VMID_SLOTS; i++) begin
+      if ((i != held_slot) && (u_slots.state_r[i] != STATE_FREE)) fail($sformatf("slot %0d not freed with the others", i));
+    end
+    if (u_slots.state_r[held_slot] != STATE_RETIRED) fail("held slot left the retired state");
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (sweeps_seen[s] - passes_before[s] != 1)
+        fail($sformatf("slice %0d took %0d sweep passes for one retirement", s, sweeps_seen[s] - passes_before[s]));
+    end
+    map_vmid(0, 14'd1001, slot, waited);
+    held[1] = '0;
+    step(3);
+    if (u_slots.state_r[held_slot] != STATE_FREE) fail("held slot not freed once its probe was answered");
+    // Every guest comes back to its old slot, the lowest free one, and none of its old words
+    // may hit there
+    for (int v = 1; v < NUM_VMID_SLOTS; v++) begin
+      map_vmid(v % NUM_PORTS, 14'(1000 + v + 1), slot, waited);
+      if (slot != slots[v]) fail($sformatf("VMID %0d got slot %0d, expected its old slot %0d", 1000 + v + 1, slot, slots[v]));
+    end
+    for (int v = 0; v < NUM_VMID_SLOTS; v++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        expect_miss(s, key_of(14'(1000 + v + 1), slots[v], 38'h4_0000 + 38'(v * 4099)), "old word under its reused slot");
+      end
+    end
+    expect_ppn(1, host_key(38'h4_0000), 44'h0e000, "host word after the sweep");
+    for (int s = 0; s < NUM_SLICES; s++) do_fill(s, guest_entry(14'd1004, slots[3], 38'h4_0000 + 38'(3 * 4099), 44'h0f003));
+    expect_ppn(0, key_of(14'd1004, slots[3], 38'h4_0000 + 38'(3 * 4099)), 44'h0f003, "new fill on a reused slot");
+    $display("INFO retire-all: slices acknowledged in %0d cycles, first slot free %0d cycles later, %0d sets, idle slices",
+             cycles, wait_free, NUM_SETS);
+  endtask
+
+  // Both guest fence kinds without a VMID, with and without an address, retire every slot,
+  // and a host fence retires none. Each runs with probes offered to both slices in every
+  // cycle, and a new guest waits for one sweep pass, which is measured.
+  task automatic test_retire_all_busy();
+    int slots[NUM_VMID_SLOTS];
+    int passes_before[NUM_SLICES];
+    int cycles;
+    int waited;
+    int slot;
+    int worst;
+    ist_fence_op_t ops[4];
+    ist_fence_op_t host_op;
+    ops[0] = guest_fence(FK_GVMA, 1'b0, '0);
+    ops[1] = guest_fence(FK_GVMA, 1'b1, 38'h0_4444);
+    ops[2] = guest_fence(FK_VVMA, 1'b0, '0);
+    ops[3] = guest_fence(FK_VVMA, 1'b1, 38'h0_4444);
+    ops[3].broadcast = 1'b0;
+    worst = 0;
+    for (int k = 0; k < 4; k++) begin
+      fill_table(3000 + 100 * k, slots);
+      traffic_on = 1'b1;
+      step(20);
+      for (int s = 0; s < NUM_SLICES; s++) passes_before[s] = sweeps_seen[s];
+      // The fence pulse goes straight to the slices, which take it between probes
+      fence_op = ops[k];
+      fence_start = 1'b1;
+      step();
+      fence_start = 1'b0;
+      step();
+      if (view.live != '0) fail($sformatf("fence %0d left slots live: %h", k, view.live));
+      map_vmid(k % NUM_PORTS, 14'(3900 + k), slot, waited);
+      if (waited < NUM_SETS) fail($sformatf("fence %0d: new VMID mapped after %0d cycles, before a sweep", k, waited));
+      if (waited > worst) worst = waited;
+      traffic_on = 1'b0;
+      step(4);
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (sweeps_seen[s] - passes_before[s] != 1)
+          fail($sformatf("fence %0d: slice %0d took %0d passes", k, s, sweeps_seen[s] - passes_before[s]));
+      end
+      for (int v = 0; v < NUM_VMID_SLOTS; v += 5) begin
+        expect_miss(v % NUM_SLICES, key_of(14'(3000 + 100 * k + v + 1), slots[v], 38'h4_0000 + 38'(v * 4099)),
+                    $sformatf("fence %0d: word of VMID %0d", k, 3000 + 100 * k + v + 1));
+      end
+      // Free the rest of the table for the next round
+      for (int v = 1; v < NUM_VMID_SLOTS; v++) map_vmid(v % NUM_PORTS, 14'(3950 + 100 * k + v), slot, waited);
+      array_fence(guest_fence(FK_GVMA, 1'b0, '0), cycles);
+      wait_any_free(waited);
+      step(4);
+    end
+    host_op = '0;
+    host_op.kind = FK_VMA;
+    host_op.broadcast = 1'b1;
+    map_vmid(0, 14'd3999, slot, waited);
+    array_fence(host_op, cycles);
+    step();
+    if (slot_of(14'd3999) != slot) fail("a host fence without operands retired a guest slot");
+    $display("INFO retire-all with probes in every cycle: new guest mapped after at most %0d cycles, %0d sets", worst,
+             NUM_SETS);
+  endtask
+
+  // A retirement while a pass for one earlier VMID runs: the slots retired after the start
+  // wait for the next pass, which sweeps all of them, so no slice runs more than two passes
+  task automatic test_retire_all_mid_pass();
+    int slots[NUM_VMID_SLOTS];
+    int passes_before[NUM_SLICES];
+    int cycles;
+    int waited;
+    int slot;
+    fill_table(5000, slots);
+    for (int s = 0; s < NUM_SLICES; s++) passes_before[s] = sweeps_seen[s];
+    array_fence(vmid_fence(FK_GVMA, 14'd5001, 1'b0, '0), cycles);
+    step(NUM_SETS / 2);
+    if (!u_slots.sweep_left_r[slots[0]][0]) fail("first pass over before the second retirement");
+    array_fence(guest_fence(FK_GVMA, 1'b0, '0), cycles);
+    step();
+    if (view.live != '0) fail("slots live after the retirement");
+    waited = 0;
+    while (waited < 8 * WAIT_LIMIT) begin
+      slot = 0;
+      for (int i = 0; i < NUM_VMID_SLOTS; i++) slot += int'(u_slots.state_r[i] == STATE_FREE);
+      if (slot == NUM_VMID_SLOTS) break;
+      step();
+      waited++;
+    end
+    if (slot != NUM_VMID_SLOTS) fail("slots never freed");
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (sweeps_seen[s] - passes_before[s] != 2)
+        fail($sformatf("slice %0d took %0d passes for two retirements", s, sweeps_seen[s] - passes_before[s]));
+    end
+    for (int v = 0; v < NUM_VMID_SLOTS; v++) begin
+      map_vmid(v % NUM_PORTS, 14'(5000 + v + 1), slot, cycles);
+      if (slot != slots[v]) fail($sformatf("VMID %0d got slot %0d, expected its old slot %0d", 5000 + v + 1, slot, slots[v]));
+    end
+    for (int v = 0; v < NUM_VMID_SLOTS; v += 3) begin
+      expect_miss(v % NUM_SLICES, key_of(14'(5000 + v + 1), slots[v], 38'h4_0000 + 38'(v * 4099)), "word after two passes");
+    end
+    $display("INFO retire-all during a pass: every slot free %0d cycles after the retirement", waited);
+  endtask
+
+  // Fills and probes racing a retirement of every slot, at each offset. A fill that lands
+  // under a retired slot, or a probe that hits on one once the view has dropped it, would
+  // give the next owner of the slot the old guest's page.
+  task automatic test_retire_all_race();
+    int slot;
+    int slot_again;
+    int waited;
+    int cycles;
+    int fence_cycle;
+    int probe_cycle;
+    int slot_old;
+    int slot_old_again;
+    bit hit;
+    ist_entry_t answer;
+    for (int offset = 0; offset < 10; offset++) begin
+      map_vmid(0, 14'd70, slot, waited);
+      map_vmid(1, 14'd71, slot_again, waited);
+      do_fill(1, guest_entry(14'd71, slot_again, 38'h0e000, 44'h0e0e0));
+      fork
+        do_fill(0, guest_entry(14'd70, slot, 38'h0c100 + 38'(offset), 44'h0c0c0));
+        begin
+          step(offset);
+          fence_cycle = int'(cycle);
+          array_fence(guest_fence((offset % 2) ? FK_VVMA : FK_GVMA, offset > 4, 38'h0_0999), cycles);
+        end
+        begin
+          step(10 - offset);
+          probe_cycle = int'(cycle);
+          do_probe(1, key_of(14'd71, slot_again, 38'h0e000), hit, answer);
+        end
+      join
+      if (probe_cycle > fence_cycle && hit)
+        fail($sformatf("offset %0d: probe after the retirement hit on a retired slot", offset));
+      if (view.live != '0) fail($sformatf("offset %0d: slots live after the retirement", offset));
+      wait_not_retired(slot, cycles);
+      wait_not_retired(slot_again, cycles);
+      map_vmid(0, 14'd70, slot_old, waited);
+      map_vmid(1, 14'd71, slot_old_again, waited);
+      if (slot_old != slot || slot_old_again != slot_again) fail($sformatf("offset %0d: VMIDs moved to other slots", offset));
+      expect_miss(0, key_of(14'd70, slot, 38'h0c100 + 38'(offset)), $sformatf("offset %0d: fill under the reused slot", offset));
+      expect_miss(1, key_of(14'd71, slot_again, 38'h0e000), $sformatf("offset %0d: word under the reused slot", offset));
+      array_fence(guest_fence(FK_GVMA, 1'b0, '0), cycles);
+      wait_not_retired(slot, cycles);
+      wait_not_retired(slot_again, cycles);
+    end
+  endtask
+
   // Reset in the middle of sweeps empties the table and the slices
   task automatic test_reset_mid();
     int slot;
@@ -659,6 +946,8 @@ module tb_slots
     cycle = 0;
     retire = '0;
     inj = '0;
+    traffic_on = 1'b0;
+    traffic_count = 0;
     was_retired = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "alloc";
     do_reset();
@@ -672,6 +961,10 @@ module tb_slots
       "held": test_held();
       "held_full": test_held_full();
       "reset_mid": test_reset_mid();
+      "retire_all": test_retire_all();
+      "retire_all_busy": test_retire_all_busy();
+      "retire_all_mid_pass": test_retire_all_mid_pass();
+      "retire_all_race": test_retire_all_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     step(4);
