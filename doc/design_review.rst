@@ -550,3 +550,19 @@ clean-clone CI run, and by the first timing of the whole top.
        busy flags and the core's fence records at the refusal, which showed the
        SFENCE.VMA accepted in the done cycle of an SFENCE.INVAL.IR.
      - ``top:reset_fences``, ``full:reset_fences``
+   * - C21
+     - The full-build top, timed whole, keeps 330.4 ps of slack where we keep 375 ps: a
+       core port's miss-queue valid through the probe selection and the giant lookup
+       into the giant array's pseudo-LRU, and the VMID slot view through a slice's fill
+       slot check and write mask into its repair slots (367.8 ps).
+     - timing
+     - A giant hit touches the pseudo-LRU in the cycle after its lookup, from the
+       router's probe register, which only changes the next victim. A slice fill whose
+       slot died between acceptance and write is written as an invalid word into its
+       way, so the write mask, the S2 and S3 hazards and the repair cancels no longer
+       depend on the slot view. A scrub still cannot bring back a word of a retired
+       slot, because the pass invalidates a word only after reading it and any later
+       write cancels a queued scrub.
+     - ``make synth`` (units of the full build; the top not yet), ``unit:slice``
+       (``slot_repair_race``, ``slot_fill_race`` and their deliberate test bugs),
+       ``unit:router``

@@ -25,8 +25,9 @@ top-level and unit testbenches with the C reference model, the register header, 
 specification and design documents in `doc/`, the Murphi models of the fence protocol,
 the SymbiYosys proofs, the mutant table, and the synthesis, layout and netlist flows in
 `syn/`. Every unit of both builds and the native top keep the 375 ps of slack that we
-require before placement (`make synth`); the full-build top misses it by 44.6 ps between
-units (330.4 ps). Every unit of the full build has been laid out without a DRC or timing
+require before placement (`make synth`). The full-build top missed it by 44.6 ps between
+units (330.4 ps) before the giant-array and slice changes of this RTL, and it has not
+been timed whole since. Every unit of the full build has been laid out without a DRC or timing
 violation, the large ones at the reduced sizes given below, and the slice at 64 sets
 after two memory-limited attempts at its default size (`make pnr`). These misses and the
 other open points are in the known issues, none of which is a wrong translation, data
@@ -185,16 +186,16 @@ picks into chains as long as the cache.
 | Unit | Native cells | Native flops | Native area (µm²) | Native slack (ps) | Full cells | Full flops | Full area (µm²) | Full slack (ps) |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
 | ist_core_port | 123,122 | 17,113 | 17,250.4 | 840.2 | 149,766 | 18,163 | 20,314.7 | 869.6 |
-| ist_router | 151,429 | 10,155 | 18,411.5 | 534.0 | 151,429 | 10,155 | 18,411.5 | 534.0 |
-| ist_slice (plus 8 macros of 256x256) | 44,500 | 5,259 | 5,971.8 | 694.1 | 47,701 | 5,305 | 6,327.9 | 672.2 |
+| ist_router | 153,708 | 10,163 | 18,390.4 | 526.8 | 153,708 | 10,163 | 18,390.4 | 526.8 |
+| ist_slice (plus 8 macros of 256x256) | 44,500 | 5,259 | 5,971.8 | 694.1 | 47,221 | 5,305 | 6,281.6 | 705.6 |
 | ist_walker | 167,508 | 14,398 | 19,878.1 | 1,076.9 | 241,640 | 16,837 | 27,673.5 | 585.0 |
 | ist_walk_cache | 39,295 | 4,341 | 5,659.0 | 625.6 | 136,905 | 16,264 | 20,009.0 | 387.6 |
 | ist_mem | 3,479 | 635 | 488.4 | 1,617.6 | 5,222 | 1,016 | 753.5 | 1,583.4 |
 | ist_pmp | 33,523 | 7,524 | 5,418.5 | 525.5 | 33,523 | 7,524 | 5,418.5 | 525.5 |
-| ist_shoot | 22,240 | 3,291 | 3,190.7 | 1,284.1 | 22,154 | 3,291 | 3,186.6 | 1,309.6 |
+| ist_shoot | 22,240 | 3,291 | 3,190.7 | 1,284.1 | 22,313 | 3,291 | 3,239.5 | 1,286.9 |
 | ist_shoot_slots | none | | | | 10,907 | 1,768 | 1,544.8 | 726.5 |
 | ist_ras | 19,382 | 2,309 | 2,589.7 | 524.1 | 19,382 | 2,309 | 2,589.7 | 524.1 |
-| ist_regs | 2,718 | 396 | 384.4 | 1,470.6 | 2,709 | 396 | 384.3 | 1,474.8 |
+| ist_regs | 2,718 | 396 | 384.4 | 1,470.6 | 2,490 | 396 | 366.6 | 1,465.7 |
 | ist_top (plus 64 macros of 256x256) | 1,780,564 | 222,025 | 241,798.4 | 399.8 | 2,203,621 | 247,304 | 293,113.7 | 330.4 |
 
 Every unit of both builds and the native top keep the 375 ps of slack that we require
@@ -208,6 +209,15 @@ review table of the design review (row C18). The units were run once per build, 
 ist_core_port and ist_top again after the last miss-queue change, which touched no other
 unit. The largest unit run took 9.6 minutes and 1.75 GB, and the full top took 6.5 GB
 to time.
+
+Every unit of the full build was then run again on the RTL that touches the giant
+pseudo-LRU a cycle after the lookup and writes a slice fill whose slot died as an invalid
+word (design review row C21). The router, the slice, ist_shoot and ist_regs changed, the
+last two by the IOMMU ports, and the other units gave the figures above again. The router
+has no logic that depends on the build, so its one run fills both columns, and the native
+slice's logic is unchanged. The full top has not been timed on this RTL. Its run was
+stopped unfinished on a shared, overloaded machine (the units took up to 90 minutes
+each), so the top row and the paths above are from the RTL before the change.
 
 Layout with the stock OpenROAD flow on ASAP7 (`make pnr`, full build, 2.5 ns, WC and BC
 corners, `syn/pnr_report.py`):
@@ -280,12 +290,13 @@ Failing runs listed in `dv/known_failures.txt` (each fails only the check named)
 
 Missed targets and work not done:
 
-- Timing of the full build before placement (`make synth`): the top misses the 375 ps
+- Timing of the full build before placement (`make synth`): the top missed the 375 ps
   that we keep by 44.6 ps, from a core port's miss-queue valid through the probe
   selection into the router's giant-array pseudo-LRU (330.4 ps), with 2,247 endpoints
   under the margin and none under zero. Two rounds of RTL changes brought it there from
-  -544.9 ps (design review row C18); the giant pseudo-LRU touch and the slice's slot
-  check are the next candidates and have not been changed.
+  -544.9 ps (design review row C18). The giant pseudo-LRU touch and the slice's slot
+  check have since been moved off those paths (row C21), and every unit keeps the
+  margin, but the top has not been timed whole on that RTL.
 - Layout: the slice at its default size (eight 256x256 macros) was stopped twice by the
   memory limit in detailed routing (14 GB at eight threads, over 20 GB at four) after
   clock-tree synthesis had shown no setup or hold violation, so it is laid out at 64
