@@ -497,10 +497,25 @@ in ``MUTANT_ROWS``.
      - the named suite passes
 
 
+Before any mutant, the run builds every distinct test that the selected rows name on an
+unmodified copy of the RTL and runs it once. A test that fails there would kill every
+mutant put to it, so the rows that name it are not run and each counts as a failure
+(``fails-unmutated``). The run prints one ``unmutated`` line per test with its result.
+
 Every other outcome is a failure and fails the run: a ``killed`` row that survives, a copy
 that does not build, a proof that fails or stays undecided, a missing tool, a time-out, or
 a test name that the suite does not have. A failing test that the unmutated suite also
-fails, listed in ``dv/known_failures.txt``, kills nothing. The run prints a line for each row
+fails, listed in ``dv/known_failures.txt``, kills nothing.
+
+We checked the first run on a scratch copy of the repository in which the pseudo-LRU
+bench's ``victim_cycle`` test fails on purpose at 16 entries, with
+``make mutants MUTANT_ROWS=57,58,20``. The three unmutated runs gave ``n16_victim_cycle``
+failing, ``n48_victim_cycle`` and ``regs:first_cycle_after_reset_seed1`` passing. Row 57
+was then killed by ``n48_victim_cycle``, and row 58, whose test is ``n16_victim_cycle``, was
+reported as ``fails-unmutated`` and counted as a failure instead of a kill. Row 20 timed
+out after 1,800 s on its mutated copy, with no line of output from the register bench,
+on a machine whose load average was near 50. Its register bench has no time limit of its
+own, and the row has not been run again. The run prints a line for each row
 and ends with the count of every outcome. Before rows 57 to 70 were added it ended with
 ``mutants: 51 killed, 1 proven, 2 waived, 0 known survivors, 0 failures``. The whole
 table has not been run since, and the new rows alone end with

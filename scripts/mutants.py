@@ -229,13 +229,17 @@ def apply(row, rtl_copy):
 
 
 def run_one(row, build):
-    work = build / f"m{row['id']}"
+    return (row["id"],) + run_suite(row, build / f"m{row['id']}", mutate=True)
+
+
+def run_suite(row, work, mutate):
+    """Status, log tail and catching test of the row's test on a copy of the RTL."""
     if work.exists():
         shutil.rmtree(work)
     rtl_copy = work / "rtl"
     shutil.copytree(ROOT / "rtl", rtl_copy)
-    if not apply(row, rtl_copy):
-        return row["id"], "line-gone", "", ""
+    if mutate and not apply(row, rtl_copy):
+        return "line-gone", "", ""
     suite, _, test = row["test"].partition(":")
     script = ROOT / "dv" / "unit" / suite / "run.sh" if suite != "top" else ROOT / "dv" / "run_top.sh"
     # The suite runs in the mutant's folder and names its RTL by a relative path, so the
@@ -295,19 +299,19 @@ def run_one(row, build):
     log = "".join(lines)
     (work / "run.log").write_text(log)
     if build_failed.search(log):
-        return row["id"], "no-build", log[-400:], ""
+        return "no-build", log[-400:], ""
     if no_test.search(log):
-        return row["id"], "no-test", log[-400:], ""
+        return "no-test", log[-400:], ""
     if stopped:
-        return row["id"], "killed", "", catcher
+        return "killed", "", catcher
     if timed_out:
         # A wall-clock time-out is no kill: only the testbench's own checks count
-        return row["id"], "timeout", "", ""
+        return "timeout", "", ""
     summary = re.findall(r"^(\d+) passed, (\d+) failed", log, re.M)
     if not summary:
-        return row["id"], "no-result", log[-400:], ""
+        return "no-result", log[-400:], ""
     failed = int(summary[-1][1])
-    return row["id"], "killed" if failed > known_seen else "survived", "", ""
+    return "killed" if failed > known_seen else "survived", "", ""
 
 
 def run_proof(row, build):
@@ -388,10 +392,32 @@ def run(args):
     started = time.monotonic()
     seconds = {}
 
+    # Each test first runs on the unmutated RTL. A test that fails there would kill every
+    # mutant, so its rows are failures and are not run.
+    base_tests = sorted({r["test"] for r in selected if not r["test"].startswith("equiv:")})
+
+    def base_run(test):
+        begin = time.monotonic()
+        work = build / ("base-" + re.sub(r"\W+", "_", test))
+        status, tail, catcher = run_suite({"test": test}, work, mutate=False)
+        for part in ("build", "rtl"):
+            shutil.rmtree(work / part, ignore_errors=True)
+        return test, status, tail, catcher, time.monotonic() - begin
+
+    base = {}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, status, tail, catcher, spent in pool.map(base_run, base_tests):
+            base[test] = (status, tail)
+            verdict = {"survived": "pass", "killed": "fail"}.get(status, status)
+            print(f"unmutated {test}: {verdict}"
+                  + (f" by {catcher}" if catcher else "") + f", {spent:.0f} s")
+
     def timed(row):
         begin = time.monotonic()
         if row["test"].startswith("equiv:"):
             result = run_proof(row, build)
+        elif base[row["test"]][0] != "survived":
+            result = row["id"], "fails-unmutated", base[row["test"]][1], ""
         else:
             result = run_one(row, build)
         seconds[row["id"]] = time.monotonic() - begin
