@@ -16,14 +16,26 @@ task automatic wait_leaf_read(longint unsigned slot, int unsigned count_before, 
   end
 endtask
 
+// The core model counts a pushed fence as pending only from its next clock edge, so a
+// wait that looked at that count alone could return before the fence was even sent.
+// These also look at the core's queue, which drops a fence only when it is accepted.
+function automatic bit fences_finished(int c);
+  return directed_fence[c].size() == 0 && fences_pending[c] == 0;
+endfunction
+
+function automatic bit all_fences_finished();
+  for (int c = 0; c < NUM_CORES; c++) if (!fences_finished(c)) return 1'b0;
+  return 1'b1;
+endfunction
+
 task automatic wait_fences(int c, int unsigned limit, output bit done);
   int unsigned n;
   n = 0;
-  while (fences_pending[c] != 0 && n < limit) begin
+  while (!fences_finished(c) && n < limit) begin
     @(posedge clk);
     n++;
   end
-  done = fences_pending[c] == 0;
+  done = fences_finished(c);
 endtask
 
 function automatic bit same_page(longint unsigned pa, longint unsigned pte, ist_size_e size);

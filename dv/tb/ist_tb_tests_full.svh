@@ -297,7 +297,7 @@ task automatic settle(int unsigned limit = 40000);
   n = 0;
   quiet = 0;
   progress = total_responses() + total_fences_done();
-  while (!all_idle() && quiet < limit) begin
+  while (!(all_idle() && all_fences_finished()) && quiet < limit) begin
     @(posedge clk);
     n++;
     if (total_responses() + total_fences_done() != progress) begin
@@ -307,14 +307,14 @@ task automatic settle(int unsigned limit = 40000);
       quiet++;
     end
   end
-  if (n > limit || !all_idle())
+  if (n > limit || !(all_idle() && all_fences_finished()))
     $display("settling took %0d cycles, %0d fences carried out meanwhile", n, total_fences_done() - fences_before.sum());
-  if (!all_idle()) begin
+  if (!(all_idle() && all_fences_finished())) begin
     tb_error($sformatf("requests or fences still outstanding and nothing completed for %0d cycles", limit),
              "settle_timeout");
     for (int c = 0; c < NUM_CORES; c++) begin
       $write("core %0d: %0d requests outstanding, %0d fences pending, %0d directed requests waiting, ", c,
-             outstanding[c], fences_pending[c], directed_req[c].size());
+             outstanding[c], fences_pending[c] + directed_fence[c].size(), directed_req[c].size());
       $display("%0d fences done (%0d while settling, mean latency %0d)", core_stats[c].fences_done,
                core_stats[c].fences_done - fences_before[c],
                core_stats[c].fences_done ? core_stats[c].fence_latency_sum / core_stats[c].fences_done : 0);
