@@ -8,6 +8,7 @@
 localparam int WC_S1_VMID_LSB = 49;
 localparam int WC_G_VMID_LSB = 49;
 localparam int WC_GPA_VMID_LSB = 57;
+localparam int WC_S1_ASID_LSB = 63;
 localparam int VMID_BITS = 14;
 localparam int ASID_BITS = 16;
 localparam longint unsigned TABLE_G_FLAGS = PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D;
@@ -23,6 +24,9 @@ bit flip_region_used[longint unsigned];
 
 // ASIDs that a phase has used with its own tables, the common tables' included
 bit asid_taken[int] = '{1: 1'b1, 2: 1'b1};
+
+// Host page of the neighbours' own level-1 table, by the GPA of the owner's
+longint unsigned own_level1[longint unsigned];
 
 class ist_tb_tests_r6 extends ist_tb_tests_open;
 
@@ -234,10 +238,12 @@ endtask
 // Full build: one phase per array
 
 // A page of guest A filled on core c with the flip. The neighbours read A's VS tables
-// and map the final GPA to pages of their own. In the first-stage walk-cache phase their
-// leaf table is a copy of their own, whose leaf names another GPA, so that a neighbour
-// that used A's cached table pointer would end in another page. For the walk caches a
-// warm page is walked first, so that the target's own word is the next one filled.
+// and map the final GPA to pages of their own. In the first-stage walk-cache phase they
+// share only A's root: their G stage maps A's level-1 table GPA to a table of their own,
+// which names a leaf table at another GPA, whose leaf names another GPA again. A
+// neighbour that used A's cached level-1 word would read A's leaf-table GPA, which its G
+// stage does not map. For the walk caches a warm page is walked first, so that the
+// target's own word is the next one filled.
 task automatic flip_fill(int array, int c, int a, int neighbours[$], int bit_index, longint unsigned anchor_va,
                          string what, output longint unsigned va, output longint unsigned gpa);
   ist_size_e       size;
@@ -262,15 +268,28 @@ task automatic flip_fill(int array, int c, int a, int neighbours[$], int bit_ind
   gpa = guest_pages[page].gpa;
 
   if (array == ARR_WC_S1) begin
-    longint unsigned copy;
+    longint unsigned level1_gpa;
+    longint unsigned leaf_table_gpa;
+    longint unsigned leaf_table;
     longint unsigned other_gpa;
-    mirror_tables(a, neighbours[0], va, 1);
-    copy = ist_pt_alloc(cycle);
+    mirror_tables(a, neighbours[0], va, 2);
+
+    // The neighbours' own level-1 table, mapped before any of their walks reads it
+    level1_gpa = ist_vpt_table_gpa(guests[a].vroot, 3, guests[a].groot, 3, va, 1);
+    if (!own_level1.exists(level1_gpa)) begin
+      own_level1[level1_gpa] = ist_pt_alloc(cycle);
+      void'(ist_gpt_map(guests[neighbours[0]].groot, 3, level1_gpa, 0, pte_of(own_level1[level1_gpa] >> 12,
+                                                                              TABLE_G_FLAGS), cycle));
+    end
+
+    // Their leaf table at a GPA of its own, with a leaf to another GPA
+    leaf_table_gpa = alloc_gpa(a, 64'h1000);
+    leaf_table = ist_pt_alloc(cycle);
     other_gpa = alloc_gpa(a, 64'h1000);
-    ist_mem_write(copy + ((va >> 12) & 64'h1ff) * 8, vs_pte_of(other_gpa, SZ_4K, LEAF_RWX, 0), cycle);
-    void'(ist_gpt_map(guests[neighbours[0]].groot, 3,
-                      ist_vpt_table_gpa(guests[a].vroot, 3, guests[a].groot, 3, va, 0), 0,
-                      pte_of(copy >> 12, TABLE_G_FLAGS), cycle));
+    ist_mem_write(own_level1[level1_gpa] + ((va >> 21) & 64'h1ff) * 8, pte_of(leaf_table_gpa >> 12, PTE_V), cycle);
+    void'(ist_gpt_map(guests[neighbours[0]].groot, 3, leaf_table_gpa, 0, pte_of(leaf_table >> 12, TABLE_G_FLAGS),
+                      cycle));
+    ist_mem_write(leaf_table + ((va >> 12) & 64'h1ff) * 8, vs_pte_of(other_gpa, SZ_4K, LEAF_RWX, 0), cycle);
     g_write(neighbours[0], other_gpa, SZ_4K, g_pte_of(SZ_4K, G_LEAF, 0));
   end else begin
     mirror_tables(a, neighbours[0], va, size == SZ_1G ? 2 : 0);
@@ -509,12 +528,100 @@ task automatic asid_flip_step(int c, longint unsigned root_a, longint unsigned r
   expect_no_error_since(ARR_GIANT, fenced_count, what);
 endtask
 
-// The giant array and the DTLB bit by bit, on 1 GiB pages
+// First-stage walk cache: the ASID bits of its words. The neighbours walk tables of
+// their own from root_b, so a neighbour that used the owner's flipped level-1 word would
+// read the owner's leaf table. A warm page in the same 1 GiB region is walked first, so
+// that the target's level-1 word is the next one filled.
+task automatic asid_wc_fill(int c, longint unsigned root_a, longint unsigned root_b, bit [15:0] asid, int bit_index,
+                            longint unsigned anchor_va, string what, output longint unsigned va);
+  longint unsigned warm_va;
+  ist_core_req_t   r;
+  warm_va = fresh_region_va(anchor_va);
+  va = fresh_region_va(anchor_va);
+  void'(map_at(root_a, 3, warm_va, SZ_4K, LEAF_RWX, 0));
+  void'(map_at(root_a, 3, va, SZ_4K, LEAF_RWX, 0));
+  void'(map_at(root_b, 3, va, SZ_4K, LEAF_RWX, 0));
+  r = make_req(c, warm_va, ACC_LOAD, PRIV_S, core_cfg[c].status);
+  r.satp = satp_of(SV39, asid, root_a);
+  directed_req[c].push_back(r);
+  settle();
+  arm_flip(ARR_WC_S1, c, bit_index);
+  r.va = va;
+  directed_req[c].push_back(r);
+  settle();
+  injection_taken(ARR_WC_S1, bit_index, what);
+endtask
+
+task automatic asid_wc_neighbour(int c, longint unsigned root_b, bit [15:0] asid, longint unsigned va,
+                                 longint unsigned old_pa, string what);
+  ist_core_req_t r;
+  rsp_log[c].delete();
+  r = make_req(c, va + 8, ACC_LOAD, PRIV_S, core_cfg[c].status);
+  r.satp = satp_of(SV39, asid, root_b);
+  directed_req[c].push_back(r);
+  settle();
+  expect_not_old(c, old_pa, what);
+endtask
+
+// One ASID bit in two fills. Before the second fence the owner's leaf table moves, which
+// only a fence without address covers.
+task automatic asid_wc_step(int c, longint unsigned root_a, longint unsigned root_b, bit [15:0] asid, int bit_index,
+                            longint unsigned anchor_va);
+  bit              broadcast;
+  bit [15:0]       neighbour;
+  longint unsigned satp_a;
+  longint unsigned va;
+  longint unsigned leaf_table;
+  ist_core_req_t   r;
+  model_result_t   old_result;
+  model_result_t   new_result;
+  logic [31:0]     fenced_count;
+  string           what;
+  broadcast = bit_index % 2;
+  neighbour = asid ^ (16'd1 << (bit_index - WC_S1_ASID_LSB));
+  what = $sformatf("%s bit %0d, %s SFENCE.VMA of ASID %0d", ARRAY_NAMES[ARR_WC_S1], bit_index,
+                   broadcast ? "broadcast" : "local", asid);
+  satp_a = satp_of(SV39, asid, root_a);
+
+  // The neighbour against the flipped word
+  asid_wc_fill(c, root_a, root_b, asid, bit_index, anchor_va, what, va);
+  ist_model_translate(c, va, ACC_LOAD, PRIV_S, satp_a, core_cfg[c].status, cycle + 4, old_result);
+  asid_wc_neighbour(c, root_b, neighbour, va, old_result.pa, {what, ", before any fence"});
+
+  // New leaf table, and the fence
+  asid_wc_fill(c, root_a, root_b, asid, bit_index, anchor_va, what, va);
+  ist_model_translate(c, va, ACC_LOAD, PRIV_S, satp_a, core_cfg[c].status, cycle + 4, old_result);
+  leaf_table = ist_pt_alloc(cycle);
+  ist_mem_write(leaf_table + ((va >> 12) & 64'h1ff) * 8, pte_of(random_ppn(SZ_4K), LEAF_RWX), cycle);
+  ist_mem_write(ist_pt_slot(root_a, 3, va, 1, cycle), pte_of(leaf_table >> 12, PTE_V), cycle);
+  ist_model_translate(c, va, ACC_LOAD, PRIV_S, satp_a, core_cfg[c].status, cycle + 4, new_result);
+  require(!old_result.fault && !new_result.fault && old_result.pa >> 12 != new_result.pa >> 12, $sformatf(
+          "%s: the mapping changes (old pa %h, new pa %h)", what, old_result.pa, new_result.pa), "r6_mapping_changed");
+  if (broadcast) vmid_command_wait(0, 1'b0, 0, 1'b1, asid, 1'b0, 0);
+  else local_fence(c, make_fence(FI_SFENCE_VMA, 1'b0, 0, 1'b1, asid), what);
+  error_count(ARR_WC_S1, fenced_count);
+
+  // The neighbour, then ASID A
+  asid_wc_neighbour(c, root_b, neighbour, va, old_result.pa, {what, ", after the fence"});
+  rsp_log[c].delete();
+  for (int i = 0; i < 3; i++) begin
+    r = make_req(c, va + 16 + 8 * i, i == 0 ? ACC_LOAD : i == 1 ? ACC_STORE : ACC_FETCH, PRIV_S, core_cfg[c].status);
+    r.satp = satp_a;
+    directed_req[c].push_back(r);
+  end
+  settle();
+  expect_new(c, new_result.pa, old_result.pa, 3, what);
+  expect_no_error_since(ARR_WC_S1, fenced_count, what);
+endtask
+
+// The giant array and the DTLB bit by bit, on 1 GiB pages, then the ASID bits of the
+// first-stage walk cache
 task automatic test_r6_asid_flip();
   int              c;
   bit [15:0]       asid;
   longint unsigned root_a;
   longint unsigned root_b;
+  longint unsigned anchor_va;
   setup_tables();
   raise_cycle_limit(4000000);
   start_block();
@@ -526,6 +633,11 @@ task automatic test_r6_asid_flip();
   reg_write(REG_RAS_CLEAR, 32'h037f_7f7f);
   for (int b = 0; b < GIANT_CODEWORD_BITS; b++) asid_flip_step(c, root_a, root_b, asid, b);
   phase_ends(ARR_GIANT, 2 * GIANT_CODEWORD_BITS, $sformatf("core %0d, ASID %0d", c, asid));
+
+  anchor_va = pick_va(3, SZ_4K);
+  for (int b = WC_S1_ASID_LSB; b < WC_S1_ASID_LSB + ASID_BITS; b++)
+    asid_wc_step(c, root_a, root_b, asid, b, anchor_va);
+  phase_end(ARR_WC_S1, 2 * ASID_BITS, $sformatf("core %0d, ASID %0d", c, asid));
 endtask
 
 endclass
