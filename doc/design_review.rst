@@ -79,7 +79,8 @@ Faults found in the plan
      - Flop arrays compare stored bits and confirm a match against the corrected word,
        dropping a mismatch. Slices compare corrected words.
      - ``unit:router:giant``, ``unit:walk_cache:vmid_flip_fence``, ``top_full:r6_vmid_flip``,
-       ``top:r6_asid_flip``
+       ``top:r6_asid_flip`` (both with neighbours on level-1 tables of their own in the
+       first-stage walk-cache phase)
    * - R7
      - A guest store to a page that the G-stage write-protects, after a load filled the
        two-stage entry. The cached entry has no GPA, so htval would be zero.
@@ -96,7 +97,8 @@ Faults found in the plan
      - Reset abandons accepted work and the port tells the core, which reissues. The
        ports ask their cores to resend PMP entries. The AXI partner is reset with the
        block.
-     - ``top:reset_traffic``
+     - ``top:reset_traffic``, ``top:apb_first_cycle`` and ``top_full:apb_first_cycle``
+       (APB accesses in the first cycle after a reset in mid-traffic)
    * - R9
      - A stuck bit trips the correctable-error threshold, and flushing the array costs
        up to 2,048 walks and repeats, because the bit stays stuck.
@@ -128,8 +130,10 @@ Faults found in the plan
        each covering fence, so the walk finishes once covering fences stop.
      - ``top:fence_storm``, ``unit:walker:fence_storm``, ``model:fence_local_redo``,
        ``top:fence_stream_unrelated``, ``top:fence_stream_covering`` and their
-       ``top_full:`` runs, which add nested walks, and ``unit:walker:bcast_region``
-       (broadcasts for the next page of a walk's region)
+       ``top_full:`` runs, which add nested walks, ``unit:walker:bcast_region``
+       (broadcasts for the next page of a walk's region), and ``top:bcast_region_rule``
+       and ``top_full:bcast_region_rule`` (a command for another page of a large leaf
+       while the walk waits on that leaf)
 
 Changes to the requirements' microarchitecture
 ----------------------------------------------

@@ -273,6 +273,6 @@ Reset
        it, is ahead of BCAST_COMPLETED
      - ``top:bcast_irq_reset``, ``top:bcast_queue_full``
    * - An APB access in the first cycle after reset
-     - none at the top level, because the testbench's reset task waits a cycle after
-       the reset ends
-     - ``unit:regs:first_cycle_after_reset``
+     - none, the test checks the cycle of each phase against the cycle in which the
+       reset ends
+     - ``top:apb_first_cycle``, ``full:apb_first_cycle``, ``unit:regs:first_cycle_after_reset``

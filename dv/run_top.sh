@@ -33,6 +33,7 @@ default_tests=(
   wc_ue_shared_s1:1 r6_asid_flip:1 stuck_walk_cache_word:1
   bcast_answer_kept:1 bcast_answer_stream:1 bcast_answer_stream:2
   bcast_answer_spaced:1 bcast_answer_spaced:2 bcast_answer_spaced:3
+  apb_first_cycle:1 bcast_region_rule:1
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 

@@ -44,11 +44,10 @@ module ist_tb_apb
     transfers = 0;
   end
 
-  task automatic transfer(input bit write, input int unsigned addr, input logic [31:0] wdata, input logic [3:0] strb,
-                          output logic [31:0] rdata, output bit err);
+  // Setup phase in the cycle after the caller's clock edge, then the access phase
+  task automatic phases(input bit write, input int unsigned addr, input logic [31:0] wdata, input logic [3:0] strb,
+                        output logic [31:0] rdata, output bit err, output int waits);
     int waited;
-    bus.get(1);
-    @(posedge i_clk);
     o_psel <= 1'b1;
     o_penable <= 1'b0;
     o_pwrite <= write;
@@ -66,9 +65,31 @@ module ist_tb_apb
     if (!i_pready) tb_error($sformatf("APB: no pready for offset %h", addr), "apb_no_pready");
     rdata = i_prdata;
     err   = i_pslverr;
+    waits = waited - 1;
     o_psel <= 1'b0;
     o_penable <= 1'b0;
     transfers++;
+  endtask
+
+  task automatic transfer(input bit write, input int unsigned addr, input logic [31:0] wdata, input logic [3:0] strb,
+                          output logic [31:0] rdata, output bit err);
+    int waits;
+    bus.get(1);
+    @(posedge i_clk);
+    phases(write, addr, wdata, strb, rdata, err, waits);
+    bus.put(1);
+  endtask
+
+  // For a caller that has just seen a clock edge and needs the setup phase in the very
+  // next cycle, such as the first cycle after a reset. The ordinary transfer loses that
+  // cycle to its own wait for an edge.
+  task automatic transfer_now(input bit write, input int unsigned addr, input logic [31:0] wdata,
+                              output logic [31:0] rdata, output bit err, output int waits);
+    if (!bus.try_get(1)) begin
+      tb_error($sformatf("APB: bus taken at a timed access to %h", addr), "apb_bus_taken");
+      bus.get(1);
+    end
+    phases(write, addr, wdata, write ? 4'hf : 4'h0, rdata, err, waits);
     bus.put(1);
   endtask
 

@@ -605,9 +605,10 @@ endclass
 `include "ist_tb_tests_r6.svh"
 `include "ist_tb_tests_answer.svh"
 `include "ist_tb_tests_cover.svh"
+`include "ist_tb_tests_corner.svh"
 
 // Every test, for the test selection
-class ist_tb_program extends ist_tb_tests_cover;
+class ist_tb_program extends ist_tb_tests_corner;
 endclass
 
 ist_tb_program test_program = new;
@@ -766,6 +767,8 @@ end
 `IST_TEST("stuck_walk_cache_word", test_stuck_walk_cache_word())
 `IST_TEST("svadu_b_late", test_svadu_b_late())
 `IST_TEST("svadu_b_late_random", test_svadu_two_stage_random(24))
+`IST_TEST("apb_first_cycle", test_apb_first_cycle())
+`IST_TEST("bcast_region_rule", test_bcast_region_rule())
 
 `undef IST_TEST
 
