@@ -605,9 +605,10 @@ endclass
 `include "ist_tb_tests_r6.svh"
 `include "ist_tb_tests_answer.svh"
 `include "ist_tb_tests_cover.svh"
+`include "ist_tb_tests_stream.svh"
 
 // Every test, for the test selection
-class ist_tb_program extends ist_tb_tests_cover;
+class ist_tb_program extends ist_tb_tests_stream;
 endclass
 
 ist_tb_program test_program = new;
@@ -766,6 +767,11 @@ end
 `IST_TEST("stuck_walk_cache_word", test_stuck_walk_cache_word())
 `IST_TEST("svadu_b_late", test_svadu_b_late())
 `IST_TEST("svadu_b_late_random", test_svadu_two_stage_random(24))
+`IST_TEST("bcast_stream_uncovered", test_bcast_stream_uncovered())
+`IST_TEST("bcast_stream_walkers", test_bcast_stream_walkers())
+`IST_TEST("bcast_stream_gvma_pages", test_bcast_stream_gvma_pages())
+`IST_TEST("gvma_addr_cover", test_gvma_addr_cover())
+`IST_TEST("bcast_latency_forms", test_bcast_latency_forms())
 
 `undef IST_TEST
 

@@ -389,11 +389,36 @@ task automatic bcast_forms();
   end
 endtask
 
+// Commands back to back that cover no translation of the random tests: first-stage
+// addresses in a 512 GiB region that no table maps, an ASID that no core runs, and GPAs
+// far from every guest's own
+task automatic foreign_burst(int count, int vmid, output int unsigned refusals);
+  refusals = 0;
+  for (int k = 0; k < count; k++) begin
+    bcast_t          b;
+    int unsigned     tries;
+    longint unsigned distant;
+    distant = (64'($urandom_range(191, 128)) << 39) | (64'($urandom_range(32'h7ff_ffff)) << 12);
+    case ($urandom_range(2))
+      0: b = make_bcast(0, 1'b1, distant, 1'b0, 0, 1'b0);
+      1: b = make_bcast(0, 1'b1, distant, 1'b1, 7, 1'b0);
+      default: begin
+        b = make_bcast(2, 1'b1, 64'hc0_0000_0000 | (64'($urandom_range(32'h3_ffff)) << 12), 1'b0, 0, 1'b0);
+        b.has_vmid = 1'b1;
+        b.vmid = vmid;
+      end
+    endcase
+    bcast_issue_retry(b, 20000, tries);
+    refusals += tries;
+  end
+endtask
+
 // Random traffic and local fences as in the random test, with leaf changes that
 // broadcasts cover, bursts that fill the queue, and interrupts
 task automatic test_bcast_random();
   int unsigned     refusals;
   int unsigned     commands;
+  int unsigned     foreign;
   int unsigned     irq_checks;
   int unsigned     completed;
   int unsigned     tries;
@@ -412,6 +437,7 @@ task automatic test_bcast_random();
   traffic(1'b1);
   refusals = 0;
   commands = 0;
+  foreign = 0;
   irq_checks = 0;
   for (int n = 0; n < 60; n++) begin
     int burst;
@@ -446,6 +472,15 @@ task automatic test_bcast_random();
       commands++;
     end
 
+    // Now and then a stream that covers nothing
+    if (n % 3 == 1) begin
+      int count;
+      count = $urandom_range(24, 12);
+      foreign_burst(count, 13, tries);
+      refusals += tries;
+      foreign += count;
+    end
+
     // Completion and the interrupt
     bcast_poll(completed);
     if ($urandom_range(1) == 0 && bcast_irq_expected > 0) begin
@@ -471,7 +506,8 @@ task automatic test_bcast_random();
     bcast_wait(bcast_queue[$].seq, 20000, seen_at);
   end
   drain(80000);
-  $display("broadcast commands %0d, refused %0d, interrupts checked %0d", commands, refusals, irq_checks);
+  $display("broadcast commands %0d, %0d more that cover nothing, refused %0d, interrupts checked %0d", commands, foreign,
+           refusals, irq_checks);
   print_sequencer_stats();
   require(commands > 60, "broadcast commands carried out", "bcast_random_commands");
   require(refusals > 0, "full queue met under traffic", "bcast_random_queue_full");

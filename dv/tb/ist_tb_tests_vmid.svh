@@ -102,6 +102,7 @@ typedef struct {
   int unsigned vmid_wide;
   int unsigned leaf_changes;
   int unsigned split_moves;
+  int unsigned foreign_bursts;
 } vmid_stats_t;
 
 // A guest page of 4 KiB over 4 KiB moves to a new GPA with a new host page
@@ -170,6 +171,13 @@ task automatic vmid_change(inout vmid_stats_t stats);
   roll = $urandom_range(9);
   local_fence = $urandom_range(1) == 1;
   has_addr = $urandom_range(2) != 0;
+
+  // Sometimes a stream of G-stage address commands of this VMID that name no page of it
+  if ($urandom_range(4) == 0) begin
+    int unsigned refused;
+    foreign_burst($urandom_range(16, 8), guests[gi].vmid, refused);
+    stats.foreign_bursts++;
+  end
 
   // A VMID-wide invalidation with nothing changed, which only retires
   if (roll < 2) begin
@@ -317,8 +325,9 @@ task automatic test_vmid_many();
   owner_checks = check_host_owners();
   $display("vmid_many: %0d guests, most VMIDs answered in one epoch %0d, %0d answers checked for their host page",
            guests.size(), most_live, owner_checks);
-  $display("vmid_many: local GVMA %0d, local VVMA %0d, broadcast GVMA %0d, broadcast VVMA %0d, VMID-wide %0d, split moves %0d",
-           stats.gvma_local, stats.vvma_local, stats.gvma_bcast, stats.vvma_bcast, stats.vmid_wide, stats.split_moves);
+  $display("vmid_many: local GVMA %0d, local VVMA %0d, broadcast GVMA %0d, broadcast VVMA %0d, VMID-wide %0d, split moves %0d, streams covering nothing %0d",
+           stats.gvma_local, stats.vvma_local, stats.gvma_bcast, stats.vvma_bcast, stats.vmid_wide, stats.split_moves,
+           stats.foreign_bursts);
   // Sixteen walkers, a first-touch nested walk of at least 15 reads and a memory of 40 plus
   // up to 20 cycles give at most 16 T / (15 * 50) walked answers in T cycles of traffic,
   // about 11 in an epoch, so more than 32 VMIDs cannot be answered within one epoch. Every
