@@ -898,6 +898,77 @@ static void test_broadcast_vmid(void) {
   expect_vcheck("vs new after gvma of every vmid", 1, va, vsatp, hgatp, 690, 730, 0, 0, 0x300000ull, SZ_4K, 0);
 }
 
+// FORM 2 with ADDR covers the G-stage translations of its guest physical page only: the
+// G leaf of a VS table page, the G leaf of the final GPA, and a G superpage holding either
+static void test_broadcast_gvma_pages(void) {
+  uint64_t groot;
+  uint64_t vroot;
+  uint64_t hgatp;
+  uint64_t vsatp;
+  uint64_t va = 0x2a5000ull;
+  uint64_t va2 = 0x2a6000ull;
+  uint64_t table_gpa;
+  uint64_t old_table;
+  uint64_t new_table;
+  uint64_t index;
+  int i;
+
+  ist_model_clear();
+  pmp_open(0, 0);
+  groot = ist_pt_alloc_root(1, 0);
+  hgatp = (8ull << 60) | (5ull << 44) | (groot >> 12);
+  vroot = ist_guest_alloc(groot, 3, 0);
+  vsatp = (8ull << 60) | (6ull << 44) | (vroot >> 12);
+  ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x3000, LEAF_RWX), 0);
+  ist_gpt_map(groot, 3, 0x3000000ull, 0, pte_of(0x100, G_LEAF), 0);
+  ist_gpt_map(groot, 3, 0x4000000ull, 0, pte_of(0x200, G_LEAF), 0);
+  ist_vpt_map(vroot, 3, groot, 3, va2, 0, pte_of(0x6001, LEAF_RWX), 0);
+  ist_gpt_map(groot, 3, 0x6000000ull, 1, pte_of(0x800, G_LEAF), 0);
+
+  // The VS leaf table page moves to a copy whose leaf points at GPA 0x4000000
+  table_gpa = ist_vpt_table_gpa(vroot, 3, groot, 3, va, 0);
+  old_table = ist_gpa_to_hpa(groot, 3, table_gpa);
+  new_table = ist_pt_alloc(0);
+  index = (va >> 12) & 0x1ff;
+  for (i = 0; i < 512; i++) {
+    uint64_t word = ist_mem_peek(old_table + 8ull * i);
+    if ((uint64_t)i == index) word = pte_of(0x4000, LEAF_RWX);
+    if (word) ist_mem_write(new_table + 8ull * i, word, 100);
+  }
+  ist_gpt_map(groot, 3, table_gpa, 0, pte_of(new_table >> 12, G_LEAF), 100);
+
+  // Other pages of the VMID, another VMID, and the final GPA leave the table page alone
+  ist_model_broadcast_vmid(2, 1, 0x5000000ull, 0, 0, 1, 5, 110, 120);
+  ist_model_broadcast_vmid(2, 1, table_gpa, 0, 0, 1, 6, 130, 140);
+  ist_model_broadcast_vmid(2, 1, 0x3000000ull, 0, 0, 1, 5, 150, 160);
+  expect_vcheck("table page old after other pages", 1, va, vsatp, hgatp, 90, 200, 0, 0, 0x100000ull, SZ_4K, 0);
+  expect_vcheck("table page new before its command", 1, va, vsatp, hgatp, 90, 200, 0, 0, 0x200000ull, SZ_4K, 0);
+
+  // A command for any address of the table page requires the new table
+  ist_model_broadcast_vmid(2, 1, table_gpa + 0x7f8, 0, 0, 1, 5, 210, 240);
+  expect_vcheck("table page old before completion", 1, va, vsatp, hgatp, 90, 239, 0, 0, 0x100000ull, SZ_4K, 0);
+  expect_vcheck("table page old after its command", 0, va, vsatp, hgatp, 90, 240, 0, 0, 0x100000ull, SZ_4K, 0);
+  expect_vcheck("table page new after its command", 1, va, vsatp, hgatp, 90, 240, 0, 0, 0x200000ull, SZ_4K, 0);
+  expect_vcheck("table page old for a later request", 0, va, vsatp, hgatp, 250, 260, 0, 0, 0x100000ull, SZ_4K, 0);
+
+  // A final GPA in a 2 MiB G leaf: another 4 KiB page of it covers, the next 2 MiB does not
+  ist_mem_write(ist_gpt_slot(groot, 3, 0x6000000ull, 1, 300), pte_of(0xa00, G_LEAF), 300);
+  ist_model_broadcast_vmid(2, 1, 0x6200000ull, 0, 0, 1, 5, 310, 320);
+  expect_vcheck("g superpage old after the next 2 MiB", 1, va2, vsatp, hgatp, 290, 330, 0, 0, 0x801000ull, SZ_4K, 0);
+  ist_model_broadcast_vmid(2, 1, 0x61ff000ull, 0, 0, 0, 0, 410, 420);
+  expect_vcheck("g superpage old after another page of it", 0, va2, vsatp, hgatp, 290, 430, 0, 0, 0x801000ull, SZ_4K,
+                0);
+  expect_vcheck("g superpage new after another page of it", 1, va2, vsatp, hgatp, 290, 430, 0, 0, 0xa01000ull, SZ_4K,
+                0);
+
+  // A G-stage address command never covers the VS leaf, which holds a GPA
+  ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x3000, LEAF_RWX), 500);
+  ist_model_broadcast_vmid(2, 1, 0x4000000ull, 0, 0, 1, 5, 510, 520);
+  ist_model_broadcast_vmid(2, 1, 0x3000000ull, 0, 0, 1, 5, 530, 540);
+  expect_vcheck("vs leaf old after both GPAs", 1, va, vsatp, hgatp, 490, 600, 0, 0, 0x200000ull, SZ_4K, 0);
+  expect_vcheck("vs leaf new after both GPAs", 1, va, vsatp, hgatp, 490, 600, 0, 0, 0x100000ull, SZ_4K, 0);
+}
+
 // Svadu access faults: a PTE outside the memory with atomics, and an AtomicCompare error
 static void test_svadu_access_faults(void) {
   uint64_t root;
@@ -965,6 +1036,7 @@ int main(void) {
   test_svadu_order();
   test_two_stage_fences();
   test_broadcast_vmid();
+  test_broadcast_gvma_pages();
   test_svadu_access_faults();
   printf("%d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
