@@ -132,7 +132,17 @@ Features of the interface specification
        ``cg_bcast_guest.cp_vvma`` and ``cg_bcast_guest.cp_gvma`` (full build),
        ``c_bcast_irq``, ``c_bcast_hold``, ``c_bcast_addr_over_open_request``
      - ``top:bcast_random``, ``top:bcast_queue_full``, ``top:bcast_irq_reset``,
-       ``full:bcast_latency_vmid``
+       ``full:bcast_latency_vmid``, ``top:bcast_latency_forms``, ``full:bcast_latency_forms``
+   * - Broadcast streams that do not cover a request
+     - ``c_bcast_answer_after_eight_uncovering``: an answer to a request that was open
+       while eight or more commands were accepted that cannot cover it (another page or
+       ASID for a first-stage request, FORM 0 or another VMID for a guest request)
+     - ``top:bcast_stream_uncovered``, ``full:bcast_stream_uncovered``,
+       ``top:bcast_random``, ``full:vmid_many``
+   * - G-stage address commands against guest requests (full build)
+     - ``c_bcast_gvma_addr_over_guest_request``: FORM 2 with ADDR accepted while a guest
+       request of its VMID is open
+     - ``full:bcast_stream_gvma_pages``, ``full:gvma_addr_cover``
    * - Hart-local and global modes
      - ``c_global_mode_set``, ``c_global_mode_cleared``, ``c_two_cores_one_page``
      - ``top:global_switch``, ``top:global_clear``, ``top:merge``
@@ -218,8 +228,11 @@ cover points show that the cases which make the checks meaningful occur.
      - ``c_blocking_fence_with_requests_open``, ``c_bcast_addr_over_open_request``
      - ``top:random``, ``top:fence_race``
    * - Every request is answered exactly once within a bound
-     - ``c_answer_after_1000_cycles``, ``c_reset_with_requests_open``
-     - ``top:random``, ``top:reset_traffic``, ``top:bcast_answer_spaced``
+     - ``c_answer_after_1000_cycles``, ``c_reset_with_requests_open``,
+       ``c_bcast_answer_after_eight_uncovering``, ``c_bcast_refused_sixteen_open``
+     - ``top:random``, ``top:reset_traffic``, ``top:bcast_answer_spaced``,
+       ``top:bcast_stream_uncovered``, ``top:bcast_stream_walkers``,
+       ``full:bcast_stream_walkers``, ``full:bcast_stream_gvma_pages``
 
 Resources at their limits
 -------------------------
@@ -246,6 +259,10 @@ Resources at their limits
    * - Broadcast queue (8)
      - ``cg_bcast.cp_refused``
      - ``top:bcast_queue_full``
+   * - Broadcast queue full while walks hold every walker
+     - ``c_bcast_refused_sixteen_open``: a BCAST_CMD write refused while sixteen or more
+       requests are open
+     - ``top:bcast_stream_walkers``, ``full:bcast_stream_walkers``
    * - Requests of one page from several cores and access types
      - ``c_two_cores_one_page``, ``c_one_core_fetch_load_store_one_page``
      - ``top:merge``, ``full:svadu_merged_load_store``

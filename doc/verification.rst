@@ -111,6 +111,83 @@ counted by reads of the page's leaf PTE, so a walk cut before its leaf read is n
      - 180
      - 0
 
+Broadcast streams
+-----------------
+
+A command that does not cover a request must add nothing to its answer time, however
+fast commands come. The stream tests keep the broadcast queue as full as software can
+(each command is written again as soon as a refusal has been polled) and judge every
+request that they follow against the interface bound, computed per request:
+
+.. code-block:: none
+
+   latency (acceptance to answer) <= (2 + n) x walk + wait + 400
+   leaf PTE reads                 <= 1 + n
+
+Here n is the number of commands that cover the request, by the interface table of what
+a command covers, and that were outstanding at some time while it was, up to the poll
+that showed them complete. A walk is the number of reads of a cold walk times the memory
+latency plus its largest extra delay plus 8 cycles (3 or 4 reads for a first-stage walk,
+15 for Sv39 over Sv39x4), and wait is the wait for a walker that the test allows. The
+400 cycles cover the sequencer's start, the phases of the covering command and the
+port. A request still open past its bound fails at once, so a hang shows as a failure
+and not as a time-out. Each test has one tag for this check (``uncovered_bound``,
+``walkers_bound`` and ``gvma_pages_bound``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - What it runs
+   * - ``bcast_stream_uncovered``
+     - both
+     - Three rounds. Two cores (Sv39 and Sv48) each miss on two faulting and two valid
+       pages, one covering command marks them (FORM 0 without operands, or one FORM 0
+       with ADDR and ASID per page), and 6,000 cycles of commands follow that cover
+       none of them: FORM 0 with ADDR in a 512 GiB region that no table maps, with or
+       without ASID 9, FORM 0 with a victim's ADDR and ASID 9, and in the full build FORM
+       1 and 2 of VMID 13. Faulting pages ask again when answered. Memory answers in 40
+       to 200 cycles.
+   * - ``bcast_stream_walkers``
+     - both
+     - Cores 0 to 3 keep sixteen faulting walks going while a covering stream runs for
+       8,000 cycles: FORM 1 of their VMID in the full build (guest walks, memory 40 to
+       80 cycles), FORM 0 with ADDR and ASID 1 rotating over four pages that all four
+       cores walk in the native build (memory 40 to 200 cycles). Cores 6 and 7 keep two
+       faulting Sv48 misses each, which no command covers, and these are judged with one
+       covered walk as the wait for a walker.
+   * - ``bcast_stream_gvma_pages``
+     - full
+     - FORM 2 with VMID 37 and ADDR, rotating over 31 guest physical pages in a 1 GiB
+       range that no request uses, for 8,000 cycles. Cores 0 to 3 miss on twelve pages of
+       the VMID outside the range (one in three faulting). A page of core 4 has its final
+       GPA in the range, its G leaf moves before every eighth command, which names it,
+       and its answers after the last such command completed must carry the last G leaf.
+       That page is not judged against the bound, because a walk reading the range's
+       G-stage region is a suspect for every command of the range.
+
+``gvma_addr_cover`` (full build, global mode) checks that FORM 2 with ADDR covers what the
+interface says it covers. In each of six rounds it moves the VS leaf table page of a walk
+in flight to a new host page whose leaf names a new GPA, moves the G leaf of the final
+GPA of a walk in flight that has read its VS leaf, and moves the G leaf of the final GPA
+of an entry that another core has just hit in the slice. The command follows each
+change, with the VMID in four rounds of six. Every answer after the completion, from the
+walk in flight, the L1 of the first core or the slice or a walk for another core, must
+carry the new mapping (tag ``gvma_cover_new_mapping``), and the scoreboard checks every
+answer against the model.
+
+``bcast_latency_forms`` measures every form with and without each of ADDR, ASID and VMID
+(FORM 0 in the native build, FORM 0, 1 and 2 in the full build) with sixteen walks in
+flight, eight nested and eight first-stage in the full build, from the BCAST_CMD access
+phase to completion as the interrupt dates it. The target is 60 cycles for a command with
+ADDR and 400 for one without, and each form prints a ``FIGURE`` line. A failing figure
+has the tag ``forms_latency``.
+
+``bcast_random`` sends 12 to 24 commands that cover nothing after every third burst, and
+``vmid_many`` sends 8 to 16 FORM 2 commands of a guest's VMID with ADDR in the unused
+range before one change in five.
+
 Deliberate test bugs at the top level
 -------------------------------------
 
@@ -1133,7 +1210,9 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   that. The model unit cases and the top-level test ``bcast_gvma_vs_leaf`` (full build,
   seed 1, every core and both L1s, with and without VMID) pass. VS-stage table entries
   are not covered by FORM 2, and a FORM 2 command with ADDR covers only the G-stage
-  translations of that page, which no test checks.
+  translations of that page. The model requires the new translation exactly for the G
+  leaves that translate that page, as a VS table page or as the final GPA (unit cases
+  ``test_broadcast_gvma_pages``), and ``gvma_addr_cover`` checks it at the top level.
 - Implicit VS table reads need R in the G-stage leaf whatever mstatus.MXR holds, as the
   interface specification now states, because the hypervisor chapter gives MXR to
   explicit loads only. The walker, the walker testbench's reference line and the C model

@@ -70,6 +70,7 @@ module ist_tb_cover
   localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
   localparam logic [APB_ADDR_W-1:0] REG_BCAST_ADDR_LO = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_BCAST_ADDR_HI = 12'h104;
+  localparam logic [APB_ADDR_W-1:0] REG_BCAST_ID = 12'h108;
   localparam logic [APB_ADDR_W-1:0] REG_BCAST_CMD = 12'h10C;
   localparam logic [APB_ADDR_W-1:0] REG_BCAST_ISSUED = 12'h110;
   localparam logic [APB_ADDR_W-1:0] REG_BCAST_COMPLETED = 12'h114;
@@ -85,6 +86,7 @@ module ist_tb_cover
     bit              open;
     longint unsigned accept;
     ist_core_req_t   req;
+    int              uncovering;
   } open_req_t;
 
   typedef struct {
@@ -102,6 +104,7 @@ module ist_tb_cover
   bit              resync_seen     [NUM_CORES];
   bit              init_r          [NUM_CORES];
   logic [31:0]     bcast_addr_lo;
+  logic [31:0]     bcast_id;
   logic [31:0]     bcast_addr_hi;
   bit   [31:0]     bcast_issued;
   bit   [31:0]     bcast_completed;
@@ -346,6 +349,9 @@ module ist_tb_cover
   bit ev_fence_then_request;
   bit ev_cmd_over_request;
   bit ev_long_answer;
+  bit ev_answer_after_uncovering;
+  bit ev_refused_sixteen_open;
+  bit ev_gvma_addr_over_guest;
   bit ev_ids_full;
   bit ev_read_error_slverr;
   bit ev_read_error_decerr;
@@ -387,6 +393,9 @@ module ist_tb_cover
     ev_fence_then_request = 0;
     ev_cmd_over_request = 0;
     ev_long_answer = 0;
+    ev_answer_after_uncovering = 0;
+    ev_refused_sixteen_open = 0;
+    ev_gvma_addr_over_guest = 0;
     ev_ids_full = 0;
     ev_read_error_slverr = 0;
     ev_read_error_decerr = 0;
@@ -475,6 +484,7 @@ module ist_tb_cover
             ev_misaligned_superpage = 1;
           end
           if (latency > 1000) ev_long_answer = 1;
+          if (o.uncovering >= 8) ev_answer_after_uncovering = 1;
           open_r[c][core_rsp[c].tag].open = 0;
           open_count[c]--;
         end
@@ -529,6 +539,7 @@ module ist_tb_cover
           open_r[c][core_req[c].tag].open = 1;
           open_r[c][core_req[c].tag].accept = cycle;
           open_r[c][core_req[c].tag].req = core_req[c];
+          open_r[c][core_req[c].tag].uncovering = 0;
         end
         init_r[c] = core_init[c];
       end
@@ -661,6 +672,33 @@ module ist_tb_cover
         if (apb_paddr == REG_BCAST_ADDR_LO && !apb_pslverr) bcast_addr_lo = apb_pwdata;
         if (apb_paddr == REG_BCAST_ADDR_HI && !apb_pslverr) bcast_addr_hi = apb_pwdata;
 
+        if (apb_paddr == REG_BCAST_ID && !apb_pslverr) bcast_id = apb_pwdata;
+
+        // Commands that cannot cover an open request: another page or ASID for a
+        // first-stage request, FORM 0 or another VMID for a guest request. Whether a FORM 2
+        // command with ADDR of the request's own VMID covers it depends on GPAs that the
+        // ports never see.
+        if (apb_paddr == REG_BCAST_CMD && apb_pslverr && open_count.sum() >= 16) ev_refused_sixteen_open = 1;
+        if (apb_paddr == REG_BCAST_CMD && !apb_pslverr && apb_pwdata[1:0] != 2'd3) begin
+          for (int c = 0; c < NUM_CORES; c++) begin
+            for (int t = 0; t < TAGS; t++) begin
+              ist_core_req_t r;
+              bit            foreign;
+              bit            same_vmid;
+              if (!open_r[c][t].open) continue;
+              r = open_r[c][t].req;
+              same_vmid = !apb_pwdata[6] || bcast_id[29:16] == r.hgatp[57:44];
+              if (!r.virt)
+                foreign = apb_pwdata[1:0] != 2'd0 ||
+                    (apb_pwdata[4] && r.va[49:12] != {bcast_addr_hi[17:0], bcast_addr_lo[31:12]}) ||
+                    (apb_pwdata[5] && bcast_id[15:0] != r.satp[59:44]);
+              else foreign = apb_pwdata[1:0] == 2'd0 || !same_vmid;
+              if (foreign) open_r[c][t].uncovering++;
+              if (r.virt && apb_pwdata[1:0] == 2'd2 && apb_pwdata[4] && same_vmid) ev_gvma_addr_over_guest = 1;
+            end
+          end
+        end
+
         // A first-stage address command while a request of its page is open
         if (apb_paddr == REG_BCAST_CMD && !apb_pslverr && apb_pwdata[1:0] == 2'd0 && apb_pwdata[4]) begin
           for (int c = 0; c < NUM_CORES; c++) begin
@@ -720,6 +758,10 @@ module ist_tb_cover
   cover property (@(posedge clk) ev_fence_then_request);
   c_bcast_addr_over_open_request :
   cover property (@(posedge clk) ev_cmd_over_request);
+  c_bcast_answer_after_eight_uncovering :
+  cover property (@(posedge clk) ev_answer_after_uncovering);
+  c_bcast_refused_sixteen_open :
+  cover property (@(posedge clk) ev_refused_sixteen_open);
   c_bcast_irq :
   cover property (@(posedge clk) rst_n && rst_seen && irq_shoot && !irq_shoot_r);
   c_bcast_hold :
@@ -755,6 +797,8 @@ module ist_tb_cover
 
   // AtomicCompare, full build only
   if (FULL) begin : g_full
+    c_bcast_gvma_addr_over_guest_request :
+    cover property (@(posedge clk) ev_gvma_addr_over_guest);
     c_atomic_incr :
     cover property (@(posedge clk) ev_atomic_incr);
     c_atomic_wrap :

@@ -51,13 +51,11 @@ int unsigned     rsp_cursor[NUM_CORES];
 stream_tally_t   tally;
 string           stream_tag;
 
-// Cover points of the stream tests, read by the cover module
-int unsigned     cover_uncovered_marked;
-int unsigned     cover_stream_queue_full;
-int unsigned     cover_walker_freed;
-int unsigned     cover_gvma_table_page;
-int unsigned     cover_gvma_final_gpa;
-int unsigned     cover_gvma_slice_hit;
+// Cases that the tests require to have happened
+int unsigned     marked_in_flight;
+int unsigned     gvma_table_cases;
+int unsigned     gvma_final_cases;
+int unsigned     gvma_slice_cases;
 
 class ist_tb_tests_stream extends ist_tb_tests_cover;
 
@@ -248,7 +246,6 @@ task automatic stream_send(bcast_t b);
     bcast_issue(b, refused);
     if (!refused) break;
     tally.refusals++;
-    cover_stream_queue_full++;
     stream_poll_once();
     scan_answers();
     if (cycle - start > 20000) begin
@@ -345,7 +342,7 @@ task automatic test_bcast_stream_uncovered();
       foreach (victims[i]) stream_send(command(0, 1'b1, tracked[victims[i]].req.va, 1'b1, tracked[victims[i]].asid,
                                                1'b0, 0));
     end
-    foreach (victims[i]) if (tracked[victims[i]].waiting) cover_uncovered_marked++;
+    foreach (victims[i]) if (tracked[victims[i]].waiting) marked_in_flight++;
 
     // The stream. Faulting victims ask again once answered, so later walks meet it too.
     stop = cycle + stream_cycles;
@@ -364,7 +361,7 @@ task automatic test_bcast_stream_uncovered();
   print_tally("uncovered stream");
   require(tally.refusals > 0, "the stream filled the command queue", "uncovered_queue_full");
   require(tally.answers >= 24, "victims answered", "uncovered_answers");
-  require(cover_uncovered_marked > 0, "victims in flight at the covering command", "uncovered_marked");
+  require(marked_in_flight > 0, "victims in flight at the covering command", "uncovered_marked");
 endtask
 
 // Sixteen walks that a stream covers hold every walker, while uncovered misses of
@@ -443,7 +440,6 @@ task automatic test_bcast_stream_walkers();
   end
   foreach (tracked[k]) tracked[k].repeat_request = 1'b0;
   foreach (hosts[i]) covered_answers += tracked[hosts[i]].answers;
-  cover_walker_freed += covered_answers;
   stream_settle(4 * answer_bound);
   drain();
   print_tally("covering stream over sixteen walks");
@@ -652,7 +648,7 @@ task automatic gvma_cover_case(int gi, int kind, int round);
     require(answer_since(other, va, start, e) && u_axi.reads == reads_before && e.answer - e.accept < 20, $sformatf(
             "%s: core %0d hit the slice entry of core %0d (%0d reads, %0d cycles)", what, other, c,
             u_axi.reads - reads_before, e.answer - e.accept), "gvma_cover_slice_hit");
-    cover_gvma_slice_hit++;
+    gvma_slice_cases++;
   end else begin
     watch_slot = kind == 0 ? table_g_slot_at(gi, pg.va, 0) :
         ist_vpt_slot(guests[gi].vroot, guests[gi].vlevels, guests[gi].groot, guests[gi].glevels, pg.va, 0, cycle);
@@ -687,8 +683,8 @@ task automatic gvma_cover_case(int gi, int kind, int round);
 
   // The walk in flight, if it answered after the completion
   if (in_flight) begin
-    if (kind == 0) cover_gvma_table_page++;
-    else cover_gvma_final_gpa++;
+    if (kind == 0) gvma_table_cases++;
+    else gvma_final_cases++;
     if (answer_since(c, va, start, e) && e.answer > done_at) begin
       checked++;
       if (!answered_with(e, g_pte))
@@ -733,9 +729,9 @@ task automatic test_gvma_addr_cover();
   end
   review_wait_all(20000);
   drain();
-  require(cover_gvma_table_page >= 2 && cover_gvma_final_gpa >= 2, $sformatf(
-          "walks in flight at the command (%0d over the table page, %0d past the leaf)", cover_gvma_table_page,
-          cover_gvma_final_gpa), "gvma_cover_in_flight");
+  require(gvma_table_cases >= 2 && gvma_final_cases >= 2, $sformatf(
+          "walks in flight at the command (%0d over the table page, %0d past the leaf)", gvma_table_cases,
+          gvma_final_cases), "gvma_cover_in_flight");
 endtask
 
 // Latency of every form with sixteen walks in flight
