@@ -33,6 +33,9 @@ default_tests=(
   wc_ue_shared_s1:1 r6_asid_flip:1 stuck_walk_cache_word:1
   bcast_answer_kept:1 bcast_answer_stream:1 bcast_answer_stream:2
   bcast_answer_spaced:1 bcast_answer_spaced:2 bcast_answer_spaced:3
+  bcast_stream_uncovered:1 bcast_stream_uncovered:2 bcast_stream_uncovered:3
+  bcast_stream_walkers:1 bcast_stream_walkers:2 bcast_stream_walkers:3
+  bcast_latency_forms:1 bcast_latency_forms:2 bcast_latency_forms:3
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 

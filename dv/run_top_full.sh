@@ -36,6 +36,11 @@ default_tests=(
   bcast_answer_spaced:1 bcast_answer_spaced:2 bcast_answer_spaced:3
   reset_traffic:1 reset_traffic:2 reset_fences:1 watchdog:1 stuck_bit_retire:1 regs:1 faults:1
   stuck_walk_cache_word:1 svadu_b_late:1 svadu_b_late_random:1
+  bcast_stream_uncovered:1 bcast_stream_uncovered:2 bcast_stream_uncovered:3
+  bcast_stream_walkers:1 bcast_stream_walkers:2 bcast_stream_walkers:3
+  bcast_stream_gvma_pages:1 bcast_stream_gvma_pages:2 bcast_stream_gvma_pages:3
+  gvma_addr_cover:1 gvma_addr_cover:2 gvma_addr_cover:3
+  bcast_latency_forms:1 bcast_latency_forms:2 bcast_latency_forms:3
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 
