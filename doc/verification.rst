@@ -144,11 +144,11 @@ and not as a time-out. Each test has one tag for this check (``uncovered_bound``
      - both
      - Three rounds. Two cores (Sv39 and Sv48) each miss on two faulting and two valid
        pages, one covering command marks them (FORM 0 without operands, or one FORM 0
-       with ADDR and ASID per page), and 6,000 cycles of commands follow that cover
+       with ADDR and ASID per page), and 12,000 cycles of commands follow that cover
        none of them: FORM 0 with ADDR in a 512 GiB region that no table maps, with or
        without ASID 9, FORM 0 with a victim's ADDR and ASID 9, and in the full build FORM
        1 and 2 of VMID 13. Faulting pages ask again when answered. Memory answers in 40
-       to 200 cycles.
+       to 440 cycles, so a walk outlives ten or more commands.
    * - ``bcast_stream_walkers``
      - both
      - Cores 0 to 3 keep sixteen faulting walks going while a covering stream runs for

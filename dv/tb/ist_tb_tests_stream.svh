@@ -307,8 +307,8 @@ task automatic test_bcast_stream_uncovered();
   if (ist_cfg_pkg::FULL_BUILD) full_setup();
   else setup_tables();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].log_responses = 1'b1;
-  u_axi.extra_delay_max = 160;
-  stream_cycles = 6000;
+  u_axi.extra_delay_max = 400;
+  stream_cycles = 12000;
   raise_cycle_limit(200000);
   start_block();
   bcast_reset_state();
@@ -397,12 +397,12 @@ task automatic test_bcast_stream_walkers();
   end
 
   // Uncovered requests: faulting host pages of cores 6 and 7 (Sv48, ASID 2)
+  stream_reset("walkers_bound");
   for (int c = 6; c < 8; c++) begin
     for (int i = 0; i < 2; i++) hosts.push_back(track_host(c, map_page(root48, 4, SZ_4K, 64'h0, 0), 1'b1, allowance));
   end
   start_block();
   bcast_reset_state();
-  stream_reset("walkers_bound");
 
   for (int c = 0; c < covered_cores; c++) begin
     for (int i = 0; i < 4; i++) begin
@@ -737,8 +737,13 @@ endtask
 // Latency of every form with sixteen walks in flight
 
 function automatic string latency_form_name(int form, bit has_addr, bit has_asid, bit has_vmid);
-  return $sformatf("bcast_form%0d_%s%s%s_latency", form, has_addr ? "addr_" : "", has_asid ? "asid_" : "",
-                   has_vmid ? "vmid" : (!has_addr && !has_asid ? "none" : "only"));
+  string name;
+  name = $sformatf("bcast_form%0d", form);
+  if (has_addr) name = {name, "_addr"};
+  if (has_asid) name = {name, "_asid"};
+  if (has_vmid) name = {name, "_vmid"};
+  if (!has_addr && !has_asid && !has_vmid) name = {name, "_none"};
+  return {name, "_latency"};
 endfunction
 
 // Eight guest walks (cores 0 to 3) and eight host walks (cores 4 to 7) in the full
