@@ -188,6 +188,24 @@ has the tag ``forms_latency``.
 ``vmid_many`` sends 8 to 16 FORM 2 commands of a guest's VMID with ADDR in the unused
 range before one change in five.
 
+So far these tests have been run only on the release RTL in the native build, and only
+with an earlier build of the testbench, whose uncovered stream lasted 6,000 cycles a
+round and whose walker test tracked the wrong requests (the requests of cores 6 and 7
+were dropped from its list, so its run says nothing). On that build
+``bcast_stream_uncovered`` passes on seeds 1 to 3 with ``+axi_delay=400`` (memory in 40
+to 440 cycles, 181 to 187 judged answers, the longest 1,923 cycles and at least 2,386
+cycles inside its bound, 7 to 10 requests walked twice) and on seed 1 with
+``+axi_delay=1000`` (87 answers, the longest 4,608 cycles, 11 walked twice). Each walk
+then outlives fourteen or more commands, yet the release drops no result as too old in
+this setting, so the test has not been shown failing. Its stream runs one command in
+about 70 cycles, because the commands of the unmapped region and of ASID 9 spend about
+60 cycles in the shared-array phase, where the address commands of the walker test take
+7. Whether a faster stream of mapped pages brings out the too-old drops has not been
+tried. ``bcast_latency_forms`` seed 1 meets every FORM 0 target (18 cycles with ADDR,
+282 to 285 without) and ``bcast_random`` seed 1 passes with 357 commands that cover
+nothing. The full build of these tests, the current testbench in the native build and
+every run on the walker and slot-table changes are still to be done.
+
 Deliberate test bugs at the top level
 -------------------------------------
 
