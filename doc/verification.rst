@@ -1179,10 +1179,10 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   cycles, and four misses of another ASID must be answered within 1,500 cycles
   (``answer_limit``). ``bcast_gvma_stream`` (full build) sends FORM 2 commands of VMID 3
   with addresses above 64 GiB every 20 to 30 cycles for 8,000 cycles while nested walks
-  of VMIDs 3 and 4 run, and every request must be answered within 4,000 cycles although
-  the ports mark it. Every fiftieth command follows a change of U in the G-stage leaf of
-  VMID 3's VS root table page and names that page, so the scoreboard also sees whether
-  a walk that used the old translation answers from it. The first two run in both
+  of VMIDs 3 and 4 start one every 150 cycles, and every request must be answered within
+  4,000 cycles although the ports mark it. Every twentieth command follows a change of U
+  in the G-stage leaf of VMID 3's VS root table page and names that page, so the
+  scoreboard also sees whether a walk that used the old translation answers from it. The first two run in both
   builds on seeds 1 and 2.
 
   .. list-table::
@@ -1200,11 +1200,16 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
        - pass, 348 and 346 walks for 24 requests
      * - ``full_bcast_gvma_stream`` seeds 1, 2
        - fail: ``answer_limit`` for all 32 requests, 3,837 and 3,819 walks
-       - pass, 32 and 35 walks for 32 requests
+       - pass, 32 and 36 walks for 32 requests
 
-  The release RTL runs of ``bcast_gvma_stream`` were made before the covering commands
-  were added to the test. The full-build runs of the first two tests were not made on
-  the release RTL.
+  The runs of ``bcast_gvma_stream`` in the table were made with all 32 requests issued
+  at once and no covering command, on the release RTL, or a covering command every
+  fiftieth, on this RTL. In those runs every request was answered before the first
+  covering command, so the check of the G-stage cover itself is the later form of the
+  test described above, which had not finished a run when this was written. The
+  full-build runs of the first two tests were not made on the release RTL. No
+  top-level test was run on this RTL, because the top-level build did not finish in
+  the time available.
 - Each port keeps a broadcast mark (a six-bit count and two flags) for each of five page
   sizes in each of its sixteen miss-queue entries, 640 flops a port, and compares every
   set mark with its count when a broadcast is counted. With the marks the port

@@ -1389,7 +1389,7 @@ module tb_walker #(
         end
       end
     end else begin
-      // Misses of nested contexts 0 and 1 (VMIDs 3 and 4)
+      // Misses of nested contexts 0 and 1 (VMIDs 3 and 4), one every 150 cycles
       for (int c = 0; c < 2; c++) begin
         int want;
         want = c == 0 ? 24 : 8;
@@ -1400,7 +1400,7 @@ module tb_walker #(
           foreach (used_page[i]) if (used_page[i] == (mapped_va[k] >> 12)) dup = 1;
           if (dup) continue;
           used_page.push_back(mapped_va[k] >> 12);
-          plan.push_back('{t: 100 + n, slot: next_slot % SLOTS, ctx: c, va: mapped_va[k], access: ACC_LOAD});
+          plan.push_back('{t: 100 + 150 * n, slot: next_slot % SLOTS, ctx: c, va: mapped_va[k], access: ACC_LOAD});
           next_slot += 3;
           n++;
           want--;
@@ -1841,10 +1841,10 @@ module tb_walker #(
       fences++;
     end
 
-    // Directed broadcast stream. In the G-stage test every fiftieth command follows a
+    // Directed broadcast stream. In the G-stage test every twentieth command follows a
     // change of U in the G-stage leaf of VMID 3's VS root table page.
     if (directed == 3 && !fence_active && port_mark_t < 0 && cycle >= fence_t_next && cycle <= stream_end &&
-        !g_change_made && broadcasts % 50 == 49) begin
+        !g_change_made && broadcasts % 20 == 19) begin
       longint unsigned a;
       a = g_leaf_addr(0, {ctxs[0].satp[43:0], 12'h000});
       changes.push_back('{t: cycle, addr: a, old_value: mem_now(a)});
