@@ -89,6 +89,10 @@ never restarts a walk or reissues a probe, and only a broadcast does.
    slice or giant hit carries the array's count at its read, and a retry the pool's
    count. A result is older than a mark when its count is below the mark's number, and
    that compare must stay exact however many broadcasts the result has outlived.
+#. A walk that phase 1 of a broadcast finds not covered, and that is not a suspect
+   waiting for its leaf, takes the new count as a restarted walk does. Broadcasts that
+   do not cover a walk then never age its answer, and a live walk's count is never
+   more than one broadcast behind the pool's.
 
 A probe that reads a set before the fence writes it may answer the old translation.
 The models check that this never outlives the fence: the port phase runs after the
@@ -102,6 +106,14 @@ a page fault or its fill has not reached the slice, the reissued probe walks onc
 The broadcast then costs the request two walks, and a stream of covering broadcasts
 can keep it from ever being answered. Rule 18 keeps that answer, so each covering
 broadcast costs a request at most one walk.
+
+Rule 19 closes the same hole for broadcasts that do not cover the walk. Take a load to
+a page with no valid leaf whose miss a covering broadcast marks and whose walk it
+restarts. Broadcasts of other pages then follow back to back. Without rule 19 each of
+them ages the walk's count, the walk outlives ``SEEN_WALK_LIMIT`` and answers
+``too_old``, the port's mark drops that answer, and the page fault fills nothing, so
+the reissued probe walks again for as long as the stream lasts. With rule 19 the
+walk's count follows the pool's, and the answer is kept.
 
 What we had to decide
 ~~~~~~~~~~~~~~~~~~~~~
@@ -136,12 +148,18 @@ The architecture leaves a few points open, and the model settles them as follows
   which the bound allows.
 * A retry that is not dropped clears the entry's broadcast mark as a dropped result
   does, because the probe goes out again after the mark.
-* The model compares counts exactly. The RTL counts modulo a fixed width, flags a walk
-  that has outlived many broadcasts as older than any mark, and stops comparing an old
-  mark, which is exact only while results spend fewer broadcasts in its queues than
-  that limit. A result in the model can wait in the crossbar through any number of
-  fences, so the model cannot check that limit and relies on the microarchitecture
-  for it. The run ``fence_count_wraps`` shows what happens without it.
+* The RTL counts modulo a fixed width, flags a walk that has outlived
+  ``SEEN_WALK_LIMIT`` broadcasts as ``too_old`` (older than any mark), and stops
+  comparing a mark after ``SEEN_MARK_LIMIT`` broadcasts. The model keeps a walk's count
+  exact for two broadcasts and then makes it too old, which stands for
+  ``SEEN_WALK_LIMIT`` at a size the model can reach. It compares marks and results
+  exactly and never stops comparing a mark. A result in the model can wait in the
+  crossbar through any number of fences, so the model cannot check the mark limit and
+  relies on the microarchitecture for it. The run ``fence_count_wraps`` shows what
+  happens with a bare wrapping count.
+* A walk marked by a covering broadcast is not refreshed by a later broadcast that
+  does not cover it, because the restart will give it a new count anyway. The model
+  has no suspects, so rule 19's exception for them is not checked (see Left out).
 
 The fence model
 ---------------
@@ -159,7 +177,12 @@ A fence can be local to either core or a broadcast, and it is issued whenever no
 other fence runs, so a broadcast can follow a local fence while the walks and
 miss-queue entries that the local fence marked are still in flight, and the other way
 round. The fence's floor is the memory version when it is issued, since software
-changes the page before it fences. With ``QUEUE`` set, a local fence can also arrive
+changes the page before it fences. With ``OTHER`` set, a broadcast can also be for
+another page. It covers nothing in the model and only moves the counts: phase 1 finds
+the walk not covered, the slice and giant array acknowledge without writing, phase 3
+marks nothing, and queued local fences wait for the next operation. With ``NOLEAF``
+set the page has no valid leaf, so a walk answers a page fault that fills no slice and
+no L1, and every reissued probe walks again, as in design review row L1. With ``QUEUE`` set, a local fence can also arrive
 while another operation runs. It then blocks its core and waits in the queue, and
 every queued fence joins the next operation that starts, because in the model every
 fence covers the one page. A joined fence takes the floor of that start, which is at
@@ -203,9 +226,14 @@ probe can still find the old translation after the read, and a fill can land in 
 the sweep has judged.
 
 A count is held as its age, the number of broadcasts started since it was taken. A
-mark is never more than one broadcast old while its entry waits, because every
-broadcast marks the entry again, so ages of two and more compare alike and are held as
-two. A result without such an old mark keeps an age of at most one.
+walk's age is exact up to two and then too old. A mark and the result on its way to
+the same entry age together, and only their order matters, so both step back by one
+once either passes two, which keeps their order. A mark with no result on its way is
+compared only with new results, whose age is at most two, so its ages of two and more
+compare alike. A result without a mark only needs to know whether it is older than the
+newest broadcast, so it keeps an age of at most one. Without ``OTHER`` every broadcast
+marks a waiting entry again, and the state count is the same as with the ages capped
+at two as before.
 
 A correctable error in a flop-array entry is modelled as the worst case, an error in a
 compared field that hides the entry from a fence's stored-bit compare while a lookup,
@@ -240,9 +268,11 @@ Properties
        out, and a requester slot that outlives its miss are errors
    * - One key never has two usable copies that differ
      - an invariant over the slice words
+   * - A live walk's count is at most one broadcast behind the pool's
+     - an invariant on every walk that no broadcast has marked
    * - A request walks at most once more than the broadcasts that cover it
      - with ``BOUND`` set, each miss-queue entry starts with one walk in hand and
-       gains one for each broadcast that starts while it is outstanding. A broadcast
+       gains one for each covering broadcast that starts while it is outstanding. A broadcast
        that is already running when the request is accepted gives nothing. A walk
        start, a merge into an unmarked walk and each restart of a walk that holds it
        as a merged requester take one, and an error is reported when none is left. A
@@ -258,9 +288,12 @@ Left out
 ~~~~~~~~
 
 The model has one walk context, so walks never run in parallel, and a miss that a
-no-fill walk refuses waits until that walk ends. It has one page, so there are no
-fences that miss the page and no ASID, VMID or core filters, and hart-local mode is
-not modelled, since it only narrows sharing. A nested walk is not modelled separately,
+no-fill walk refuses waits until that walk ends. It has one page. Broadcasts of other
+pages (``OTHER``) are modelled only by their counts, local fences always cover the
+page, there are no ASID, VMID or core filters, and hart-local mode is not modelled,
+since it only narrows sharing. There is one page size, so there are no suspects,
+walks that a broadcast of a large page covers only if their leaf turns out large and
+that wait for the leaf before they are marked or refreshed. A nested walk is not modelled separately,
 because its G-stage reads are more reads of the same kind and a mark treats them the
 same way. A/D updates, the watchdog, VMID slots and their sweeps, L1 errors,
 pseudo-LRU, reset, Svinval batches and the broadcast command queue are left out.
@@ -277,6 +310,20 @@ those cases. With broadcasts, but with local fences queued only behind other loc
 fences, the run came to 12,706,570 states and took 750 s on the loaded machine with
 four threads, and with queueing behind broadcasts too it came to 18,810,836 states
 before rule 18 was added.
+
+The non-covering stream runs with one port (``fence_stream``), with the walk bound and
+a page without a leaf. With two ports and no walk bound it explored 17.4 million
+states in 292 s and had not finished its liveness check at 600 s, and with two ports
+and a page without a leaf it was still in its liveness check at 300 s, so neither is in
+``make model``.
+
+The model has one broadcast source. A second one, the IOMMU command queue, would need
+commands that wait in their own queue and take turns with queued local fences and APB
+commands, and every run with queued local fences and broadcasts so far went past
+twelve million states and five minutes (see above). We have not added it, so the models
+do not check that the two sources never merge, that each completes in its own order,
+or the turn order among the three kinds of work. An IOMMU command runs the phases of a
+broadcast command, which the model does check.
 
 The runs are cut to stay under five minutes. The two-port runs keep one slice way,
 because two ways with two ports came to 5,118,300 states and 296 s on the loaded
@@ -565,6 +612,11 @@ is not part of ``make ci``.
      - no error
      - 147,576
      - 1 s
+   * - ``fence_stream``
+     - as fence_bound, with broadcasts of another page and a page without a leaf
+     - no error
+     - 150,598
+     - 4 s
    * - ``fence_no_mark_restart``
      - as fence_base, rule 3 cleared
      - fails as expected: "response older than the last covering fence before the request"
@@ -640,6 +692,11 @@ is not part of ``make ci``.
      - fails as expected: "response older than the last covering fence before the request"
      - 107,426
      - 1 s
+   * - ``fence_stream_aged``
+     - as fence_stream, rule 19 cleared
+     - fails as expected: "a request walks more than once for each covering broadcast"
+     - 96,764
+     - 2 s
    * - ``slice_no_fence_nofill``
      - as slice_pipe, rule 10 (fence entry) cleared
      - fails as expected: "a covered word never survives the fence"
@@ -827,6 +884,11 @@ the simulation testbench, under the name in the last column.
        only core 0's L1, and core 1's fence is acknowledged with the old entry still
        in place. Fixed by rule 17.
      - ``merge_random`` (shoot unit)
+   * - ``fence_stream_aged``
+     - as fence_stream, rule 19 cleared
+     - fails as expected: "a request walks more than once for each covering broadcast"
+     - 96,764
+     - 2 s
    * - ``slice_no_fence_nofill``
      - An old fill of A is in S3 when a blind fence enters S1 and writes both ways
        invalid. The fill writes its word in the next cycle and survives the done
@@ -882,6 +944,13 @@ the simulation testbench, under the name in the last column.
        must not wrap.
      - none, because the testbench cannot hold a result inside the block. The RTL
        keeps its compare exact within limits that the microarchitecture describes.
+   * - ``fence_stream_aged``
+     - A covering broadcast marks a waiting miss of a page without a leaf, and the
+       walk for it starts after the broadcast. Three broadcasts of another page follow.
+       Each ages the walk's count, so the walk answers too old, the port's mark drops
+       the page fault, and the reissued probe misses and walks again, which is more
+       walks than the one covering broadcast allows. Fixed by rule 19.
+     - the top-level stream test of design review row L1
    * - ``slots_no_fill_check``
      - A walk of VMID 1 offers its fill, and the slice accepts it with slot 0. The
        table retires slot 0 as a victim for another VMID, the sweep reads the set, and

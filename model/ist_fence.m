@@ -10,6 +10,8 @@ const
   QUEUE   : 0;  -- 1: local fences queue while the sequencer runs, and join at the start
   BCAST   : 1;  -- 0: no broadcasts
   BOUND   : 0;  -- 1: check each request's walks against the broadcasts during it
+  OTHER   : 0;  -- 1: broadcasts of another page, which cover nothing in the model
+  NOLEAF  : 0;  -- 1: the page has no valid leaf, so a walk answers a fault and fills nothing
   CREDIT  : 2;  -- most walks a request may have in hand (BOUND only)
 
   -- Design rules, each cleared alone by run.sh to show the fault it prevents
@@ -29,6 +31,7 @@ const
   FIX_SWEEP_SPARE  : 1;  -- a fill written between the sweep's read and write is not erased
   FIX_ANSWER_COUNT : 1;  -- a broadcast mark drops only a result read before that broadcast
   FIX_COUNT_AGE    : 1;  -- the count compare holds however many broadcasts a result outlives
+  FIX_FRESH_COUNT  : 1;  -- a walk that a broadcast does not cover takes the new count
 
 type
   port_t : scalarset(NP);
@@ -37,10 +40,11 @@ type
   nerr_t : 0..MAXERR;
   credit_t : 0..CREDIT;
 
-  -- A broadcast count, held as its age: the number of broadcasts started since, and 2
-  -- for two or more. With FIX_COUNT_AGE = 0 it is instead a bare two-bit count that
-  -- wraps, compared as a signed difference.
-  count_t : 0..3;
+  -- A broadcast count, held as its age: the number of broadcasts started since. A walk
+  -- that outlives two broadcasts without a restart answers TOO_OLD, which is older than
+  -- any mark. With FIX_COUNT_AGE = 0 it is instead a bare two-bit count that wraps,
+  -- compared as a signed difference.
+  count_t : 0..4;
 
   -- E_HIDE is a corrected error that hides a flop-array entry from stored-bit
   -- compares. In a slice word it is a correctable error that a probe scrubs.
@@ -121,6 +125,8 @@ type
   end;
 
 var
+  f_other : boolean;  -- the running broadcast is for another page
+
   -- Memory: the non-leaf PTE points at a leaf table, and each table holds a leaf
   mem_nl   : ver_t;
   mem_leaf : array [ver_t] of ver_t;
@@ -239,18 +245,63 @@ begin
   return (count_wrap + 3) % 4;
 end;
 
+const
+  TOO_OLD : 4;
+
 function older(c : count_t; than : count_t) : boolean;
 begin
   if FIX_COUNT_AGE = 1 then
-    return c > than;
+    return c = TOO_OLD | c > than;
   end;
   return (c + 4 - than) % 4 >= 2;
 end;
 
-procedure age(var c : count_t);
+-- A walk count is exact for two broadcasts and then too old, which stands for the
+-- RTL's SEEN_WALK_LIMIT
+procedure age_walk(var c : count_t);
 begin
-  if c < 2 then
+  if c = 2 then
+    c := TOO_OLD;
+  elsif c < 2 then
     c := c + 1;
+  end;
+end;
+
+-- A mark and the result on its way to the same entry age together, and only their
+-- order matters, so both step back once they pass 2. A lone mark is compared with
+-- results of age 2 at most, so ages of two and more compare alike. A result without
+-- a mark only needs to know whether it is older than the newest broadcast.
+procedure age_entry(p : port_t);
+var marked : boolean;
+var live : boolean;
+begin
+  marked := mq[p].marked & !mq[p].local;
+  live := res[p].valid & res[p].count != TOO_OLD;
+  if marked then
+    mq[p].mark := mq[p].mark + 1;
+  end;
+  if live then
+    res[p].count := res[p].count + 1;
+  end;
+  if marked & live then
+    if res[p].count > 2 | mq[p].mark > 2 then
+      if res[p].count >= 2 & mq[p].mark >= 2 then
+        res[p].count := res[p].count - 1;
+        mq[p].mark := mq[p].mark - 1;
+      elsif res[p].count > 2 then
+        res[p].count := 2;
+      else
+        mq[p].mark := 2;
+      end;
+    end;
+  elsif marked then
+    if mq[p].mark > 2 then
+      mq[p].mark := 2;
+    end;
+  elsif live then
+    if res[p].count > 1 then
+      res[p].count := 1;
+    end;
   end;
 end;
 
@@ -260,20 +311,10 @@ begin
     count_wrap := (count_wrap + 1) % 4;
   else
     if wk.st != W_IDLE & !isundefined(wk.count) then
-      age(wk.count);
+      age_walk(wk.count);
     end;
     for p : port_t do
-      if mq[p].marked & !mq[p].local then
-        age(mq[p].mark);
-      end;
-      -- A result's age matters only against its entry's mark, so without a mark
-      -- from before this broadcast, ages 1 and 2 compare alike
-      if res[p].valid then
-        age(res[p].count);
-        if res[p].count = 2 & !(mq[p].marked & !mq[p].local) then
-          res[p].count := 1;
-        end;
-      end;
+      age_entry(p);
     end;
   end;
 end;
@@ -363,6 +404,9 @@ end;
 
 function core_covered(p : port_t) : boolean;
 begin
+  if f_other then
+    return false;
+  end;
   if f_bcast then
     return true;
   end;
@@ -424,6 +468,7 @@ begin
   mem_cur := 0;
 
   fphase := F_IDLE;
+  f_other := false;
   undefine f_bcast;
   undefine f_core;
   undefine f_floor;
@@ -558,6 +603,27 @@ ruleset c : port_t; b : boolean do
   end;
 end;
 
+-- A broadcast of another page changes nothing here but the counts. Queued local fences
+-- wait for the next operation, because the broadcast does not cover them. Phase 1 finds
+-- the walk not covered, and with FIX_FRESH_COUNT the walk takes the new count as a
+-- restarted walk does.
+rule "broadcast of another page starts"
+  OTHER = 1 & BCAST = 1 & fphase = F_IDLE
+==>
+begin
+  fphase := F_P1;
+  f_bcast := true;
+  f_other := true;
+  undefine f_core;
+  f_floor := 0;
+  count_broadcast();
+  if wk.st != W_IDLE & !wk.marked & FIX_FRESH_COUNT = 1 then
+    wk.count := count_now();
+  end;
+  hold := true;
+  f_walk_pend := true;
+end;
+
 -- Shoot engine phases
 
 -- Without FIX_JOIN_START a new fence joins a running one after phase 1 began, and
@@ -582,12 +648,20 @@ begin
   hold := false;
   fphase := F_P2;
   f_arr_pend := true;
-  s_fence_wait := (GIANT = 0);
+  s_fence_wait := (GIANT = 0) & !f_other;
+end;
+
+-- The slice reads the sets of the other page, and the giant array compares
+rule "phase 2: arrays for another page"
+  fphase = F_P2 & f_arr_pend & f_other
+==>
+begin
+  f_arr_pend := false;
 end;
 
 -- Giant array invalidates by compare in the cycle of its start
 rule "phase 2: giant array"
-  fphase = F_P2 & f_arr_pend & GIANT = 1
+  fphase = F_P2 & f_arr_pend & GIANT = 1 & !f_other
 ==>
 begin
   if giant.valid & (giant.ecc != E_HIDE | FIX_ERR_FENCE = 1) then
@@ -600,7 +674,7 @@ end;
 -- fills, scrubs and drops go on between the sweep's read of the set and its write.
 -- Every word of the set is the fenced page, so every valid word is covered.
 rule "phase 2: slice sweep reads the set"
-  fphase = F_P2 & f_arr_pend & GIANT = 0 & !sfp.valid & !s_read
+  fphase = F_P2 & f_arr_pend & GIANT = 0 & !sfp.valid & !s_read & !f_other
 ==>
 begin
   for w : way_t do
@@ -696,6 +770,7 @@ begin
     glob_floor := f_floor;
   end;
   fphase := F_IDLE;
+  f_other := false;
   undefine f_bcast;
   undefine f_core;
   undefine f_floor;
@@ -798,7 +873,7 @@ ruleset p : port_t do
       if res[p].ver < mq[p].floor then
         error "response older than the last covering fence before the request";
       end;
-      if !mq[p].nol1 then
+      if !mq[p].nol1 & NOLEAF = 0 then
         l1[p].valid := true;
         l1[p].ver := res[p].ver;
       end;
@@ -901,7 +976,7 @@ rule "walk sends its fill"
   wk.st = W_FILL & !hold & !fill_out.valid & !walk_stopped()
 ==>
 begin
-  if walk_may_fill() then
+  if walk_may_fill() & NOLEAF = 0 then
     fill_out.valid := true;
     fill_out.ver := wk.ver;
   end;
@@ -1060,6 +1135,10 @@ invariant "one page never has two usable slice words that differ"
   forall a : way_t do forall b : way_t do
     (a != b & usable(words[a]) & usable(words[b])) -> words[a].ver = words[b].ver
   end end;
+
+invariant "a live walk's count is at most one broadcast behind the pool's"
+  (FIX_FRESH_COUNT = 1 & FIX_COUNT_AGE = 1 & FIX_REMARK = 1 & FIX_MARK_RESTART = 1 &
+   wk.st != W_IDLE & !wk.marked) -> wk.count <= 1;
 
 invariant "a requester slot is used only by a miss waiting for its result"
   forall p : port_t do

@@ -81,6 +81,7 @@ giant=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=1)
 giant_ecc=(NP=1 NWAY=1 MAXV=1 MAXERR=1 GIANT=1)
 queue=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 QUEUE=1 BCAST=0)
 bound=(NP=1 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 BOUND=1)
+stream=(NP=1 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 BOUND=1 OTHER=1 NOLEAF=1)
 slots_ports=(NP=2 NSL=1 NWAY=1 NV=3 NS=2)
 slots_ways=(NP=1 NSL=1 NWAY=2 NV=3 NS=2)
 slots_slices=(NP=2 NSL=2 NWAY=1 NV=2 NS=1)
@@ -98,6 +99,7 @@ run slice_pipe ist_slice_pipe.m pass
 # on a loaded machine
 run fence_queue ist_fence.m pass "${queue[@]}"
 run fence_bound ist_fence.m pass "${bound[@]}"
+run fence_stream ist_fence.m pass "${stream[@]}"
 run slots_base ist_slots.m pass "${slots_ports[@]}"
 run slots_ways ist_slots.m pass "${slots_ways[@]}"
 run slots_slices ist_slots.m pass "${slots_slices[@]}"
@@ -144,6 +146,8 @@ removal fence_drop_every_answer ist_fence.m "walks more than once" \
   "${bound[@]}" FIX_ANSWER_COUNT=0
 removal fence_count_wraps ist_fence.m "$stale" \
   "${bound[@]}" FIX_COUNT_AGE=0
+removal fence_stream_aged ist_fence.m "walks more than once" \
+  "${stream[@]}" FIX_FRESH_COUNT=0
 removal slice_no_sweep_spare ist_slice_pipe.m "erases a fill" \
   FIX_SWEEP_SPARE=0
 removal slice_spare_any_write ist_slice_pipe.m "covered" \
