@@ -950,7 +950,7 @@ the simulation testbench, under the name in the last column.
        Each ages the walk's count, so the walk answers too old, the port's mark drops
        the page fault, and the reissued probe misses and walks again, which is more
        walks than the one covering broadcast allows. Fixed by rule 19.
-     - the top-level stream test of design review row L1
+     - none yet. Design review row L1 names the top-level stream test that covers it
    * - ``slots_no_fill_check``
      - A walk of VMID 1 offers its fill, and the slice accepts it with slot 0. The
        table retires slot 0 as a victim for another VMID, the sweep reads the set, and
