@@ -403,8 +403,9 @@ with random stimulus for 200,000 cycles, with a reset now and then in mid-traffi
 fails on any assertion, the units' own included, and unless each of these cases, the
 arbiter's longest wait, a full miss queue sending a result back, a double error at every
 ECC width, a broadcast completed after a refusal, an interrupt of a followed command, a
-broadcast's turn after a local fence and whole rounds of pseudo-LRU victim fills at 6
-and 48 entries occurred. In it,
+broadcast's turn after a local fence, whole rounds of pseudo-LRU victim fills at 6
+and 48 entries, a followed IOMMU request answered, one silenced by an IOMMU reset and one
+started after a local and an APB operation occurred. In it,
 ist_mem uses all 16 IDs and its checks compare every data and address bit.
 
 We ran each proof and the Verilator run on a copy of the RTL with one deliberate test bug

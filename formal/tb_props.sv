@@ -453,6 +453,9 @@ module tb_props;
   int shoot_done_after_full = 0;
   int shoot_irqs = 0;
   int shoot_turns = 0;
+  int iommu_answered = 0;
+  int iommu_silenced = 0;
+  int iommu_turns = 0;
   int plru_small_rounds = 0;
   int plru_large_rounds = 0;
   logic [NUM_VMID_SLOTS-1:0] slot_was_retired = '0;
@@ -466,6 +469,10 @@ module tb_props;
       if (u_shoot.refused_r && u_shoot.completion_r) shoot_done_after_full++;
       if (u_shoot.tracked_done_r && u_shoot.shoot_stat.bcast_done) shoot_irqs++;
       if (u_shoot.bcast_waiting_r && u_shoot.last_local_r) shoot_turns++;
+      if (u_shoot.i_out && u_shoot.cpl_valid) iommu_answered++;
+      if (u_shoot.i_out && u_shoot.i_silent_r) iommu_silenced++;
+      if (u_shoot.iommu_start && u_shoot.i_waiting && u_shoot.local_starts_r != '0 && u_shoot.apb_starts_r != '0)
+        iommu_turns++;
       if (u_missq.used_r == 3'(MQ_ENTRIES) && u_missq.done && !mq_done_free) mq_full_reissue++;
       if (u_plru_small.round_done) plru_small_rounds++;
       if (u_plru_large.round_done) plru_large_rounds++;
@@ -495,6 +502,8 @@ module tb_props;
     $display(
         "broadcasts completed after a refusal: %0d, interrupts of followed commands: %0d, turns after a local fence: %0d",
         shoot_done_after_full, shoot_irqs, shoot_turns);
+    $display("followed IOMMU requests answered: %0d, silenced by an IOMMU reset: %0d, started after a local and an APB operation: %0d",
+             iommu_answered, iommu_silenced, iommu_turns);
     $display("miss queue results sent back with every entry in use: %0d", mq_full_reissue);
     $display("pseudo-LRU rounds of victim fills: %0d of %0d entries, %0d of %0d", plru_small_rounds, PLRU_SMALL,
              plru_large_rounds, PLRU_LARGE);
@@ -503,7 +512,7 @@ module tb_props;
     if (fifo_second_seen > 0 && arb_longest_seen > 0 && mem_answers > 0 && mem_amo_b_last > 0 && mem_all_ids > 0 && mem_id_reused > 0 &&
         slot_fence_retired > 0 && slot_victims > 0 && slot_reused > 0 && mq_full_reissue > 0 &&
         !(0 inside {ecc_double_seen}) && shoot_done_after_full > 0 && shoot_irqs > 0 && shoot_turns > 0 &&
-        plru_small_rounds > 0 && plru_large_rounds > 0)
+        plru_small_rounds > 0 && plru_large_rounds > 0 && iommu_answered > 0 && iommu_silenced > 0 && iommu_turns > 0)
       $display("PASS props %0d cycles", CYCLES);
     else $display("FAIL props: an event that the assertions check was never reached");
     $finish;
