@@ -397,8 +397,10 @@ The bounded check also passed once at 30 cycles (84 s) outside CI.
 
 Cover tasks show that the bounds reach the cases of interest: an atomic answered after
 its B (step 5 of 12), an ID reused after its answer (step 6), a VMID slot retired,
-swept and mapped again (step 7 of 10), and a write refused on a full broadcast queue
-followed by a completion (step 21 of 22). The Verilator run drives all eight property modules
+swept and mapped again (step 7 of 10), a write refused on a full broadcast queue
+followed by a completion (step 21 of 22), a followed IOMMU request leaving silently after
+an IOMMU reset behind another one (step 10) and a followed IOMMU command starting after one
+local and one APB operation (step 18). The Verilator run drives all eight property modules
 with random stimulus for 200,000 cycles, with a reset now and then in mid-traffic. It
 fails on any assertion, the units' own included, and unless each of these cases, the
 arbiter's longest wait, a full miss queue sending a result back, a double error at every
