@@ -92,7 +92,7 @@ if OUT_DIR=$out RAM_MODEL=$root/rtl/ist_ram_sp.sv measured yosys -q -l "$out/yos
     --output-split-cfuncs 2000 -I"$root/dv/tb" -CFLAGS "-I$root/dv/model" +define+IST_NETLIST \
     --top-module ist_tb_top -Mdir "$tb" -o Vist_tb_top "${packages[@]}" "$root/rtl/ist_ram_sp.sv" \
     "$out/ist_top_sim.v" "$root/dv/tb/ist_top_netlist.sv" "$root/dv/tb/ist_tb_pkg.sv" \
-    "$root/dv/tb/ist_tb_core.sv" "$root/dv/tb/ist_tb_axi.sv" "$root/dv/tb/ist_tb_apb.sv" \
+    "$root/dv/tb/ist_tb_core.sv" "$root/dv/tb/ist_tb_axi.sv" "$root/dv/tb/ist_tb_apb.sv" "$root/dv/tb/ist_tb_iommu.sv" \
     "$root/dv/tb/ist_tb_top.sv" "$root/dv/model/ist_model.c" > "$tb/build.log" 2>&1
   built=$?
   echo "netlist: Verilator ran in $(cat "$usage")"

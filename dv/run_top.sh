@@ -54,7 +54,7 @@ fi
 
 tb_files=(
   "$root/dv/tb/ist_tb_pkg.sv" "$root/dv/tb/ist_tb_core.sv" "$root/dv/tb/ist_tb_axi.sv"
-  "$root/dv/tb/ist_tb_apb.sv"
+  "$root/dv/tb/ist_tb_apb.sv" "$root/dv/tb/ist_tb_iommu.sv"
 )
 vflags=(--binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique -j "${BUILD_JOBS:-8}" --output-split 10000 --output-split-cfuncs 2000 -I"$root/dv/tb"

@@ -386,6 +386,13 @@ void ist_model_broadcast_vmid(int form, int has_addr, uint64_t addr, int has_asi
   fence_push(&bcast_fences, &f, completed);
 }
 
+int ist_model_iommu_done(int form, int has_addr, uint64_t addr, int has_asid, int asid, int has_vmid, int vmid,
+                         uint64_t accepted, uint64_t completed) {
+  if (form < 0 || form > 2) return IOMMU_BAD_FORM;
+  ist_model_broadcast_vmid(form, has_addr, addr, has_asid, asid, has_vmid, vmid, accepted, completed);
+  return IOMMU_OK;
+}
+
 void ist_model_block_reset(uint64_t time) {
   fence_t f;
   int c;

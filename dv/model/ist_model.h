@@ -98,6 +98,11 @@ void ist_model_broadcast(int form, int has_addr, uint64_t addr, int has_asid, in
                          uint64_t completed);
 void ist_model_broadcast_vmid(int form, int has_addr, uint64_t addr, int has_asid, int asid, int has_vmid, int vmid,
                               uint64_t issued, uint64_t completed);
+// An IOMMU command accepted at accepted and completed at completed. FORM 3 is reserved
+// and covers nothing. Returns the status that the completion must carry.
+enum { IOMMU_OK = 0, IOMMU_BAD_FORM = 1 };
+int ist_model_iommu_done(int form, int has_addr, uint64_t addr, int has_asid, int asid, int has_vmid, int vmid,
+                         uint64_t accepted, uint64_t completed);
 void ist_model_block_reset(uint64_t time);
 
 // Walk of memory as it stands at time now, with the PMP of that time

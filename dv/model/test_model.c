@@ -341,6 +341,42 @@ static void test_broadcast(void) {
   expect_check("asid broadcast new", 1, 0, va, satp, 1300, 1900, 0, 0, 0x400000ull, SZ_4K);
 }
 
+// IOMMU commands bind from their completion with reads after their acceptance, and a
+// reserved form completes with an error and covers nothing
+static void test_iommu(void) {
+  uint64_t root;
+  uint64_t satp;
+  uint64_t slot;
+  uint64_t va = 0x7b2000ull;
+
+  ist_model_clear();
+  pmp_open(0, 0);
+  root = ist_pt_alloc(0);
+  satp = SV39 | (4ull << 44) | (root >> 12);
+  slot = ist_pt_map(root, 3, va, 0, pte_of(0x100, LEAF_RWX), 0);
+  ist_mem_write(slot, pte_of(0x200, LEAF_RWX), 100);
+
+  checks++;
+  if (ist_model_iommu_done(3, 1, va, 0, 0, 0, 0, 110, 130) != IOMMU_BAD_FORM) {
+    failures++;
+    printf("FAIL reserved form status\n");
+  }
+  expect_check("reserved form covers nothing", 1, 0, va, satp, 90, 200, 0, 0, 0x100000ull, SZ_4K);
+  checks++;
+  if (ist_model_iommu_done(0, 1, va, 1, 4, 0, 0, 150, 180) != IOMMU_OK) {
+    failures++;
+    printf("FAIL address command status\n");
+  }
+  expect_check("old before completion", 1, 0, va, satp, 90, 179, 0, 0, 0x100000ull, SZ_4K);
+  expect_check("old at completion", 0, 0, va, satp, 90, 180, 0, 0, 0x100000ull, SZ_4K);
+  expect_check("new at completion", 1, 0, va, satp, 90, 180, 0, 0, 0x200000ull, SZ_4K);
+  ist_model_iommu_done(1, 1, va, 0, 0, 0, 0, 300, 320);
+  ist_model_iommu_done(2, 0, 0, 0, 0, 0, 0, 330, 340);
+  ist_mem_write(slot, pte_of(0x300, LEAF_RWX), 350);
+  ist_model_iommu_done(1, 0, 0, 0, 0, 0, 0, 360, 380);
+  expect_check("guest forms leave first-stage entries", 1, 0, va, satp, 200, 400, 0, 0, 0x200000ull, SZ_4K);
+}
+
 // A NAPOT leaf cached from one region of its range answers the others
 static void test_napot_sibling(void) {
   uint64_t root;
@@ -959,6 +995,7 @@ int main(void) {
   test_faults();
   test_ordering();
   test_broadcast();
+  test_iommu();
   test_napot_sibling();
   test_two_stage_sizes();
   test_guest_faults();

@@ -70,6 +70,17 @@ package ist_tb_pkg;
     longint unsigned issued,
     longint unsigned completed
   );
+  import "DPI-C" function int ist_model_iommu_done(
+    int form,
+    int has_addr,
+    longint unsigned addr,
+    int has_asid,
+    int asid,
+    int has_vmid,
+    int vmid,
+    longint unsigned accepted,
+    longint unsigned completed
+  );
   import "DPI-C" function void ist_model_block_reset(longint unsigned time_now);
   import "DPI-C" function int ist_model_check(
     int core,
@@ -388,6 +399,21 @@ package ist_tb_pkg;
     longint unsigned              aw_cycle;
     longint unsigned              done_cycle;
   } axi_atomic_t;
+
+  // One IOMMU invalidation request, from the test to its completion
+  typedef struct {
+    int              form;
+    bit              has_addr;
+    longint unsigned addr;
+    bit              has_asid;
+    int              asid;
+    bit              has_vmid;
+    int              vmid;
+    int              id;
+    longint unsigned accepted;
+    longint unsigned completed;
+    int              status;
+  } iommu_cmd_t;
 
   // Access faults that a walk watchdog may give while memory is stalled
   bit allow_watchdog = 1'b0;

@@ -605,9 +605,10 @@ endclass
 `include "ist_tb_tests_r6.svh"
 `include "ist_tb_tests_answer.svh"
 `include "ist_tb_tests_cover.svh"
+`include "ist_tb_tests_iommu.svh"
 
 // Every test, for the test selection
-class ist_tb_program extends ist_tb_tests_cover;
+class ist_tb_program extends ist_tb_tests_iommu;
 endclass
 
 ist_tb_program test_program = new;
@@ -766,6 +767,13 @@ end
 `IST_TEST("stuck_walk_cache_word", test_stuck_walk_cache_word())
 `IST_TEST("svadu_b_late", test_svadu_b_late())
 `IST_TEST("svadu_b_late_random", test_svadu_two_stage_random(24))
+`IST_TEST("iommu_forms", test_iommu_forms())
+`IST_TEST("iommu_queue", test_iommu_queue())
+`IST_TEST("iommu_reset", test_iommu_reset())
+`IST_TEST("iommu_latency", test_iommu_latency())
+`IST_TEST("iommu_stream", test_iommu_stream())
+`IST_TEST("iommu_race", test_iommu_race())
+`IST_TEST("iommu_nested", test_iommu_nested())
 
 `undef IST_TEST
 

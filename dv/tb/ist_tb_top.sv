@@ -90,6 +90,16 @@ module ist_tb_top
   logic                             irq_ras;
   logic                             irq_shoot;
 
+  // IOMMU invalidation channel
+  logic                             iommu_rst_n;
+  logic                             iommu_req_valid;
+  logic                             iommu_req_ready;
+  ist_iommu_req_t                   iommu_req;
+  logic                             iommu_cpl_valid;
+  logic            [IOMMU_ID_W-1:0] iommu_cpl_id;
+  ist_iommu_status_e                iommu_cpl_status;
+  logic                             iommu_init;
+
   // Clock and cycle count
   initial begin
     clk = 1'b0;
@@ -165,6 +175,16 @@ module ist_tb_top
       .o_apb_prdata       (apb_prdata),
       .o_apb_pready       (apb_pready),
       .o_apb_pslverr      (apb_pslverr),
+`ifndef IST_NETLIST
+      .i_iommu_rst_n      (iommu_rst_n),
+      .i_iommu_req_valid  (iommu_req_valid),
+      .o_iommu_req_ready  (iommu_req_ready),
+      .i_iommu_req        (iommu_req),
+      .o_iommu_cpl_valid  (iommu_cpl_valid),
+      .o_iommu_cpl_id     (iommu_cpl_id),
+      .o_iommu_cpl_status (iommu_cpl_status),
+      .o_iommu_init       (iommu_init),
+`endif
       .o_irq_ras          (irq_ras),
       .o_irq_shoot        (irq_shoot)
   );
@@ -251,6 +271,29 @@ module ist_tb_top
       .i_pready (apb_pready),
       .i_pslverr(apb_pslverr)
   );
+
+  ist_tb_iommu u_iommu (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cycle      (cycle),
+      .o_iommu_rst_n(iommu_rst_n),
+      .o_req_valid  (iommu_req_valid),
+      .i_req_ready  (iommu_req_ready),
+      .o_req        (iommu_req),
+      .i_cpl_valid  (iommu_cpl_valid),
+      .i_cpl_id     (iommu_cpl_id),
+      .i_cpl_status (iommu_cpl_status),
+      .i_init       (iommu_init)
+  );
+
+  // The netlist wrapper has no IOMMU channel yet, so the channel stays in initialization
+`ifdef IST_NETLIST
+  assign iommu_req_ready = 1'b0;
+  assign iommu_cpl_valid = 1'b0;
+  assign iommu_cpl_id = '0;
+  assign iommu_cpl_status = IOMMU_OK;
+  assign iommu_init = 1'b1;
+`endif
 
   // A synthesized netlist keeps none of the internal names that the statistics, the trace
   // and a few tests read (IST_NETLIST, set by dv/run_netlist.sh)

@@ -1,0 +1,269 @@
+// IOMMU model: drives the invalidation request channel and checks every completion
+// Lint waivers for the testbench. Its clocked processes update bookkeeping with
+// blocking assignments, it mixes enum values and 32-bit random numbers into wider
+// arithmetic on purpose, and it connects ports and keeps registers that a native test
+// does not read.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+module ist_tb_iommu
+  import ist_pkg::*;
+  import ist_tb_pkg::*;
+#(
+    parameter int QUEUE = ist_cfg_pkg::IOMMU_QUEUE
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  longint unsigned         i_cycle,
+    output logic                    o_iommu_rst_n,
+    output logic                    o_req_valid,
+    input  logic                    i_req_ready,
+    output ist_iommu_req_t          o_req,
+    input  logic                    i_cpl_valid,
+    input  logic [  IOMMU_ID_W-1:0] i_cpl_id,
+    input  ist_iommu_status_e       i_cpl_status,
+    input  logic                    i_init
+);
+
+  // Commands waiting to be sent, then accepted and waiting for their completion
+  iommu_cmd_t      send_queue      [$];
+  iommu_cmd_t      open            [$];
+  iommu_cmd_t      done_log        [$];
+
+  // Idle cycles between two requests, drawn for each request
+  int unsigned     gap_min = 0;
+  int unsigned     gap_max = 3;
+
+  // Keep offering the head request during an IOMMU reset, which the block must refuse
+  bit              offer_in_reset = 1'b0;
+
+  // Totals and the events that the cover points and tests read
+  int unsigned     accepted_total;
+  int unsigned     completed_total;
+  int unsigned     error_total;
+  int unsigned     suppressed_total;
+  int unsigned     abandoned_total;
+  int unsigned     refused_full;
+  int unsigned     refused_in_reset;
+  int unsigned     first_cycle_after_iommu_reset;
+  int unsigned     first_cycle_after_block_reset;
+  int unsigned     forms_done      [4] = '{default: 0};
+  longint unsigned last_accept_cycle;
+  longint unsigned iommu_reset_end;
+  longint unsigned init_end;
+
+  // Requests accepted before an IOMMU reset whose invalidations may still be running.
+  // They hold queue entries but never complete, so the queue checks count them only
+  // until a later request completes, which orders every one of them before it.
+  int unsigned     ghosts;
+
+  int unsigned     gap_left;
+  int unsigned     reset_left;
+  bit              in_iommu_reset;
+  bit              in_block_reset;
+  bit              init_q;
+  bit              iommu_rst_q;
+  int              next_id;
+
+  initial begin
+    o_iommu_rst_n = 1'b1;
+    o_req_valid = 1'b0;
+    o_req = '0;
+    gap_left = 0;
+    reset_left = 0;
+    next_id = 0;
+    ghosts = 0;
+    accepted_total = 0;
+    completed_total = 0;
+    error_total = 0;
+    suppressed_total = 0;
+    abandoned_total = 0;
+    refused_full = 0;
+    refused_in_reset = 0;
+    first_cycle_after_iommu_reset = 0;
+    first_cycle_after_block_reset = 0;
+    in_iommu_reset = 1'b0;
+    in_block_reset = 1'b0;
+    init_q = 1'b1;
+    iommu_rst_q = 1'b1;
+    iommu_reset_end = 0;
+    init_end = 0;
+  end
+
+  // Test interface
+
+  function automatic iommu_cmd_t make(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid,
+                                      bit has_vmid, int vmid);
+    iommu_cmd_t c;
+    c = '{default: 0};
+    c.form = form;
+    c.has_addr = has_addr;
+    c.addr = addr;
+    c.has_asid = has_asid;
+    c.asid = asid & 16'hffff;
+    c.has_vmid = has_vmid;
+    c.vmid = vmid & 14'h3fff;
+    c.id = next_id;
+    next_id = (next_id + 1) % (2 ** IOMMU_ID_W);
+    return c;
+  endfunction
+
+  function automatic void send(iommu_cmd_t c);
+    send_queue.push_back(c);
+  endfunction
+
+  function automatic int unsigned in_flight();
+    return send_queue.size() + open.size();
+  endfunction
+
+  function automatic ist_iommu_req_t request_of(iommu_cmd_t c);
+    ist_iommu_req_t r;
+    r = '0;
+    r.form = ist_iommu_form_e'(c.form);
+    r.has_addr = c.has_addr;
+    r.vpn = VPN_W'(c.addr >> 12);
+    r.has_asid = c.has_asid;
+    r.asid = ASID_W'(c.asid);
+    r.has_vmid = c.has_vmid;
+    r.vmid = VMID_W'(c.vmid);
+    r.id = IOMMU_ID_W'(c.id);
+    return r;
+  endfunction
+
+  // An IOMMU reset of the given length. The request in flight and those given here are
+  // offered again from the first cycle after the reset, and every accepted request loses
+  // its completion.
+  task automatic iommu_reset(int unsigned cycles, iommu_cmd_t offered[$]);
+    @(posedge i_clk);
+    reset_left = cycles;
+    foreach (offered[i]) send_queue.push_back(offered[i]);
+    while (reset_left > 0 || !o_iommu_rst_n) @(posedge i_clk);
+  endtask
+
+  // Monitor. It runs at the falling edge, where every input already shows what the next
+  // rising edge samples, so a completion reaches the model before any response of the
+  // same cycle is checked against it. i_cycle there already counts that rising edge.
+  always @(negedge i_clk) begin
+    longint unsigned now;
+    now = i_cycle;
+
+    // Block reset: every accepted request is abandoned without a completion
+    if (!i_rst_n) begin
+      if (!in_block_reset) begin
+        abandoned_total += open.size();
+        open.delete();
+        ghosts = 0;
+        in_block_reset = 1'b1;
+      end
+      checked++;
+      if (i_init !== 1'b1) tb_error("o_iommu_init low in block reset", "iommu_init_in_reset");
+      if (i_req_ready !== 1'b0) tb_error("request ready in block reset", "iommu_ready_in_reset");
+      if (i_cpl_valid !== 1'b0) tb_error("completion in block reset", "iommu_cpl_in_reset");
+      init_q = 1'b1;
+    end else begin
+      in_block_reset = 1'b0;
+
+      // Reset and initialization edges
+      if (init_q && i_init === 1'b0) init_end = now;
+      if (!iommu_rst_q && o_iommu_rst_n) iommu_reset_end = now;
+      if (i_init === 1'b1 && i_req_ready === 1'b1) tb_error("request ready while initializing", "iommu_ready_in_init");
+      if (!o_iommu_rst_n && i_req_ready === 1'b1) tb_error("request ready in IOMMU reset", "iommu_ready_in_reset");
+
+      // IOMMU reset: the completions of every accepted request are suppressed
+      if (!o_iommu_rst_n) begin
+        if (!in_iommu_reset) begin
+          suppressed_total += open.size();
+          ghosts += open.size();
+          open.delete();
+          in_iommu_reset = 1'b1;
+        end
+        if (o_req_valid) refused_in_reset++;
+      end else begin
+        in_iommu_reset = 1'b0;
+      end
+
+      // Completion
+      if (i_cpl_valid === 1'b1) begin
+        checked++;
+        if (!o_iommu_rst_n) begin
+          tb_error($sformatf("completion of ID %0d during an IOMMU reset", i_cpl_id), "iommu_cpl_in_reset");
+        end else if (open.size() == 0) begin
+          tb_error($sformatf("completion of ID %0d with no request open", i_cpl_id), "iommu_cpl_unexpected");
+        end else begin
+          iommu_cmd_t c;
+          int         status;
+          c = open.pop_front();
+          ghosts = 0;
+          status = ist_model_iommu_done(c.form, c.has_addr, c.addr, c.has_asid, c.asid, c.has_vmid, c.vmid,
+                                        c.accepted, now);
+          c.completed = now;
+          c.status = int'(i_cpl_status);
+          if (i_cpl_id !== IOMMU_ID_W'(c.id))
+            tb_error($sformatf("completion carries ID %0d, the oldest open request is ID %0d (accepted %0d)",
+                               i_cpl_id, c.id, c.accepted), "iommu_cpl_id");
+          if (int'(i_cpl_status) != status)
+            tb_error($sformatf("ID %0d FORM %0d completes with status %0d, expected %0d", c.id, c.form,
+                               i_cpl_status, status), "iommu_cpl_status");
+          completed_total++;
+          if (i_cpl_status == IOMMU_BAD_FORM) error_total++;
+          forms_done[c.form]++;
+          done_log.push_back(c);
+        end
+      end
+
+      // Acceptance, and refusal while the queue has room
+      if (o_req_valid && o_iommu_rst_n && i_init === 1'b0) begin
+        if (i_req_ready === 1'b1) begin
+          iommu_cmd_t c;
+          checked++;
+          if (ghosts == 0 && open.size() >= QUEUE)
+            tb_error($sformatf("request accepted with %0d open", open.size()), "iommu_accepted_full");
+          c = send_queue.pop_front();
+          c.accepted = now;
+          open.push_back(c);
+          accepted_total++;
+          last_accept_cycle = now;
+          if (now == iommu_reset_end) first_cycle_after_iommu_reset++;
+          if (now == init_end) first_cycle_after_block_reset++;
+        end else if (ghosts == 0 && open.size() < QUEUE) begin
+          tb_error($sformatf("request refused with %0d open", open.size()), "iommu_refused_not_full");
+        end else begin
+          refused_full++;
+        end
+      end
+      init_q = i_init === 1'b1;
+    end
+    iommu_rst_q = o_iommu_rst_n;
+  end
+
+  // Driver: the head of the send queue after a random gap, held until accepted. The
+  // monitor has already popped an accepted request, so the next one starts here.
+  always @(posedge i_clk) begin
+    if (reset_left > 0) begin
+      o_iommu_rst_n <= 1'b0;
+      o_req_valid <= offer_in_reset && send_queue.size() > 0;
+      if (send_queue.size() > 0) o_req <= request_of(send_queue[0]);
+      reset_left--;
+      gap_left = 0;
+    end else begin
+      o_iommu_rst_n <= 1'b1;
+      if (o_req_valid && !(o_iommu_rst_n && i_rst_n && i_init === 1'b0 && i_req_ready === 1'b1)) begin
+        o_req_valid <= 1'b1;
+      end else begin
+        if (o_req_valid) gap_left = $urandom_range(gap_max, gap_min);
+        if (gap_left > 0) begin
+          gap_left--;
+          o_req_valid <= 1'b0;
+        end else if (send_queue.size() > 0) begin
+          o_req_valid <= 1'b1;
+          o_req <= request_of(send_queue[0]);
+        end else begin
+          o_req_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
