@@ -41,6 +41,8 @@ module ist_tb_iommu
 
   // Totals and the events that the cover points and tests read
   int unsigned     accepted_total;
+  int unsigned     accepted_since_reset;
+  int unsigned     errors_since_reset;
   int unsigned     completed_total;
   int unsigned     error_total;
   int unsigned     suppressed_total;
@@ -53,6 +55,7 @@ module ist_tb_iommu
   longint unsigned last_accept_cycle;
   longint unsigned iommu_reset_end;
   longint unsigned init_end;
+  longint unsigned last_completed;
 
   // Requests accepted before an IOMMU reset whose invalidations may still be running.
   // They hold queue entries but never complete, so the queue checks count them only
@@ -76,6 +79,8 @@ module ist_tb_iommu
     next_id = 0;
     ghosts = 0;
     accepted_total = 0;
+    accepted_since_reset = 0;
+    errors_since_reset = 0;
     completed_total = 0;
     error_total = 0;
     suppressed_total = 0;
@@ -90,6 +95,7 @@ module ist_tb_iommu
     iommu_rst_q = 1'b1;
     iommu_reset_end = 0;
     init_end = 0;
+    last_completed = 0;
   end
 
   // Test interface
@@ -142,11 +148,78 @@ module ist_tb_iommu
     while (reset_left > 0 || !o_iommu_rst_n) @(posedge i_clk);
   endtask
 
+  // Random commands for the random tests, mostly one page of some core's list
+
+  bit              random_on = 1'b0;
+  int unsigned     random_gap_min = 150;
+  int unsigned     random_gap_max = 600;
+  int unsigned     random_sent = 0;
+  int unsigned     random_wait = 0;
+
+  function automatic iommu_cmd_t random_command();
+    int              core;
+    int              roll;
+    int              asid;
+    int              vmid;
+    longint unsigned addr;
+    core = $urandom_range(ist_cfg_pkg::NUM_CORES - 1);
+    asid = int'(core_cfg[core].satp[59:44]);
+    vmid = $urandom_range(7);
+    addr = {$urandom, $urandom} & 64'h7f_ffff_f000;
+    if (pages[core].size() > 0) begin
+      int k;
+      k = $urandom_range(pages[core].size() - 1);
+      addr = pages[core][k] + ({$urandom, $urandom} & (page_span[core][k] - 1));
+    end
+    roll = $urandom_range(99);
+    if (roll < 45) return make(0, 1'b1, addr, 1'b0, 0, 1'b0, 0);
+    if (roll < 60) return make(0, 1'b1, addr, 1'b1, asid, 1'b0, 0);
+    if (roll < 68) return make(0, 1'b0, 0, 1'b1, asid, 1'b0, 0);
+    if (roll < 70) return make(0, 1'b0, 0, 1'b0, 0, 1'b0, 0);
+    if (roll < 82) begin
+      if (guest_pieces[core].size() > 0) begin
+        guest_piece_t piece;
+        piece = guest_pieces[core][$urandom_range(guest_pieces[core].size() - 1)];
+        addr = piece.va + ({$urandom, $urandom} & (piece.span - 1));
+        asid = int'(piece.vsatp[59:44]);
+        vmid = int'(piece.hgatp[57:44]);
+      end
+      return make(1, $urandom_range(1), addr, $urandom_range(1), asid, $urandom_range(3) != 0, vmid);
+    end
+    if (roll < 95) begin
+      if (guest_gpas[core].size() > 0) begin
+        guest_gpa_t target;
+        target = guest_gpas[core][$urandom_range(guest_gpas[core].size() - 1)];
+        addr = target.gpa + ({$urandom, $urandom} & (target.span - 1));
+        vmid = target.vmid;
+      end
+      return make(2, $urandom_range(1), addr, 1'b0, 0, $urandom_range(3) != 0, vmid);
+    end
+    return make(3, $urandom_range(1), addr, $urandom_range(1), asid, $urandom_range(1), vmid);
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (random_on && i_rst_n) begin
+      if (random_wait > 0) begin
+        random_wait--;
+      end else begin
+        random_wait = $urandom_range(random_gap_max, random_gap_min);
+        for (int k = ($urandom_range(9) == 0 ? 4 : 1); k > 0 && in_flight() < QUEUE; k--) begin
+          send(random_command());
+          random_sent++;
+        end
+      end
+    end
+  end
+
   // Monitor. It runs at the falling edge, where every input already shows what the next
   // rising edge samples, so a completion reaches the model before any response of the
   // same cycle is checked against it. i_cycle there already counts that rising edge.
   always @(negedge i_clk) begin
     longint unsigned now;
+    int unsigned     held;
+    bit              room;
+    bit              completing;
     now = i_cycle;
 
     // Block reset: every accepted request is abandoned without a completion
@@ -154,6 +227,8 @@ module ist_tb_iommu
       if (!in_block_reset) begin
         abandoned_total += open.size();
         open.delete();
+        accepted_since_reset = 0;
+        errors_since_reset = 0;
         ghosts = 0;
         in_block_reset = 1'b1;
       end
@@ -185,6 +260,7 @@ module ist_tb_iommu
       end
 
       // Completion
+      completing = 1'b0;
       if (i_cpl_valid === 1'b1) begin
         checked++;
         if (!o_iommu_rst_n) begin
@@ -195,6 +271,7 @@ module ist_tb_iommu
           iommu_cmd_t c;
           int         status;
           c = open.pop_front();
+          completing = 1'b1;
           ghosts = 0;
           status = ist_model_iommu_done(c.form, c.has_addr, c.addr, c.has_asid, c.asid, c.has_vmid, c.vmid,
                                         c.accepted, now);
@@ -206,29 +283,52 @@ module ist_tb_iommu
           if (int'(i_cpl_status) != status)
             tb_error($sformatf("ID %0d FORM %0d completes with status %0d, expected %0d", c.id, c.form,
                                i_cpl_status, status), "iommu_cpl_status");
+
+          // A reserved FORM completes two cycles after its acceptance, or one cycle after
+          // the request ahead of it, whichever is later
+          if (c.form == 3 && c.clean) begin
+            longint unsigned due;
+            due = c.accepted + 2;
+            if (last_completed + 1 > due) due = last_completed + 1;
+            checked++;
+            if (now != due)
+              tb_error($sformatf("ID %0d FORM 3 accepted %0d completes in cycle %0d, expected %0d", c.id, c.accepted,
+                                 now, due), "iommu_bad_form_timing");
+          end
+          last_completed = now;
           completed_total++;
-          if (i_cpl_status == IOMMU_BAD_FORM) error_total++;
+          if (i_cpl_status == IOMMU_BAD_FORM) begin
+            error_total++;
+            errors_since_reset++;
+          end
           forms_done[c.form]++;
           done_log.push_back(c);
         end
       end
 
-      // Acceptance, and refusal while the queue has room
+      // Ready is high exactly when neither reset is asserted, initialization is over and
+      // fewer than QUEUE requests are held. A request that completes in this cycle is
+      // still held, and suppressed requests hold places that the checks cannot see.
+      held = open.size() + (completing ? 1 : 0);
+      room = o_iommu_rst_n && i_init === 1'b0 && held < QUEUE;
+      checked++;
+      if (ghosts == 0 && i_req_ready !== room)
+        tb_error($sformatf("request ready %0b with %0d requests held, IOMMU reset %0b, init %0b", i_req_ready, held,
+                           !o_iommu_rst_n, i_init), "iommu_ready");
+      if (ghosts != 0 && i_req_ready === 1'b1 && !room)
+        tb_error($sformatf("request ready with %0d requests held and more suppressed", held), "iommu_ready");
       if (o_req_valid && o_iommu_rst_n && i_init === 1'b0) begin
         if (i_req_ready === 1'b1) begin
           iommu_cmd_t c;
-          checked++;
-          if (ghosts == 0 && open.size() >= QUEUE)
-            tb_error($sformatf("request accepted with %0d open", open.size()), "iommu_accepted_full");
           c = send_queue.pop_front();
           c.accepted = now;
+          c.clean = ghosts == 0;
           open.push_back(c);
           accepted_total++;
+          accepted_since_reset++;
           last_accept_cycle = now;
           if (now == iommu_reset_end) first_cycle_after_iommu_reset++;
           if (now == init_end) first_cycle_after_block_reset++;
-        end else if (ghosts == 0 && open.size() < QUEUE) begin
-          tb_error($sformatf("request refused with %0d open", open.size()), "iommu_refused_not_full");
         end else begin
           refused_full++;
         end

@@ -413,6 +413,7 @@ package ist_tb_pkg;
     longint unsigned accepted;
     longint unsigned completed;
     int              status;
+    bit              clean;      // accepted with no suppressed request ahead
   } iommu_cmd_t;
 
   // Access faults that a walk watchdog may give while memory is stalled

@@ -173,7 +173,18 @@ function automatic bit all_idle();
     if (outstanding[c] != 0 || fences_pending[c] != 0 || directed_req[c].size() != 0) return 1'b0;
     if (core_req_valid[c]) return 1'b0;
   end
+  if (u_iommu.in_flight() != 0) return 1'b0;
   return 1'b1;
+endfunction
+
+// IOMMU commands beside the random traffic, checked once they have all completed
+function automatic void iommu_random(bit on);
+  u_iommu.random_on = on;
+  if (!on) begin
+    $display("IOMMU commands %0d, completed %0d, errors %0d", u_iommu.random_sent, u_iommu.completed_total,
+             u_iommu.error_total);
+    require(u_iommu.random_sent > 0, "IOMMU commands beside the traffic", "iommu_random_sent");
+  end
 endfunction
 
 task automatic traffic(bit on);

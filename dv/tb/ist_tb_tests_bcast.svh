@@ -410,6 +410,7 @@ task automatic test_bcast_random();
     core_cfg[c].fence_mix  = 8'hff;
   end
   traffic(1'b1);
+  iommu_random(1'b1);
   refusals = 0;
   commands = 0;
   irq_checks = 0;
@@ -470,6 +471,7 @@ task automatic test_bcast_random();
     longint unsigned seen_at;
     bcast_wait(bcast_queue[$].seq, 20000, seen_at);
   end
+  iommu_random(1'b0);
   drain(80000);
   $display("broadcast commands %0d, refused %0d, interrupts checked %0d", commands, refusals, irq_checks);
   print_sequencer_stats();

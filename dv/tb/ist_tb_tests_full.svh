@@ -838,6 +838,7 @@ task automatic test_two_stage_random();
   end
   start_block();
   traffic_full(1'b1);
+  iommu_random(1'b1);
 
   // Floor: a V=1 walk reads 15, 24, 19, 3 or 3 PTEs in the five guests (12.8 on average,
   // every G-stage level read, no walk-cache credit) and a V=0 walk 3.5. With 60% of the
@@ -848,6 +849,7 @@ task automatic test_two_stage_random();
     tick(200);
     if (!$test$plusargs("no_leaf_changes")) change_guest_leaf();
   end
+  iommu_random(1'b0);
   settle();
   print_core_stats();
   print_sequencer_stats();

@@ -10,10 +10,6 @@ localparam int IOMMU_DEPTH = ist_cfg_pkg::IOMMU_QUEUE;
 localparam int unsigned SEQ_T_LOCAL = 600;
 localparam int unsigned SEQ_T_COMMAND = 600;
 
-// Background IOMMU traffic of the random tests
-bit          iommu_traffic_on = 1'b0;
-int unsigned iommu_traffic_sent = 0;
-
 class ist_tb_tests_iommu extends ist_tb_tests_cover;
 
 function automatic iommu_cmd_t iommu_send(int form, bit has_addr, longint unsigned addr, bit has_asid, int asid,
@@ -52,77 +48,10 @@ task automatic iommu_run(int form, bit has_addr, longint unsigned addr, bit has_
 endtask
 
 task automatic iommu_registers(string what);
-  reg_expect(REG_IOMMU_ACCEPTED, 32'hffff_ffff, u_iommu.accepted_total, {what, ": IOMMU_ACCEPTED"},
+  reg_expect(REG_IOMMU_ACCEPTED, 32'hffff_ffff, u_iommu.accepted_since_reset, {what, ": IOMMU_ACCEPTED"},
              "iommu_accepted_count");
-  reg_expect(REG_IOMMU_ERRORS, 32'hffff_ffff, u_iommu.error_total, {what, ": IOMMU_ERRORS"}, "iommu_error_count");
-endtask
-
-// Random commands of every form, mostly for one page of the test's page list
-function automatic iommu_cmd_t iommu_random_command();
-  int              roll;
-  longint unsigned addr;
-  int              asid;
-  int              vmid;
-  addr = 0;
-  asid = $urandom_range(1) == 0 ? 1 : 2;
-  vmid = $urandom_range(7);
-  if (page_list.size() > 0) begin
-    page_t p;
-    p = page_list[$urandom_range(page_list.size() - 1)];
-    addr = p.va + (rand64() & (p.span - 1));
-    asid = p.levels == 3 ? 1 : 2;
-  end
-  if (ist_cfg_pkg::FULL_BUILD && guests.size() > 0) vmid = guests[$urandom_range(guests.size() - 1)].vmid;
-  roll = $urandom_range(99);
-  if (roll < 45) return u_iommu.make(0, 1'b1, addr, 1'b0, 0, 1'b0, 0);
-  if (roll < 60) return u_iommu.make(0, 1'b1, addr, 1'b1, asid, 1'b0, 0);
-  if (roll < 68) return u_iommu.make(0, 1'b0, 0, 1'b1, asid, 1'b0, 0);
-  if (roll < 70) return u_iommu.make(0, 1'b0, 0, 1'b0, 0, 1'b0, 0);
-  if (roll < 95) begin
-    int form;
-    form = $urandom_range(2, 1);
-    if (ist_cfg_pkg::FULL_BUILD && guest_pieces[0].size() + guest_gpas[0].size() > 0) begin
-      int c;
-      c = $urandom_range(NUM_CORES - 1);
-      if (form == 1 && guest_pieces[c].size() > 0) addr = guest_pieces[c][$urandom_range(guest_pieces[c].size() - 1)].va;
-      if (form == 2 && guest_gpas[c].size() > 0) begin
-        guest_gpa_t target;
-        target = guest_gpas[c][$urandom_range(guest_gpas[c].size() - 1)];
-        addr = target.gpa;
-        vmid = target.vmid;
-      end
-    end
-    return u_iommu.make(form, $urandom_range(1), addr, form == 1 && $urandom_range(1), asid, $urandom_range(3) != 0,
-                        vmid);
-  end
-  return u_iommu.make(3, $urandom_range(1), addr, $urandom_range(1), asid, $urandom_range(1), vmid);
-endfunction
-
-// Background traffic: a command every 150 to 600 cycles, now and then a burst of four
-task automatic iommu_traffic(bit on);
-  if (on && !iommu_traffic_on) begin
-    iommu_traffic_on = 1'b1;
-    fork
-      while (iommu_traffic_on) begin
-        tick($urandom_range(600, 150));
-        if (!iommu_traffic_on) break;
-        if (rst_n && u_iommu.in_flight() < IOMMU_DEPTH) begin
-          int burst;
-          burst = $urandom_range(9) == 0 ? 4 : 1;
-          for (int k = 0; k < burst; k++) begin
-            u_iommu.send(iommu_random_command());
-            iommu_traffic_sent++;
-          end
-        end
-      end
-    join_none
-  end else if (!on && iommu_traffic_on) begin
-    iommu_traffic_on = 1'b0;
-    iommu_wait_all(20000);
-    $display("IOMMU commands %0d, completed %0d, errors %0d, refused while full %0d cycles", iommu_traffic_sent,
-             u_iommu.completed_total, u_iommu.error_total, u_iommu.refused_full);
-    require(u_iommu.completed_total > 0, "IOMMU commands completed beside the traffic", "iommu_traffic_done");
-  end
+  reg_expect(REG_IOMMU_ERRORS, 32'hffff_ffff, u_iommu.errors_since_reset, {what, ": IOMMU_ERRORS"},
+             "iommu_error_count");
 endtask
 
 // Directed commands of every form
@@ -343,13 +272,7 @@ task automatic test_iommu_reset();
             u_iommu.init_end, u_iommu.last_accept_cycle), "iommu_first_cycle_block");
     iommu_wait_all(10000);
     tick(4);
-    checked++;
-    if (u_iommu.accepted_total != 0) begin
-      logic [31:0] data;
-      reg_read(REG_IOMMU_ACCEPTED, data);
-      checked++;
-      if (data == 0) tb_error("IOMMU_ACCEPTED reads zero after requests following the reset", "iommu_accepted_reset");
-    end
+    iommu_registers($sformatf("round %0d after the block reset", round));
     tick($urandom_range(1500, 500));
   end
 
@@ -596,6 +519,8 @@ task automatic test_iommu_race();
   int unsigned apb_commands;
   int unsigned worst_iommu;
   int unsigned worst_apb;
+  int unsigned worst_local;
+  int unsigned local_checked;
   setup_random_pages(32, 0);
   for (int c = 0; c < NUM_CORES; c++) begin
     core_cfg[c].fence_rate = 20;
@@ -646,7 +571,7 @@ task automatic test_iommu_race();
     begin
       for (int n = 0; n < 40; n++) begin
         tick($urandom_range(250, 10));
-        for (int k = $urandom_range(IOMMU_DEPTH + 1, 1); k > 0; k--) u_iommu.send(iommu_random_command());
+        for (int k = $urandom_range(IOMMU_DEPTH + 1, 1); k > 0; k--) u_iommu.send(u_iommu.random_command());
       end
     end
   join
@@ -667,7 +592,7 @@ task automatic test_iommu_race();
     d = u_iommu.done_log[i];
     ahead = 0;
     for (int j = 0; j < i; j++) if (u_iommu.done_log[j].completed > d.accepted) ahead++;
-    bound = 3 + (ahead + 1) * (SEQ_T_LOCAL + 2) + (ahead + 1) * (SEQ_T_COMMAND + 2) + ahead * (SEQ_T_COMMAND + 2) +
+    bound = 2 + (ahead + 1) * (SEQ_T_LOCAL + 2) + (ahead + 1) * (SEQ_T_COMMAND + 2) + ahead * (SEQ_T_COMMAND + 2) +
         SEQ_T_COMMAND + 1;
     if (d.completed - d.accepted > worst_iommu) worst_iommu = d.completed - d.accepted;
     checked++;
@@ -675,8 +600,33 @@ task automatic test_iommu_race();
       tb_error($sformatf("IOMMU ID %0d with %0d ahead completed %0d cycles after acceptance, bound %0d", d.id, ahead,
                          d.completed - d.accepted, bound), "iommu_race_iommu_bound");
   end
+  // Blocking local fences that had no fence of their own core ahead, with up to seven
+  // fences of other cores waiting
+  worst_local = 0;
+  local_checked = 0;
+  foreach (fence_records[i]) begin
+    fence_record_t   f;
+    bit              alone;
+    longint unsigned bound;
+    f = fence_records[i];
+    if (f.done == 0 || !(f.fence.insn inside {FI_SFENCE_VMA, FI_HFENCE_VVMA, FI_HFENCE_GVMA})) continue;
+    alone = 1'b1;
+    for (int j = 0; j < i; j++)
+      if (fence_records[j].core == f.core && (fence_records[j].done == 0 || fence_records[j].done > f.accepted))
+        alone = 1'b0;
+    if (!alone) continue;
+    bound = 2 + NUM_CORES * (SEQ_T_LOCAL + 2) + NUM_CORES * (SEQ_T_COMMAND + 2) + NUM_CORES * (SEQ_T_COMMAND + 2) +
+        SEQ_T_LOCAL + 1;
+    if (f.done - f.accepted > worst_local) worst_local = f.done - f.accepted;
+    local_checked++;
+    checked++;
+    if (f.done - f.accepted > bound)
+      tb_error($sformatf("core %0d fence accepted %0d done %0d cycles later, bound %0d", f.core, f.accepted,
+                         f.done - f.accepted, bound), "iommu_race_local_bound");
+  end
   print_core_stats();
   print_sequencer_stats();
+  $display("race: local fences checked %0d (worst %0d cycles)", local_checked, worst_local);
   $display("race: IOMMU commands %0d (worst %0d cycles), APB commands %0d (worst %0d cycles)",
            u_iommu.completed_total, worst_iommu, apb_commands, worst_apb);
   require(u_iommu.completed_total > 60, "IOMMU commands in the race", "iommu_race_commands");

@@ -191,6 +191,7 @@ task automatic test_random(bit fence_heavy);
   u_axi.extra_delay_max = 120;
   start_block();
   traffic(1'b1);
+  iommu_random(1'b1);
   // A leaf changes every period cycles. Each change can cost every core of its group a
   // fence, and every covering fence may cost a request one more walk, so the period
   // keeps the answer bound of the specification within the testbench's 20,000 cycles.
@@ -220,6 +221,7 @@ task automatic test_random(bit fence_heavy);
       core_cfg[c].rate = $urandom_range(100, 5);
     end
   end
+  iommu_random(1'b0);
   drain(80000);
   for (int k = 0; k < 8; k++) begin
     kinds[k] = 0;
@@ -268,6 +270,7 @@ task automatic test_random_fast();
   u_axi.extra_delay_max = 0;
   start_block();
   traffic(1'b1);
+  iommu_random(1'b1);
   period = 500;
   if (!$value$plusargs("traffic_cycles=%d", cycles)) cycles = 4000;
 
@@ -294,6 +297,7 @@ task automatic test_random_fast();
       core_cfg[c].rate = $urandom_range(100, 5);
     end
   end
+  iommu_random(1'b0);
   drain(80000);
   print_core_stats();
   print_hit_trace();
