@@ -133,6 +133,12 @@ Features of the interface specification
        ``c_bcast_irq``, ``c_bcast_hold``, ``c_bcast_addr_over_open_request``
      - ``top:bcast_random``, ``top:bcast_queue_full``, ``top:bcast_irq_reset``,
        ``full:bcast_latency_vmid``
+   * - IOMMU invalidation channel
+     - ``cg_iommu.cp_form`` (FORM 0, 1, 2 and the reserved FORM 3, each accepted),
+       ``cg_iommu.cp_vma`` (every operand set of FORM 0), ``c_iommu_accepted``,
+       ``c_iommu_reserved_form_completed``
+     - ``top:iommu_forms``, ``top:iommu_queue``, ``full:iommu_forms``,
+       ``top:random``, ``full:two_stage_random``
    * - Hart-local and global modes
      - ``c_global_mode_set``, ``c_global_mode_cleared``, ``c_two_cores_one_page``
      - ``top:global_switch``, ``top:global_clear``, ``top:merge``
@@ -174,7 +180,8 @@ Corner cases of the requirements
        G-stage read
      - ``c_corner_bcast_nested_g_read``: a walk of both stages is marked by a broadcast
        while it waits on a G-stage read
-     - ``full:bcast_during_gstage_read``, ``full:bcast_latency_nested``
+     - ``full:bcast_during_gstage_read``, ``full:bcast_latency_nested``,
+       ``full:iommu_nested``
    * - Merged load, store and fetch requesters where only one of them needs an A/D
        update
      - ``c_corner_merged_load_store_fetch_update``: an AtomicCompare is issued while
@@ -246,6 +253,10 @@ Resources at their limits
    * - Broadcast queue (8)
      - ``cg_bcast.cp_refused``
      - ``top:bcast_queue_full``
+   * - IOMMU queue (4)
+     - ``c_iommu_refused_full``: a request refused with neither reset asserted and
+       initialization over
+     - ``top:iommu_queue``, ``top:iommu_stream``, ``full:iommu_queue``
    * - Requests of one page from several cores and access types
      - ``c_two_cores_one_page``, ``c_one_core_fetch_load_store_one_page``
      - ``top:merge``, ``full:svadu_merged_load_store``
@@ -272,6 +283,14 @@ Reset
      - ``c_reset_with_bcast_queued``: a reset while BCAST_ISSUED, as software last read
        it, is ahead of BCAST_COMPLETED
      - ``top:bcast_irq_reset``, ``top:bcast_queue_full``
+   * - IOMMU reset alone with requests held
+     - ``c_iommu_completion_suppressed``: ``i_iommu_rst_n`` falls while requests are
+       accepted and not completed, ``c_iommu_refused_in_iommu_reset``
+     - ``top:iommu_reset``, ``full:iommu_reset``
+   * - A request on the IOMMU channel in the first cycle after each reset
+     - ``c_iommu_request_first_cycle_after_init`` (block reset),
+       ``c_iommu_request_first_cycle_after_iommu_reset``
+     - ``top:iommu_reset``, ``full:iommu_reset``
    * - An APB access in the first cycle after reset
      - none at the top level, because the testbench's reset task waits a cycle after
        the reset ends

@@ -58,7 +58,15 @@ module ist_tb_cover
     input logic                  apb_pready,
     input logic                  apb_pslverr,
     input logic                  irq_ras,
-    input logic                  irq_shoot
+    input logic                  irq_shoot,
+
+    input logic                    iommu_rst_n,
+    input logic                    iommu_req_valid,
+    input logic                    iommu_req_ready,
+    input ist_iommu_req_t          iommu_req,
+    input logic                    iommu_cpl_valid,
+    input ist_iommu_status_e       iommu_cpl_status,
+    input logic                    iommu_init
 );
 
   localparam bit FULL = ist_cfg_pkg::FULL_BUILD;
@@ -777,6 +785,68 @@ module ist_tb_cover
     c_corner_merged_load_store_fetch_update :
     cover property (@(posedge clk) ev_merged_ld_st_fetch_update);
   end
+
+  // IOMMU channel. The open count follows acceptances and completions and drops to zero
+  // at either reset, which is what an IOMMU reset with requests open needs.
+  covergroup cg_iommu with function sample (ist_iommu_req_t req);
+    cp_form: coverpoint req.form {
+      bins vma = {IOMMU_FORM_VMA};
+      bins vvma = {IOMMU_FORM_VVMA};
+      bins gvma = {IOMMU_FORM_GVMA};
+      bins reserved = {IOMMU_FORM_RSVD};
+    }
+    cp_vma: coverpoint {req.has_addr, req.has_asid} iff (req.form == IOMMU_FORM_VMA) {
+      bins all = {0};
+      bins asid = {1};
+      bins addr = {2};
+      bins addr_asid = {3};
+    }
+  endgroup
+
+  cg_iommu cg_iommu_i = new();
+
+  int unsigned iommu_open;
+  bit          iommu_rst_r;
+  bit          iommu_init_r;
+  bit          ev_iommu_suppressed;
+  bit          ev_iommu_first_after_iommu_reset;
+  bit          ev_iommu_first_after_init;
+
+  always @(posedge clk) begin
+    ev_iommu_suppressed = 0;
+    ev_iommu_first_after_iommu_reset = 0;
+    ev_iommu_first_after_init = 0;
+    if (!rst_n) begin
+      iommu_open = 0;
+    end else begin
+      if (!iommu_rst_n && iommu_rst_r && iommu_open > 0) ev_iommu_suppressed = 1;
+      if (!iommu_rst_n) iommu_open = 0;
+      if (iommu_cpl_valid && iommu_open > 0) iommu_open--;
+      if (iommu_req_valid && iommu_req_ready) begin
+        iommu_open++;
+        cg_iommu_i.sample(iommu_req);
+        if (iommu_rst_n && !iommu_rst_r) ev_iommu_first_after_iommu_reset = 1;
+        if (!iommu_init && iommu_init_r) ev_iommu_first_after_init = 1;
+      end
+    end
+    iommu_rst_r = iommu_rst_n;
+    iommu_init_r = iommu_init;
+  end
+
+  c_iommu_accepted :
+  cover property (@(posedge clk) rst_n && iommu_req_valid && iommu_req_ready);
+  c_iommu_refused_full :
+  cover property (@(posedge clk) rst_n && iommu_rst_n && !iommu_init && iommu_req_valid && !iommu_req_ready);
+  c_iommu_refused_in_iommu_reset :
+  cover property (@(posedge clk) rst_n && !iommu_rst_n && iommu_req_valid && !iommu_req_ready);
+  c_iommu_reserved_form_completed :
+  cover property (@(posedge clk) rst_n && iommu_cpl_valid && iommu_cpl_status == IOMMU_BAD_FORM);
+  c_iommu_completion_suppressed :
+  cover property (@(posedge clk) ev_iommu_suppressed);
+  c_iommu_request_first_cycle_after_iommu_reset :
+  cover property (@(posedge clk) ev_iommu_first_after_iommu_reset);
+  c_iommu_request_first_cycle_after_init :
+  cover property (@(posedge clk) ev_iommu_first_after_init);
 
 endmodule
 
