@@ -56,6 +56,72 @@ and never tightens them:
 * ``bcast_answer_spaced`` counts the commands of a request by their write cycles and
   does not use the completion.
 
+IOMMU channel in the testbench
+------------------------------
+
+The IOMMU side of the channel is a model of its own (``dv/tb/ist_tb_iommu.sv``). Tests
+give it requests, and it offers each one after a random gap of idle cycles and holds it
+until it is accepted. It keeps the accepted requests in order and checks every
+completion against the oldest one: its ID, and its status as the reference model gives
+it (``IOMMU_BAD_FORM`` for FORM 3, ``IOMMU_OK`` otherwise). The monitor samples the
+channel at the falling edge of the clock, where the inputs already show what the next
+rising edge will sample. A completion therefore reaches the model before any core
+response of the same cycle is checked, and the model requires the new translation from
+that cycle on, with PTE reads no earlier than the acceptance. Every existing test leaves
+``i_iommu_rst_n`` high and the channel idle.
+
+Ready is checked in every cycle against the rule of the interface specification. It
+must be high exactly when neither reset is asserted, ``o_iommu_init`` is low and fewer
+than four requests are held, where a request that completes in a cycle still counts as
+held. Requests whose completion an IOMMU reset suppressed keep their places until their
+invalidations finish, which the testbench cannot see. While any of them may still be
+held, the check only requires ready to be low when the visible requests alone fill the
+queue. The next completion of a later request shows that every suppressed request has
+finished, because they finish in order.
+
+The checks and their tags:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tag
+     - Fails when
+   * - ``iommu_cpl_id``
+     - a completion carries another ID than the oldest open request
+   * - ``iommu_cpl_status``
+     - a completion carries another status than the model gives
+   * - ``iommu_cpl_unexpected``
+     - a completion arrives with no request open, for example for a request accepted
+       before an IOMMU reset or a block reset
+   * - ``iommu_cpl_in_reset``
+     - a completion is given while either reset is asserted
+   * - ``iommu_cpl_missing``
+     - a request is still unsent or without completion when the test waits for it
+   * - ``iommu_ready``, ``iommu_ready_in_reset``, ``iommu_ready_in_init``
+     - ready breaks the rule above
+   * - ``iommu_init_in_reset``
+     - ``o_iommu_init`` is low during a block reset
+   * - ``iommu_bad_form_timing``
+     - a FORM 3 request does not complete two cycles after its acceptance, or one cycle
+       after the request ahead of it, whichever is later (checked only when no
+       suppressed request is ahead of it)
+
+``random``, ``random_fast``, ``bcast_random`` and, in the full build,
+``two_stage_random`` send a random command every 150 to 600 cycles (four at once one
+time in ten) beside their traffic. Most are FORM 0 commands for a page of some core,
+and one in five is FORM 1 or 2 with the guest operands of a core, or FORM 3. A test
+drains only when every command has completed.
+
+``iommu_race`` checks the start bounds of the interface specification with T_L, T_B
+and T_I taken as 600 cycles each, the value that the specification gives for the
+longest operation. The testbench cannot see an operation start, so each bound is
+checked on the completion, one operation length later. An IOMMU command is dated from
+its acceptance with k counted as the requests held then. An APB command is dated from
+the cycle after its BCAST_CMD write and from the BCAST_COMPLETED poll that shows it
+complete, so it gets 20 cycles for the poll. A blocking local fence is checked only
+when no earlier fence of its core was outstanding at its acceptance, with seven fences
+of other cores taken as waiting.
+
 Walk bound under spaced broadcasts
 ----------------------------------
 

@@ -33,6 +33,8 @@ default_tests=(
   wc_ue_shared_s1:1 r6_asid_flip:1 stuck_walk_cache_word:1
   bcast_answer_kept:1 bcast_answer_stream:1 bcast_answer_stream:2
   bcast_answer_spaced:1 bcast_answer_spaced:2 bcast_answer_spaced:3
+  iommu_forms:1 iommu_queue:1 iommu_reset:1 iommu_latency:1 iommu_stream:1 iommu_stream:2 iommu_stream:3
+  iommu_race:1 iommu_race:2 iommu_race:3
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 

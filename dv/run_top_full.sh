@@ -36,6 +36,8 @@ default_tests=(
   bcast_answer_spaced:1 bcast_answer_spaced:2 bcast_answer_spaced:3
   reset_traffic:1 reset_traffic:2 reset_fences:1 watchdog:1 stuck_bit_retire:1 regs:1 faults:1
   stuck_walk_cache_word:1 svadu_b_late:1 svadu_b_late_random:1
+  iommu_forms:1 iommu_queue:1 iommu_reset:1 iommu_latency:1 iommu_nested:1
+  iommu_stream:1 iommu_stream:2 iommu_stream:3 iommu_race:1 iommu_race:2 iommu_race:3
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 
