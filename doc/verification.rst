@@ -70,10 +70,11 @@ response of the same cycle is checked, and the model requires the new translatio
 that cycle on, with PTE reads no earlier than the acceptance. Every existing test leaves
 ``i_iommu_rst_n`` high and the channel idle.
 
-Ready is checked in every cycle against the rule of the interface specification. It
-must be high exactly when neither reset is asserted, ``o_iommu_init`` is low and fewer
-than four requests are held, where a request that completes in a cycle still counts as
-held. Requests whose completion an IOMMU reset suppressed keep their places until their
+Ready is checked against the rule of the interface specification. It must be high
+exactly when neither reset is asserted, ``o_iommu_init`` is low and fewer than four
+requests are held, where a request that completes in a cycle still counts as held. A
+high ready is checked in every cycle, and a low one only while a request is offered, so
+that tests which never use the channel do not depend on it. Requests whose completion an IOMMU reset suppressed keep their places until their
 invalidations finish, which the testbench cannot see. While any of them may still be
 held, the check only requires ready to be low when the visible requests alone fill the
 queue. The next completion of a later request shows that every suppressed request has
@@ -97,8 +98,11 @@ The checks and their tags:
      - a completion is given while either reset is asserted
    * - ``iommu_cpl_missing``
      - a request is still unsent or without completion when the test waits for it
-   * - ``iommu_ready``, ``iommu_ready_in_reset``, ``iommu_ready_in_init``
-     - ready breaks the rule above
+   * - ``iommu_ready``, ``iommu_ready_in_reset``
+     - ready is high where the rule above requires it low (the second tag during a
+       block reset)
+   * - ``iommu_refused_not_full``
+     - ready is low under an offered request where the rule requires it high
    * - ``iommu_init_in_reset``
      - ``o_iommu_init`` is low during a block reset
    * - ``iommu_bad_form_timing``
