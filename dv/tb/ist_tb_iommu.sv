@@ -305,21 +305,22 @@ module ist_tb_iommu
       end
 
       // Ready is high exactly when neither reset is asserted, initialization is over and
-      // fewer than QUEUE requests are held. A request that completes in this cycle is
-      // still held, and suppressed requests hold places that the checks cannot see. Ready
+      // fewer than QUEUE requests are held. A request leaves the count in the cycle of its
+      // completion, and suppressed requests hold places that the checks cannot see. Ready
       // must not depend on valid, so a missing ready is only checked while a request is
       // offered, which leaves tests that never use the channel alone.
-      held = open.size() + (completing ? 1 : 0);
+      held = open.size();
       room = o_iommu_rst_n && i_init === 1'b0 && held < QUEUE;
       if (i_req_ready === 1'b1 && !room) begin
         checked++;
-        tb_error($sformatf("request ready with %0d requests held, IOMMU reset %0b, init %0b", held, !o_iommu_rst_n,
-                           i_init), "iommu_ready");
+        tb_error($sformatf("request ready with %0d requests held, IOMMU reset %0b, init %0b, completion %0b", held,
+                           !o_iommu_rst_n, i_init, completing), "iommu_ready");
       end
       if (o_req_valid && ghosts == 0 && room) begin
         checked++;
         if (i_req_ready !== 1'b1)
-          tb_error($sformatf("request refused with %0d requests held", held), "iommu_refused_not_full");
+          tb_error($sformatf("request refused with %0d requests held, completion %0b", held, completing),
+                   "iommu_refused_not_full");
       end
       if (o_req_valid && o_iommu_rst_n && i_init === 1'b0) begin
         if (i_req_ready === 1'b1) begin

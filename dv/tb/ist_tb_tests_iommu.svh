@@ -264,6 +264,7 @@ task automatic test_iommu_reset();
     require(u_iommu.open.size() > 0, $sformatf("round %0d: requests open at the block reset", round),
             "iommu_open_at_block_reset");
     void'(iommu_send(0, 1'b1, page_list[$].va, 1'b0, 0, 1'b0, 0));
+    $display("block reset round %0d at cycle %0d with %0d requests open", round, cycle, u_iommu.open.size());
     reset_block($urandom_range(6, 1));
     wait_init();
     tick(2);
@@ -295,6 +296,7 @@ task automatic test_iommu_reset();
     // of a suppressed request
     c = u_iommu.make(0, 1'b1, page_list[1].va, 1'b0, 0, 1'b0, 0);
     c.id = reused_id;
+    $display("IOMMU reset round %0d at cycle %0d with %0d requests open", round, cycle, u_iommu.open.size());
     u_iommu.iommu_reset($urandom_range(5, 1), '{c});
     tick(2);
     require(u_iommu.suppressed_total > suppressed_before, $sformatf("round %0d: requests open at the IOMMU reset",
@@ -359,9 +361,16 @@ task automatic test_iommu_latency();
     end
   end
   for (int f = 0; f < 3; f++) begin
-    figure($sformatf("iommu_%s_address_latency", names[f]), real'(worst[f][0]), 60.0, 1'b0, "cycles");
-    figure($sformatf("iommu_%s_all_latency", names[f]), real'(worst[f][1]), 400.0, 1'b0, "cycles");
+    report_figure($sformatf("iommu_%s_address_latency", names[f]), real'(worst[f][0]), "cycles");
+    report_figure($sformatf("iommu_%s_all_latency", names[f]), real'(worst[f][1]), "cycles");
   end
+  figure("iommu_address_latency", real'(worst[0][0] > worst[1][0] ? (worst[0][0] > worst[2][0] ? worst[0][0] :
+                                                                      worst[2][0]) : (worst[1][0] > worst[2][0] ?
+                                                                      worst[1][0] : worst[2][0])), 60.0, 1'b0,
+         "cycles");
+  figure("iommu_all_latency", real'(worst[0][1] > worst[1][1] ? (worst[0][1] > worst[2][1] ? worst[0][1] :
+                                                                  worst[2][1]) : (worst[1][1] > worst[2][1] ?
+                                                                  worst[1][1] : worst[2][1])), 400.0, 1'b0, "cycles");
 endtask
 
 // A back-to-back command stream under eight-core traffic
@@ -481,7 +490,7 @@ task automatic test_iommu_stream();
           list[pick].page.pte = list[pick].page.pte[0] ? 64'h0 : pte_of(random_ppn(SZ_4K), LEAF_RWX);
           rewrite_leaf(list[pick].page, list[pick].page.pte);
         end
-        case ($urandom_range(5))
+        case ($urandom_range(11))
           0: void'(iommu_send(0, 1'b0, 0, 1'b1, asid, 1'b0, 0));
           1: void'(iommu_send(0, 1'b1, list[pick].page.va, 1'b1, asid, 1'b0, 0));
           default: void'(iommu_send(0, 1'b1, list[pick].page.va + 64'h18, 1'b0, 0, 1'b0, 0));
@@ -490,9 +499,9 @@ task automatic test_iommu_stream();
       end else begin
         page_t p;
         p = page_list[$urandom_range(page_list.size() - 1)];
-        case ($urandom_range(4))
+        case ($urandom_range(19))
           0: void'(iommu_send(0, 1'b0, 0, 1'b1, asid == 1 ? 2 : 1, 1'b0, 0));
-          1: void'(iommu_send($urandom_range(3, 1), 1'b1, list[0].page.va, 1'b0, 0, 1'b1, 2));
+          1, 2: void'(iommu_send($urandom_range(3, 1), 1'b1, list[0].page.va, 1'b0, 0, 1'b1, 2));
           default: void'(iommu_send(0, 1'b1, p.va, 1'b0, 0, 1'b0, 0));
         endcase
       end
