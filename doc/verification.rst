@@ -126,6 +126,44 @@ complete, so it gets 20 cycles for the poll. A blocking local fence is checked o
 when no earlier fence of its core was outstanding at its acceptance, with seven fences
 of other cores taken as waiting.
 
+IOMMU test results
+------------------
+
+The IOMMU tests were run on the native build of the channel's RTL as it stood while it
+was being written, so these results are a first look and not a sign-off. The full build
+of that RTL was not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Native, seed 1
+     - Wall time
+   * - ``iommu_forms``
+     - passes
+     - 6 s
+   * - ``iommu_latency``
+     - fails ``iommu_address_latency``: FORM 1 and 2 with ADDR and no VMID take 278 to
+       284 cycles against 60, as long as a command of every ASID
+     - 10 s
+   * - ``iommu_reset``
+     - stops on the design's assertion ``a_seen_with_done`` in ist_slice_fence at cycle
+       2,943, in the block-reset part of the test
+     - 4 s
+   * - ``iommu_queue``, ``iommu_stream``, ``iommu_race``
+     - failed only ``iommu_ready`` in the first run, where the testbench still counted a
+       request as held in its completion cycle
+     - 7 s, 20 s, 21 s
+
+The FORM 0 figures were met: 17 cycles for one address and at most 280 cycles for every
+ASID, with 16 walks in flight.
+
+The interface specification gives two rules for ready in the cycle of a completion. The
+register description of IOMMU_STATUS takes a request out of the count in the cycle of
+its completion, and ready follows the count, but the table of meeting cases says that a
+request cannot be accepted in the cycle of a completion with four requests held. The
+RTL raises ready in that cycle, and the testbench now follows the register description.
+
 Walk bound under spaced broadcasts
 ----------------------------------
 
