@@ -56,6 +56,114 @@ and never tightens them:
 * ``bcast_answer_spaced`` counts the commands of a request by their write cycles and
   does not use the completion.
 
+IOMMU channel in the testbench
+------------------------------
+
+The IOMMU side of the channel is a model of its own (``dv/tb/ist_tb_iommu.sv``). Tests
+give it requests, and it offers each one after a random gap of idle cycles and holds it
+until it is accepted. It keeps the accepted requests in order and checks every
+completion against the oldest one: its ID, and its status as the reference model gives
+it (``IOMMU_BAD_FORM`` for FORM 3, ``IOMMU_OK`` otherwise). The monitor samples the
+channel at the falling edge of the clock, where the inputs already show what the next
+rising edge will sample. A completion therefore reaches the model before any core
+response of the same cycle is checked, and the model requires the new translation from
+that cycle on, with PTE reads no earlier than the acceptance. Every existing test leaves
+``i_iommu_rst_n`` high and the channel idle.
+
+Ready is checked against the rule of the interface specification. It must be high
+exactly when neither reset is asserted, ``o_iommu_init`` is low and fewer than four
+requests are held, where a request that completes in a cycle still counts as held. A
+high ready is checked in every cycle, and a low one only while a request is offered, so
+that tests which never use the channel do not depend on it. Requests whose completion an IOMMU reset suppressed keep their places until their
+invalidations finish, which the testbench cannot see. While any of them may still be
+held, the check only requires ready to be low when the visible requests alone fill the
+queue. The next completion of a later request shows that every suppressed request has
+finished, because they finish in order.
+
+The checks and their tags:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tag
+     - Fails when
+   * - ``iommu_cpl_id``
+     - a completion carries another ID than the oldest open request
+   * - ``iommu_cpl_status``
+     - a completion carries another status than the model gives
+   * - ``iommu_cpl_unexpected``
+     - a completion arrives with no request open, for example for a request accepted
+       before an IOMMU reset or a block reset
+   * - ``iommu_cpl_in_reset``
+     - a completion is given while either reset is asserted
+   * - ``iommu_cpl_missing``
+     - a request is still unsent or without completion when the test waits for it
+   * - ``iommu_ready``, ``iommu_ready_in_reset``
+     - ready is high where the rule above requires it low (the second tag during a
+       block reset)
+   * - ``iommu_refused_not_full``
+     - ready is low under an offered request where the rule requires it high
+   * - ``iommu_init_in_reset``
+     - ``o_iommu_init`` is low during a block reset
+   * - ``iommu_bad_form_timing``
+     - a FORM 3 request does not complete two cycles after its acceptance, or one cycle
+       after the request ahead of it, whichever is later (checked only when no
+       suppressed request is ahead of it)
+
+``random``, ``random_fast``, ``bcast_random`` and, in the full build,
+``two_stage_random`` send a random command every 150 to 600 cycles (four at once one
+time in ten) beside their traffic. Most are FORM 0 commands for a page of some core,
+and one in five is FORM 1 or 2 with the guest operands of a core, or FORM 3. A test
+drains only when every command has completed.
+
+``iommu_race`` checks the start bounds of the interface specification with T_L, T_B
+and T_I taken as 600 cycles each, the value that the specification gives for the
+longest operation. The testbench cannot see an operation start, so each bound is
+checked on the completion, one operation length later. An IOMMU command is dated from
+its acceptance with k counted as the requests held then. An APB command is dated from
+the cycle after its BCAST_CMD write and from the BCAST_COMPLETED poll that shows it
+complete, so it gets 20 cycles for the poll. A blocking local fence is checked only
+when no earlier fence of its core was outstanding at its acceptance, with seven fences
+of other cores taken as waiting.
+
+IOMMU test results
+------------------
+
+The IOMMU tests were run on the native build of the channel's RTL as it stood while it
+was being written, so these results are a first look and not a sign-off. The full build
+of that RTL was not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Native, seed 1
+     - Wall time
+   * - ``iommu_forms``
+     - passes
+     - 6 s
+   * - ``iommu_latency``
+     - fails ``iommu_address_latency``: FORM 1 and 2 with ADDR and no VMID take 278 to
+       284 cycles against 60, as long as a command of every ASID
+     - 10 s
+   * - ``iommu_reset``
+     - stops on the design's assertion ``a_seen_with_done`` in ist_slice_fence at cycle
+       2,943, in the block-reset part of the test
+     - 4 s
+   * - ``iommu_queue``, ``iommu_stream``, ``iommu_race``
+     - failed only ``iommu_ready`` in the first run, where the testbench still counted a
+       request as held in its completion cycle
+     - 7 s, 20 s, 21 s
+
+The FORM 0 figures were met: 17 cycles for one address and at most 280 cycles for every
+ASID, with 16 walks in flight.
+
+The interface specification gives two rules for ready in the cycle of a completion. The
+register description of IOMMU_STATUS takes a request out of the count in the cycle of
+its completion, and ready follows the count, but the table of meeting cases says that a
+request cannot be accepted in the cycle of a completion with four requests held. The
+RTL raises ready in that cycle, and the testbench now follows the register description.
+
 Walk bound under spaced broadcasts
 ----------------------------------
 

@@ -37,6 +37,8 @@ default_tests=(
   bcast_stream_uncovered:1 bcast_stream_uncovered:2 bcast_stream_uncovered:3
   bcast_stream_walkers:1 bcast_stream_walkers:2 bcast_stream_walkers:3
   bcast_latency_forms:1 bcast_latency_forms:2 bcast_latency_forms:3
+  iommu_forms:1 iommu_queue:1 iommu_reset:1 iommu_latency:1 iommu_stream:1 iommu_stream:2 iommu_stream:3
+  iommu_race:1 iommu_race:2 iommu_race:3
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 
@@ -58,7 +60,7 @@ fi
 
 tb_files=(
   "$root/dv/tb/ist_tb_pkg.sv" "$root/dv/tb/ist_tb_core.sv" "$root/dv/tb/ist_tb_axi.sv"
-  "$root/dv/tb/ist_tb_apb.sv"
+  "$root/dv/tb/ist_tb_apb.sv" "$root/dv/tb/ist_tb_iommu.sv"
 )
 vflags=(--binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique -j "${BUILD_JOBS:-8}" --output-split 10000 --output-split-cfuncs 2000 -I"$root/dv/tb"

@@ -42,6 +42,8 @@ default_tests=(
   bcast_stream_gvma_pages:1 bcast_stream_gvma_pages:2 bcast_stream_gvma_pages:3
   gvma_addr_cover:1 gvma_addr_cover:2 gvma_addr_cover:3
   bcast_latency_forms:1 bcast_latency_forms:2 bcast_latency_forms:3
+  iommu_forms:1 iommu_queue:1 iommu_reset:1 iommu_latency:1 iommu_nested:1
+  iommu_stream:1 iommu_stream:2 iommu_stream:3 iommu_race:1 iommu_race:2 iommu_race:3
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 
@@ -63,7 +65,7 @@ fi
 
 tb_files=(
   "$root/dv/tb/ist_tb_pkg.sv" "$root/dv/tb/ist_tb_core.sv" "$root/dv/tb/ist_tb_axi.sv"
-  "$root/dv/tb/ist_tb_apb.sv"
+  "$root/dv/tb/ist_tb_apb.sv" "$root/dv/tb/ist_tb_iommu.sv"
 )
 vflags=(--binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique -j "${BUILD_JOBS:-8}" --output-split 10000 --output-split-cfuncs 2000 -I"$root/dv/tb"

@@ -173,7 +173,18 @@ function automatic bit all_idle();
     if (outstanding[c] != 0 || fences_pending[c] != 0 || directed_req[c].size() != 0) return 1'b0;
     if (core_req_valid[c]) return 1'b0;
   end
+  if (u_iommu.in_flight() != 0) return 1'b0;
   return 1'b1;
+endfunction
+
+// IOMMU commands beside the random traffic, checked once they have all completed
+function automatic void iommu_random(bit on);
+  u_iommu.random_on = on;
+  if (!on) begin
+    $display("IOMMU commands %0d, completed %0d, errors %0d", u_iommu.random_sent, u_iommu.completed_total,
+             u_iommu.error_total);
+    require(u_iommu.random_sent > 0, "IOMMU commands beside the traffic", "iommu_random_sent");
+  end
 endfunction
 
 task automatic traffic(bit on);
@@ -607,9 +618,10 @@ endclass
 `include "ist_tb_tests_cover.svh"
 `include "ist_tb_tests_corner.svh"
 `include "ist_tb_tests_stream.svh"
+`include "ist_tb_tests_iommu.svh"
 
 // Every test, for the test selection
-class ist_tb_program extends ist_tb_tests_stream;
+class ist_tb_program extends ist_tb_tests_iommu;
 endclass
 
 ist_tb_program test_program = new;
@@ -775,6 +787,13 @@ end
 `IST_TEST("bcast_stream_gvma_pages", test_bcast_stream_gvma_pages())
 `IST_TEST("gvma_addr_cover", test_gvma_addr_cover())
 `IST_TEST("bcast_latency_forms", test_bcast_latency_forms())
+`IST_TEST("iommu_forms", test_iommu_forms())
+`IST_TEST("iommu_queue", test_iommu_queue())
+`IST_TEST("iommu_reset", test_iommu_reset())
+`IST_TEST("iommu_latency", test_iommu_latency())
+`IST_TEST("iommu_stream", test_iommu_stream())
+`IST_TEST("iommu_race", test_iommu_race())
+`IST_TEST("iommu_nested", test_iommu_nested())
 
 `undef IST_TEST
 

@@ -435,6 +435,7 @@ task automatic test_bcast_random();
     core_cfg[c].fence_mix  = 8'hff;
   end
   traffic(1'b1);
+  iommu_random(1'b1);
   refusals = 0;
   commands = 0;
   foreign = 0;
@@ -505,6 +506,7 @@ task automatic test_bcast_random();
     longint unsigned seen_at;
     bcast_wait(bcast_queue[$].seq, 20000, seen_at);
   end
+  iommu_random(1'b0);
   drain(80000);
   $display("broadcast commands %0d, %0d more that cover nothing, refused %0d, interrupts checked %0d", commands, foreign,
            refusals, irq_checks);
