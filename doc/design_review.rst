@@ -570,3 +570,73 @@ clean-clone CI run, and by the first timing of the whole top.
      - ``make synth`` (units of the full build; the top not yet), ``unit:slice``
        (``slot_repair_race``, ``slot_fill_race`` and their deliberate test bugs),
        ``unit:router``
+
+Review of release 1.0 and of the IOMMU invalidation plan
+--------------------------------------------------------
+
+Row L1 was found by reading the release's RTL and specification. Rows I1 to I4 were
+found by a reviewer who read only the requirements, the plan with its IOMMU section, and
+the specification documents of the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 11 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L1
+     - A load to a page with no valid leaf is marked by a covering broadcast, which
+       restarts its walk. Broadcasts of other pages then run back to back, about one
+       every 20 cycles. The walk outlives eight broadcasts and gives a ``too_old``
+       fault, the port's mark drops it, the fault fills no slice, and the reissued probe
+       walks again for as long as the stream lasts.
+     - answer bound broken under broadcast streams
+     - A walk that phase 1 finds not covered, and that is not a suspect waiting for its
+       leaf, takes the new count as a restarted walk does, so a live walk's count is
+       never more than one behind the pool's.
+     - ``unit:walker`` (count tests), ``top:bcast_stream_uncovered``,
+       ``full:bcast_stream_uncovered``, ``make model`` (fence model with a
+       non-covering stream, and the old rule failing)
+   * - I1
+     - A hypervisor unmaps guest memory page by page with FORM 2 commands of one VMID
+       with ADDR. Each restarts every walk of the VMID whose final GPA is not yet known,
+       so a miss of the VMID outside the range is restarted every few cycles.
+     - hang of uncovered guest requests under streams
+     - A two-stage walk is covered by a G-stage address command only when it has used a
+       G-stage translation of that page, as a table page or as its final GPA, compared
+       at the G-stage leaf size. Slice and L1 entries of the VMID are still dropped and
+       ports still mark every two-stage miss of the VMID.
+     - ``unit:walker`` (``bcast_gvma_stream``), ``full:bcast_stream_gvma_pages``,
+       ``full:gvma_addr_cover``, the model's unit cases of FORM 2 with ADDR
+   * - I2
+     - Sixteen walks of one VMID hold every walk context while FORM 1 commands of that
+       VMID arrive back to back. Each restarts every walk before its root read returns,
+       so a host request that no command covers never gets a walker.
+     - hang of uncovered requests under covering streams
+     - A walk that a broadcast restarts gives up its context once its memory accesses
+       return, and its requesters rejoin the waiting list behind those already waiting.
+     - ``unit:walker``, ``top:bcast_stream_walkers``, ``full:bcast_stream_walkers``
+   * - I3
+     - The IOMMU sends ID 2 for page A, resets alone and sends ID 2 for page B. The
+       block completes the old ID 2 first and the IOMMU takes it for B's completion,
+       while cores can still use B's old translation.
+     - wrong translation, duplicated completion
+     - The IOMMU channel has a synchronous reset input of its own. While it is asserted
+       request ready is low, and the completions of requests accepted before it are
+       suppressed while their invalidations still run.
+     - ``unit:shoot`` (IOMMU reset cases), ``top:iommu_reset``, ``full:iommu_reset``,
+       ``make formal`` (``shoot``)
+   * - I4
+     - FORM 1 or 2 without a VMID reads and writes every slice set, about 600 cycles
+       against 60 for an address and 400 for every ASID. The start bounds counted two
+       sources, and the APB targets did not exclude IOMMU commands.
+     - missed target, specification gap
+     - A guest command without a VMID retires every live slot, and one sweep pass drops
+       every slot retired at its start. The start bounds are restated for three kinds
+       of waiting work, and each source's targets are measured with the other idle.
+     - ``unit:slots``, ``top:bcast_latency_forms``, ``full:bcast_latency_forms``,
+       ``top:iommu_latency``, ``full:iommu_latency``, ``top:iommu_race``,
+       ``full:iommu_race``
