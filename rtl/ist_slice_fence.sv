@@ -125,9 +125,10 @@ module ist_slice_fence
   end
 
   // Fence
-  // A guest address fence sweeps, because a VS superpage over smaller G-stage pages is
-  // kept as pieces in the 4 KiB sets of other addresses of its range
-  assign slot_fence = SLOTS && ist_fence_by_slot(i_fence_op);
+  // The native build keeps no guest words, so a guest fence has nothing to remove here
+  // and finishes in the next cycle, as a slot retirement does in the full build.
+  assign slot_fence = SLOTS ? ist_fence_by_slot(i_fence_op) :
+      ((i_fence_op.kind == FK_VVMA) || (i_fence_op.kind == FK_GVMA));
   assign fence_mode = (fence_op_r.has_addr && (fence_op_r.kind == FK_VMA)) ? FM_ADDR :
       (!fence_op_r.has_addr && !fence_op_r.has_asid) ? FM_BLIND : FM_SWEEP;
   // A fence enters S1 once no fill sits between its read and its write. Fills are held
@@ -243,9 +244,8 @@ module ist_slice_fence
 
   // Checks
   a_seen_with_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_count_r != $past(
-      seen_count_r
-  ) |-> fence_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && (seen_count_r != $past(seen_count_r)) |-> fence_done_r);
   a_seen_no_write_after :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fence_done_r && !fence_hold_r |-> !(i_s1_op inside {S1_BLIND, S1_FENCE_WR, S1_FENCE_RD}));
