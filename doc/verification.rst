@@ -1200,16 +1200,18 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
        - pass, 348 and 346 walks for 24 requests
      * - ``full_bcast_gvma_stream`` seeds 1, 2
        - fail: ``answer_limit`` for all 32 requests, 3,837 and 3,819 walks
-       - pass, 32 and 36 walks for 32 requests
+       - pass, 42 and 47 walks for 32 requests, 15 covering commands each
 
-  The runs of ``bcast_gvma_stream`` in the table were made with all 32 requests issued
-  at once and no covering command, on the release RTL, or a covering command every
-  fiftieth, on this RTL. In those runs every request was answered before the first
-  covering command, so the check of the G-stage cover itself is the later form of the
-  test described above, which had not finished a run when this was written. The
-  full-build runs of the first two tests were not made on the release RTL. No
-  top-level test was run on this RTL, because the top-level build did not finish in
-  the time available.
+  The release RTL runs of ``bcast_gvma_stream`` were made with an earlier form of the
+  test, in which all 32 requests were issued at once and no command covered them. The
+  full-build runs of the first two tests were not made on the release RTL.
+
+  A deliberate test bug in a copy of the RTL drops the compare with the G-stage
+  translations that a walk used for its VS table pages, so a walk past its root table
+  is no longer marked by a command for that table page. ``bcast_gvma_stream`` seeds 1
+  and 2 fail on the copy with ``scoreboard`` (6 and 10), ``fill_mismatch`` (5 and 5) and
+  ``wc_fill_not_table`` (2 and 5). No top-level test was run on this RTL, because the
+  top-level build did not finish in the time available.
 - Each port keeps a broadcast mark (a six-bit count and two flags) for each of five page
   sizes in each of its sixteen miss-queue entries, 640 flops a port, and compares every
   set mark with its count when a broadcast is counted. With the marks the port
