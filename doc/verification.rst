@@ -1210,8 +1210,10 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   translations that a walk used for its VS table pages, so a walk past its root table
   is no longer marked by a command for that table page. ``bcast_gvma_stream`` seeds 1
   and 2 fail on the copy with ``scoreboard`` (6 and 10), ``fill_mismatch`` (5 and 5) and
-  ``wc_fill_not_table`` (2 and 5). No top-level test was run on this RTL, because the
-  top-level build did not finish in the time available.
+  ``wc_fill_not_table`` (2 and 5). On this RTL the native top-level tests
+  ``bcast_random``, ``fence_stream_covering``, ``bcast_answer_stream``,
+  ``bcast_latency_addr`` (18 cycles), ``bcast_latency_all`` (281 cycles) and ``random``
+  pass on seed 1.
 - Each port keeps a broadcast mark (a six-bit count and two flags) for each of five page
   sizes in each of its sixteen miss-queue entries, 640 flops a port, and compares every
   set mark with its count when a broadcast is counted. With the marks the port
