@@ -1213,7 +1213,8 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   ``wc_fill_not_table`` (2 and 5). On this RTL the native top-level tests
   ``bcast_random``, ``fence_stream_covering``, ``bcast_answer_stream``,
   ``bcast_latency_addr`` (18 cycles), ``bcast_latency_all`` (281 cycles) and ``random``
-  pass on seed 1.
+  pass on seed 1, and in the full build the same six with ``bcast_latency_nested`` and
+  ``bcast_latency_gvma_addr`` pass on seed 1.
 - Each port keeps a broadcast mark (a six-bit count and two flags) for each of five page
   sizes in each of its sixteen miss-queue entries, 640 flops a port, and compares every
   set mark with its count when a broadcast is counted. With the marks the port
