@@ -14,24 +14,26 @@ VMIDs and hardware A/D updating).
    |    miss queue 16)         |        1G/512G giant array,         |      fill                v   |    GPA-to-HPA)
    +------ response -----------+------- response crossbar) <--- hit -+  <--------------- ist_pmp, ist_mem --> AXI4 master
  APB4 --> ist_regs <--> ist_ras (logs, counters, injection, watchdog, retire lists)
-                   <--> ist_shoot (local fences, broadcast command queue, three ordered phases)
+                   <--> ist_shoot (local fences, broadcast command queue, IOMMU command queue, three ordered phases) <--> IOMMU requests, completions
 ```
 
 ## Status
 
-Release 1.0. Every feature that the requirements name is built in both builds, and
-`make ci` passes. The release holds the RTL of both builds with their file lists, the
+Release 1.0 with the first item of the later work: invalidation requests from the
+system IOMMU, in both builds, and the broadcast-stream rules that it rests on (exact
+broadcast counts, G-stage address commands that cover only the walks that used the
+page, walkers that rotate under covering streams, and guest commands without a VMID by
+slot retirement). The repository holds the RTL of both builds with their file lists, the
 top-level and unit testbenches with the C reference model, the register header, the
 specification and design documents in `doc/`, the Murphi models of the fence protocol,
 the SymbiYosys proofs, the mutant table, and the synthesis, layout and netlist flows in
-`syn/`. Every unit of both builds and the native top keep the 375 ps of slack that we
-require before placement (`make synth`). The full-build top missed it by 44.6 ps between
-units (330.4 ps) before the giant-array and slice changes of this RTL, and it has not
-been timed whole since. Every unit of the full build has been laid out without a DRC or timing
-violation, the large ones at the reduced sizes given below, and the slice at 64 sets
-after two memory-limited attempts at its default size (`make pnr`). These misses and the
-other open points are in the known issues, none of which is a wrong translation, data
-corruption or hang.
+`syn/`. Every unit of both builds and the native top kept the 375 ps of slack that we
+require before placement (`make synth`) when last run. The full-build top missed it by
+44.6 ps between units (330.4 ps) before this RTL's giant-array and slice changes, and it
+has not been timed whole since. Every unit of the full build has been laid out without a
+DRC or timing violation on earlier RTL, the large ones at reduced sizes, and the slice at
+64 sets after two memory-limited attempts at its default size (`make pnr`). These misses
+and the other open points are in the known issues.
 
 ## Features
 
@@ -69,9 +71,20 @@ corruption or hang.
   completion interrupt, a refusal count and a hold bit. A broadcast restarts the covered
   walks, invalidates every L1, slice, giant entry and walk cache, and drops and reissues a
   covered miss whose result is older than the broadcast, so each covering broadcast costs
-  a request at most one walk.
-- Full build: VMID slots. A fence of one VMID retires its slot instead of reading the
-  slices, and the slices sweep retired slots in the background.
+  a request at most one walk. A walk that a broadcast does not cover takes its count, so
+  streams of other commands never age a result. A FORM 2 command with an address covers
+  a walk only when the walk has used a G-stage translation of that page, and a walk that
+  a broadcast restarts gives up its walker once its reads return, so uncovered requests
+  keep getting walkers under a covering stream.
+- IOMMU invalidation channel: a request and completion channel at the top with an ID of
+  `IOMMU_ID_W` bits, a four-entry queue whose commands run as broadcasts, completions in
+  acceptance order with an error status for a reserved form, a synchronous IOMMU-side
+  reset that suppresses the completions of earlier requests, and three-way turns between
+  local fences, APB commands and IOMMU commands. IOMMU_STATUS, IOMMU_ACCEPTED and
+  IOMMU_ERRORS show the queue.
+- Full build: VMID slots. A fence of one VMID, or a guest fence without a VMID for every
+  live slot, retires slots instead of reading the slices, and the slices sweep retired
+  slots in the background, every slot retired at the start of a pass in that pass.
 - Hart-local mode (the reset state) and global mode. A CTRL write that sets global mode
   runs a flush of every entry first, and fills that land during that flush replace the
   word of any core for their page, so global mode never starts with two words for a key.
