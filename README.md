@@ -301,11 +301,6 @@ Failing runs listed in `dv/known_failures.txt` (each fails only the check named)
   coverage` runs this seed with other traffic (8,503 answers; why its random flow differs
   has not been traced), and there it passes with 89%.
 
-- `top:iommu_latency:1 iommu_address_latency`: an IOMMU request of FORM 1 or 2 with an
-  address and no VMID takes 278 to 284 cycles in the native build, as long as a request
-  of every ASID, where the target for one address is 60 cycles. FORM 0 meets it (17
-  cycles).
-
 Missed targets and work not done:
 
 - Timing of the full build before placement (`make synth`): the top missed the 375 ps
