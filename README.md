@@ -162,6 +162,10 @@ Targets of the requirements, measured against a 40-cycle memory model:
 | HFENCE.GVMA broadcast of one guest physical address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_gvma_addr`) |
 | HFENCE.VVMA broadcast of one guest address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vvma_addr`) |
 | Broadcast of one VMID, nested walks in flight | at most 400 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vmid`) |
+| Broadcast of every form with ADDR (FORM 0, 1 and 2, with and without ASID and VMID), 16 walks in flight | at most 60 cycles | FORM 0: 18 native, 22 full; FORM 1 and 2: 17 full (met) | `make test` (top test `bcast_latency_forms` of each build) |
+| Broadcast of every form without ADDR, 16 walks in flight | at most 400 cycles | FORM 0: 281 to 289 native, 282 to 286 full; FORM 1 and 2: 17 full (met) | `make test` (top test `bcast_latency_forms` of each build) |
+| IOMMU command of one address, 16 walks in flight, no APB command | at most 60 cycles | 17 native, 21 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
+| IOMMU command of every ASID, 16 walks in flight, no APB command | at most 400 cycles | 278 native, 284 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
 | Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.23 to 0.26 native (seeds 1 to 3), 0.15 full | `make test` (top test `campaign` of each build) |
 | Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.17 full, on the RTL before the pseudo-LRU, store and global-switch changes | `make campaign` |
 
@@ -174,6 +178,14 @@ latency and throughput figures; their campaigns draw other traffic, with means o
 native (each of seeds 1 to 3) and 0.18 full.
 Local fences with sixteen walks in flight, from acceptance to done, are reported without a
 target by `local_fence_latency` (`doc/verification.rst`).
+
+A guest command without a VMID retires every live VMID slot, so guests then wait for
+slots until the slices have swept them. With all 32 slots live and two slices of 256
+sets, the first guest VMID was mapped again 270 cycles after the fence with idle slices,
+1,147 cycles with a probe offered to each slice in every cycle, and 423 cycles when a
+sweep pass was half done at the fence (slot unit tests `retire_all`, `retire_all_busy`
+and `retire_all_mid_pass`, `make test`). Guests whose VMID finds a free slot wait a few
+cycles only.
 
 Coverage of this RTL (`make coverage`, in the CI run described below):
 
@@ -309,7 +321,8 @@ Missed targets and work not done:
   under the margin and none under zero. Two rounds of RTL changes brought it there from
   -544.9 ps (design review row C18). The giant pseudo-LRU touch and the slice's slot
   check have since been moved off those paths (row C21), and every unit keeps the
-  margin, but the top has not been timed whole on that RTL.
+  margin, but the top has not been timed whole on that RTL: the run on it was stopped
+  unfinished on an overloaded machine, so 330.4 ps stays the best figure of the top.
 - Layout: the slice at its default size (eight 256x256 macros) was stopped twice by the
   memory limit in detailed routing (14 GB at eight threads, over 20 GB at four) after
   clock-tree synthesis had shown no setup or hold violation, so it is laid out at 64
@@ -317,23 +330,34 @@ Missed targets and work not done:
   sizes only, as planned, and the top is not laid out.
 - Netlist tests: with the vendor's cell models in place of the Liberty functions, the
   Verilator run of `smoke` on the native netlist stops at cycle 52 on the testbench's
-  request-stability assertion (`a_req_stable`), which has not been traced. The Icarus
-  start from X uses the vendor's models and passes.
-- The top-level testbench cannot make an APB access in the first cycle after reset,
-  which only the register bench checks.
+  request-stability assertion (`a_req_stable`), which has not been traced. Small
+  Verilator tests of the vendor's flops sample as expected, and the leading suspect is
+  request ready, which depends on the offered request, read at two different points by
+  the core model and by the assertion (`doc/verification.rst`). The Icarus start from X
+  uses the vendor's models and passes. `make netlist-test` has not been run on this RTL,
+  and its netlist wrapper has no IOMMU ports yet, so the netlist test holds the channel
+  in initialization.
+- Layout of ist_shoot with the IOMMU queue and synthesis of the top with it have not
+  been run. ist_shoot and ist_regs were synthesized in both builds on this RTL's IOMMU
+  logic and keep the margin (ist_shoot 1,253.7 ps native and 1,278.5 ps full).
+- The rumur fence model has no IOMMU command source: each earlier run with broadcasts
+  and queued local fences already passed twelve million states and five minutes. It
+  models the new count rule with a stream of broadcasts of other pages, but not suspects.
 
 Weaknesses of the checks:
 
 - `svadu_store_under_loads` did not fail on the RTL before the store rule; the hang is
   shown by the walker test `store_among_loads`, which failed there after six tries.
-- `r6_vmid_flip` and `r6_asid_flip` fail on seven of eight deliberate test bugs in the walk
-  caches, the giant array, the slice's check of giant words and the DTLB. They do not
-  catch a first-stage walk-cache lookup that skips the check against the corrected word,
-  because the neighbours share the owner's level-1 table, so the table pointer they take
-  from the owner's word is the one their own walk reads.
-- `wait_fences`, and tests that call `settle()` right after pushing a directed fence, can
-  return before the fence is sent (the `require(done)` of `fence_stale` among them). The
-  flipped-bit tests wait for their fences, and the others have not been changed.
+- `r6_vmid_flip` and `r6_asid_flip` failed on seven of eight deliberate test bugs in the
+  walk caches, the giant array, the slice's check of giant words and the DTLB, and
+  missed a first-stage walk-cache lookup that skips the check against the corrected
+  word. Their neighbours now have level-1 tables of their own, and both pass on this
+  RTL, but they have not been run against that deliberate test bug.
+- `wait_fences` and `settle()` wait until every directed fence has been sent and is done.
+  `drain()` can still return before a fence pushed just before it is sent.
+- `bcast_region_rule` (both builds) checks the region rule for walks that a broadcast
+  may cover and passes, but it has not been run against a copy without the rule, so it
+  is not known to fail without it.
 - `bcast_answer_stream` checks a bound looser than the interface's, because covering
   broadcasts come faster than one walk. `bcast_answer_spaced` spaces them by more than
   one walk so that the bound binds, and catches a restarted walk that keeps the
@@ -346,10 +370,6 @@ Weaknesses of the checks:
   function.
 - The broadcast count compare rests on the assertion `a_seen_window` (results reach their
   port less than 24 broadcasts behind), not on a proof.
-- The region rule for walks that a broadcast may cover (marked once the leaf shows the
-  command covers them) has no test that fails without it and is not in the rumur model.
-- A FORM 2 broadcast with ADDR covers only the G-stage translations of its page, which no
-  test checks.
 - The rumur fence model checks the walk bound with one port only, runs `fence_queue`
   without broadcasts, treats every entry as shared by all cores, and leaves out the
   switch to global mode. The slot model has no broadcasts, L1s or merged walks, and three
@@ -359,8 +379,13 @@ Weaknesses of the checks:
   core fence queues and does not check the fence acknowledgements to the cores; the ECC
   proof covers ist_ecc_dec, not the L1's own syndrome check; the ist_mem proof keeps at
   most three transactions open; the miss-queue proof runs without VMID slots.
-- Mutant rows 39 and 40 are waived as equivalent by argument, not proved. `make mutants`
-  never runs a row's test on the unmutated RTL.
+- Mutant rows 39 and 40 are waived as equivalent by argument, not proved.
+- The broadcast-stream tests were not shown failing on the release RTL at the top level:
+  the walker unit tests `bcast_stream_count` and `bcast_rotate` failed there (native) and
+  `bcast_gvma_stream` (full), the slot tests `retire_all`, `retire_all_busy` and
+  `retire_all_mid_pass` failed on the slot table before its change, and the native
+  `bcast_stream_uncovered` passed on the release RTL, because its stream of other pages
+  reaches about one command in 70 cycles where the failing case needs about one in 20.
 - The campaign counts an injection that another core's fill takes, or that makes a word
   unmatchable, as not detected, and two misses of one page that meet one error can each
   walk once.
@@ -377,9 +402,9 @@ Performance and behaviour that the specification allows:
   faults at 512 GiB, so a broadcast of another address in the region costs such a request
   a walk.
 - In hart-local mode a fence of every entry still writes every slice word, which
-  removes the slice entries of every core. Guest fences without a VMID, and HFENCE.GVMA of
-  a GPA for every VMID, sweep every slice set; while a slice runs such a sweep, the slot
-  sweep gets few cycles.
+  removes the slice entries of every core. A guest fence without a VMID retires every
+  live slot, so it drops the slice entries of every guest, and a local HFENCE.GVMA with
+  an address still marks every nested walk of its VMID no-fill.
 - In `two_stage_random` the sequencer is busy in most cycles, because fences without
   address or ASID write every slice word and ASID fences sweep every set.
 - A compare that fails restarts its walk with no limit other than the watchdog, as the
