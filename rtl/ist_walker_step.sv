@@ -505,8 +505,10 @@ module ist_walker_step
 
   // Non-leaf PTEs fill the walk caches and G-stage leaves the GPA-to-HPA cache. A fill in
   // the cycle of a fence start is dropped, because the cache may apply it after the
-  // invalidation, and a no-fill walk fills nothing.
-  assign rsp_fill_ok = rsp_use && !rsp_r.err && !pte_fault && !i_fence_start && !walk_r[rsp_r.walk].no_fill;
+  // invalidation, and a no-fill walk fills nothing. Nor does a G-stage suspect: its read
+  // may be older than a command that has already completed.
+  assign rsp_fill_ok = rsp_use && !rsp_r.err && !pte_fault && !i_fence_start && !walk_r[rsp_r.walk].no_fill &&
+      !walk_r[rsp_r.walk].g_suspect;
 
   always_comb begin
     o_wc_fill_valid = rsp_fill_ok && !rsp_gphase && !pte_leaf;
