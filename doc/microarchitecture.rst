@@ -403,7 +403,9 @@ command covers, and the walk cannot tell until it arrives. Such a walk becomes a
 suspect with the smallest page size at which the command page and its GPA agree (up to
 the size of the root level for a lookup, or of the level being read). When the lookup
 or read returns, a leaf of at least that size, a fault or an error marks the walk, and
-anything else clears the suspect. Later reads start after the pulse and are new. Slice
+anything else clears the suspect. That read fills no walk cache, because it may come
+back after the command has completed and the caches would then keep the old leaf for
+the restarted walk. Later reads start after the pulse and are new. Slice
 and L1 entries hold no GPA, so phase 2 still drops the VMID's slice entries and every
 port still marks every two-stage miss of the VMID. A local HFENCE.GVMA with an address
 keeps the wider rule and marks every two-stage walk of its VMID no-fill, which costs
