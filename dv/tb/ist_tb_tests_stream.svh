@@ -472,6 +472,7 @@ task automatic test_bcast_stream_gvma_pages();
   gi = new_guest(3, 3, vmid, 6);
   u_axi.extra_delay_max = 40;
   raise_cycle_limit(200000);
+  stream_reset("gvma_pages_bound");
 
   // Requests of cores 0 to 3 outside the range, half of them faulting
   for (int c = 0; c < 4; c++) begin
@@ -499,7 +500,6 @@ task automatic test_bcast_stream_gvma_pages();
   end
   start_block();
   bcast_reset_state();
-  stream_reset("gvma_pages_bound");
   ask_again();
   tick(200);
 
