@@ -380,6 +380,13 @@ Weaknesses of the checks:
   proof covers ist_ecc_dec, not the L1's own syndrome check; the ist_mem proof keeps at
   most three transactions open; the miss-queue proof runs without VMID slots.
 - Mutant rows 39 and 40 are waived as equivalent by argument, not proved.
+- Mutant rows 76, 77 and 80 survive their tests and are recorded as known survivors.
+  Row 76 sets the default of the IOMMU pick before a case whose every arm assigns it,
+  so it changes nothing; an eqy proof of ist_shoot ran past the half hour that the
+  mutant runner allows and was stopped. Row 77 makes every walk outside a G-stage wait a
+  G-stage suspect, which only delays marks, and row 80 leaves out the cover of a walk
+  that stopped on a G-stage PTE; no walker test yet has a FORM 2 command with an address
+  over such a walk.
 - The broadcast-stream tests were not shown failing on the release RTL at the top level:
   the walker unit tests `bcast_stream_count` and `bcast_rotate` failed there (native) and
   `bcast_gvma_stream` (full), the slot tests `retire_all`, `retire_all_busy` and
