@@ -640,3 +640,13 @@ the specification documents of the block.
      - ``unit:slots``, ``top:bcast_latency_forms``, ``full:bcast_latency_forms``,
        ``top:iommu_latency``, ``full:iommu_latency``, ``top:iommu_race``,
        ``full:iommu_race``
+   * - C22
+     - A nested walk with its G-stage leaf read in flight at a FORM 2 command with an
+       address becomes a suspect and is marked when the old leaf comes back, but the
+       same read still filled the GPA-to-HPA cache. The command had already completed,
+       so no fence dropped the fill, and the walk that the marked walk's requesters
+       started next hit the old leaf. Found by ``iommu_nested`` and ``gvma_addr_cover``
+       as old physical addresses after completion.
+     - wrong translation
+     - A suspect's read fills no walk cache.
+     - ``full:iommu_nested``, ``full:gvma_addr_cover``, ``full:bcast_stream_gvma_pages``
