@@ -337,9 +337,13 @@ Missed targets and work not done:
   uses the vendor's models and passes. `make netlist-test` has not been run on this RTL,
   and its netlist wrapper has no IOMMU ports yet, so the netlist test holds the channel
   in initialization.
-- Layout of ist_shoot with the IOMMU queue and synthesis of the top with it have not
-  been run. ist_shoot and ist_regs were synthesized in both builds on this RTL's IOMMU
-  logic and keep the margin (ist_shoot 1,253.7 ps native and 1,278.5 ps full).
+- Layout of ist_shoot with the IOMMU queue (`make pnr` with `PNR_UNITS=ist_shoot`, full
+  build, this RTL's shoot logic) placed 26,063 cells and reached 1,112.9 ps of WC setup
+  slack with no hold violation after clock-tree synthesis and 1,044.5 ps after global
+  routing, and was then stopped by the memory limit in detailed routing, beside a CI run
+  on the same machine, so it has no routed result. Synthesis of the top with the IOMMU
+  queue has not been run. ist_shoot and ist_regs were synthesized in both builds on this
+  RTL's IOMMU logic and keep the margin (ist_shoot 1,253.7 ps native and 1,278.5 ps full).
 - The rumur fence model has no IOMMU command source: each earlier run with broadcasts
   and queued local fences already passed twelve million states and five minutes. It
   models the new count rule with a stream of broadcasts of other pages, but not suspects.
