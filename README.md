@@ -384,7 +384,16 @@ Weaknesses of the checks:
   proof covers ist_ecc_dec, not the L1's own syndrome check; the ist_mem proof keeps at
   most three transactions open; the miss-queue proof runs without VMID slots.
 - Mutant rows 39 and 40 are waived as equivalent by argument, not proved.
-- Mutant rows 76, 77 and 80 survive their tests and are recorded as known survivors.
+- The shoot unit test `mode_switch` passes in its suite, but run alone on seed 1 (as the
+  mutant runner's first run on the unmutated RTL does) it fails its start-bound check of
+  APB commands by 1 to 10 cycles around switches to global mode, which the interface
+  specification's start bounds leave out. It has not been traced, so mutant rows 68 and
+  69 now name the shoot tests `iommu_random` and `each_kind`, which kill them.
+- Mutant rows 52, 76, 77 and 80 survive their tests and are recorded as known survivors.
+  Row 52 lets a slice sweep match a word by VMID slot 0; since guest fences retire
+  slots instead of sweeping, and the native build keeps no guest words, no sweep reads
+  the VMID compare any more, and the row's old test `vmid_fence` now checks that a slice
+  without slots finishes a guest fence at once.
   Row 76 sets the default of the IOMMU pick before a case whose every arm assigns it,
   so it changes nothing; an eqy proof of ist_shoot ran past the half hour that the
   mutant runner allows and was stopped. Row 77 makes every walk outside a G-stage wait a
