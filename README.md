@@ -167,7 +167,7 @@ Targets of the requirements, measured against a 40-cycle memory model:
 | IOMMU command of one address, 16 walks in flight, no APB command | at most 60 cycles | 17 native, 21 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
 | IOMMU command of every ASID, 16 walks in flight, no APB command | at most 400 cycles | 278 native, 284 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
 | Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.23 to 0.26 native (seeds 1 to 3), 0.15 full | `make test` (top test `campaign` of each build) |
-| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.17 full, on the RTL before the pseudo-LRU, store and global-switch changes | `make campaign` |
+| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.18 full, on the release 1.0 RTL (before this RTL's broadcast-stream, IOMMU and slice-fill changes) | `make campaign` |
 
 The throughput figures count only answers that missed the L1, and the tests print the L1
 hits beside them. Each core cycles over 256 pages, so a 48-entry DTLB whose pseudo-LRU
