@@ -125,10 +125,7 @@ module ist_slice_fence
   end
 
   // Fence
-  // The native build keeps no guest words, so a guest fence has nothing to remove here
-  // and finishes in the next cycle, as a slot retirement does in the full build.
-  assign slot_fence = SLOTS ? ist_fence_by_slot(i_fence_op) :
-      ((i_fence_op.kind == FK_VVMA) || (i_fence_op.kind == FK_GVMA));
+  assign slot_fence = SLOTS && ist_fence_by_slot(i_fence_op);
   assign fence_mode = (fence_op_r.has_addr && (fence_op_r.kind == FK_VMA)) ? FM_ADDR :
       (!fence_op_r.has_addr && !fence_op_r.has_asid) ? FM_BLIND : FM_SWEEP;
   // A fence enters S1 once no fill sits between its read and its write. Fills are held

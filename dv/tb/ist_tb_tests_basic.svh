@@ -744,7 +744,7 @@ task automatic test_regs();
   require(err, "unaligned offset raises pslverr", "reg_unaligned");
   u_apb.read('h09c, data, err);
   require(err, "eighth word of a bank is unmapped", "reg_bank_eighth_word");
-  u_apb.read('h124, data, err);
+  u_apb.read('h130, data, err);
   require(err, "reserved range raises pslverr", "reg_reserved_range");
   u_apb.transfer(1'b1, REG_CTRL, 32'h1, 4'h3, data, err);
   require(err, "partial strobe raises pslverr", "reg_partial_strobe");

@@ -2251,33 +2251,38 @@ module tb_slice
   // A guest fence of one VMID removes that VMID's words and leaves another VMID's words
   // for the same address. The interface allows a fence to remove more, but the slice
   // without VMID slots compares the whole VMID, and both words here carry slot 0.
-  // A slice without VMID slots is the native build's, which keeps no guest words, so a
-  // guest fence finishes in the next cycle and leaves every host word alone. The fenced
-  // address, ASID and VMID are those of a host word that a first-stage fence would hit.
   task automatic test_vmid_fence();
     int init_cycles;
     int cycles;
-    ist_entry_t host;
+    ist_entry_t fenced;
+    ist_entry_t kept;
     ist_fence_op_t op;
     string kind_name[3] = '{"VVMA address", "VVMA ASID", "GVMA address"};
     for (int kind = 0; kind < 3; kind++) begin
       do_reset(init_cycles);
-      host = m.plain_entry(38'h31_0000_0000 + 38'(kind * 8195), SZ_4K);
-      do_fill(host);
-      expect_hit(host, $sformatf("%s: host word before the fence", kind_name[kind]));
+      fenced = m.plain_entry(38'h31_0000_0000 + 38'(kind * 8195), SZ_4K);
+      fenced.stage = (kind == 2) ? STG_G : STG_VS;
+      fenced.vmid = VMID_W'('h155);
+      kept = fenced;
+      kept.vmid = VMID_W'('h2aa);
+      kept.ppn = kept.ppn + 44'h100;
+      do_fill(fenced);
+      do_fill(kept);
+      expect_hit(fenced, $sformatf("%s: fenced VMID before the fence", kind_name[kind]));
+      expect_hit(kept, $sformatf("%s: other VMID before the fence", kind_name[kind]));
 
       op = '0;
       op.kind = (kind == 2) ? FK_GVMA : FK_VVMA;
       op.has_vmid = 1'b1;
-      op.vmid = host.vmid;
+      op.vmid = fenced.vmid;
       op.has_addr = kind != 1;
-      op.vpn = host.vpn;
+      op.vpn = fenced.vpn;
       op.has_asid = kind == 1;
-      op.asid = host.asid;
+      op.asid = fenced.asid;
       do_fence(op, cycles);
 
-      if (cycles > 2) m.fail($sformatf("%s: guest fence took %0d cycles without slots", kind_name[kind], cycles));
-      expect_hit(host, $sformatf("%s: host word after the fence", kind_name[kind]));
+      expect_miss(m.key_of(fenced), $sformatf("%s: fenced VMID", kind_name[kind]));
+      expect_hit(kept, $sformatf("%s: other VMID at the same address", kind_name[kind]));
     end
   endtask
 

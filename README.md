@@ -164,8 +164,8 @@ Targets of the requirements, measured against a 40-cycle memory model:
 | Broadcast of one VMID, nested walks in flight | at most 400 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vmid`) |
 | Broadcast of every form with ADDR (FORM 0, 1 and 2, with and without ASID and VMID), 16 walks in flight | at most 60 cycles | FORM 0: 18 native, 22 full; FORM 1 and 2: 17 full (met) | `make test` (top test `bcast_latency_forms` of each build) |
 | Broadcast of every form without ADDR, 16 walks in flight | at most 400 cycles | FORM 0: 281 to 289 native, 282 to 286 full; FORM 1 and 2: 17 full (met) | `make test` (top test `bcast_latency_forms` of each build) |
-| IOMMU command of one address, 16 walks in flight, no APB command | at most 60 cycles | 17 native, 21 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
-| IOMMU command of every ASID, 16 walks in flight, no APB command | at most 400 cycles | 278 native, 284 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
+| IOMMU command of one address, 16 walks in flight, no APB command | at most 60 cycles | full build 21, worst over every form (met); native FORM 0 17 (met), native FORM 1 and 2 282 (missed, see the known issues) | `make test` (top test `iommu_latency` of each build) |
+| IOMMU command of every ASID, 16 walks in flight, no APB command | at most 400 cycles | 280 native, 284 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
 | Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.23 to 0.26 native (seeds 1 to 3), 0.15 full | `make test` (top test `campaign` of each build) |
 | Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.18 full, on the release 1.0 RTL (before this RTL's broadcast-stream, IOMMU and slice-fill changes) | `make campaign` |
 
@@ -311,7 +311,27 @@ Failing runs listed in `dv/known_failures.txt` (each fails only the check named)
   changes: the plain build gives 58% to 91% on seeds 1 to 7, 9 and 10, and an earlier
   build of the RTL and testbench gave 36% on seed 2. The instrumented build of `make
   coverage` runs this seed with other traffic (8,503 answers; why its random flow differs
-  has not been traced), and there it passes with 89%.
+  has not been traced), and there it passes with 89%. The random tests now also send
+  IOMMU commands, and in the instrumented build seeds 2 and 6 fall under half as well
+  (402 of 1,154 and 689 of 1,472 answers are hits), with every answer checked and right.
+- `top:iommu_latency:1 iommu_address_latency`: in the native build an IOMMU command of
+  FORM 1 or 2 with an address takes 278 to 284 cycles, because a slice without VMID
+  slots carries out a guest fence as a sweep of every set, although the native build
+  keeps no guest words. FORM 0 meets the 60 cycles (17), and the full build meets them
+  for every form. Letting such a slice finish a guest fence at once was tried, and it
+  broke the slice bench's guest-fence tests, which fill guest words into a slice without
+  slots, so it was taken back.
+- `top:bcast_answer_kept:1 answer_walks` and `top_full:bcast_answer_kept:1 answer_walks`:
+  after an address-and-ASID command over a remapped page, requests of cores 5, 6, 7 and
+  0 take three walks where one covering command allows two. Every answer is right (the
+  scoreboard passes). It appeared with this RTL's walker changes (walks released and
+  requesters rejoining) and has not been traced, so the interface specification's answer
+  bound is not met in this case.
+- `walker:native_fence:2 fill_mismatch`: in the instrumented build only, the walker
+  bench's native fence test on seed 2 sees one slice fill (cycle 19,412) that matches
+  no walk of the bench's model at any time it allows. Until it is traced this must be
+  taken as a possible stale fill after a local fence, that is a possible wrong
+  translation. The plain build passes that seed, and every other walker run passes.
 
 Missed targets and work not done:
 
@@ -389,11 +409,7 @@ Weaknesses of the checks:
   APB commands by 1 to 10 cycles around switches to global mode, which the interface
   specification's start bounds leave out. It has not been traced, so mutant rows 68 and
   69 now name the shoot tests `iommu_random` and `each_kind`, which kill them.
-- Mutant rows 52, 76, 77 and 80 survive their tests and are recorded as known survivors.
-  Row 52 lets a slice sweep match a word by VMID slot 0; since guest fences retire
-  slots instead of sweeping, and the native build keeps no guest words, no sweep reads
-  the VMID compare any more, and the row's old test `vmid_fence` now checks that a slice
-  without slots finishes a guest fence at once.
+- Mutant rows 76, 77 and 80 survive their tests and are recorded as known survivors.
   Row 76 sets the default of the IOMMU pick before a case whose every arm assigns it,
   so it changes nothing; an eqy proof of ist_shoot ran past the half hour that the
   mutant runner allows and was stopped. Row 77 makes every walk outside a G-stage wait a
