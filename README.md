@@ -343,6 +343,12 @@ Missed targets and work not done:
   check have since been moved off those paths (row C21), and every unit keeps the
   margin, but the top has not been timed whole on that RTL: the run on it was stopped
   unfinished on an overloaded machine, so 330.4 ps stays the best figure of the top.
+- Timing of the full walker before placement (`make synth`, ist_walker alone, full
+  build, this RTL): -766.0 ps on 128 endpoints, from `u_req.rejoin_slot_r` into the mask
+  of the arbiter that picks one rejoining requester slot of 128 in each cycle, which the
+  walkers that rotate under covering broadcasts added (301,330 cells, against 241,640
+  cells and 585.0 ps before). That pick has to be pipelined or split before this RTL can
+  be placed. ist_shoot_slots keeps 737.1 ps on this RTL (11,013 cells).
 - Layout: the slice at its default size (eight 256x256 macros) was stopped twice by the
   memory limit in detailed routing (14 GB at eight threads, over 20 GB at four) after
   clock-tree synthesis had shown no setup or hold violation, so it is laid out at 64
@@ -375,13 +381,15 @@ Weaknesses of the checks:
 - `r6_vmid_flip` and `r6_asid_flip` failed on seven of eight deliberate test bugs in the
   walk caches, the giant array, the slice's check of giant words and the DTLB, and
   missed a first-stage walk-cache lookup that skips the check against the corrected
-  word. Their neighbours now have level-1 tables of their own, and both pass on this
-  RTL, but they have not been run against that deliberate test bug.
+  word. Their neighbours now have level-1 tables of their own: native `r6_asid_flip`
+  fails on that deliberate test bug (scoreboard and `r6_neighbour_hit`) and passes on
+  this RTL. `r6_vmid_flip` has not been run against it.
 - `wait_fences` and `settle()` wait until every directed fence has been sent and is done.
   `drain()` can still return before a fence pushed just before it is sent.
-- `bcast_region_rule` (both builds) checks the region rule for walks that a broadcast
-  may cover and passes, but it has not been run against a copy without the rule, so it
-  is not known to fail without it.
+- `bcast_region_rule` checks the region rule for walks that a broadcast may cover. On a
+  copy of this RTL whose suspect walks are never marked (a deliberate test bug) the
+  native run fails with stale answers (scoreboard and `region_stale_answer`); the full
+  build was not run against that copy.
 - `bcast_answer_stream` checks a bound looser than the interface's, because covering
   broadcasts come faster than one walk. `bcast_answer_spaced` spaces them by more than
   one walk so that the bound binds, and catches a restarted walk that keeps the
