@@ -399,9 +399,11 @@ later requests of that core and of the three other cores on the same table, for 
 addresses. A stale answer fails ``region_stale_answer`` or ``region_stale_after``, and
 the scoreboard as well.
 
-Seed 1 passes in the native build (5 s, 144 answers and 416 checks). The test has not
-yet been run in the full build, nor on a copy of the RTL without the rule, so it is not
-yet shown to fail without it.
+Seed 1 passes in both builds. As a deliberate test bug, a copy of the RTL outside the
+repository lost the line of ist_walker_next that marks a settled suspect whose leaf the
+command covers. The native ``bcast_region_rule:1`` then failed at cycle 399 with stale
+answers (``scoreboard`` and ``region_stale_answer``). The full build was not run on that
+copy.
 
 Answer floors of the random tests
 ---------------------------------
@@ -1294,9 +1296,12 @@ the same phase in the native build, over the ASID bits (63 to 78) of the first-s
 walk-cache words, with the neighbours on tables of their own from another root. The
 owner's leaf table moves before the second fence of each step, which only a fence
 without address covers, and the fence is local on even bit numbers and broadcast on odd
-ones. On the RTL ``r6_asid_flip`` passes seed 1 with this phase in 335 s. Neither test
-has yet been run on a copy with the lookup confirmed against stored bits, and
-``r6_vmid_flip`` has not been run with its new neighbours.
+ones. On the RTL ``r6_asid_flip`` passes seed 1 with this phase, and ``r6_vmid_flip`` passes
+seed 1 with its new neighbours. As a deliberate test bug, a copy of the RTL outside the
+repository dropped ``confirm`` from the hit of the first-stage walk cache, so a lookup
+was taken on stored bits alone. The native ``r6_asid_flip:1`` failed on that copy
+(``scoreboard`` and ``r6_neighbour_hit`` at walk-cache bit 63, cycle 157,767).
+``r6_vmid_flip`` was not run on it.
 
 A local fence was pushed to the core and followed by ``settle()``, which counts a fence
 as pending only from the next clock edge, so it could return before the core had sent
