@@ -32,8 +32,11 @@ require before placement (`make synth`) when last run. The full-build top missed
 44.6 ps between units (330.4 ps) before this RTL's giant-array and slice changes, and it
 has not been timed whole since. Every unit of the full build has been laid out without a
 DRC or timing violation on earlier RTL, the large ones at reduced sizes, and the slice at
-64 sets after two memory-limited attempts at its default size (`make pnr`). These misses
-and the other open points are in the known issues.
+64 sets after two memory-limited attempts at its default size (`make pnr`). This RTL is
+not a release: the full walker misses timing by 766 ps in the arbiter that the rotating
+walkers added, one covering command can cost a request two extra walks, and one walker
+unit run shows a slice fill that may be stale. These and the other open points are in
+the known issues.
 
 ## Features
 
