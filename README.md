@@ -27,8 +27,8 @@ slot retirement). The repository holds the RTL of both builds with their file li
 top-level and unit testbenches with the C reference model, the register header, the
 specification and design documents in `doc/`, the Murphi models of the fence protocol,
 the SymbiYosys proofs, the mutant table, and the synthesis, layout and netlist flows in
-`syn/`. Every unit of both builds and the native top kept the 375 ps of slack that we
-require before placement (`make synth`) when last run. The full-build top missed it by
+`syn/`. Every unit of both builds except the full walker, and the native top, kept the
+375 ps of slack that we require before placement (`make synth`) when last run. The full-build top missed it by
 44.6 ps between units (330.4 ps) before this RTL's giant-array and slice changes, and it
 has not been timed whole since. Every unit of the full build has been laid out without a
 DRC or timing violation on earlier RTL, the large ones at reduced sizes, and the slice at
