@@ -216,12 +216,12 @@ picks into chains as long as the cache.
 | ist_core_port | 123,122 | 17,113 | 17,250.4 | 840.2 | 149,766 | 18,163 | 20,314.7 | 869.6 |
 | ist_router | 153,708 | 10,163 | 18,390.4 | 526.8 | 153,708 | 10,163 | 18,390.4 | 526.8 |
 | ist_slice (plus 8 macros of 256x256) | 44,500 | 5,259 | 5,971.8 | 694.1 | 47,221 | 5,305 | 6,281.6 | 705.6 |
-| ist_walker | 167,508 | 14,398 | 19,878.1 | 1,076.9 | 241,640 | 16,837 | 27,673.5 | 585.0 |
+| ist_walker | 167,508 | 14,398 | 19,878.1 | 1,076.9 | 301,330 | 19,866 | 34,443.9 | -766.0 |
 | ist_walk_cache | 39,295 | 4,341 | 5,659.0 | 625.6 | 136,905 | 16,264 | 20,009.0 | 387.6 |
 | ist_mem | 3,479 | 635 | 488.4 | 1,617.6 | 5,222 | 1,016 | 753.5 | 1,583.4 |
 | ist_pmp | 33,523 | 7,524 | 5,418.5 | 525.5 | 33,523 | 7,524 | 5,418.5 | 525.5 |
 | ist_shoot | 22,240 | 3,291 | 3,190.7 | 1,284.1 | 22,313 | 3,291 | 3,239.5 | 1,286.9 |
-| ist_shoot_slots | none | | | | 10,907 | 1,768 | 1,544.8 | 726.5 |
+| ist_shoot_slots | none | | | | 11,013 | 1,768 | 1,550.3 | 737.1 |
 | ist_ras | 19,382 | 2,309 | 2,589.7 | 524.1 | 19,382 | 2,309 | 2,589.7 | 524.1 |
 | ist_regs | 2,718 | 396 | 384.4 | 1,470.6 | 2,490 | 396 | 366.6 | 1,465.7 |
 | ist_top (plus 64 macros of 256x256) | 1,780,564 | 222,025 | 241,798.4 | 399.8 | 2,203,621 | 247,304 | 293,113.7 | 330.4 |
@@ -238,7 +238,9 @@ ist_core_port and ist_top again after the last miss-queue change, which touched 
 unit. The largest unit run took 9.6 minutes and 1.75 GB, and the full top took 6.5 GB
 to time.
 
-Every unit of the full build was then run again on the RTL that touches the giant
+The full walker and ist_shoot_slots were run last, on this RTL with the rotating walkers
+and the slot retirement of guest commands without a VMID; the native walker column is
+from the release RTL. Every unit of the full build was before that run again on the RTL that touches the giant
 pseudo-LRU a cycle after the lookup and writes a slice fill whose slot died as an invalid
 word (design review row C21). The router, the slice, ist_shoot and ist_regs changed, the
 last two by the IOMMU ports, and the other units gave the figures above again. The router
