@@ -238,12 +238,13 @@ ist_core_port and ist_top again after the last miss-queue change, which touched 
 unit. The largest unit run took 9.6 minutes and 1.75 GB, and the full top took 6.5 GB
 to time.
 
-The full walker and ist_shoot_slots were run last, on this RTL with the rotating walkers
-and the slot retirement of guest commands without a VMID; the native walker column is
-from the release RTL. Every unit of the full build was before that run again on the RTL that touches the giant
-pseudo-LRU a cycle after the lookup and writes a slice fill whose slot died as an invalid
-word (design review row C21). The router, the slice, ist_shoot and ist_regs changed, the
-last two by the IOMMU ports, and the other units gave the figures above again. The router
+Every unit of the full build was run again on the RTL that touches the giant pseudo-LRU
+a cycle after the lookup and writes a slice fill whose slot died as an invalid word
+(design review row C21). The router, the slice, ist_shoot and ist_regs changed, the last
+two by the IOMMU ports, and the other units gave the figures above again. The full walker
+and ist_shoot_slots were then run on this RTL, with the rotating walkers and the slot
+retirement of guest commands without a VMID, and their full columns are from that run.
+The native walker column is from the release RTL. The router
 has no logic that depends on the build, so its one run fills both columns, and the native
 slice's logic is unchanged. The full top has not been timed on this RTL. Its run was
 stopped unfinished on a shared, overloaded machine (the units took up to 90 minutes
