@@ -211,6 +211,7 @@ module tb_walker #(
     bit touches_stall;
     longint unsigned gpa;
     bit implicit;
+    bit path_glob;  // G bit of a table read, kept when the walk faults below it
   } model_t;
 
   // Two-stage walk model, written from the hypervisor chapter (two-stage address
@@ -447,6 +448,7 @@ module tb_walker #(
       if (leaf) break;
       if (pte[7] || pte[6] || pte[4] || pte[63] || pte[62:61] != 0) return m;
       glob |= pte[5];
+      m.path_glob = glob;
       i = i - 1;
       if (i < 0) return m;
       a = pte[53:10];
@@ -650,6 +652,7 @@ module tb_walker #(
         if (pte[1] || pte[3]) break;
         if (pte[7] || pte[6] || pte[4] || pte[63] || pte[62:61] != 0) return m;
         glob |= pte[5];
+        m.path_glob = glob;
         i = i - 1;
         if (i < 0) return m;
         a = pte[53:10];
@@ -1490,7 +1493,10 @@ module tb_walker #(
       default: if (st != STG_S) return 0;
     endcase
     m = model_ctx(va, c, attr, 0, cycle);
-    if (f.op.has_asid && (f.op.asid != ctxs[c].satp[59:44] || (!m.walk_fault && m.entry.glob))) return 0;
+    // A walk that has read a global table is global even if its leaf now faults, as in the
+    // walker, which passes over it on an ASID fence
+    if (f.op.has_asid && (f.op.asid != ctxs[c].satp[59:44] || (!m.walk_fault && m.entry.glob) || m.path_glob))
+      return 0;
     // An address that is not canonical in the context's mode names no page of it, and
     // the fence compares address bits 49:12, so it removes none of its translations
     if (f.op.has_addr && st == STG_S && sext_va(f.va, levels_of(ctxs[c].satp)) != f.va) return 0;
