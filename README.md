@@ -34,9 +34,8 @@ has not been timed whole since. Every unit of the full build has been laid out w
 DRC or timing violation on earlier RTL, the large ones at reduced sizes, and the slice at
 64 sets after two memory-limited attempts at its default size (`make pnr`). This RTL is
 not a release: the full walker misses timing by 766 ps in the arbiter that the rotating
-walkers added, one covering command can cost a request two extra walks, and one walker
-unit run shows a slice fill that may be stale. These and the other open points are in
-the known issues.
+walkers added, and one covering command can cost a request a wasted walk.
+These and the other open points are in the known issues.
 
 ## Features
 
@@ -328,17 +327,15 @@ Failing runs listed in `dv/known_failures.txt` (each fails only the check named)
   broke the slice bench's guest-fence tests, which fill guest words into a slice without
   slots, so it was taken back.
 - `top:bcast_answer_kept:1 answer_walks` and `top_full:bcast_answer_kept:1 answer_walks`:
-  after an address-and-ASID command over a remapped page, requests of cores 5, 6, 7 and
-  0 take three walks where one covering command allows two. Every answer is right (the
-  scoreboard passes). It appeared with this RTL's walker changes (walks released and
-  requesters rejoining) and has not been traced, so the interface specification's answer
-  bound is not met in this case.
-- `walker:native_fence:2 fill_mismatch`: in the instrumented build only, the walker
-  bench's native fence test on seed 2 sees one slice fill (cycle 19,412) that matches
-  no walk of the bench's model at any time it allows. Until it is traced this must be
-  taken as a possible stale fill after a local fence, that is a possible wrong
-  translation. The plain build passes that seed, and every other walker run passes.
-
+  after an address-and-ASID command over a remapped page, the test counts three walks
+  for requests of cores 5, 6, 7 and 0 where one covering command allows two. Every
+  answer is right (the scoreboard passes). Traced for core 5: an ASID command now leaves
+  a walk whose leaf is not yet known as a suspect until the leaf's G bit is known, so the
+  walk reads its leaf after the command, is then marked and released, and one new walk
+  answers. That is two walks, but the test counts a read before the mark as one walk and
+  each leaf read after the mark as another. The restart is also wasted work, because the
+  suspect's leaf read came after the command. Whether the test's count or the suspect
+  rule changes has not been decided.
 Missed targets and work not done:
 
 - Timing of the full build before placement (`make synth`): the top missed the 375 ps
