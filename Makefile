@@ -130,7 +130,7 @@ synth-top-small:
 # Outside CI: layout of each unit on ASAP7, the units past 40,000 cells at the reduced
 # sizes of syn/pnr/config.mk, then the netlist tests. One layout runs at a time, because
 # one of 60,000 cells takes 18 GB.
-PNR_UNITS ?= ist_slice ist_mem ist_pmp ist_shoot ist_ras ist_regs ist_core_port ist_router ist_walker ist_walk_cache
+PNR_UNITS ?= ist_slice ist_mem ist_pmp ist_shoot ist_shoot_slots ist_ras ist_regs ist_core_port ist_router ist_walker ist_walk_cache
 
 pnr:
 	@status=0; \

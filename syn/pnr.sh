@@ -5,7 +5,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(dirname "$here")
 out=$(mkdir -p "$1" && cd "$1" && pwd)
 shift
-units=${*:-"ist_slice ist_mem ist_pmp ist_shoot ist_ras ist_regs ist_core_port ist_router ist_walker ist_walk_cache"}
+units=${*:-"ist_slice ist_mem ist_pmp ist_shoot ist_shoot_slots ist_ras ist_regs ist_core_port ist_router ist_walker ist_walk_cache"}
 
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
 export TMPDIR=/tmp

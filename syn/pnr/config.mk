@@ -34,6 +34,11 @@ export CORE_MARGIN = 2
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.55
 
+# The top gives RAS two error sources per port, one per slice and four more
+ifeq ($(UNIT),ist_ras)
+export VERILOG_TOP_PARAMS = NUM_ERR_SRC 28
+endif
+
 # Reduced sizes of the units past 40,000 cells, as in make elab
 ifeq ($(UNIT),ist_core_port)
 export VERILOG_TOP_PARAMS = NUM_SLICES 2 ITLB_ENTRIES 4 DTLB_ENTRIES 4 MISSQ_ENTRIES 4
