@@ -80,7 +80,8 @@ refused while four sets are held. In the native build only satp counts, and a re
 in M-mode or with translation off needs no set.
 
 A request that hits in the core's L1 TLB is answered exactly two cycles after it was
-accepted. ACC_FETCH requests use the ITLB and every other access type uses the DTLB.
+accepted. A response's L1 fill serves requests accepted from the second cycle after the
+response. ACC_FETCH requests use the ITLB and every other access type uses the DTLB.
 
 Each L1 TLB is fully associative, with 32 entries in the ITLB and 48 in the DTLB. A
 response that fills an L1 replaces every entry whose page overlaps its own, and
@@ -110,7 +111,7 @@ The response (``ist_core_rsp_t``):
    * - ``pbmt``
      - PBMT of the leaf, passed through (zero for untranslated requests)
    * - ``gpa``, ``implicit_access``, ``implicit_write``
-     - guest-page faults of the full build; zero in the native build
+     - guest-page faults of the full build, zero in every other response
 
 Translation
 -----------
@@ -149,6 +150,8 @@ hypervisor chapter of the privileged specification (two-stage address translatio
 vsatp selects the VS stage (Bare, Sv39 or Sv48, ASID ``vsatp.ASID``) and hgatp the G
 stage (Bare, Sv39x4 or Sv48x4, VMID ``hgatp.VMID``). The root of the G stage is
 ``hgatp.PPN`` with its two low bits taken as zero, because the root table is 16 KiB.
+A V = 1 request with vsatp and hgatp both Bare is not translated and is answered as an
+untranslated request above.
 
 * Every VS table address is a GPA and is translated by the G stage before it is read.
   The G stage checks that access as an implicit U-mode load, which needs R in the
@@ -422,19 +425,20 @@ Core fence channel
 
 A fence (``ist_core_fence_t``) names the instruction, an optional address (the VA, or
 for the G forms the guest physical address itself, not shifted), an optional ASID and
-an optional VMID. SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA are blocking. From the
-cycle the fence is accepted until its done pulse, the core's request channel is not
-ready, and once done has been given every request accepted afterwards is answered as
-the previous section requires. SINVAL.VMA, HINVAL.VVMA and HINVAL.GVMA are
-acknowledged when queued and carried out later, in order with the core's other fences.
-SFENCE.W.INVAL is acknowledged when queued. SFENCE.INVAL.IR is acknowledged once every
-earlier operation of that core has been carried out, so it plays the role of the
-blocking fence for a batch of SINVAL operations and holds the request channel in the
-same way until it is acknowledged. The core must hold SINVAL batches
-with an SFENCE.INVAL.IR before it relies on them. In the native build the H forms are
+an optional VMID. SFENCE.VMA, and in the full build HFENCE.VVMA and HFENCE.GVMA, are
+blocking. From the cycle the fence is accepted until the cycle before its done pulse, the
+core's request channel is not ready. The channel is ready again in the cycle of the done
+pulse, and a request accepted in that cycle or later is answered as one accepted after
+the fence (see Which answer is correct). SINVAL.VMA, HINVAL.VVMA, HINVAL.GVMA and
+SFENCE.W.INVAL are acknowledged in the cycle after they are accepted. The first three
+are carried out later, in order with the core's other fences. SFENCE.INVAL.IR is
+acknowledged once every earlier operation of that core has been carried out, so it plays
+the role of the blocking fence for a batch of SINVAL operations and holds the request
+channel in the same way until it is acknowledged. The core must hold SINVAL batches with
+an SFENCE.INVAL.IR before it relies on them. In the native build the H forms are
 accepted and affect nothing that is cached, because every translation is a V = 0
-translation. They are acknowledged in the cycle after they are accepted, HFENCE.VVMA
-and HFENCE.GVMA included, and never reach the sequencer.
+translation. They are acknowledged in the cycle after they are accepted, do not hold the
+request channel and never reach the sequencer.
 
 Fences from different cores are carried out one at a time, in an order that is free,
 or together when one covers the others (see Merging in the architecture). A fence that
@@ -548,11 +552,11 @@ How a command is carried out
 The command runs through the same three phases as a local fence, as an
 ``ist_fence_op_t`` with ``broadcast`` set, and matches entries of every core in both
 modes. Phase 1 marks every walk in flight that the command covers: the walk fills
-nothing, answers nobody and gives up its walker once its outstanding reads have
-returned. Its requests then wait for a walker again, behind every request that was
-waiting already, and walk from the root. A request walks again once for each covering
-command, a stream of covering commands never keeps a walker from a request that none of
-them covers, and no command or fence ever waits for a walk to end. A FORM 2 command
+nothing, answers nobody unless its watchdog expires first, and gives up its walker once
+its outstanding reads have returned. Its requests then wait for a walker again, behind
+every request that was waiting already, and walk from the root. A request walks again
+once for each covering command, a stream of covering commands never keeps a walker
+from a request that none of them covers, and no command or fence ever waits for a walk to end. A FORM 2 command
 with ADDR covers a two-stage walk only when the walk has used a G-stage translation
 that contains the named guest physical page, for one of its VS table pages or as its
 final GPA. Phase 2 reads and writes the 4 KiB and 2 MiB sets of a
@@ -707,8 +711,9 @@ Where a command meets other work
      - The fill comes from a walk that phase 1 did not mark. It stays if it is written
        after the slice read its set, and may be removed if it is written before.
    * - A BCAST_CMD write in the cycle of a completion
-     - Both take effect. A full queue with a completion in that cycle still refuses
-       the write.
+     - Both take effect. With eight commands queued, a write is refused until
+       BCAST_COMPLETED reads the new number and accepted from that cycle, because the
+       completed command's place is then free.
    * - A BCAST_CMD write while BCAST_CTRL.HOLD is set
      - The command is queued and waits until HOLD is cleared.
    * - Reset with commands queued or running
@@ -788,9 +793,9 @@ Requests and completions
 The block holds up to ``IOMMU_QUEUE`` requests (four) from acceptance until they
 finish. ``o_iommu_req_ready`` is high exactly when ``i_rst_n`` and ``i_iommu_rst_n``
 are high, ``o_iommu_init`` is low and fewer than four requests are held. It depends
-neither on ``i_iommu_req_valid`` nor on the offered request, and a request that
-finishes in a cycle does not free its place until the next cycle. The IOMMU may change
-or withdraw a request that has not been accepted.
+neither on ``i_iommu_req_valid`` nor on the offered request. A request frees its place in
+the cycle in which its completion is given, or would be given when an IOMMU reset
+suppressed it. The IOMMU may change or withdraw a request that has not been accepted.
 
 A request of FORM 0, 1 or 2 covers exactly what the APB broadcast command with the same
 FORM, ADDR, ASID and VMID covers (see What a command covers), and it is carried out in
@@ -866,7 +871,8 @@ Where IOMMU requests meet other work
    * - An IOMMU command that covers a local fence at the head of its core's queue
      - The fence runs with the command and is acknowledged at its completion.
    * - A request accepted in the cycle of a completion with four requests held
-     - Not possible. Ready is low in that cycle and rises in the next.
+     - Accepted. The completing request has left the queue in that cycle, so ready is
+       high.
    * - BCAST_CTRL.HOLD set
      - IOMMU commands are not held.
    * - A CTRL write that sets GLOBAL
@@ -1049,7 +1055,7 @@ Recovery rules
        by a lookup since
      - The entry is dropped and goes on the retire list of its L1 kind.
      - UE
-   * - Corrected error in a slice word whose valid bit is clear
+   * - Corrected error in a slice word whose valid bit is clear after correction
      - Nothing. The word holds no translation and its next fill rewrites it.
      - not counted
    * - CE count reaching THRESHOLD[a]
@@ -1073,16 +1079,18 @@ Walk watchdog
 ~~~~~~~~~~~~~
 
 Each walk context counts the cycles of its walk from the walk's start, and it expires at
-the limit in WD_LIMIT. A walk that a broadcast covers gives up its context, and its
-requests are counted again from the start of their next walk. On expiry the walk ends at once. Every request that
-was merged into it is answered with an access fault of its own access type (cause 1, 5
-or 7), and every request that was waiting for it to end goes back to its slice and is
-served again. A fill that the walk offered in the cycle of the expiry or earlier may
-still land, and it is a correct translation. The context and the AXI IDs of its reads
-stay out of use until every read that the walk issued has returned, so a late response
-can never reach a later walk, and that response is dropped when it arrives. Note that
-with memory stalled a new walk may therefore wait for a context until the stalled reads
-of expired walks return.
+the limit in WD_LIMIT. On expiry the walk ends at once. Every request that was merged
+into it is answered with an access fault of its own access type (cause 1, 5 or 7), and
+every request that was waiting for it to end goes back to its slice and is served again.
+A fill that the walk offered in the cycle of the expiry or earlier may still land, and it
+is a correct translation. The context and the AXI IDs of its reads stay out of use until
+every read that the walk issued has returned, so a late response can never reach a later
+walk, and that response is dropped when it arrives. Note that with memory stalled a new
+walk may therefore wait for a context until the stalled reads of expired walks return.
+
+A walk that a broadcast covers keeps its context and its count until its outstanding
+reads have returned. If it expires before then, its requests take the access fault.
+Otherwise they are counted again from the start of their next walk.
 
 Retire lists
 ~~~~~~~~~~~~

@@ -328,11 +328,13 @@ FENCE_COUNT (``0x00C``)
      - COUNT
      - RO
      - 0
-     - local fence operations carried out, wraps at 16 bits
+     - local fences carried out, wraps at 16 bits
 
 COUNT advances once for every SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA, SINVAL.VMA,
-HINVAL.VVMA and HINVAL.GVMA whose invalidation has finished. SFENCE.W.INVAL and
-SFENCE.INVAL.IR invalidate nothing and are not counted.
+HINVAL.VVMA and HINVAL.GVMA whose invalidation has finished, also a fence that ran merged
+into another's operation or was taken by a broadcast or IOMMU command. The native build's
+H forms never reach the sequencer and are not counted. SFENCE.W.INVAL and SFENCE.INVAL.IR
+invalidate nothing and are not counted.
 
 IRQ_STATUS (``0x010``) and IRQ_ENABLE (``0x014``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -360,8 +362,10 @@ Both registers have the same layout. IRQ_STATUS is W1C and IRQ_ENABLE is RW.
      - a broadcast command with IRQ set completes
 
 A status bit stays set until software writes a one to it. An event in the same cycle as
-the clearing write keeps the bit set. BCAST is set in the cycle after BCAST_COMPLETED takes the
-number of a command with IRQ set. ``o_irq_ras`` is high while any of bits 8 and 6:0
+the clearing write keeps the bit set. BCAST is set in the cycle after BCAST_COMPLETED
+takes the number of a command with IRQ set. For BCAST the event is in the cycle before the
+bit first reads set, so a clearing write in that cycle keeps it and one in the first cycle
+it reads set clears it. ``o_irq_ras`` is high while any of bits 8 and 6:0
 is set in both registers, and ``o_irq_shoot`` while bit 16 is set in both.
 
 WD_LIMIT (``0x020``)

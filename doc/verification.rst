@@ -72,7 +72,7 @@ that cycle on, with PTE reads no earlier than the acceptance. Every existing tes
 
 Ready is checked against the rule of the interface specification. It must be high
 exactly when neither reset is asserted, ``o_iommu_init`` is low and fewer than four
-requests are held, where a request that completes in a cycle still counts as held. A
+requests are held, where a request no longer counts in the cycle of its completion. A
 high ready is checked in every cycle, and a low one only while a request is offered, so
 that tests which never use the channel do not depend on it. Requests whose completion an IOMMU reset suppressed keep their places until their
 invalidations finish, which the testbench cannot see. While any of them may still be
@@ -158,11 +158,10 @@ of that RTL was not run.
 The FORM 0 figures were met: 17 cycles for one address and at most 280 cycles for every
 ASID, with 16 walks in flight.
 
-The interface specification gives two rules for ready in the cycle of a completion. The
-register description of IOMMU_STATUS takes a request out of the count in the cycle of
-its completion, and ready follows the count, but the table of meeting cases says that a
-request cannot be accepted in the cycle of a completion with four requests held. The
-RTL raises ready in that cycle, and the testbench now follows the register description.
+In the cycle of a completion the completing request no longer counts, so ready is high
+in that cycle even when four requests were held in the cycle before, as the interface
+specification (Requests and completions) and the register description of IOMMU_STATUS
+both give.
 
 Walk bound under spaced broadcasts
 ----------------------------------
