@@ -105,10 +105,8 @@ module ist_walker_req
 
   // Slots that lost their walk to a broadcast, sent back to the queue one per cycle
   logic            [       SLOTS-1:0] rejoin_cand;
-  // Only the index of the winner is used
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [       SLOTS-1:0] rejoin_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [       SLOTS-1:0] rejoin_grant_r;
   logic            [  SLOT_IDX_W-1:0] rejoin_idx;
   logic                               rejoin_any;
   logic                               rejoin_valid_r;
@@ -207,10 +205,11 @@ module ist_walker_req
   end
 
   // Rejoining slots queue behind every slot that was waiting when their walk gave up its
-  // context. The pick is registered, so the slot still shows REJOIN in its push cycle.
+  // context. The pick is registered, so the slot still shows REJOIN in its push cycle, and
+  // its registered grant bit keeps it out of the pick in that cycle.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      rejoin_cand[s] = (slot_state_r[s] == SLOT_REJOIN) && !(rejoin_valid_r && (32'(rejoin_slot_r) == s));
+      rejoin_cand[s] = (slot_state_r[s] == SLOT_REJOIN) && !rejoin_grant_r[s];
     end
   end
 
@@ -227,8 +226,13 @@ module ist_walker_req
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rejoin_valid_r <= 1'b0;
-    else rejoin_valid_r <= rejoin_any;
+    if (!i_rst_n) begin
+      rejoin_valid_r <= 1'b0;
+      rejoin_grant_r <= '0;
+    end else begin
+      rejoin_valid_r <= rejoin_any;
+      rejoin_grant_r <= rejoin_grant;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -663,6 +667,25 @@ module ist_walker_req
       rejoin_valid_r |-> (slot_state_r[rejoin_slot_r] == SLOT_REJOIN) && outstanding_r[rejoin_slot_r]);
   a_release_kill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_walk_release & i_walk_kill) == '0);
+  a_rejoin_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rejoin_grant_r == (rejoin_valid_r ? SLOTS'(1) << rejoin_slot_r : '0));
+
+  // Rejoin wait, cycles in REJOIN before this one
+  logic [COUNT_W-1:0] rejoin_age_r[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!i_rst_n || (slot_state_r[s] != SLOT_REJOIN)) rejoin_age_r[s] <= '0;
+      else if (rejoin_age_r[s] != '1) rejoin_age_r[s] <= rejoin_age_r[s] + 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_rejoin_chk
+    a_rejoin_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (slot_state_r[s] == SLOT_REJOIN) |-> (32'(rejoin_age_r[s]) <= SLOTS));
+  end
 `endif
 
 endmodule
