@@ -287,9 +287,13 @@ from the first start pulse until the last done.
    nor answers, and once its outstanding memory responses have returned it gives up
    its context. Its merged requesters go back to the tail of the waiting queue, one per
    cycle, behind every slot that was waiting already, and its parked requesters are
-   told to probe again. When they reach the head they merge, park or start a walk as
-   any new miss does, so a requester pays one more wait for a walker and one more walk
-   for each covering fence. A marked walk takes no new merges. The pool counts a
+   told to probe again. The merged requesters are taken in round-robin order of their
+   slots, so at most 127 other returning requesters (one fewer than the slots) go
+   ahead of any one of them, and each is pushed onto the queue at most 129 cycles
+   after its walk gives up the context (assertion ``a_rejoin_wait``). When they
+   reach the head they merge, park or start a walk as any new miss does, so a
+   requester pays one more wait for a walker and one more walk for each covering
+   fence. A marked walk takes no new merges. The pool counts a
    broadcast in the cycle of its start pulse. The pool holds back every fill from the start pulse until its done pulse, and it
    pulses ``o_fence_done`` once no fill of its own is pending and ``i_fill_idle`` is
    high. The walk cache invalidates what the fence covers, and every entry whose check
