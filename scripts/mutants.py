@@ -19,6 +19,10 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 
+# Survivors waived as equivalent by argument, each with its reason in the verification
+# document. Every other survivor fails the run.
+WAIVER_LIMIT = 2
+
 # Fixed operator list, tried in a seeded order per line
 OPERATORS = [
     ("==", "!="),
@@ -365,9 +369,6 @@ def outcome_of(row, status):
         return "proven"
     if status == "survived" and row["status"] == "waived":
         return "waived"
-    # A survivor recorded in the table is listed in the README's known issues
-    if status == "survived" and row["status"] == "survived":
-        return "known survivor"
     return "failure"
 
 
@@ -385,7 +386,7 @@ def run(args):
     build.mkdir(parents=True, exist_ok=True)
     if not selected:
         print("mutants: no row selected")
-        print("mutants: 0 killed, 0 proven, 0 waived, 0 known survivors, 1 failures")
+        print("mutants: 0 killed, 0 proven, 0 waived, 1 failures")
         return 1
     # A row of the table that is not run is a failure of the whole run
     skipped = [] if args.rows else [r["id"] for r in rows if r not in selected]
@@ -430,16 +431,14 @@ def run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(timed, selected))
     by_id = {r["id"]: r for r in rows}
-    counts = {name: 0 for name in ("killed", "proven", "waived", "known survivor", "failure")}
+    counts = {name: 0 for name in ("killed", "proven", "waived", "failure")}
     narrowed = 0
     for ident, status, tail, catcher in results:
         row = by_id[ident]
         outcome = outcome_of(row, status)
         counts[outcome] += 1
         note = ""
-        if outcome == "known survivor":
-            note = " (known survivor)"
-        elif outcome == "waived":
+        if outcome == "waived":
             note = " (waived)"
         elif outcome == "killed" and row["status"] != "killed":
             note = f" (recorded as {row['status']})"
@@ -459,6 +458,10 @@ def run(args):
         row = by_id[ident]
         print(f"mutant {ident} {row['unit']}: not run (unit not enabled or no test): FAILURE")
         counts["failure"] += 1
+    waived = [r["id"] for r in rows if r["status"] == "waived"]
+    if len(waived) > WAIVER_LIMIT:
+        print(f"mutants: {len(waived)} rows waived ({' '.join(waived)}), at most {WAIVER_LIMIT}: FAILURE")
+        counts["failure"] += 1
     if args.record:
         write_table(rows)
         print(f"mutants: {narrowed} rows narrowed to the test that killed them")
@@ -466,7 +469,7 @@ def run(args):
     print(f"mutants: {time.monotonic() - started:.0f} s wall, "
           f"{cpu.children_user + cpu.children_system:.0f} s CPU")
     print(f"mutants: {counts['killed']} killed, {counts['proven']} proven, {counts['waived']} waived, "
-          f"{counts['known survivor']} known survivors, {counts['failure']} failures")
+          f"{counts['failure']} failures")
     return 1 if counts["failure"] else 0
 
 
