@@ -151,13 +151,15 @@ module tb_walker #(
   bit    region_bcast;  // broadcasts name the neighbour page of hot page 0
   int    answer_limit;  // cycles from acceptance to the answer of a request no broadcast covered
   bit    late_port;     // the port phase of a broadcast comes later, and answers wait before the port
-  int    directed;      // directed broadcast stream: 0 none, 1 count, 2 rotate, 3 G-stage address
+  int    directed;      // directed broadcast stream: 0 none, 1 count, 2 rotate, 3 G-stage address,
+                        // 4 G-stage fault decided, 5 G-stage lookup in flight
   int    stream_gap;    // least cycles between the starts of two stream broadcasts
   longint stream_end;   // no stream broadcast starts after this cycle
   longint cover_t;      // start of the one covering broadcast of the count test
   int    cover_limit;   // cycles from a port mark to the answer of the marked request
   bit    bound_all;     // answer_limit also holds for requests that ports marked
   bit    sticky_marks;  // a port mark stays after it drops an answer, as in the port
+  bit    hold_answers;  // the answer port takes nothing until a fence is done
   bit    debug;
   int    stale_picks = 0;
 
@@ -212,6 +214,7 @@ module tb_walker #(
     longint unsigned gpa;
     bit implicit;
     bit path_glob;  // G bit of a table read, kept when the walk faults below it
+    longint unsigned leaf_gpa;  // final GPA of a nested walk that reached its G stage
   } model_t;
 
   // Two-stage walk model, written from the hypervisor chapter (two-stage address
@@ -314,6 +317,10 @@ module tb_walker #(
   int g_covers = 0;
   longint answer_rx_t;
   longint port_mark_t = -1;
+  longint unsigned g_target_va;   // request of the FORM 2 tests, its final GPA and the
+  longint unsigned g_target_gpa;  // G-stage leaf PTE that maps it
+  longint unsigned g_target_pte;
+  int g_step = 0;
   longint port_mark_done_t = -1;
   int drv_slot[NS];
   bit miss_taken[NS];
@@ -707,6 +714,7 @@ module tb_walker #(
     // G stage of the final GPA
     m.cause = guest_cause(attr.access);
     m.gpa = gpa;
+    m.leaf_gpa = gpa;
     g = g_walk(gpa, c, t, 0, 0);
     if (g.touches_stall) m.touches_stall = 1;
     if (g.access) begin
@@ -1335,6 +1343,72 @@ module tb_walker #(
     issued++;
   endfunction
 
+  // A load of context 0 (VMID 3) that translates, whose final GPA has a G-stage leaf of its
+  // own with U and A set. Clearing U there must give a guest-page fault on that GPA.
+  static function automatic bit pick_g_target();
+    ist_req_attr_t attr;
+    attr = '0;
+    attr.access = ACC_LOAD;
+    attr.priv = PRIV_S;
+    attr.status.sum = 1;
+    attr.status.vsum = 1;
+    attr.status.mxr = ctxs[0].mxr;
+    foreach (mapped_va[k]) begin
+      model_t m;
+      model_t cleared;
+      longint unsigned a;
+      longint unsigned pte;
+      if (mapped_ctx[k] != 0) continue;
+      m = model_ctx(mapped_va[k], 0, attr, 1, 0);
+      if (m.fault) continue;
+      a = g_leaf_addr(0, m.leaf_gpa);
+      pte = mem_now(a);
+      if (!pte[4] || !pte[6] || pte[63]) continue;
+      mem[a] = pte & ~64'h10;
+      cleared = model_ctx(mapped_va[k], 0, attr, 1, 0);
+      mem[a] = pte;
+      if (!cleared.fault || cleared.cause != guest_cause(ACC_LOAD) || cleared.implicit ||
+          (cleared.gpa >> 12) != (m.leaf_gpa >> 12))
+        continue;
+      g_target_va = mapped_va[k];
+      g_target_gpa = m.leaf_gpa;
+      g_target_pte = a;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // HFENCE.GVMA broadcast of VMID 3 for the target's final GPA page
+  static task automatic g_target_fence();
+    fence_rec_t f;
+    f.t = cycle;
+    f.op = '0;
+    f.op.kind = FK_GVMA;
+    f.op.broadcast = 1;
+    f.op.has_vmid = 1;
+    f.op.vmid = ctxs[0].hgatp[57:44];
+    f.op.has_addr = 1;
+    f.va = g_target_gpa & ~64'hfff;
+    f.op.vpn = f.va[49:12];
+    broadcasts++;
+    fence_log.push_back(f);
+    fence_start <= 1'b1;
+    fence_op <= f.op;
+    fence_active = 1;
+    fence_t_start = cycle;
+    fences++;
+  endtask
+
+  // A walk that has decided a fault on a G-stage PTE and waits to answer
+  static function automatic bit g_fault_waiting();
+    for (int w = 0; w < NW; w++) begin
+      if (dut.u_step.walk_r[w].decided && dut.u_step.walk_r[w].gphase && !dut.u_step.walk_r[w].g_known &&
+          (dut.u_step.walk_r[w].state == ist_walker_pkg::WS_ANSWER))
+        return 1;
+    end
+    return 0;
+  endfunction
+
   // Directed requests: count and rotate tests use first-stage contexts, the G-stage test
   // nested ones. Each request takes its own slot and page.
   static function automatic void plan_scenario();
@@ -1391,6 +1465,25 @@ module tb_walker #(
           want--;
         end
       end
+    end else if (directed >= 4) begin
+      // Four misses of context 1 (VMID 4) and then the target. The fault test sends the
+      // target once the four answers fill the answer queue, the lookup test after the
+      // first answer of the target and the change of its G-stage leaf.
+      if (!pick_g_target()) begin
+        $display("no target page for %s", test_name);
+        $finish;
+      end
+      if (directed == 4) begin
+        mem[g_target_pte] = mem_now(g_target_pte) & ~64'h10;
+        for (int k = 0; k < mapped_va.size() && n < 4; k++) begin
+          if (mapped_ctx[k] != 1) continue;
+          plan.push_back('{t: 100 + n, slot: n * (MQ + 1), ctx: 1, va: mapped_va[k], access: ACC_LOAD});
+          n++;
+        end
+      end else begin
+        plan.push_back('{t: 100, slot: 0, ctx: 0, va: g_target_va, access: ACC_LOAD});
+      end
+      plan.push_back('{t: 64'h7fff_ffff, slot: SLOTS - 1, ctx: 0, va: g_target_va, access: ACC_LOAD});
     end else begin
       // Misses of nested contexts 0 and 1 (VMIDs 3 and 4), one every 150 cycles
       for (int c = 0; c < 2; c++) begin
@@ -1771,7 +1864,7 @@ module tb_walker #(
   // Per-cycle input drive
   static task automatic drive();
     // Answers, fills and reads take backpressure
-    res_ready <= ($urandom % 100) < p_res_ready;
+    res_ready <= (($urandom % 100) < p_res_ready) && !hold_answers;
     fill_ready <= ($urandom % 100) < p_fill_ready;
     mem_rd_ready <= ($urandom % 100) < p_rd_ready;
 
@@ -1845,6 +1938,31 @@ module tb_walker #(
       fence_t_start = cycle;
       fence_t_next = cycle + fence_gap + $urandom % fence_gap;
       fences++;
+    end
+
+    // FORM 2 tests. The fault test restores U in the target's G-stage leaf and sends the
+    // command while the walk waits with its fault. The lookup test clears U after the first
+    // answer, and sends the command once the second walk's GPA-to-HPA lookup has read the
+    // cache and before its result is back.
+    if (directed == 4 && g_step == 0) begin
+      if (plan.size() == 1 && int'(dut.u_req.out_count) == 4) plan[0].t = cycle;
+      if (plan.size() == 0 && g_fault_waiting()) begin
+        changes.push_back('{t: cycle, addr: g_target_pte, old_value: mem_now(g_target_pte)});
+        mem[g_target_pte] = mem_now(g_target_pte) | 64'h10;
+        g_target_fence();
+        g_step = 1;
+      end
+    end
+    if (directed == 5 && g_step == 0 && answered == 1) begin
+      changes.push_back('{t: cycle, addr: g_target_pte, old_value: mem_now(g_target_pte)});
+      mem[g_target_pte] = mem_now(g_target_pte) & ~64'h10;
+      plan[0].t = cycle + 1;
+      g_step = 1;
+    end else if (directed == 5 && g_step == 1 && gpa_pipe_valid[0] && gpa_pipe[0].hit &&
+                 dut.u_step.walk_r[gpa_pipe[0].walk].gfinal &&
+                 (dut.u_step.walk_r[gpa_pipe[0].walk].state == ist_walker_pkg::WS_GPA_WAIT)) begin
+      g_target_fence();
+      g_step = 2;
     end
 
     // Directed broadcast stream. In the G-stage test every twentieth command follows a
@@ -2155,6 +2273,7 @@ module tb_walker #(
     // Fence handshake
     if (fence_done) begin
       if (!fence_active) fail("fence done without a fence", "fence_done_unexpected");
+      hold_answers = 0;
       foreach (fill_written[i]) if (fill_written[i] >= cycle) fail("fence done before a fill was written", "fence_done_early");
       if (cycle - fence_t_start > 40) fail($sformatf("fence took %0d cycles", cycle - fence_t_start), "fence_slow");
       fence_active = 0;
@@ -2221,6 +2340,7 @@ module tb_walker #(
     cover_limit = 0;
     bound_all = 0;
     sticky_marks = 0;
+    hold_answers = 0;
     global_mode = 1'b0;
     case (test_name)
       "random_sv39": sv48_pct = 0;
@@ -2388,6 +2508,23 @@ module tb_walker #(
         bound_all = 1;
         sticky_marks = 1;
       end
+      // A FORM 2 command with an address over a walk that has decided a guest-page fault on
+      // the G-stage leaf of that page, while four answers of VMID 4 fill the answer queue.
+      // U was set again before the command, so the request must walk again and translate.
+      "bcast_gvma_fault": begin
+        directed = 4;
+        nested = 1;
+        global_mode = 1'b1;
+        hold_answers = 1;
+      end
+      // A FORM 2 command with an address over a walk whose GPA-to-HPA lookup of that page is
+      // in flight and hits a leaf whose U bit memory has since cleared. The walk must not
+      // answer or fill from that leaf, and its request must walk again and fault.
+      "bcast_gvma_flight": begin
+        directed = 5;
+        nested = 1;
+        global_mode = 1'b1;
+      end
       "watchdog": begin
         stall_on = 1;
         wc_on = 0;
@@ -2546,6 +2683,9 @@ module tb_walker #(
       if (entries == 0 || page_faults == 0) fail("no entries or no page faults", "entries_faults_seen");
       if (nested && (guest_faults == 0 || implicit_faults == 0)) fail("no guest-page fault or none from an implicit access", "guest_fault_seen");
       if (nested && wc_on && (gpa_hits == 0 || wcg_hits == 0)) fail("no G-stage cache hit", "g_cache_hit_seen");
+    end else if (directed >= 4) begin
+      if (g_step < directed - 3 || bcast_marks == 0)
+        fail("the FORM 2 command met no walk of its page", "g_form2_seen");
     end else begin
       if (entries == 0 || broadcasts < 50 || bcast_marks == 0) fail("stream too short or nothing covered", "stream_seen");
       if (directed == 1 && page_faults == 0) fail("no page fault among the covered walks", "stream_fault_seen");
