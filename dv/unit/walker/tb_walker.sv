@@ -1466,9 +1466,9 @@ module tb_walker #(
         end
       end
     end else if (directed >= 4) begin
-      // Four misses of context 1 (VMID 4) and then the target. The fault test sends the
-      // target once the four answers fill the answer queue, the lookup test after the
-      // first answer of the target and the change of its G-stage leaf.
+      // The fault test sends four misses of context 1 (VMID 4), and the target once their
+      // answers fill the answer queue. The lookup test sends the target twice, the second
+      // time after the first answer and the change of its G-stage leaf.
       if (!pick_g_target()) begin
         $display("no target page for %s", test_name);
         $finish;
