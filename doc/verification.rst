@@ -814,20 +814,18 @@ in ``MUTANT_ROWS``.
    * - ``waived``
      - equivalent by argument, at most two rows
      - the named suite passes
-   * - ``survived``
-     - known survivor, listed in the known issues below
-     - the named suite passes
-
 
 Before any mutant, the run builds every distinct test that the selected rows name on an
 unmodified copy of the RTL and runs it once. A test that fails there would kill every
 mutant put to it, so the rows that name it are not run and each counts as a failure
 (``fails-unmutated``). The run prints one ``unmutated`` line per test with its result.
 
-Every other outcome is a failure and fails the run: a ``killed`` row that survives, a copy
-that does not build, a proof that fails or stays undecided, a missing tool, a time-out, or
-a test name that the suite does not have. A failing test that the unmutated suite also
-fails, listed in ``dv/known_failures.txt``, kills nothing.
+Every other outcome is a failure and fails the run: a row that survives and is not
+waived, a copy that does not build, a proof that fails or stays undecided, a missing tool,
+a time-out, or a test name that the suite does not have. A failing test that the unmutated suite also
+fails, listed in ``dv/known_failures.txt``, kills nothing. A run also fails while more than
+two rows of the table are waived (``WAIVER_LIMIT`` in the script), whichever rows it runs.
+The reason for each waiver is given in "Notes on the known issues".
 
 We checked the first run on a scratch copy of the repository in which the pseudo-LRU
 bench's ``victim_cycle`` test fails on purpose at 16 entries, with
@@ -838,10 +836,10 @@ reported as ``fails-unmutated`` and counted as a failure instead of a kill. Row 
 out after 1,800 s on its mutated copy, with no line of output from the register bench,
 on a machine whose load average was near 50. Its register bench has no time limit of its
 own, and the row has not been run again. The run prints a line for each row
-and ends with the count of every outcome. Before rows 57 to 70 were added it ended with
-``mutants: 51 killed, 1 proven, 2 waived, 0 known survivors, 0 failures``. The whole
-table has not been run since, and the new rows alone end with
-``mutants: 13 killed, 1 proven, 0 waived, 0 known survivors, 0 failures``.
+and ends with the count of every outcome, for example
+``mutants: 3 killed, 1 proven, 0 waived, 0 failures``. Before rows 57 to 70 were added the
+whole table gave 51 rows killed, 1 proven, 2 waived and no failure. It has not been run
+whole since, and rows 57 to 70 alone gave 13 killed, 1 proven and no failure.
 
 Mutant row 14 moved with its line from ``ist_slice.sv`` to ``ist_slice_repair.sv`` when
 the slice was split, and the five slice rows (14, 17, 27, 29 and 52) are still killed.
@@ -1057,6 +1055,37 @@ the G-cache arbiter's, where the walker suite passed. The row is back on the PMP
 arbiter's line and ``walker:native_pmp_fair_seed1`` kills it again. The runner and
 ``relocate`` now take a moved line only when its text occurs once in the file, and leave
 any other row to be placed by hand.
+
+Rows 76, 77 and 80 survived their first tests. Row 80 drops the cover of a walk that has
+decided a fault on a G-stage PTE, so a FORM 2 command with an address for that GPA page
+passes over the walk and its old fault is answered. No walker test had sent such a command
+over such a walk. The walker test ``bcast_gvma_fault`` (full build) clears U in the
+G-stage leaf of a page of VMID 3, lets the page's walk decide its guest-page fault while
+four answers of VMID 4 fill the answer queue, then sets U again and sends the command for
+the page's final GPA. The request must walk again and translate. The test
+passes on the RTL with seeds 1 and 2, and seed 1 fails on the row's mutant.
+
+Row 77 turns around the state compare of the G-stage suspect. A walk that waits for a
+G-stage cache lookup is then no suspect, and every other walk that has neither decided nor
+found its G-stage leaf becomes one. The first half lets a walk use a leaf that its lookup
+read before the command. ``bcast_gvma_flight`` walks a page once, so that the GPA-to-HPA
+cache holds the leaf of its final GPA, then clears U in that leaf in memory and asks for
+the page again. The command for the final GPA page starts after the second walk's lookup
+has read the cache and before its result is back. The walk must be marked when the old
+leaf arrives, and its request must walk again to a guest-page fault. The test
+passes on the RTL with seeds 1 and 2, and seed 1 fails on the row's mutant.
+
+Row 76 sets the IOMMU pick to 1 before the case on the kind that ran last, whose three
+arms (APB, IOMMU, and the default for the other two codes) all assign the pick, so the
+first value is never seen. ``dv/equiv/shoot_iommu_pick.eqy`` proves the mutated copy
+equivalent on the whole of ist_shoot at two cores, two slices and queues of two, because
+an eqy run at the default sizes was stopped at the half hour that the runner allows. No
+parameter reaches the case, but the proof covers only those sizes. It has 2,265
+partitions, each proved by SymbiYosys with smtbmc, by induction of depth 5, and took 16
+minutes of wall time with two jobs on a busy machine. The same script fails, as it
+should, on a copy that also leaves out the pick of the default arm, in the partition of
+``pick_iommu``.
+
 Equivalence of the split slice
 ------------------------------
 
@@ -1403,7 +1432,7 @@ RTL of their time, and a note that names a test says when it was run.
 
 Failing runs stay in the suites and are listed in ``dv/known_failures.txt`` with the tag of
 the check that each one fails (see "Failed checks and known failures" above). A mutant
-survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none is at present.
+survivor fails ``make mutants`` unless its row is one of the two waived below.
 
 - ``dv/known_failures.txt`` lists one run, the native ``random_fast`` seed 8, for its
   check ``random_fast_hit_share``: with the release's walk-cache timing, 803 of its 1,684
