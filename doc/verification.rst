@@ -1081,10 +1081,11 @@ first value is never seen. ``dv/equiv/shoot_iommu_pick.eqy`` proves the mutated 
 equivalent on the whole of ist_shoot at two cores, two slices and queues of two, because
 an eqy run at the default sizes was stopped at the half hour that the runner allows. No
 parameter reaches the case, but the proof covers only those sizes. It has 2,265
-partitions, each proved by SymbiYosys with smtbmc, by induction of depth 5, and took 16
-minutes of wall time with two jobs on a busy machine. The same script fails, as it
+partitions, each proved by SymbiYosys with smtbmc, by induction of depth 5, and took 11 to
+16 minutes of wall time with two jobs on a busy machine. The same script fails, as it
 should, on a copy that also leaves out the pick of the default arm, in the partition of
-``pick_iommu``.
+``pick_iommu``. ``make mutants MUTANT_ROWS=76,77,78,79,80`` then took 829 s of wall time
+and ended with ``mutants: 4 killed, 1 proven, 0 waived, 0 failures``.
 
 Equivalence of the split slice
 ------------------------------
