@@ -814,10 +814,12 @@ in ``MUTANT_ROWS``.
      - equivalent by argument, at most two rows
      - the named suite passes
 
-Before any mutant, the run builds every distinct test that the selected rows name on an
-unmodified copy of the RTL and runs it once. A test that fails there would kill every
-mutant put to it, so the rows that name it are not run and each counts as a failure
-(``fails-unmutated``). The run prints one ``unmutated`` line per test with its result.
+Before any mutant, the run builds each suite that the selected rows name once on an
+unmodified copy of the RTL and runs every test of the rows in it. Only a suite that fails
+there runs its tests again one by one, to find which fail. A test that fails on the
+unmodified copy would kill every mutant put to it, so the rows that name it are not run
+and each counts as a failure (``fails-unmutated``). The run prints one ``unmutated`` line
+per test with its result and one per suite with its time.
 
 Every other outcome is a failure and fails the run: a row that survives and is not
 waived, a copy that does not build, a proof that fails or stays undecided, a missing tool,
@@ -1751,11 +1753,6 @@ survivor fails ``make mutants`` unless its row is one of the two waived below.
   never sees a VMID, and the native build has no guest words. The slice test
   ``vmid_fence`` kills it on the slice alone at the native sizes, where such a fence still
   reads the slice.
-- ``make mutants`` never runs a row's test on the unmutated RTL, so a named run that fails
-  when it runs alone would count as a kill. The register bench had such a case (its first
-  test releases reset for the whole list), and a test run alone there now starts with a
-  reset. Each run that this release wrote into the table passed alone on the unmutated RTL
-  when it was recorded, but ``make test`` runs the suites whole and does not check this again.
 - Mutant row 49 sits in the L1 fill's overlap test, not in the lookup compare. It drops
   the first-stage mode there, so a fill under Sv48 also clears the Sv39 entry of the same
   address and ASID. The port test ``mode_switch`` kills it: it fills a page under Sv39,

@@ -394,24 +394,41 @@ def run(args):
     seconds = {}
 
     # Each test first runs on the unmutated RTL. A test that fails there would kill every
-    # mutant, so its rows are failures and are not run.
+    # mutant, so its rows are failures and are not run. The tests of one suite run together
+    # in one build, and only a suite that fails there has its tests run one by one to find
+    # the failing ones, because a build per test doubled the time of the whole run.
     base_tests = sorted({r["test"] for r in selected if not r["test"].startswith("equiv:")})
+    by_suite = {}
+    for test in base_tests:
+        suite, _, name = test.partition(":")
+        by_suite.setdefault(suite, []).append(name)
 
-    def base_run(test):
-        begin = time.monotonic()
+    def base_one(test):
         work = build / ("base-" + re.sub(r"\W+", "_", test))
         status, tail, catcher = run_suite({"test": test}, work, mutate=False)
         for part in ("build", "rtl"):
             shutil.rmtree(work / part, ignore_errors=True)
-        return test, status, tail, catcher, time.monotonic() - begin
+        return status, tail, catcher
+
+    def base_run(suite):
+        begin = time.monotonic()
+        names = by_suite[suite]
+        together = suite + ":" + ("all" if "all" in names else " ".join(names))
+        status, tail, catcher = base_one(together)
+        if status == "survived" or len(names) == 1:
+            results = {f"{suite}:{n}": (status, tail, catcher) for n in names}
+        else:
+            results = {f"{suite}:{n}": base_one(f"{suite}:{n}") for n in names}
+        return suite, results, time.monotonic() - begin
 
     base = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, status, tail, catcher, spent in pool.map(base_run, base_tests):
-            base[test] = (status, tail)
-            verdict = {"survived": "pass", "killed": "fail"}.get(status, status)
-            print(f"unmutated {test}: {verdict}"
-                  + (f" by {catcher}" if catcher else "") + f", {spent:.0f} s")
+        for suite, results, spent in pool.map(base_run, sorted(by_suite)):
+            for test, (status, tail, catcher) in sorted(results.items()):
+                base[test] = (status, tail)
+                verdict = {"survived": "pass", "killed": "fail"}.get(status, status)
+                print(f"unmutated {test}: {verdict}" + (f" by {catcher}" if catcher else ""))
+            print(f"unmutated suite {suite}: {spent:.0f} s")
 
     def timed(row):
         begin = time.monotonic()
