@@ -111,6 +111,10 @@ Features of the interface specification
      - ``cg_guest.cp_guest_fault`` per access type, ``cg_guest.cp_implicit``: final
        GPA, implicit table read and implicit table write
      - ``full:guest_faults``, ``full:svadu_r2_gstage_wp``
+   * - G-only requests (full build) whose VA is wider than the G stage, answered with
+       ``gpa`` = 0
+     - ``cg_guest.cp_guest_fault`` (fetch, load and store)
+     - ``full:g_only_wide_va``
    * - Hardware A/D updating (full build)
      - ``c_atomic_incr``, ``c_atomic_wrap``, ``c_atomic_r_before_b``,
        ``c_atomic_b_before_r``, ``c_atomic_r_with_b``, ``c_atomic_compare_fails``,

@@ -1187,9 +1187,13 @@ static void walk_all(walk_t *w) {
   if (w->g_levels) w->lo_prune = min_u64(w->lo_prune, item_lo(w, IT_G, 0, 0, SZ_4K, 1));
   w->lo_pmp = item_lo(w, IT_PMP, 0, 0, SZ_4K, 1);
 
-  // Guest physical address equals the VA when vsatp is Bare
+  // Guest physical address equals the VA when vsatp is Bare. A VA wider than the G
+  // stage answers gpa 0, never a truncated address.
   if (w->s_levels == 0) {
-    s_final(w, w->va, SZ_NONE, 0);
+    if (w->va >> (14 + 9 * w->g_levels))
+      add_guest(w, 0, 0, 0);
+    else
+      s_final(w, w->va, SZ_NONE, 0);
     return;
   }
 

@@ -635,8 +635,8 @@ static void test_guest_faults(void) {
   ist_vpt_map(vroot, 3, groot, 3, va, 0, pte_of(0x10000005ull, LEAF_RWX), 0);
   ist_gpt_map(groot, 3, 0x10000005000ull, 0, pte_of(0x999, G_LEAF), 0);
   expect_v("gpa bit 40 uses the wide root", va, ACC_LOAD, PRIV_S, vsatp, hgatp, GSTATUS, 0x999234ull, SZ_4K, 0);
-  expect_vfault("vsatp bare gpa bit 41", 0x20000000010ull, ACC_LOAD, PRIV_S, 0, hgatp, GSTATUS, 21, 0x20000000010ull,
-                0, 0);
+  expect_vfault("vsatp bare gpa bit 41", 0x20000000010ull, ACC_LOAD, PRIV_S, 0, hgatp, GSTATUS, 21, 0, 0, 0);
+  expect_vfault("vsatp bare va bits 63:56", 0xff00000000001000ull, ACC_STORE, PRIV_U, 0, hgatp, GSTATUS, 23, 0, 0, 0);
   expect_v("vsatp bare gpa bit 40", 0x10000005678ull, ACC_FETCH, PRIV_S, 0, hgatp, GSTATUS, 0x999678ull, SZ_4K, 0);
 
   // Implicit accesses: the root table page itself
@@ -725,8 +725,7 @@ static void test_guest_faults(void) {
   ist_gpt_map(groot, 4, 0x3000000000000ull, 3, pte_of(0x8000000, G_LEAF), 0);
   expect_v("sv48x4 gpa bit 49", 0x3000000001234ull, ACC_LOAD, PRIV_S, 0, hgatp, GSTATUS, 0x8000001234ull, SZ_512G,
            0);
-  expect_vfault("sv48x4 gpa bit 50", 0x4000000001234ull, ACC_LOAD, PRIV_S, 0, hgatp, GSTATUS, 21, 0x4000000001234ull,
-                0, 0);
+  expect_vfault("sv48x4 gpa bit 50", 0x4000000001234ull, ACC_LOAD, PRIV_S, 0, hgatp, GSTATUS, 21, 0, 0, 0);
 }
 
 // Svadu order: each G leaf of a VS table page gets A as it is used, the G leaf of the

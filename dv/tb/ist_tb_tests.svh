@@ -619,9 +619,10 @@ endclass
 `include "ist_tb_tests_corner.svh"
 `include "ist_tb_tests_stream.svh"
 `include "ist_tb_tests_iommu.svh"
+`include "ist_tb_tests_directed.svh"
 
 // Every test, for the test selection
-class ist_tb_program extends ist_tb_tests_iommu;
+class ist_tb_program extends ist_tb_tests_directed;
 endclass
 
 ist_tb_program test_program = new;
@@ -794,6 +795,7 @@ end
 `IST_TEST("iommu_stream", test_iommu_stream())
 `IST_TEST("iommu_race", test_iommu_race())
 `IST_TEST("iommu_nested", test_iommu_nested())
+`IST_TEST("g_only_wide_va", test_g_only_wide_va())
 
 `undef IST_TEST
 
