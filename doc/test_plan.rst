@@ -153,6 +153,10 @@ Features of the interface specification
        ``c_iommu_reserved_form_completed``
      - ``top:iommu_forms``, ``top:iommu_queue``, ``full:iommu_forms``,
        ``top:random``, ``full:two_stage_random``
+   * - Native FORM 1 and 2 commands with ADDR, from APB and from the IOMMU, each
+       within the single-address target with sixteen walks in flight
+     - ``cg_iommu.cp_form`` (FORM 1 and 2), ``c_bcast_irq``, ``c_all_walkers_busy``
+     - ``top:native_guest_form_latency``
    * - Hart-local and global modes
      - ``c_global_mode_set``, ``c_global_mode_cleared``, ``c_two_cores_one_page``
      - ``top:global_switch``, ``top:global_clear``, ``top:merge``

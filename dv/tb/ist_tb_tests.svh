@@ -796,6 +796,7 @@ end
 `IST_TEST("iommu_race", test_iommu_race())
 `IST_TEST("iommu_nested", test_iommu_nested())
 `IST_TEST("g_only_wide_va", test_g_only_wide_va())
+`IST_TEST("native_guest_form_latency", test_native_guest_form_latency())
 
 `undef IST_TEST
 

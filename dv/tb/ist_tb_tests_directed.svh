@@ -115,4 +115,94 @@ task automatic test_g_only_wide_va();
   g_only_case(g48, 64'h0000_0000_0000_1018, 64'h3_0000_4000);
 endtask
 
+// Native FORM 1 and 2 commands with ADDR, from APB and from the IOMMU, with sixteen
+// walks in flight
+
+// Two loads of unheld pages from every core, each page in a 1 GiB region of its own, so
+// that every walk makes three reads
+task automatic guest_form_walks(int round, output longint unsigned walked[$]);
+  int unsigned reads_before;
+  int unsigned answered_before;
+  int unsigned in_flight;
+  walked.delete();
+  for (int c = 0; c < NUM_CORES; c++) begin
+    for (int i = 0; i < 2; i++) begin
+      longint unsigned va;
+      longint unsigned ppn;
+      int              levels;
+      levels = c < 4 ? 3 : 4;
+      va = (64'(1 + round * 8 + (c % 4) * 2 + i) << 30) | (64'(c) << 21) | (64'(i) << 12);
+      ppn = 64'h4_0000 + 64'(round * 16 + c * 2 + i);
+      void'(ist_pt_map(c < 4 ? root39 : root48, levels, va, 0, pte_of(ppn, LEAF_RWX), cycle));
+      walked.push_back(va);
+    end
+  end
+  reads_before = u_axi.reads;
+  answered_before = total_responses();
+  for (int k = 0; k < walked.size(); k++) push_req(k / 2, walked[k], ACC_LOAD);
+  tick(60);
+  in_flight = total_responses() == answered_before ? total_outstanding() : 0;
+  require(in_flight == 16 && u_axi.reads - reads_before >= 16, $sformatf(
+          "round %0d: sixteen walks in flight at the command (%0d misses out, %0d reads made)", round, in_flight,
+          u_axi.reads - reads_before), "guest_form_walks");
+endtask
+
+task automatic test_native_guest_form_latency();
+  int unsigned worst[2];
+  int          round;
+  if (ist_cfg_pkg::FULL_BUILD) tb_error("this test needs the native build (rtl/ist_native.f)", "needs_native_build");
+  setup_tables();
+  u_axi.extra_delay_max = 0;
+  u_iommu.gap_min = 0;
+  u_iommu.gap_max = 0;
+  start_block();
+  bcast_reset_state();
+  reg_write(REG_IRQ_ENABLE, IRQ_BCAST);
+  worst = '{0, 0};
+  round = 0;
+  for (int channel = 0; channel < 2; channel++) begin
+    for (int form = 1; form <= 2; form++) begin
+      for (int n = 0; n < 2; n++) begin
+        longint unsigned walked[$];
+        longint unsigned va;
+        int unsigned     latency;
+        string           what;
+        if (channel == 0) begin
+          reg_write(REG_IRQ_STATUS, IRQ_BCAST);
+          irq_shoot_armed = 1'b1;
+        end
+        guest_form_walks(round, walked);
+        va = walked[(round * 5 + 3) % walked.size()];
+        if (channel == 0) begin
+          bcast_t          b;
+          bit              refused;
+          longint unsigned seen_at;
+          b = command(form, 1'b1, va, 1'b0, 0, 1'b0, 0);
+          b.irq = 1'b1;
+          bcast_issue(b, refused);
+          if (refused) tb_error("command refused with an empty queue", "guest_form_refused");
+          else bcast_wait(b.seq, 5000, seen_at);
+          for (int k = 0; k < 10 && irq_shoot_armed; k++) tick(1);
+          require(!irq_shoot_armed, "o_irq_shoot raised by a command with IRQ", "guest_form_irq");
+          latency = irq_shoot_armed ? int'(cycle - b.issued) : int'(irq_shoot_cycle - 1 - b.issued);
+          reg_write(REG_IRQ_STATUS, IRQ_BCAST);
+          bcast_irq_expected--;
+        end else begin
+          iommu_run(form, 1'b1, va, 1'b0, 0, 1'b0, 0, latency);
+        end
+        what = $sformatf("%s FORM %0d with ADDR %h", channel == 0 ? "APB" : "IOMMU", form, va);
+        $display("%s: %0d cycles", what, latency);
+        checked++;
+        if (latency > 60) tb_error($sformatf("%s: %0d cycles with sixteen walks in flight, target 60", what, latency),
+                                   "guest_form_latency");
+        if (latency > worst[channel]) worst[channel] = latency;
+        drain();
+        round++;
+      end
+    end
+  end
+  report_figure("native_guest_form_bcast_latency", real'(worst[0]), "cycles");
+  report_figure("native_guest_form_iommu_latency", real'(worst[1]), "cycles");
+endtask
+
 endclass
