@@ -160,6 +160,10 @@ Features of the interface specification
    * - Hart-local and global modes
      - ``c_global_mode_set``, ``c_global_mode_cleared``, ``c_two_cores_one_page``
      - ``top:global_switch``, ``top:global_clear``, ``top:merge``
+   * - PBMTE of each core in global mode: first stage, and in the full build the VS
+       stage under henvcfg.PBMTE and the G stage under menvcfg.PBMTE
+     - ``c_global_mode_set``, ``c_two_cores_one_page``
+     - ``top:global_pbmte``, ``full:global_pbmte``
    * - PMP channel
      - ``c_pmp_resync_answered``, ``c_pmp_write_in_traffic``
      - every top-level test, ``top:access_faults``

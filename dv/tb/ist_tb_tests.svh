@@ -797,6 +797,7 @@ end
 `IST_TEST("iommu_nested", test_iommu_nested())
 `IST_TEST("g_only_wide_va", test_g_only_wide_va())
 `IST_TEST("native_guest_form_latency", test_native_guest_form_latency())
+`IST_TEST("global_pbmte", test_global_pbmte())
 
 `undef IST_TEST
 

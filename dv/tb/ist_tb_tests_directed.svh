@@ -205,4 +205,117 @@ task automatic test_native_guest_form_latency();
   report_figure("native_guest_form_iommu_latency", real'(worst[1]), "cycles");
 endtask
 
+// PBMTE of each core in global mode
+
+// Two cores ask one page, core 0 with PBMT enabled and core 1 without. Order 0 asks
+// core 0 first and core 1 after its answer, 1 both in one cycle, 2 core 1 one cycle
+// after core 0, and 3 core 1 first.
+task automatic pbmte_pair(string what, ist_core_req_t enabled, ist_core_req_t disabled, int order,
+                          full_result_t want_enabled, full_result_t want_disabled);
+  longint unsigned since;
+  rsp_log_t        answer[2];
+  ist_core_req_t   r[2];
+  full_result_t    want[2];
+  r = '{enabled, disabled};
+  want = '{want_enabled, want_disabled};
+  for (int c = 0; c < 2; c++) expect_model($sformatf("%s, core %0d", what, c), model_now(c, r[c]), want[c],
+                                           "global_pbmte_model");
+  since = cycle;
+  case (order)
+    0: begin
+      directed_req[0].push_back(r[0]);
+      settle();
+      directed_req[1].push_back(r[1]);
+    end
+    1: begin
+      directed_req[0].push_back(r[0]);
+      directed_req[1].push_back(r[1]);
+    end
+    2: begin
+      directed_req[0].push_back(r[0]);
+      tick(1);
+      directed_req[1].push_back(r[1]);
+    end
+    default: begin
+      directed_req[1].push_back(r[1]);
+      settle();
+      directed_req[0].push_back(r[0]);
+    end
+  endcase
+  settle();
+  for (int c = 0; c < 2; c++) begin
+    checked++;
+    if (answers_to(c, r[c].va, since, answer[c]) != 1) begin
+      tb_error($sformatf("%s: core %0d answered %0d times", what, c, answers_to(c, r[c].va, since, answer[c])),
+               "global_pbmte_answered");
+      continue;
+    end
+    expect_answer($sformatf("%s, core %0d (accepted %0d, answered %0d)", what, c, answer[c].accept, answer[c].answer),
+                  answer[c].rsp, want[c], "global_pbmte");
+  end
+endtask
+
+task automatic test_global_pbmte();
+  longint unsigned pbmt_nc;
+  int              gi;
+  longint unsigned gpa[32];
+  pbmt_nc = 64'h1 << 61;
+  if (ist_cfg_pkg::FULL_BUILD) begin
+    full_setup();
+    gi = new_guest(3, 3, 7, 5);
+  end else begin
+    setup_tables();
+  end
+  for (int c = 0; c < 2; c++) begin
+    core_cfg[c].satp = satp_of(SV39, 5, root39);
+    core_cfg[c].log_responses = 1'b1;
+  end
+
+  // First stage: 4 KiB leaves with PBMT NC, four pages for each order
+  for (int k = 0; k < 16; k++)
+    void'(ist_pt_map(root39, 3, 64'h4000_0000 + 64'(k) * 4096, 0,
+                     pte_of(64'h20_0000 + 64'(k), LEAF_RWX) | pbmt_nc, cycle));
+
+  // Guest pages with PBMT NC in the VS leaf (0 to 15) or in the G leaf (16 to 31)
+  if (ist_cfg_pkg::FULL_BUILD) begin
+    for (int k = 0; k < 32; k++) begin
+      longint unsigned va;
+      va = (k < 16 ? 64'h8000_0000 : 64'hc000_0000) + 64'(k % 16) * 4096;
+      gpa[k] = alloc_gpa(gi, 64'h1000);
+      void'(ist_vpt_map(guests[gi].vroot, 3, guests[gi].groot, 3, va, 0,
+                        pte_of(gpa[k] >> 12, LEAF_RWX) | (k < 16 ? pbmt_nc : 0), cycle));
+      void'(ist_gpt_map(guests[gi].groot, 3, gpa[k], 0, pte_of(64'h21_0000 + 64'(k), G_LEAF) | (k < 16 ? 0 : pbmt_nc),
+                        cycle));
+    end
+  end
+  start_block();
+
+  reg_write(REG_CTRL, 32'h1);
+  tick(600);
+  reg_expect(REG_CTRL, 32'h1, 32'h1, "global mode set", "global_pbmte_mode");
+
+  for (int k = 0; k < 16; k++) begin
+    longint unsigned va;
+    va = 64'h4000_0000 + 64'(k) * 4096;
+    pbmte_pair($sformatf("first stage page %0d, order %0d", k, k / 4), make_req(0, va + 64'h10, ACC_LOAD, PRIV_S,
+               ST_PBMTE), make_req(1, va + 64'h20, ACC_LOAD, PRIV_S, 8'h00), k / 4,
+               ok_result((64'h2_0000_0000 + 64'(k) * 4096) | 64'h10, SZ_4K, 1), fault_result(13));
+  end
+  if (!ist_cfg_pkg::FULL_BUILD) return;
+
+  // VS stage under henvcfg.PBMTE, G stage under menvcfg.PBMTE
+  for (int k = 0; k < 32; k++) begin
+    longint unsigned va;
+    longint unsigned hpa;
+    bit              g_side;
+    g_side = k >= 16;
+    va = (g_side ? 64'hc000_0000 : 64'h8000_0000) + 64'(k % 16) * 4096;
+    hpa = (64'h21_0000 + 64'(k)) << 12;
+    pbmte_pair($sformatf("%s page %0d, order %0d", g_side ? "G stage" : "VS stage", k % 16, (k % 16) / 4),
+               make_vreq(0, gi, va + 64'h10, ACC_LOAD, PRIV_S, ST_GUEST),
+               make_vreq(1, gi, va + 64'h20, ACC_LOAD, PRIV_S, g_side ? 8'h00 : ST_PBMTE), (k % 16) / 4,
+               ok_result(hpa | 64'h10, SZ_4K, 1), g_side ? fault_result(21, gpa[k] | 64'h20) : fault_result(13));
+  end
+endtask
+
 endclass
