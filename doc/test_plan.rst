@@ -221,6 +221,10 @@ Corner cases of the requirements
      - ``c_corner_atomic_slverr``: SLVERR on the R beat or the B response of an
        AtomicCompare
      - ``full:svadu_atomic_slverr``
+   * - A load merged into the walk of a store whose A/D update fails, by SLVERR on the
+       AtomicCompare or by a G-stage leaf without W over the VS leaf's table page
+     - ``c_corner_atomic_slverr``
+     - ``full:merged_load_failed_update``
 
 Invariants
 ----------

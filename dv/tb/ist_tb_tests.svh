@@ -798,6 +798,7 @@ end
 `IST_TEST("g_only_wide_va", test_g_only_wide_va())
 `IST_TEST("native_guest_form_latency", test_native_guest_form_latency())
 `IST_TEST("global_pbmte", test_global_pbmte())
+`IST_TEST("merged_load_failed_update", test_merged_load_failed_update())
 
 `undef IST_TEST
 

@@ -318,4 +318,90 @@ task automatic test_global_pbmte();
   end
 endtask
 
+// A load merged into the walk of a store whose A/D update fails
+
+// The store is offered in one cycle and the load in the next, both to one page
+task automatic merged_behind_store(string what, int c, ist_core_req_t store, ist_core_req_t load,
+                                   longint unsigned leaf_slot, full_result_t want_store, full_result_t want_load);
+  rsp_log_t    answer[2];
+  int unsigned reads_before;
+  ist_core_rsp_t rsp;
+  expect_model({what, ", store"}, model_now(c, store), want_store, "merged_load_model");
+  expect_model({what, ", load"}, model_now(c, load), want_load, "merged_load_model");
+  rsp_log[c].delete();
+  reads_before = leaf_reads_of(leaf_slot);
+  directed_req[c].push_back(store);
+  directed_req[c].push_back(load);
+  settle();
+  checked++;
+  if (rsp_log[c].size() != 2) begin
+    tb_error($sformatf("%s: %0d answers to two requests", what, rsp_log[c].size()), "merged_load_answered");
+    return;
+  end
+  foreach (rsp_log[c][i]) answer[rsp_log[c][i].req.access == ACC_STORE ? 0 : 1] = rsp_log[c][i];
+  $display("%s: store accepted %0d answered %0d, load accepted %0d answered %0d, %0d reads of the leaf", what,
+           answer[0].accept, answer[0].answer, answer[1].accept, answer[1].answer,
+           leaf_reads_of(leaf_slot) - reads_before);
+  require(answer[1].accept == answer[0].accept + 1 && answer[1].accept < answer[0].answer &&
+          leaf_reads_of(leaf_slot) == reads_before + 1, $sformatf(
+          "%s: the load was accepted the cycle after the store, while its walk was open, and the leaf was read once",
+          what), "merged_load_merge");
+  expect_answer({what, ", store"}, answer[0].rsp, want_store, "merged_store_answer");
+  expect_answer({what, ", merged load"}, answer[1].rsp, want_load, "merged_load_answer");
+  checked++;
+  if (answer[1].rsp.implicit_write) tb_error($sformatf("%s: a load reports an implicit write", what),
+                                             "merged_load_answer");
+
+  // The same load alone
+  run_alone(c, load, rsp);
+  expect_answer({what, ", the load alone"}, rsp, want_load, "merged_load_alone");
+endtask
+
+task automatic test_merged_load_failed_update();
+  int              gi;
+  longint unsigned table_gpa;
+  longint unsigned table_slot;
+  svadu_setup();
+  gi = new_guest(3, 3, 9, 3);
+  u_axi.extra_delay_max = 0;
+  start_block();
+
+  // First stage: A set and D clear, SLVERR on the R beat, the B response, or both
+  for (int channels = 1; channels <= 3; channels++) begin
+    longint unsigned va;
+    longint unsigned pa;
+    longint unsigned slot;
+    va = 64'h5000_0000 + 64'(channels) * 4096;
+    pa = (64'h22_0000 + 64'(channels)) << 12;
+    slot = ist_pt_map(root39, 3, va, 0, pte_of(pa >> 12, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A), cycle);
+    u_axi.set_atomic_error(slot, int'(RESP_SLVERR), channels);
+    merged_behind_store($sformatf("V=0, SLVERR on %s", channels == 1 ? "R" : channels == 2 ? "B" : "R and B"), 0,
+                        make_req(0, va + 64'h40, ACC_STORE, PRIV_S, ST_GUEST | ST_ADUE),
+                        make_req(0, va + 64'h48, ACC_LOAD, PRIV_S, ST_GUEST | ST_ADUE), slot, fault_result(7),
+                        ok_result(pa | 64'h48, SZ_4K, 0));
+  end
+
+  // Nested: the G leaf of the page that holds the VS leaves has no W, so the store's
+  // update of its VS leaf takes a guest-page fault
+  for (int k = 0; k < 2; k++) begin
+    longint unsigned va;
+    longint unsigned gpa;
+    longint unsigned hpa;
+    longint unsigned slot;
+    va = 64'h6000_0000 + 64'(k) * 4096;
+    gpa = alloc_gpa(gi, 64'h1000);
+    hpa = (64'h23_0000 + 64'(k)) << 12;
+    slot = ist_vpt_map(guests[gi].vroot, 3, guests[gi].groot, 3, va, 0,
+                       pte_of(gpa >> 12, PTE_V | PTE_R | PTE_W | PTE_X | PTE_U | PTE_A), cycle);
+    void'(ist_gpt_map(guests[gi].groot, 3, gpa, 0, pte_of(hpa >> 12, G_LEAF), cycle));
+    table_gpa = ist_vpt_table_gpa(guests[gi].vroot, 3, guests[gi].groot, 3, va, 0);
+    table_slot = ist_gpt_slot(guests[gi].groot, 3, table_gpa, 0, cycle);
+    clear_bits(table_slot, PTE_W);
+    merged_behind_store($sformatf("V=1, VS leaf %0d in a table page without G-stage W", k), 0,
+                        make_vreq(0, gi, va + 64'h40, ACC_STORE, PRIV_U, ST_GUEST | ST_ADUE),
+                        make_vreq(0, gi, va + 64'h48, ACC_LOAD, PRIV_U, ST_GUEST | ST_ADUE), slot,
+                        fault_result(23, table_gpa + ((va >> 12) & 64'h1ff) * 8, 1, 1), ok_result(hpa | 64'h48, SZ_4K, 0));
+  end
+endtask
+
 endclass
