@@ -111,6 +111,10 @@ Features of the interface specification
      - ``cg_guest.cp_guest_fault`` per access type, ``cg_guest.cp_implicit``: final
        GPA, implicit table read and implicit table write
      - ``full:guest_faults``, ``full:svadu_r2_gstage_wp``
+   * - G-only requests (full build) whose VA is wider than the G stage, answered with
+       ``gpa`` = 0
+     - ``cg_guest.cp_guest_fault`` (fetch, load and store)
+     - ``full:g_only_wide_va``
    * - Hardware A/D updating (full build)
      - ``c_atomic_incr``, ``c_atomic_wrap``, ``c_atomic_r_before_b``,
        ``c_atomic_b_before_r``, ``c_atomic_r_with_b``, ``c_atomic_compare_fails``,
@@ -149,9 +153,17 @@ Features of the interface specification
        ``c_iommu_reserved_form_completed``
      - ``top:iommu_forms``, ``top:iommu_queue``, ``full:iommu_forms``,
        ``top:random``, ``full:two_stage_random``
+   * - Native FORM 1 and 2 commands with ADDR, from APB and from the IOMMU, each
+       within the single-address target with sixteen walks in flight
+     - ``cg_iommu.cp_form`` (FORM 1 and 2), ``c_bcast_irq``, ``c_all_walkers_busy``
+     - ``top:native_guest_form_latency``
    * - Hart-local and global modes
      - ``c_global_mode_set``, ``c_global_mode_cleared``, ``c_two_cores_one_page``
      - ``top:global_switch``, ``top:global_clear``, ``top:merge``
+   * - PBMTE of each core in global mode: first stage, and in the full build the VS
+       stage under henvcfg.PBMTE and the G stage under menvcfg.PBMTE
+     - ``c_global_mode_set``, ``c_two_cores_one_page``
+     - ``top:global_pbmte``, ``full:global_pbmte``
    * - PMP channel
      - ``c_pmp_resync_answered``, ``c_pmp_write_in_traffic``
      - every top-level test, ``top:access_faults``
@@ -209,6 +221,10 @@ Corner cases of the requirements
      - ``c_corner_atomic_slverr``: SLVERR on the R beat or the B response of an
        AtomicCompare
      - ``full:svadu_atomic_slverr``
+   * - A load merged into the walk of a store whose A/D update fails, by SLVERR on the
+       AtomicCompare or by a G-stage leaf without W over the VS leaf's table page
+     - ``c_corner_atomic_slverr``
+     - ``full:merged_load_failed_update``
 
 Invariants
 ----------
