@@ -153,6 +153,7 @@ module tb_walker_ad;
     longint unsigned hgatp;
     ist_req_attr_t attr;
     bit answered;
+    int retries;
     ist_result_t res;
   } req_t;
   req_t slot[NP*MQ];
@@ -178,7 +179,14 @@ module tb_walker_ad;
   amo_log_t amo_log[$];
   longint unsigned read_log[$];
 
-  bit err_addr[longint unsigned];         // AtomicCompares here answer SLVERR
+  // AtomicCompares here answer SLVERR on the R beat, on the B response or on both. An
+  // error on R leaves memory as it was, and one on B comes after the write.
+  typedef enum int {
+    ERR_R = 1,
+    ERR_B = 2,
+    ERR_BOTH = 3
+  } err_kind_e;
+  err_kind_e err_addr[longint unsigned];
   longint unsigned meddle[longint unsigned];  // value written by another agent just before the compare
   bit amo_open[NW];
   int pmp_writes;
@@ -294,8 +302,12 @@ module tb_walker_ad;
         end
         old = rd(op.addr);
         if (err_addr.exists(op.addr)) begin
+          bit swapped;
+          swapped = (err_addr[op.addr] != ERR_R) && (old == op.compare);
           mem_rsp.err <= 1'b1;
-          amo_log.push_back('{addr: op.addr, compare: op.compare, swap: op.swap, swapped: 0});
+          amo_log.push_back('{addr: op.addr, compare: op.compare, swap: op.swap, swapped: swapped});
+          if (swapped) mem[op.addr] = op.swap;
+          if (err_addr[op.addr] != ERR_B) old = ~old;
         end else begin
           amo_log.push_back('{addr: op.addr, compare: op.compare, swap: op.swap, swapped: old == op.compare});
           if (old == op.compare) mem[op.addr] = op.swap;
@@ -340,8 +352,14 @@ module tb_walker_ad;
       int s;
       s = int'(res.port) * MQ + int'(res.mq);
       if (!slot[s].busy || slot[s].answered) fail($sformatf("answer for slot %0d that is not waiting", s), "answer_not_waiting");
-      slot[s].answered = 1;
-      slot[s].res = res;
+      // A retry goes back to the walker as a new miss, as the port's probe would
+      if (res.kind == RES_RETRY) begin
+        slot[s].retries++;
+        miss_q.push_back(probe_of(s, 0));
+      end else begin
+        slot[s].answered = 1;
+        slot[s].res = res;
+      end
     end
 
     wc_pipe[1] = wc_pipe[0];
@@ -401,6 +419,7 @@ module tb_walker_ad;
                                input bit force_walk);
     slot[s].busy = 1;
     slot[s].answered = 0;
+    slot[s].retries = 0;
     slot[s].va = va;
     slot[s].satp = satp;
     slot[s].vsatp = vsatp;
@@ -562,7 +581,7 @@ module tb_walker_ad;
   static task automatic t_amo_error();
     longint unsigned leaf;
     leaf = s_setup(PV | PR | PW | PX);
-    err_addr[leaf] = 1;
+    err_addr[leaf] = ERR_R;
     post(0, VA, satp, 0, 0, attr_of(ACC_FETCH, PRIV_S, 0, 1, 0), 0);
     post(1, VA, satp, 0, 0, attr_of(ACC_STORE, PRIV_S, 0, 1, 0), 0);
     wait_answers(2000);
@@ -768,6 +787,175 @@ module tb_walker_ad;
     expect_entry(1, final_host | 64'h40, 0);
     if (slot[1].answered) expect_eq("G D", "g_d_set_second", slot[1].res.entry.gperm.d, 1);
   endtask
+  // Merged requesters of a walk whose A/D update fails. A requester that needs no bit of
+  // the failed update gets the answer that its own walk would give.
+  static function automatic void expect_guest(input int s, input logic [4:0] cause, input longint unsigned gpa,
+                                              input bit implicit_write);
+    expect_fault(s, cause);
+    if (!slot[s].answered || slot[s].res.kind != RES_FAULT) return;
+    expect_eq($sformatf("slot %0d GPA", s), "guest_gpa", slot[s].res.gpa, gpa);
+    expect_eq($sformatf("slot %0d implicit access", s), "guest_implicit_access", slot[s].res.implicit_access, 1);
+    expect_eq($sformatf("slot %0d implicit write", s), "guest_implicit_write", slot[s].res.implicit_write,
+              implicit_write);
+  endfunction
+
+  static function automatic void expect_retried(input int s, input bit retried);
+    expect_eq($sformatf("slot %0d sent to walk again", s), "walked_again", slot[s].retries != 0, retried);
+  endfunction
+
+  // Each request one cycle after the one before, so that each merges into the first walk
+  static task automatic post_train(input int first, input int count, input longint unsigned va[],
+                                   input longint unsigned satp, input longint unsigned vsatp,
+                                   input longint unsigned hgatp, input ist_req_attr_t attr[]);
+    for (int i = 0; i < count; i++) begin
+      post(first + i, va[i], satp, vsatp, hgatp, attr[i], 0);
+      @(posedge clk);
+    end
+  endtask
+
+  // V=0 store sets D and memory answers its AtomicCompare with an error. The load and the
+  // fetch behind it need no update and take the leaf from the walk.
+  static task automatic t_merge_fail(input err_kind_e kind);
+    longint unsigned leaf;
+    leaf = s_setup(PV | PR | PW | PX | PA);
+    err_addr[leaf] = kind;
+    post_train(0, 3, '{VA, VA | 64'h18, VA | 64'h20}, satp, 0, 0,
+               '{attr_of(ACC_STORE, PRIV_S, 0, 1, 0), attr_of(ACC_LOAD, PRIV_S, 0, 1, 0),
+                 attr_of(ACC_FETCH, PRIV_S, 0, 1, 0)});
+    wait_answers(2000);
+    expect_amos(1);
+    expect_amo(0, leaf, PD, kind != ERR_R);
+    expect_fault(0, CAUSE_STORE_ACCESS);
+    expect_entry(1, PAGE | 64'h18, 0);
+    expect_entry(2, PAGE | 64'h20, 0);
+    expect_retried(1, 0);
+    expect_retried(2, 0);
+    expect_eq("reads of one walk", "one_walk_reads", read_log.size(), 3);
+    expect_eq("leaf", "leaf_after_error", rd(leaf), pte_of(PAGE, PV | PR | PW | PX | PA | ((kind != ERR_R) ? PD : 0)));
+  endtask
+
+  // The write check of the leaf fails in the region without atomics
+  static task automatic t_merge_fail_pmp();
+    longint unsigned leaf;
+    next_page = NOATOM_BASE;
+    leaf = s_setup(PV | PR | PW | PA);
+    post_train(0, 2, '{VA, VA | 64'h30}, satp, 0, 0,
+               '{attr_of(ACC_STORE, PRIV_S, 0, 1, 0), attr_of(ACC_LOAD, PRIV_S, 0, 1, 0)});
+    wait_answers(2000);
+    expect_amos(0);
+    expect_eq("PMP write checks", "pmp_write_check_merged", pmp_writes, 1);
+    expect_fault(0, CAUSE_STORE_ACCESS);
+    expect_entry(1, PAGE | 64'h30, 0);
+    expect_retried(1, 0);
+    expect_eq("leaf", "leaf_unchanged_pmp", rd(leaf), pte_of(PAGE, PV | PR | PW | PA));
+  endtask
+
+  // With A clear every access needs the update, so every merged requester keeps the
+  // walk's fault, and so does a store of the same kind that needs D
+  static task automatic t_merge_fail_needed();
+    longint unsigned leaf;
+    leaf = s_setup(PV | PR | PW | PX);
+    err_addr[leaf] = ERR_R;
+    post_train(0, 4, '{VA, VA | 64'h8, VA | 64'h10, VA | 64'h18}, satp, 0, 0,
+               '{attr_of(ACC_STORE, PRIV_S, 0, 1, 0), attr_of(ACC_LOAD, PRIV_S, 0, 1, 0),
+                 attr_of(ACC_FETCH, PRIV_S, 0, 1, 0), attr_of(ACC_AMO, PRIV_S, 0, 1, 0)});
+    wait_answers(2000);
+    expect_amos(1);
+    expect_amo(0, leaf, PA | PD, 0);
+    expect_fault(0, CAUSE_STORE_ACCESS);
+    expect_fault(1, CAUSE_LOAD_ACCESS);
+    expect_fault(2, CAUSE_FETCH_ACCESS);
+    expect_fault(3, CAUSE_STORE_ACCESS);
+    expect_eq("reads of one walk", "one_walk_reads_needed", read_log.size(), 3);
+
+    // A set: the AMO merged behind the store needs D as the store does
+    reset_image();
+    leaf = s_setup(PV | PR | PW | PA);
+    err_addr[leaf] = ERR_BOTH;
+    post_train(0, 2, '{VA, VA | 64'h8}, satp, 0, 0,
+               '{attr_of(ACC_STORE, PRIV_S, 0, 1, 0), attr_of(ACC_AMO, PRIV_S, 0, 1, 0)});
+    wait_answers(2000);
+    expect_amos(1);
+    expect_fault(0, CAUSE_STORE_ACCESS);
+    expect_fault(1, CAUSE_STORE_ACCESS);
+    expect_retried(1, 0);
+  endtask
+
+  static function automatic longint unsigned vs_leaf_gpa();
+    return VS_ROOT + 64'h2000 + ((GVA >> 12) & 9'h1ff) * 8;
+  endfunction
+
+  // The G-stage leaf of the page that holds the VS leaf has no W, so the implicit store
+  // that sets the VS leaf's D faults. The U-mode load behind the store needs no D and
+  // walks again on its own.
+  static task automatic t_nested_merge_wp();
+    nested_setup(PV | PR | PW | PX | PU | PA, G_RW, PV | PR | PU | PA | PD, G_RW | PA);
+    post_train(0, 2, '{GVA | 64'h20, GVA | 64'h28}, 0, vsatp, hgatp,
+               '{attr_of(ACC_STORE, PRIV_U, 1, 1, 1), attr_of(ACC_LOAD, PRIV_U, 1, 1, 1)});
+    wait_answers(4000);
+    expect_amos(2);
+    expect_amo(0, g_leaf_addr[0], PA, 1);
+    expect_amo(1, g_leaf_addr[1], PA, 1);
+    expect_guest(0, CAUSE_STORE_GUEST, vs_leaf_gpa(), 1);
+    expect_entry(1, final_host | 64'h28, 0);
+    expect_retried(1, 1);
+    expect_eq("VS leaf", "vs_leaf_unchanged_merged", rd(vs_leaf_addr), pte_of(FINAL_GPA, PV | PR | PW | PX | PU | PA));
+  endtask
+
+  // The VS leaf's own AtomicCompare gets SLVERR after the implicit store passed
+  static task automatic t_nested_merge_vs_error();
+    nested_setup(PV | PR | PW | PU | PA, G_RW | PA | PD, G_RW | PA | PD, G_RW | PA | PD);
+    err_addr[vs_leaf_addr] = ERR_R;
+    post_train(0, 2, '{GVA | 64'h20, GVA | 64'h28}, 0, vsatp, hgatp,
+               '{attr_of(ACC_STORE, PRIV_U, 1, 1, 1), attr_of(ACC_LOAD, PRIV_U, 1, 1, 1)});
+    wait_answers(4000);
+    expect_amos(1);
+    expect_amo(0, vs_leaf_addr, PD, 0);
+    expect_fault(0, CAUSE_STORE_ACCESS);
+    expect_entry(1, final_host | 64'h28, 0);
+    expect_retried(1, 1);
+  endtask
+
+  // The final G-stage leaf's D update fails, in a nested and in a G-only walk
+  static task automatic t_nested_merge_g_error();
+    nested_setup(PV | PR | PW | PU | PA | PD, G_RW | PA | PD, G_RW | PA | PD, G_RW | PA);
+    err_addr[g_leaf_addr[3]] = ERR_B;
+    post_train(0, 2, '{GVA | 64'h20, GVA | 64'h28}, 0, vsatp, hgatp,
+               '{attr_of(ACC_STORE, PRIV_U, 1, 1, 1), attr_of(ACC_LOAD, PRIV_U, 1, 1, 1)});
+    wait_answers(4000);
+    expect_amos(1);
+    expect_amo(0, g_leaf_addr[3], PD, 1);
+    expect_fault(0, CAUSE_STORE_ACCESS);
+    expect_entry(1, final_host | 64'h28, 1);
+    expect_retried(1, 1);
+
+    reset_image();
+    nested_setup(PV | PR | PW | PU | PA | PD, G_RW | PA | PD, G_RW | PA | PD, G_RW | PA);
+    err_addr[g_leaf_addr[3]] = ERR_R;
+    post_train(0, 3, '{FINAL_GPA | 64'h40, FINAL_GPA | 64'h48, FINAL_GPA | 64'h50}, 0, 0, hgatp,
+               '{attr_of(ACC_STORE, PRIV_S, 1, 1, 0), attr_of(ACC_FETCH, PRIV_U, 1, 1, 0),
+                 attr_of(ACC_LOAD, PRIV_S, 1, 1, 0)});
+    wait_answers(4000);
+    expect_amos(1);
+    expect_amo(0, g_leaf_addr[3], PD, 0);
+    expect_fault(0, CAUSE_STORE_ACCESS);
+    expect_fault(1, CAUSE_FETCH_GUEST);
+    expect_entry(2, final_host | 64'h50, 0);
+    expect_retried(2, 1);
+  endtask
+
+  // The VS leaf has A clear, so the load needs the implicit store as well and keeps the
+  // guest-page fault, as its own walk would report it
+  static task automatic t_nested_merge_needed();
+    nested_setup(PV | PR | PW | PU, G_RW | PA | PD, PV | PR | PU | PA | PD, G_RW | PA | PD);
+    post_train(0, 2, '{GVA | 64'h20, GVA | 64'h28}, 0, vsatp, hgatp,
+               '{attr_of(ACC_STORE, PRIV_U, 1, 1, 1), attr_of(ACC_LOAD, PRIV_U, 1, 1, 1)});
+    wait_answers(4000);
+    expect_amos(0);
+    expect_guest(0, CAUSE_STORE_GUEST, vs_leaf_gpa(), 1);
+    expect_guest(1, CAUSE_LOAD_GUEST, vs_leaf_gpa(), 1);
+    expect_retried(1, 0);
+  endtask
   endclass
   always_comb begin
     for (int p = 0; p < NP; p++) begin
@@ -844,6 +1032,15 @@ module tb_walker_ad;
         "nested_write_protected": bench::t_nested_write_protected();
         "nested_vs_svade": bench::t_nested_vs_svade();
         "g_only": bench::t_g_only();
+        "merge_fail_r": bench::t_merge_fail(ERR_R);
+        "merge_fail_b": bench::t_merge_fail(ERR_B);
+        "merge_fail_both": bench::t_merge_fail(ERR_BOTH);
+        "merge_fail_pmp": bench::t_merge_fail_pmp();
+        "merge_fail_needed": bench::t_merge_fail_needed();
+        "nested_merge_wp": bench::t_nested_merge_wp();
+        "nested_merge_vs_error": bench::t_nested_merge_vs_error();
+        "nested_merge_g_error": bench::t_nested_merge_g_error();
+        "nested_merge_needed": bench::t_nested_merge_needed();
         default: fail({"unknown test ", test_name}, "unknown_test");
       endcase
     end
