@@ -419,6 +419,7 @@ module ist_walker_next
           walk.glob = i_walk.glob || i_pte_glob;
           walk.vs_seen = 1'b1;
           walk.pte = i_rsp_data;
+          walk.leaf_a = i_pte_accessed;
           // A nested walk first makes the VS table page writable and dirty in the G stage,
           // then reads the leaf again and updates it
           if ((set_a || set_d) && (i_walk.key.stage == STG_VSG) && !i_walk.tbl_write) begin

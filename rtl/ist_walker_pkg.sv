@@ -123,6 +123,7 @@ package ist_walker_pkg;
     logic               amo_a;
     logic               amo_d;
     logic               tbl_write;  // G stage of the VS leaf's table page, as an implicit store
+    logic               leaf_a;     // A of the first-stage leaf as last read
     logic               vs_seen;    // first-stage leaf recorded in perm
     logic               amo_pend;
     logic               wc_pend;
@@ -132,6 +133,15 @@ package ist_walker_pkg;
     logic               mem_pend;
   } ist_walk_t;
 
+  // A/D update that a walk's fault came from, where the walk took that step for the
+  // update alone. The first-stage leaf's update includes the implicit store of a nested
+  // walk and the second read of its VS leaf.
+  typedef struct packed {
+    logic first;  // first-stage leaf
+    logic g;      // G-stage leaf of the final GPA
+    logic a;      // the update sets A, which every access needs
+  } ist_ad_fault_t;
+
   // What the answer path reads from a walk
   typedef struct packed {
     ist_walk_outcome_e outcome;
@@ -140,6 +150,7 @@ package ist_walker_pkg;
     logic              implicit;
     logic              implicit_write;
     logic              vs_leaf;   // decided after the first-stage leaf was read
+    ist_ad_fault_t     ad_fault;
     ist_seen_t         seen;
   } ist_walk_answer_t;
 
@@ -188,6 +199,16 @@ package ist_walker_pkg;
     own_store = (own.access == ACC_STORE) || (own.access == ACC_AMO);
     if (!a_store || !(ist_adue_first(a) || ist_adue_g(a))) return 1'b1;
     return own_store && (own.priv == a.priv) && (own.virt == a.virt) && (own.status == a.status);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ist_ad_fault_t ist_ad_fault_of(input ist_walk_t w);
+    ist_ad_fault_t f;
+    f.first = w.tbl_write || (w.amo && !w.gphase);
+    f.g = w.amo && w.gphase && w.gfinal;
+    f.a = f.g ? w.amo_a : !w.leaf_a;
+    return f;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -471,6 +471,10 @@ module ist_walker_req
     ist_entry_t vs_entry;
     logic [PA_W-1:0] final_gpa;
     logic g_dirty;
+    logic ad_need;
+    logic ad_pass;
+    logic ad_leaf;
+    ist_walk_outcome_e outcome;
     attr = slot_attr_r[sel_slot_r];
     walk = i_walk_answer[sel_walk_r];
     check = ist_check_perm(walk.entry, attr, ist_cfg_pkg::FULL_BUILD);
@@ -480,6 +484,15 @@ module ist_walker_req
     g_dirty = ((attr.access == ACC_STORE) || (attr.access == ACC_AMO)) && walk.entry.gperm.w &&
         !walk.entry.gperm.d && ist_adue_g(attr);
     final_gpa = {walk.gpa[PA_W-1:12], slot_offset_r[sel_slot_r]};
+
+    // A requester that needs no bit of a failed A/D update gets what its own walk would
+    // give. A single-stage walk holds the whole leaf, and any other walk is run again.
+    ad_need = walk.ad_fault.a || (walk.ad_fault.g ? g_dirty : (vs_check.verdict == PC_WALK));
+    ad_pass = ((walk.outcome == OUT_ACCESS) || (walk.outcome == OUT_GUEST)) &&
+        (walk.ad_fault.first || walk.ad_fault.g) && !ad_need && !(walk.vs_leaf && (vs_check.verdict == PC_FAULT));
+    ad_leaf = walk.ad_fault.first && ((walk.entry.stage == STG_S) || (walk.entry.stage == STG_VS));
+    outcome = ad_pass ? OUT_LEAF : walk.outcome;
+
     sel_res = '0;
     sel_res.port = slot_port(sel_slot_r);
     sel_res.mq = slot_mq(sel_slot_r);
@@ -501,33 +514,37 @@ module ist_walker_req
       SLOT_BADVA: sel_res.cause = ist_page_cause(attr.access);
       SLOT_BADGPA: sel_res.cause = ist_guest_cause(attr.access);
       SLOT_MERGED: begin
-        case (walk.outcome)
-          OUT_LEAF: begin
-            if ((check.verdict == PC_OK) || ((check.verdict == PC_WALK) &&
-                                             ((check.cause == ist_page_cause(attr.access)) || g_dirty))) begin
-              sel_res.kind  = RES_ENTRY;
-              sel_res.entry = walk.entry;
-            end else begin
-              sel_res.cause = check.cause;
-              if (check.verdict == PC_WALK) sel_res.gpa = final_gpa;
+        if (ad_pass && !ad_leaf) begin
+          sel_res.kind = RES_RETRY;
+        end else begin
+          case (outcome)
+            OUT_LEAF: begin
+              if ((check.verdict == PC_OK) || ((check.verdict == PC_WALK) &&
+                                               ((check.cause == ist_page_cause(attr.access)) || g_dirty))) begin
+                sel_res.kind  = RES_ENTRY;
+                sel_res.entry = walk.entry;
+              end else begin
+                sel_res.cause = check.cause;
+                if (check.verdict == PC_WALK) sel_res.gpa = final_gpa;
+              end
             end
-          end
-          OUT_PAGE: sel_res.cause = ist_page_cause(attr.access);
-          // The first-stage leaf is checked before the G stage translates the final GPA
-          OUT_GUEST: begin
-            if (walk.vs_leaf && (vs_check.verdict == PC_FAULT)) begin
-              sel_res.cause = vs_check.cause;
-            end else begin
-              sel_res.cause = ist_guest_cause(attr.access);
-              sel_res.gpa = walk.implicit ? walk.gpa : final_gpa;
-              sel_res.implicit_access = walk.implicit;
-              sel_res.implicit_write = walk.implicit_write;
+            OUT_PAGE: sel_res.cause = ist_page_cause(attr.access);
+            // The first-stage leaf is checked before the G stage translates the final GPA
+            OUT_GUEST: begin
+              if (walk.vs_leaf && (vs_check.verdict == PC_FAULT)) begin
+                sel_res.cause = vs_check.cause;
+              end else begin
+                sel_res.cause = ist_guest_cause(attr.access);
+                sel_res.gpa = walk.implicit ? walk.gpa : final_gpa;
+                sel_res.implicit_access = walk.implicit;
+                sel_res.implicit_write = walk.implicit_write;
+              end
             end
-          end
-          default:
-          sel_res.cause = (walk.vs_leaf && (vs_check.verdict == PC_FAULT)) ? vs_check.cause :
-              ist_access_cause(attr.access);
-        endcase
+            default:
+            sel_res.cause = (walk.vs_leaf && (vs_check.verdict == PC_FAULT)) ? vs_check.cause :
+                ist_access_cause(attr.access);
+          endcase
+        end
       end
       default: sel_res.cause = ist_access_cause(attr.access);
     endcase

@@ -303,6 +303,7 @@ module ist_walker_step
       o_walk_answer[w].implicit = walk_r[w].implicit;
       o_walk_answer[w].implicit_write = walk_r[w].implicit && walk_r[w].tbl_write;
       o_walk_answer[w].vs_leaf = walk_r[w].vs_seen;
+      o_walk_answer[w].ad_fault = ist_ad_fault_of(walk_r[w]);
       o_walk_answer[w].seen = walk_r[w].seen;
     end
   end
