@@ -462,8 +462,11 @@ the walk from the root.
 A walk sets A speculatively on any leaf it reaches, but D only for its own access,
 which is that of the request that started it. A merged store that needs D the walk did
 not set is walked again on its own, so D is never set for a store that did not pass
-its checks. A store that finds D clear in a cached entry is treated as a miss and
-walks. The interface specification gives the exact rules.
+its checks. When an update fails, only the requesters that needed it take the walk's
+fault. A merged requester that needed no bit of it is answered from the leaf of a
+single-stage walk, and is walked again after a nested or G-only walk. A store that
+finds D clear in a cached entry is treated as a miss and walks. The interface
+specification gives the exact rules.
 
 Memory and PMP
 --------------

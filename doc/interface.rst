@@ -344,12 +344,25 @@ update the leaf, and whichever compare came second would fail once and start its
 again (below). Loads and fetches still merge into a store's walk.
 
 When the walk ends in a guest-page fault or an access fault after its S or VS leaf has
-been read (in a later G-stage step, or through a PMP or PMA denial or an AXI error on
-an update), a requester that fails the check of that leaf takes its page fault, and
-every other requester takes the walk's fault, whether it needed D or not. The walk sets
-D only for its own access, so a merged store that faults this way leaves D as it was.
-A walk started by a store may already have set the VS leaf's D (step 3) when the final
-GPA faults, which is the order of the privileged specification.
+been read, a requester that fails the check of that leaf takes its page fault. Every
+other requester, and every requester of a G-only walk, takes the walk's fault only if
+its own access needed the step that failed. A read of the final GPA's G-stage tables is
+needed by every requester. A failed A/D update (a PMP or PMA write denial, SLVERR or
+DECERR on the R beat or the B response, or a fault of step 2 or of the second read of
+the VS leaf, which belong to the update of the VS leaf) is needed by a requester when the update sets A, or when it sets a D that the requester's own access
+needs under its own ADUE bits. A requester that did not need the update is answered as
+a walk of its own would answer it. In a single-stage walk it gets the leaf as read, with
+D clear. In a nested or G-only walk, whose final translation is not known at that
+point, it is walked again.
+
+For example, a V = 0 store and a load merged behind it reach a leaf with A set and D
+clear, and memory answers the AtomicCompare with SLVERR. The store takes access fault
+7 and the load gets its translation. Had A been clear, the load would have taken
+access fault 5 as well. Likewise a V = 1 load behind a store whose step 2 finds the
+G-stage leaf of the VS leaf's page without W is walked again and translates, while the
+store takes guest-page fault 23 with ``implicit_write`` set. A walk started by a store
+may already have set the VS leaf's D (step 3) when the final GPA faults, which is the
+order of the privileged specification.
 
 Which answer is correct
 ~~~~~~~~~~~~~~~~~~~~~~~

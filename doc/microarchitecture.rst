@@ -110,6 +110,15 @@ still sent back by its port's permission check as a forced walk, and that walk f
 the same rule. The assertion ``a_slot_joined`` checks that every merged or parked slot
 may join its walk.
 
+A walk's answer (``ist_walk_answer_t``) carries ``ad_fault`` (``ist_ad_fault_t``), which
+says whether a fault came from the A/D update of the first-stage leaf (``first``, which
+covers step 2 of a nested walk and the second read of its VS leaf) or of the final
+G-stage leaf (``g``), and whether that update set A (``a``, from the leaf's A bit as the
+walk last read it). The requester table checks each merged slot against it. A slot whose
+access needs no bit of the update gets ``RES_ENTRY`` with the leaf when the walk has a
+single stage, and ``RES_RETRY`` otherwise, so its port probes again and the miss takes a
+walk of its own.
+
 The walk cache takes one lookup per cycle on ``i_lookup_valid`` and ``i_lookup`` and
 answers exactly two cycles later on ``o_result_valid`` and ``o_result`` with the deepest
 cached table. ``level`` is the level of the table that ``ppn`` points to (3 is the Sv48

@@ -196,7 +196,9 @@ Corner cases of the requirements
        update
      - ``c_corner_merged_load_store_fetch_update``: an AtomicCompare is issued while
        one core holds a load, a store and a fetch of one page
-     - ``full:svadu_merged_load_store``
+     - ``full:svadu_merged_load_store``, ``unit:walker:merge_fail_r``,
+       ``unit:walker:merge_fail_needed``, ``unit:walker:nested_merge_wp``,
+       ``unit:walker:nested_merge_needed``
    * - A misaligned superpage PPN
      - ``c_corner_misaligned_superpage``: a page fault whose leaf in the memory model is
        a superpage with PPN bits set below its size
@@ -208,7 +210,9 @@ Corner cases of the requirements
    * - SLVERR returned to an AtomicCompare
      - ``c_corner_atomic_slverr``: SLVERR on the R beat or the B response of an
        AtomicCompare
-     - ``full:svadu_atomic_slverr``
+     - ``full:svadu_atomic_slverr``, ``unit:walker:merge_fail_b``,
+       ``unit:walker:merge_fail_both``, ``unit:walker:nested_merge_vs_error``,
+       ``unit:walker:nested_merge_g_error``
 
 Invariants
 ----------
