@@ -208,7 +208,9 @@ Corner cases of the requirements
        update
      - ``c_corner_merged_load_store_fetch_update``: an AtomicCompare is issued while
        one core holds a load, a store and a fetch of one page
-     - ``full:svadu_merged_load_store``
+     - ``full:svadu_merged_load_store``, ``unit:walker:merge_fail_r``,
+       ``unit:walker:merge_fail_needed``, ``unit:walker:nested_merge_wp``,
+       ``unit:walker:nested_merge_needed``
    * - A misaligned superpage PPN
      - ``c_corner_misaligned_superpage``: a page fault whose leaf in the memory model is
        a superpage with PPN bits set below its size
@@ -220,11 +222,13 @@ Corner cases of the requirements
    * - SLVERR returned to an AtomicCompare
      - ``c_corner_atomic_slverr``: SLVERR on the R beat or the B response of an
        AtomicCompare
-     - ``full:svadu_atomic_slverr``
+     - ``full:svadu_atomic_slverr``, ``unit:walker:merge_fail_b``,
+       ``unit:walker:merge_fail_both``, ``unit:walker:nested_merge_vs_error``,
+       ``unit:walker:nested_merge_g_error``
    * - A load merged into the walk of a store whose A/D update fails, by SLVERR on the
        AtomicCompare or by a G-stage leaf without W over the VS leaf's table page
      - ``c_corner_atomic_slverr``
-     - ``full:merged_load_failed_update``
+     - ``full:merged_load_failed_update``, ``unit:walker:nested_merge_wp``
 
 Invariants
 ----------
