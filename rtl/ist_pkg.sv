@@ -169,8 +169,11 @@ package ist_pkg;
     logic d;
   } ist_gperm_t;
 
-  // One cached translation
+  // One cached translation. The two PBMT flags sit above vpn, so the fields below keep
+  // their codeword bit numbers.
   typedef struct packed {
+    logic              pbmt_first; // first-stage leaf had PBMT not zero
+    logic              pbmt_g;     // a G-stage leaf that the walk used had PBMT not zero
     logic [VPN_W-1:0]  vpn;        // input page number as requested
     logic [PPN_W-1:0]  ppn;        // page base, zero below the page size
     ist_size_e         size;       // effective size, used by lookups
@@ -601,6 +604,16 @@ package ist_pkg;
     return vpn_ok && asid_ok && vmid_ok && core_ok && (e.stage == k.stage) &&
         ((e.stage == STG_G) || (e.s_mode == k.s_mode)) && ((e.stage == STG_S) || (e.stage == STG_VS) ||
         (e.g_mode == k.g_mode));
+  endfunction
+
+  // May a requester use a cached translation under its own PBMT enables. menvcfg.PBMTE
+  // governs the first stage of V=0 and every G-stage leaf, henvcfg.PBMTE the VS stage.
+  // In global mode another core's walk may have filled the entry, so a requester whose
+  // enable is clear takes it as a miss and walks to take its own fault.
+  function automatic logic ist_pbmt_usable(input ist_entry_t e, input ist_status_t st);
+    logic first_on;
+    first_on = (e.stage == STG_S) ? st.m_pbmte : st.h_pbmte;
+    return !(e.pbmt_first && !first_on) && !(e.pbmt_g && !st.m_pbmte);
   endfunction
 
   // Does a fence cover an entry (over-invalidation is allowed, under-invalidation never)

@@ -135,6 +135,7 @@ module ist_slice_lookup
   logic             [        WAY_W-1:0]                   hit_way;
   ist_entry_t                                             giant_entry;
   logic                                                   giant_valid;
+  logic                                                   giant_match;
   logic                                                   giant_ok;
   logic             [         WAYS-1:0]                   covered;
   logic             [         WAYS-1:0]                   swept;
@@ -258,6 +259,7 @@ module ist_slice_lookup
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       clean_hit[w] = probe_live && s3_en_r[w] && !s3_unc_r[w] && !s3_retired_r[w] && s3_word_r[w].valid &&
+          ist_pbmt_usable(ist_slice_entry_of(s3_word_r[w]), s3_probe_r.attr.status) &&
           ist_key_match(ist_slice_entry_of(s3_word_r[w]), s3_probe_r.key, i_global_mode, 1'b1);
     end
   end
@@ -273,10 +275,11 @@ module ist_slice_lookup
   assign giant_valid = s3_giant_data_r[ENTRY_W];
   assign giant_entry = ist_entry_t'(s3_giant_data_r[ENTRY_W-1:0]);
   // Giant entries carry no slot, and fences compare their VMID
-  assign giant_ok = s3_giant_hit_r && !s3_probe_r.force_walk && !s3_giant_unc_r && giant_valid &&
+  assign giant_match = s3_giant_hit_r && !s3_probe_r.force_walk && !s3_giant_unc_r && giant_valid &&
       ist_key_match(
       giant_entry, s3_probe_r.key, i_global_mode, 1'b0
   );
+  assign giant_ok = giant_match && ist_pbmt_usable(giant_entry, s3_probe_r.attr.status);
 
   // Probe outcome
   assign o_res_push = s3_probe && (way_hit || giant_ok);
@@ -295,7 +298,7 @@ module ist_slice_lookup
   // A corrected giant word is used and rewritten, a bad or stale one is dropped
   assign o_giant_fix_valid = s3_probe && s3_giant_hit_r && !s3_probe_r.force_walk &&
       (s3_giant_unc_r || s3_giant_corr_r);
-  assign o_giant_fix.drop = s3_giant_unc_r || !giant_ok;
+  assign o_giant_fix.drop = s3_giant_unc_r || !giant_match;
   assign o_giant_fix.idx = s3_giant_idx_r;
   assign o_giant_fix.syndrome = SYN_W'(s3_giant_syn_r);
 

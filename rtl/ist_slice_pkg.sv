@@ -12,6 +12,8 @@ package ist_slice_pkg;
   typedef struct packed {
     logic              valid;
     logic              scrubbed;
+    logic              pbmt_first;
+    logic              pbmt_g;
     logic [VPN_W-1:0]  vpn;
     logic [PPN_W-1:0]  ppn;
     ist_size_e         size;
@@ -72,6 +74,8 @@ package ist_slice_pkg;
     ist_slice_word_t w;
     w.valid = 1'b1;
     w.scrubbed = 1'b0;
+    w.pbmt_first = e.pbmt_first;
+    w.pbmt_g = e.pbmt_g;
     w.vpn = e.vpn;
     w.ppn = e.ppn;
     w.size = (e.size == SZ_2M) ? SZ_2M : SZ_4K;
@@ -94,6 +98,8 @@ package ist_slice_pkg;
   // Entry as it is compared: NAPOT pieces at their stored 4 KiB size
   function automatic ist_entry_t ist_slice_entry_of(input ist_slice_word_t w);
     ist_entry_t e;
+    e.pbmt_first = w.pbmt_first;
+    e.pbmt_g = w.pbmt_g;
     e.vpn = w.vpn;
     e.ppn = w.ppn;
     e.size = w.size;

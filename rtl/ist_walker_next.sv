@@ -90,6 +90,8 @@ module ist_walker_next
     n.suspect = 1'b0;
     n.no_fill = 1'b0;
     n.glob = 1'b0;
+    n.pbmt_first = 1'b0;
+    n.pbmt_g = 1'b0;
     n.implicit = 1'b0;
     n.level = root_level(w.key.s_mode);
     n.table_ppn = w.root_ppn;
@@ -206,6 +208,7 @@ module ist_walker_next
         {{(PPN_W - VPN_W) {1'b0}}, w.gpa[49:12] & ~g_mask};
     n.gphase = 1'b0;
     n.g_known = ist_cfg_pkg::FULL_BUILD;
+    n.pbmt_g = w.pbmt_g || (w.g_pbmt != 2'd0);
 
     // A VS table page translated again for the leaf update keeps the larger of its two sizes
     if (ist_cfg_pkg::FULL_BUILD && !w.gfinal) begin
@@ -334,9 +337,12 @@ module ist_walker_next
         walk.g_pbmt = i_gpa.pbmt;
       end
     end
+    // A cached leaf with PBMT is read again from memory when menvcfg.PBMTE of this walk is
+    // clear, because it may have been cached by a walk of another core with PBMTE set
     if ((i_walk.state == WS_GPA_WAIT) && !i_walk.gc_pend && !i_walk.gpa_pend) begin
       if (i_walk.marked) release_walk = 1'b1;
-      else if (i_walk.g_hit && !(i_walk.tbl_write && !i_walk.gperm.w) && !g_need_d(i_walk, i_walk.gperm)) begin
+      else if (i_walk.g_hit && !(i_walk.tbl_write && !i_walk.gperm.w) && !g_need_d(i_walk, i_walk.gperm) &&
+               ((i_walk.g_pbmt == 2'd0) || i_walk.g_pbmte)) begin
         if (walk.g_suspect && (i_walk.g_size >= walk.g_suspect_size)) walk.marked = 1'b1;
         walk.g_suspect = 1'b0;
         walk = g_leaf(walk);
@@ -416,6 +422,7 @@ module ist_walker_next
           walk.napot = i_pte_napot;
           walk.perm = i_pte_perm;
           walk.pbmt = i_pte_pbmt;
+          walk.pbmt_first = i_pte_pbmt != 2'd0;
           walk.glob = i_walk.glob || i_pte_glob;
           walk.vs_seen = 1'b1;
           walk.pte = i_rsp_data;

@@ -97,6 +97,8 @@ package ist_walker_pkg;
     logic               napot;
     ist_perm_t          perm;
     logic [1:0]         pbmt;
+    logic               pbmt_first;  // first-stage leaf had PBMT not zero
+    logic               pbmt_g;      // a G-stage leaf used so far had PBMT not zero
     // G-stage translation of gpa, either a VS table address or the final GPA
     logic               gphase;
     logic               gfinal;
@@ -188,6 +190,18 @@ package ist_walker_pkg;
     own_store = (own.access == ACC_STORE) || (own.access == ACC_AMO);
     if (!a_store || !(ist_adue_first(a) || ist_adue_g(a))) return 1'b1;
     return own_store && (own.priv == a.priv) && (own.virt == a.virt) && (own.status == a.status);
+  endfunction
+
+  // Do two requests have the same PBMT enables in the stages of a walk. The walk checks
+  // every PTE with the enables of its own request, so a request with other enables would
+  // get the wrong answer from it.
+  function automatic logic ist_same_pbmte(input ist_stage_e stage, input ist_req_attr_t own, input ist_req_attr_t a);
+    logic first_same;
+    logic g_same;
+    first_same = (stage == STG_G) || ((stage == STG_S) ? (own.status.m_pbmte == a.status.m_pbmte) :
+                                      (own.status.h_pbmte == a.status.h_pbmte));
+    g_same = ((stage != STG_G) && (stage != STG_VSG)) || (own.status.m_pbmte == a.status.m_pbmte);
+    return first_same && g_same;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -317,7 +317,8 @@ module ist_walker_req
     start_free_walk = '0;
     for (int w = NUM_WALKERS - 1; w >= 0; w--) begin
       start_match[w] = i_walk_live[w] && i_walk_open[w] && ist_walk_key_match(i_walk_key[w], key, i_global_mode) &&
-          ist_may_join(i_walk_own[w], slot_attr_r[start_slot_r]);
+          ist_may_join(i_walk_own[w], slot_attr_r[start_slot_r]) &&
+          ist_same_pbmte(i_walk_key[w].stage, i_walk_own[w], slot_attr_r[start_slot_r]);
       if (start_match[w] && !i_walk_decided[w]) begin
         start_merge = 1'b1;
         start_merge_walk = WALK_W'(w);
@@ -635,6 +636,10 @@ module ist_walker_req
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ((slot_state_r[s] == SLOT_MERGED) || (slot_state_r[s] == SLOT_PARKED)) |->
         ist_may_join(i_walk_own[slot_walk_r[s]], slot_attr_r[s]));
+    a_slot_same_pbmte :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((slot_state_r[s] == SLOT_MERGED) || (slot_state_r[s] == SLOT_PARKED)) |->
+        ist_same_pbmte(i_walk_key[slot_walk_r[s]].stage, i_walk_own[slot_walk_r[s]], slot_attr_r[s]));
     a_slot_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_state_r[s] != SLOT_FREE) |-> outstanding_r[s]);
   end

@@ -206,6 +206,8 @@ module ist_walker_step
       walk_entry[w].perm = walk_r[w].perm;
       if ((walk_r[w].key.stage == STG_G) || (walk_r[w].key.stage == STG_VSG)) walk_entry[w].gperm = walk_r[w].gperm;
       walk_entry[w].pbmt = walk_r[w].pbmt;
+      walk_entry[w].pbmt_first = walk_r[w].pbmt_first;
+      walk_entry[w].pbmt_g = walk_r[w].pbmt_g;
       probe = '0;
       probe.vpn = walk_r[w].key.vpn;
       probe.stage = walk_r[w].key.stage;
