@@ -380,6 +380,18 @@ running the same ASID share translations, so they must use the same page tables 
 agree on the PMP settings that cover page-table memory. The mode changes what is
 shared, never whether a response is correct for the core that receives it.
 
+The PBMT enables are not shared. Every request is checked with its own
+menvcfg.PBMTE (first stage of V = 0, and the G stage) and henvcfg.PBMTE (VS stage), in
+both modes. A request whose enable is clear is never answered through a leaf with PBMT
+not zero in a stage that the bit governs, even when another core walked that
+translation with the bit set. It takes the page fault, or the guest-page fault with its
+GPA, that its own walk of memory gives. For example, in global mode core 0 with
+menvcfg.PBMTE set loads a page whose leaf has PBMT = 1 and gets the translation, and
+core 1 with the same satp and menvcfg.PBMTE clear then loads the same page and takes a
+load page fault (cause 13). A core that changes either bit must still fence, as the
+privileged specification requires, before translations cached from its own requests
+follow the new value.
+
 In hart-local mode a local fence only has to remove the translations of the core that
 issued it, and the block removes no more than that where it can (see Merging in the
 architecture). A translation that another core walked from other page tables may
@@ -1000,15 +1012,15 @@ bits.
      - Codeword bits
    * - ITLB, DTLB
      - SEC-DED check bits, used for detection only
-     - 0 to 142 ``ist_entry_t``, 143 to 151 check bits (the valid flop is outside the
+     - 0 to 144 ``ist_entry_t``, 145 to 153 check bits (the valid flop is outside the
        codeword)
    * - giant array
      - SEC-DED
-     - 0 to 142 ``ist_entry_t``, 143 valid, 144 to 152 check bits
+     - 0 to 144 ``ist_entry_t``, 145 valid, 146 to 154 check bits
    * - slice
      - SEC-DED
-     - 0 to 142 the word fields of ``ist_slice_word_t`` below ``scrubbed``, 143
-       ``scrubbed``, 144 valid, 145 to 153 check bits
+     - 0 to 144 the word fields of ``ist_slice_word_t`` below ``scrubbed``, 145
+       ``scrubbed``, 146 valid, 147 to 155 check bits
    * - first-stage walk cache
      - SEC-DED
      - 0 to 110 the stored entry, 111 valid, 112 to 119 check bits
@@ -1151,7 +1163,8 @@ Where requests meet
      - Outcome
    * - Two cores miss on one page at once
      - In hart-local mode each core gets a translation walked for itself. In global
-       mode the misses may share one walk. Each request is answered once.
+       mode the misses may share one walk when their PBMT enables of the walk's stages
+       are equal. Each request is answered once.
    * - Several requests of one core miss on one page
      - They may share one walk. Each is checked against its own access type and
        privilege, so one may fault while another succeeds.

@@ -36,6 +36,18 @@ the modes of the stages that the entry has, the VMID (and in slice words its slo
 the core number unless global mode is set. ``ist_fence_covers`` decides whether a fence
 covers an entry.
 
+``pbmt`` is the PBMT that a response carries. ``pbmt_first`` is set when the first-stage
+leaf had PBMT not zero, and ``pbmt_g`` when some G-stage leaf that the walk used, for a
+VS table page or for the final GPA, had PBMT not zero. Both sit above ``vpn``, so the
+other fields keep their codeword bits. A slice takes a matching word or giant entry as
+a miss when ``ist_pbmt_usable`` finds a flag set whose enable is clear in the probe's
+status (``m_pbmte`` for the first stage of V = 0 and for the G stage, ``h_pbmte`` for the
+VS stage), and the request then walks with its own enables. For example, a two-stage
+entry whose VS leaf had PBMT = 0 and whose VS root table page had a G-stage leaf with
+PBMT = 2 has ``pbmt_g`` set and answers only requests with ``m_pbmte`` set. The L1s do
+not look at the flags, because a port fills its L1s only from answers to its own core,
+and a core fences after it changes an enable.
+
 Core port and router
 --------------------
 
@@ -109,6 +121,14 @@ could send it back without end. A store that finds D clear in an L1 or slice ent
 still sent back by its port's permission check as a forced walk, and that walk follows
 the same rule. The assertion ``a_slot_joined`` checks that every merged or parked slot
 may join its walk.
+
+A walk checks every PTE with the PBMT enables of its own request, so a miss also merges
+or parks only where ``ist_same_pbmte`` finds the enables of the walk's stages equal to
+those of the walk's own request (``m_pbmte`` for the first stage of V = 0 and the G stage,
+``h_pbmte`` for the VS stage). The assertion ``a_slot_same_pbmte`` checks it. The
+GPA-to-HPA cache keeps the PBMT of each leaf, and a hit with PBMT not zero is used only
+when the walk's ``m_pbmte`` is set. Otherwise the leaf is read again from memory, where
+the PTE check gives the walk's guest-page fault.
 
 The walk cache takes one lookup per cycle on ``i_lookup_valid`` and ``i_lookup`` and
 answers exactly two cycles later on ``o_result_valid`` and ``o_result`` with the deepest

@@ -566,8 +566,8 @@ word that instance INST of that array writes carries the inverted bits, and PEND
 then clears and INJ_COUNT[a] counts one. Arming an array whose injection is still
 pending replaces it. Writing ARM with ARRAY 7 arms nothing. The codeword numbers the
 data bits from 0 and continues with the check bits. For example, the giant-array word
-holds ``ist_entry_t`` (143 bits) and the valid bit, 144 data bits in all, with 9 check
-bits, so its codeword bits are 0 to 152.
+holds ``ist_entry_t`` (145 bits) and the valid bit, 146 data bits in all, with 9 check
+bits, so its codeword bits are 0 to 154.
 
 THRESHOLD[a] (``0x080 + 4a``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -619,7 +619,7 @@ target.
      - bounded, 9 cycles (smtbmc with Boolector)
    * - ist_ecc_enc with ist_ecc_dec
      - A clean codeword decodes to its own data with a zero syndrome and neither flag. A codeword with any one bit flipped, data or check, decodes to the original data and is flagged correctable only. A codeword with any two bits flipped is flagged uncorrectable only.
-     - data widths 94, 111, 112, 143, 144 and 145, every width that either build instantiates
+     - data widths 94, 111, 112, 145, 146 and 147, every width that either build instantiates
      - every input (ABC collapses the logic into BDDs, then abc pdr)
    * - ist_shoot with ist_regs
      - A BCAST_CMD write is refused with PSLVERR exactly when eight commands are queued or its form or strobe is not allowed, and a refused write queues nothing. The queue count follows the accepted writes and the completions, and BCAST_ISSUED rises by one two cycles after each accepted write. BCAST_COMPLETED rises by one in the cycle after the last port acknowledgement of a broadcast and at no other time. An operation starts only when none runs, and its fence operation stays the same until it ends, so a local fence and a broadcast never share a phase. The shared-array phase starts exactly in the cycle after the last walker-pool and walk-cache acknowledgement, and the port phase exactly in the cycle after the last giant-array and slice acknowledgement. A broadcast that waits unheld while the sequencer is free starts at once, unless a switch to global mode waits. ``o_irq_shoot`` follows IRQ_STATUS.BCAST and its enable.
@@ -1211,8 +1211,12 @@ own, which never names cores):
      - 0 to 10
      - no
      - no
+   * - ``pbmt_first``, ``pbmt_g``
+     - 144, 143
+     - no
+     - no
    * - check bits
-     - 143 to 151
+     - 145 to 153
      - in the codeword check of the matching word
      - no
 

@@ -274,7 +274,7 @@ module tb_props;
   end
 
   // SEC-DED codes at every width that the design encodes
-  localparam int ECC_WIDTHS[6] = '{94, 111, 112, 143, 144, 145};
+  localparam int ECC_WIDTHS[6] = '{94, 111, 112, 145, 146, 147};
 
   int ecc_double_seen[6];
 

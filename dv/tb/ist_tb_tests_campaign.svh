@@ -17,8 +17,8 @@ localparam int CAMPAIGN_ARRAYS = ist_cfg_pkg::FULL_BUILD ? 7 : ARR_COUNT;
 localparam string ARRAY_NAMES[7] = '{"itlb", "dtlb", "giant", "slice", "walk_cache", "g_walk_cache", "gpa_cache"};
 
 // Codeword widths, as the interface specification gives them
-localparam int GIANT_CODEWORD_BITS = 153;
-localparam int SLICE_CODEWORD_BITS = 154;
+localparam int GIANT_CODEWORD_BITS = 155;
+localparam int SLICE_CODEWORD_BITS = 156;
 localparam int WC_CODEWORD_BITS = 120;
 localparam int WCG_CODEWORD_BITS = 102;
 localparam int GPA_CODEWORD_BITS = 119;

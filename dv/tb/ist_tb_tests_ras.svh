@@ -5,7 +5,7 @@ localparam int ARR_COUNT = 5;  // arrays of the native build: ITLB, DTLB, giant,
 // L1 codeword bits: ist_entry_t from bit 0, then the check bits
 localparam int L1_PPN_BIT = 61;
 localparam int L1_VPN_BIT = 105;
-localparam int L1_CODEWORD_BITS = 152;
+localparam int L1_CODEWORD_BITS = 154;
 
 class ist_tb_tests_ras extends ist_tb_tests_stress;
 
