@@ -45,7 +45,7 @@ tests=(
   "fence_timing 16 1" "fence_timing 256 1"
   "overlap 16 1"
   "evict 16 1" "evict 256 1"
-  "global_mode 16 1" "global_switch_fill 16 1"
+  "global_mode 16 1" "global_switch_fill 16 1" "pbmte 16 1" "pbmte 256 1"
   "core_fence 16 1" "core_fence 256 1"
   "slice_fence_behind_fill 16 1" "slice_fence_behind_fill 256 1"
   "slice_fills_back_to_back 16 1"
@@ -61,7 +61,7 @@ tests=(
   "vmid_fence 16 1"
   "slot_repair_race 16 1" "slot_repair_race 256 1"
   "slot_fill_race 16 1" "slot_fill_race 256 1"
-  "random 16 1" "random 16 2" "random 256 3"
+  "random 16 1" "random 16 2" "random 256 3" "random_pbmt 16 1" "random_pbmt 256 2"
   "random_reset 16 4" "random_reset 256 5"
 )
 

@@ -12,9 +12,10 @@ module tb_slice
   localparam int WATCHDOG = 200000;
   localparam int PROBE_LIMIT = 4000;
 
-  // Codeword layout of a slice word, from the word fields: valid, scrubbed, vpn, ppn, size,
-  // leaf_size, napot, stage, s_mode, g_mode, asid, glob, slot, vmid, core, perm, gperm, pbmt
-  localparam int SLICE_WORD_W = 1 + 1 + VPN_W + PPN_W + 3 + 3 + 1 + 2 + 1 + 1 + ASID_W + 1 + SLOT_W +
+  // Codeword layout of a slice word, from the word fields: valid, scrubbed, pbmt_first, pbmt_g,
+  // vpn, ppn, size, leaf_size, napot, stage, s_mode, g_mode, asid, glob, slot, vmid, core, perm,
+  // gperm, pbmt
+  localparam int SLICE_WORD_W = 1 + 1 + 1 + 1 + VPN_W + PPN_W + 3 + 3 + 1 + 2 + 1 + 1 + ASID_W + 1 + SLOT_W +
       VMID_W + CORE_W + 5 + 4 + 2;
   localparam int SLICE_CODE_W = SLICE_WORD_W + ist_ecc_check_w(SLICE_WORD_W);
 
@@ -126,6 +127,7 @@ module tb_slice
     int regions;
     int asids;
     bit other_stages;
+    bit pbmt_flags;
   } knobs_t;
 
   string         test_name;
@@ -228,6 +230,16 @@ module tb_slice
         SZ_2M:   return ~VPN_W'(511);
         default: return '1;
       endcase
+    endfunction
+
+    // Svpbmt: menvcfg.PBMTE governs the S stage and every G-stage leaf, henvcfg.PBMTE the
+    // VS stage. A requester never uses a translation through a leaf whose enable it lacks.
+    function bit pbmt_allowed(input ist_entry_t e, input ist_status_t st);
+      bit first_enable;
+      first_enable = (e.stage == STG_S) ? st.m_pbmte : st.h_pbmte;
+      if (e.pbmt_first && !first_enable) return 0;
+      if (e.pbmt_g && !st.m_pbmte) return 0;
+      return 1;
     endfunction
 
     // Whether one key could match both entries (compared as stored)
@@ -379,6 +391,7 @@ module tb_slice
         if (recs[i].broken) continue;
         if (recs[i].t_accept >= cyc || recs[i].t_dead <= pd.t_accept) continue;
         if (!ist_key_match(stored_form(recs[i].e), pd.p.probe.key, gm, 1'b1)) continue;
+        if (!pbmt_allowed(recs[i].e, pd.p.probe.attr.status)) continue;
         if (r.entry == recs[i].e) ok = 1;
       end
       if (!ok) begin
@@ -423,6 +436,7 @@ module tb_slice
       for (int i = 0; i < recs.size(); i++) begin
         if (recs[i].broken || recs[i].uncertain) continue;
         if (recs[i].t_written > pd.t_accept || recs[i].t_dead <= pd.t_accept) continue;
+        if (!pbmt_allowed(recs[i].e, m.attr.status)) continue;
         if (ist_key_match(stored_form(recs[i].e), m.key, gm, 1'b1)) begin
           fail($sformatf(
                "miss for vpn %h asid %h although entry %0d (vpn %h) is present",
@@ -501,6 +515,7 @@ module tb_slice
     logic             drv_probe_valid;
     ist_slice_probe_t drv_probe;
     bit               drv_giant_usable;
+    bit               drv_giant_kept;  // corrected word still matches the key, whatever its PBMT
     ist_entry_t       drv_giant_entry;
     int               drv_giant_flips;
     logic             drv_fill_valid;
@@ -532,6 +547,10 @@ module tb_slice
       e.perm.r = 1'b1;
       e.gperm  = ist_gperm_t'(rnd());
       e.pbmt   = 2'(rnd());
+      if (k.pbmt_flags) begin
+        e.pbmt_first = (e.stage != STG_G) && chance(40);
+        e.pbmt_g = ((e.stage == STG_G) || (e.stage == STG_VSG)) && chance(40);
+      end
       return e;
     endfunction
 
@@ -580,6 +599,10 @@ module tb_slice
         g.vmid = p.probe.key.vmid;
         g.core = p.probe.key.core;
         g.perm = ist_perm_t'(rnd());
+        if (k.pbmt_flags) begin
+          g.pbmt_first = (g.stage != STG_G) && chance(40);
+          g.pbmt_g = ((g.stage == STG_G) || (g.stage == STG_VSG)) && chance(40);
+        end
         gdata = {1'b1, g};
         gcheck = GIANT_CHECK_W'(ecc_check(256'(gdata), GIANT_DATA_W));
         drv_giant_flips = rnd_below(3);
@@ -595,7 +618,8 @@ module tb_slice
         p.giant_data = gdata;
         p.giant_check = gcheck;
         drv_giant_entry = g;
-        drv_giant_usable = (drv_giant_flips < 2) && ist_key_match(g, p.probe.key, gm, 1'b1);
+        drv_giant_kept = (drv_giant_flips < 2) && ist_key_match(g, p.probe.key, gm, 1'b1);
+        drv_giant_usable = drv_giant_kept && pbmt_allowed(g, p.probe.attr.status);
       end
       // A giant count from two behind to one ahead of ours, as the router can give
       p.seen.count = SEEN_W'(n_bcasts + rnd_below(4) - 2);
@@ -677,7 +701,7 @@ module tb_slice
       m.n_probes++;
       if (probe.giant_hit && !probe.probe.force_walk && m.drv_giant_flips > 0) begin
         fix_t f;
-        f.drop = !m.drv_giant_usable;
+        f.drop = !m.drv_giant_kept;
         f.idx  = probe.giant_idx;
         m.fix_expect.push_back(f);
       end
@@ -921,7 +945,8 @@ module tb_slice
   endtask
 
   // Send a probe for a key and wait for its outcome; returns 1 on a hit
-  task automatic do_probe(input ist_key_t key, output bit hit, output ist_entry_t answer);
+  task automatic do_probe(input ist_key_t key, output bit hit, output ist_entry_t answer,
+                          input ist_status_t status = '0);
     int before_hits;
     int before_misses;
     m.drv_probe = '0;
@@ -929,6 +954,7 @@ module tb_slice
     m.drv_probe.probe.mq = MQ_W'(m.next_mq);
     m.next_mq = (m.next_mq + 1) % 128;
     m.drv_probe.probe.key = key;
+    m.drv_probe.probe.attr.status = status;
     m.drv_probe_valid = 1'b1;
     m.drv_giant_usable = 0;
     m.drv_giant_flips = 0;
@@ -994,6 +1020,7 @@ module tb_slice
     m.k.regions = 6;
     m.k.asids = 3;
     m.k.other_stages = 0;
+    m.k.pbmt_flags = 0;
   endtask
 
   task automatic test_init_probe();
@@ -1128,6 +1155,7 @@ module tb_slice
   task automatic test_giant();
     int init_cycles;
     ist_entry_t g;
+    ist_entry_t vpn_top;
     ist_key_t key;
     logic [GIANT_DATA_W-1:0] gdata;
     logic [GIANT_CHECK_W-1:0] gcheck;
@@ -1143,9 +1171,11 @@ module tb_slice
       gdata = {1'b1, g};
       if (c == 3) begin
         // Stored bits match the key only because of the flip
-        gdata[VPN_W-1+(ENTRY_W-VPN_W)] = !gdata[VPN_W-1+(ENTRY_W-VPN_W)];
+        vpn_top = '0;
+        vpn_top.vpn[VPN_W-1] = 1'b1;
+        gdata = gdata ^ {1'b0, vpn_top};
         gcheck = GIANT_CHECK_W'(m.ecc_check(256'(gdata), GIANT_DATA_W));
-        gdata[VPN_W-1+(ENTRY_W-VPN_W)] = !gdata[VPN_W-1+(ENTRY_W-VPN_W)];
+        gdata = gdata ^ {1'b0, vpn_top};
         g = ist_entry_t'(gdata[ENTRY_W-1:0]);
       end else begin
         gcheck = GIANT_CHECK_W'(m.ecc_check(256'(gdata), GIANT_DATA_W));
@@ -1164,6 +1194,7 @@ module tb_slice
       m.drv_giant_flips = case_flips[c];
       m.drv_giant_entry = g;
       m.drv_giant_usable = (c < 2);
+      m.drv_giant_kept = (c < 2);
       while (m.drv_probe_valid) step();
       drain();
     end
@@ -1524,6 +1555,126 @@ module tb_slice
     do_fence(op, cycles);
   endtask
 
+  // A translation whose leaves carry PBMT answers only a requester whose own enables allow
+  // them, whichever core walked it. The other requesters miss and walk for their own fault.
+  task automatic test_pbmte();
+    int init_cycles;
+    int cycles;
+    ist_entry_t e;
+    ist_entry_t g;
+    ist_key_t key;
+    ist_fence_op_t op;
+    ist_status_t st;
+    bit hit;
+    ist_entry_t answer;
+    do_reset(init_cycles);
+
+    // S stage in hart-local mode, the walking core itself
+    e = m.plain_entry(38'h12_0000_0042, SZ_4K);
+    e.pbmt = 2'd1;
+    e.pbmt_first = 1'b1;
+    do_fill(e);
+    key = m.key_of(e);
+    st = '0;
+    do_probe(key, hit, answer, st);
+    if (hit) m.fail("S stage, menvcfg.PBMTE clear: hit");
+    st.m_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (!hit || answer != e) m.fail("S stage, menvcfg.PBMTE set: no hit");
+
+    // Global mode, another core
+    op = '0;
+    do_fence(op, cycles);
+    global_mode = 1'b1;
+    ctrl_global_mode = 1'b1;
+    m.gm = 1'b1;
+    m.ctrl_gm = 1'b1;
+    do_fill(e);
+    key = m.key_of(e);
+    key.core = 3'd1;
+    st = '0;
+    st.h_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (hit) m.fail("global mode, other core, menvcfg.PBMTE clear: hit");
+    st.m_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (!hit || answer != e) m.fail("global mode, other core, menvcfg.PBMTE set: no hit");
+
+    // VS stage: henvcfg.PBMTE alone decides
+    e = m.plain_entry(38'h12_0000_0243, SZ_4K);
+    e.stage = STG_VS;
+    e.vmid = 14'h155;
+    e.pbmt = 2'd2;
+    e.pbmt_first = 1'b1;
+    do_fill(e);
+    key = m.key_of(e);
+    key.core = 3'd2;
+    st = '0;
+    st.m_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (hit) m.fail("VS stage, henvcfg.PBMTE clear: hit");
+    st.h_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (!hit || answer != e) m.fail("VS stage, henvcfg.PBMTE set: no hit");
+
+    // Two stages with PBMT only on a G-stage leaf: menvcfg.PBMTE alone decides
+    e = m.plain_entry(38'h12_0000_0444, SZ_4K);
+    e.stage = STG_VSG;
+    e.vmid = 14'h155;
+    e.gperm = '{r: 1'b1, w: 1'b1, x: 1'b0, d: 1'b1};
+    e.pbmt = 2'd1;
+    e.pbmt_g = 1'b1;
+    do_fill(e);
+    key = m.key_of(e);
+    key.core = 3'd3;
+    st = '0;
+    st.h_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (hit) m.fail("G-stage leaf, menvcfg.PBMTE clear: hit");
+    st = '0;
+    st.m_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (!hit || answer != e) m.fail("G-stage leaf, menvcfg.PBMTE set: no hit");
+
+    // Giant entry: a miss for the clear enable, and the clean word is kept
+    g = m.plain_entry(38'h00_4000_0000, SZ_4K);
+    g.size = SZ_1G;
+    g.leaf_size = SZ_1G;
+    g.ppn = 44'h123 << 18;
+    g.pbmt = 2'd1;
+    g.pbmt_first = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      m.drv_probe = '0;
+      m.drv_probe.probe.port = 3'd4;
+      m.drv_probe.probe.mq = MQ_W'(c);
+      m.drv_probe.probe.key = m.key_of(g);
+      m.drv_probe.probe.key.core = 3'd5;
+      m.drv_probe.probe.key.vpn[17:0] = 18'h1_2345;
+      m.drv_probe.probe.attr.status.m_pbmte = c[0];
+      m.drv_probe.giant_hit = 1'b1;
+      m.drv_probe.giant_idx = GIANT_W'(2);
+      m.drv_probe.giant_data = {1'b1, g};
+      m.drv_probe.giant_check = GIANT_CHECK_W'(m.ecc_check(256'({1'b1, g}), GIANT_DATA_W));
+      m.drv_probe_valid = 1'b1;
+      m.drv_giant_flips = 0;
+      m.drv_giant_entry = g;
+      m.drv_giant_usable = c[0];
+      m.drv_giant_kept = 1'b1;
+      while (m.drv_probe_valid) step();
+      drain();
+    end
+    if (m.n_fixes != 0) m.fail($sformatf("giant word repaired %0d times, expected never", m.n_fixes));
+
+    global_mode = 1'b0;
+    ctrl_global_mode = 1'b0;
+    m.gm = 1'b0;
+    m.ctrl_gm = 1'b0;
+    do_fence(op, cycles);
+    $display("INFO pbmte: %0d hits, %0d misses", m.n_hits, m.n_misses);
+    if (m.n_hits != 5 || m.n_misses != 5) m.fail($sformatf("pbmte: %0d hits %0d misses, expected 5 and 5",
+                                                           m.n_hits, m.n_misses));
+  endtask
+
   // Between the CTRL write that sets global mode and the end of its flush, probes still
   // compare the core, but a fill must replace the word of any core for its page. Two
   // cores fill one page in that window, and once global mode takes effect a probe of a
@@ -1633,7 +1784,7 @@ module tb_slice
   // Slice word of an entry in the documented layout, with its check bits
   function automatic logic [SLICE_CODE_W-1:0] code_of(input ist_entry_t e, input bit valid);
     logic [SLICE_WORD_W-1:0] w;
-    w = {valid, 1'b0, e.vpn, e.ppn, e.size, e.leaf_size, e.napot, e.stage, e.s_mode, e.g_mode, e.asid,
+    w = {valid, 1'b0, e.pbmt_first, e.pbmt_g, e.vpn, e.ppn, e.size, e.leaf_size, e.napot, e.stage, e.s_mode, e.g_mode, e.asid,
          e.glob, e.slot, e.vmid, e.core, e.perm, e.gperm, e.pbmt};
     return {SLICE_CODE_W'(m.ecc_check(256'(w), SLICE_WORD_W)) << SLICE_WORD_W} | SLICE_CODE_W'(w);
   endfunction
@@ -2569,6 +2720,7 @@ module tb_slice
       "evict": test_evict();
       "global_mode": test_global_mode();
       "global_switch_fill": test_global_switch_fill();
+      "pbmte": test_pbmte();
       "core_fence": test_core_fence();
       "reset_mid": test_reset_mid();
       "stuck_retire": test_stuck_retire();
@@ -2585,6 +2737,10 @@ module tb_slice
       "slot_repair_race": test_slot_repair_race();
       "slot_fill_race": test_slot_fill_race();
       "random": test_random(20000, 0);
+      "random_pbmt": begin
+        m.k.pbmt_flags = 1;
+        test_random(20000, 0);
+      end
       "random_reset": test_random(20000, 1);
       default: m.fail({"unknown test ", test_name});
     endcase
