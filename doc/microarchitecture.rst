@@ -128,7 +128,11 @@ those of the walk's own request (``m_pbmte`` for the first stage of V = 0 and th
 ``h_pbmte`` for the VS stage). The assertion ``a_slot_same_pbmte`` checks it. The
 GPA-to-HPA cache keeps the PBMT of each leaf, and a hit with PBMT not zero is used only
 when the walk's ``m_pbmte`` is set. Otherwise the leaf is read again from memory, where
-the PTE check gives the walk's guest-page fault.
+the PTE check gives the walk's guest-page fault. A walk that has passed a G-stage leaf
+with PBMT not zero for one of its VS table pages fills no further first-stage walk-cache
+entries, because a later walk that starts from such an entry would skip that leaf and
+its own PBMTE check. So every G-stage leaf that a walk skips had PBMT = 0, and
+``pbmt_g`` of its entry is complete.
 
 The walk cache takes one lookup per cycle on ``i_lookup_valid`` and ``i_lookup`` and
 answers exactly two cycles later on ``o_result_valid`` and ``o_result`` with the deepest

@@ -512,8 +512,11 @@ module ist_walker_step
   assign rsp_fill_ok = rsp_use && !rsp_r.err && !pte_fault && !i_fence_start && !walk_r[rsp_r.walk].no_fill &&
       !walk_r[rsp_r.walk].g_suspect;
 
+  // A VS table address is not cached once a G-stage leaf with PBMT has translated a table
+  // page above it. A walk that starts from the cached address skips that leaf, and with it
+  // the PBMTE check of its own request.
   always_comb begin
-    o_wc_fill_valid = rsp_fill_ok && !rsp_gphase && !pte_leaf;
+    o_wc_fill_valid = rsp_fill_ok && !rsp_gphase && !pte_leaf && !walk_r[rsp_r.walk].pbmt_g;
     o_wc_fill.vpn = walk_r[rsp_r.walk].key.vpn;
     o_wc_fill.stage = walk_r[rsp_r.walk].key.stage;
     o_wc_fill.s_mode = walk_r[rsp_r.walk].key.s_mode;
