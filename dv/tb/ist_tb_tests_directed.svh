@@ -1,0 +1,321 @@
+// Directed cases of single rules of the interface specification
+
+class ist_tb_tests_directed extends ist_tb_tests_iommu;
+
+function automatic bit same_result(full_result_t a, full_result_t b);
+  if (a.fault != b.fault || a.gpa != b.gpa || a.implicit_access != b.implicit_access ||
+      a.implicit_write != b.implicit_write)
+    return 1'b0;
+  if (a.fault) return a.cause == b.cause;
+  return a.pa == b.pa && a.size == b.size && a.pbmt == b.pbmt;
+endfunction
+
+function automatic full_result_t result_of(ist_core_rsp_t rsp);
+  full_result_t r;
+  r = '{default: 0};
+  r.fault = rsp.fault;
+  r.cause = rsp.cause;
+  r.pa = rsp.pa;
+  r.size = rsp.size;
+  r.pbmt = rsp.pbmt;
+  r.gpa = rsp.gpa;
+  r.implicit_access = rsp.implicit_access;
+  r.implicit_write = rsp.implicit_write;
+  return r;
+endfunction
+
+function automatic string result_text(full_result_t r);
+  if (r.fault)
+    return $sformatf("fault cause %0d gpa %h implicit %0d write %0d", r.cause, r.gpa, r.implicit_access,
+                     r.implicit_write);
+  return $sformatf("pa %h size %0d pbmt %0d", r.pa, r.size, r.pbmt);
+endfunction
+
+function automatic full_result_t fault_result(int cause, longint unsigned gpa = 0, bit implicit_access = 0,
+                                              bit implicit_write = 0);
+  full_result_t r;
+  r = '{default: 0};
+  r.fault = 1;
+  r.cause = cause;
+  r.gpa = gpa;
+  r.implicit_access = implicit_access;
+  r.implicit_write = implicit_write;
+  return r;
+endfunction
+
+function automatic full_result_t ok_result(longint unsigned pa, ist_size_e size, int pbmt);
+  full_result_t r;
+  r = '{default: 0};
+  r.pa = pa;
+  r.size = size;
+  r.pbmt = pbmt;
+  return r;
+endfunction
+
+// The model must give the rule's answer, so that the scoreboard checks the same thing
+function automatic void expect_model(string what, full_result_t model, full_result_t want, string tag);
+  checked++;
+  if (!same_result(model, want))
+    tb_error($sformatf("%s: the model gives %s, the rule %s", what, result_text(model), result_text(want)), tag);
+endfunction
+
+function automatic void expect_answer(string what, ist_core_rsp_t rsp, full_result_t want, string tag);
+  checked++;
+  if (!same_result(result_of(rsp), want))
+    tb_error($sformatf("%s: answered %s, expected %s", what, result_text(result_of(rsp)), result_text(want)), tag);
+endfunction
+
+function automatic int guest_fault_cause(ist_access_e access);
+  return access == ACC_FETCH ? 20 : (access == ACC_STORE || access == ACC_AMO) ? 23 : 21;
+endfunction
+
+// G-only requests whose VA is wider than the G stage
+
+task automatic g_only_case(int gi, longint unsigned va, longint unsigned hpa);
+  ist_access_e kinds[3];
+  kinds = '{ACC_FETCH, ACC_LOAD, ACC_STORE};
+  foreach (kinds[i]) begin
+    ist_core_req_t r;
+    ist_core_rsp_t rsp;
+    full_result_t  want;
+    string         what;
+    what = $sformatf("hgatp mode %0d va %h %s", guests[gi].hgatp >> 60, va, kinds[i].name());
+    want = hpa != 0 ? ok_result(hpa | (va & 64'hfff), SZ_4K, 0) : fault_result(guest_fault_cause(kinds[i]));
+    r = make_vreq(0, gi, va, kinds[i], PRIV_U, ST_GUEST);
+    run_alone(0, r, rsp);
+    expect_model(what, expected_result, want, "g_only_wide_model");
+    expect_answer(what, rsp, want, "g_only_wide_gpa");
+  end
+endtask
+
+task automatic test_g_only_wide_va();
+  int g39;
+  int g48;
+  full_setup();
+  g39 = new_guest(0, 3, 5, 0);
+  g48 = new_guest(0, 4, 6, 0);
+
+  // Guest RAM at the top of each G stage, and at GPA 0x1000, where a VA cut to the
+  // width of the gpa field would land
+  void'(ist_gpt_map(guests[g39].groot, 3, 64'h0000_01ff_ffff_f000, 0, pte_of(64'h30_0001, G_LEAF), cycle));
+  void'(ist_gpt_map(guests[g39].groot, 3, 64'h1000, 0, pte_of(64'h30_0002, G_LEAF), cycle));
+  void'(ist_gpt_map(guests[g48].groot, 4, 64'h0003_ffff_ffff_f000, 0, pte_of(64'h30_0003, G_LEAF), cycle));
+  void'(ist_gpt_map(guests[g48].groot, 4, 64'h1000, 0, pte_of(64'h30_0004, G_LEAF), cycle));
+  start_block();
+
+  g_only_case(g39, 64'hff00_0000_0000_1000, 0);
+  g_only_case(g39, 64'h0000_0200_0000_0000, 0);
+  g_only_case(g39, 64'h0000_0200_0000_1010, 0);
+  g_only_case(g39, 64'h0000_01ff_ffff_f010, 64'h3_0000_1000);
+  g_only_case(g39, 64'h0000_0000_0000_1018, 64'h3_0000_2000);
+  g_only_case(g48, 64'hff00_0000_0000_1000, 0);
+  g_only_case(g48, 64'h0004_0000_0000_0000, 0);
+  g_only_case(g48, 64'h0004_0000_0000_1010, 0);
+  g_only_case(g48, 64'h0003_ffff_ffff_f010, 64'h3_0000_3000);
+  g_only_case(g48, 64'h0000_0000_0000_1018, 64'h3_0000_4000);
+endtask
+
+// Native FORM 1 and 2 commands with ADDR, from APB and from the IOMMU, with sixteen
+// walks in flight
+
+// Two loads of unheld pages from every core, each page in a 1 GiB region of its own, so
+// that every walk makes three reads
+task automatic guest_form_walks(int round, output longint unsigned walked[$]);
+  int unsigned reads_before;
+  int unsigned answered_before;
+  int unsigned in_flight;
+  walked.delete();
+  for (int c = 0; c < NUM_CORES; c++) begin
+    for (int i = 0; i < 2; i++) begin
+      longint unsigned va;
+      longint unsigned ppn;
+      int              levels;
+      levels = c < 4 ? 3 : 4;
+      va = (64'(1 + round * 8 + (c % 4) * 2 + i) << 30) | (64'(c) << 21) | (64'(i) << 12);
+      ppn = 64'h4_0000 + 64'(round * 16 + c * 2 + i);
+      void'(ist_pt_map(c < 4 ? root39 : root48, levels, va, 0, pte_of(ppn, LEAF_RWX), cycle));
+      walked.push_back(va);
+    end
+  end
+  reads_before = u_axi.reads;
+  answered_before = total_responses();
+  for (int k = 0; k < walked.size(); k++) push_req(k / 2, walked[k], ACC_LOAD);
+  tick(60);
+  in_flight = total_responses() == answered_before ? total_outstanding() : 0;
+  require(in_flight == 16 && u_axi.reads - reads_before >= 16, $sformatf(
+          "round %0d: sixteen walks in flight at the command (%0d misses out, %0d reads made)", round, in_flight,
+          u_axi.reads - reads_before), "guest_form_walks");
+endtask
+
+task automatic test_native_guest_form_latency();
+  int unsigned worst[2];
+  int          round;
+  if (ist_cfg_pkg::FULL_BUILD) tb_error("this test needs the native build (rtl/ist_native.f)", "needs_native_build");
+  setup_tables();
+  u_axi.extra_delay_max = 0;
+  u_iommu.gap_min = 0;
+  u_iommu.gap_max = 0;
+  start_block();
+  bcast_reset_state();
+  reg_write(REG_IRQ_ENABLE, IRQ_BCAST);
+  worst = '{0, 0};
+  round = 0;
+  for (int channel = 0; channel < 2; channel++) begin
+    for (int form = 1; form <= 2; form++) begin
+      for (int n = 0; n < 2; n++) begin
+        longint unsigned walked[$];
+        longint unsigned va;
+        int unsigned     latency;
+        string           what;
+        if (channel == 0) begin
+          reg_write(REG_IRQ_STATUS, IRQ_BCAST);
+          irq_shoot_armed = 1'b1;
+        end
+        guest_form_walks(round, walked);
+        va = walked[(round * 5 + 3) % walked.size()];
+        if (channel == 0) begin
+          bcast_t          b;
+          bit              refused;
+          longint unsigned seen_at;
+          b = command(form, 1'b1, va, 1'b0, 0, 1'b0, 0);
+          b.irq = 1'b1;
+          bcast_issue(b, refused);
+          if (refused) tb_error("command refused with an empty queue", "guest_form_refused");
+          else bcast_wait(b.seq, 5000, seen_at);
+          for (int k = 0; k < 10 && irq_shoot_armed; k++) tick(1);
+          require(!irq_shoot_armed, "o_irq_shoot raised by a command with IRQ", "guest_form_irq");
+          latency = irq_shoot_armed ? int'(cycle - b.issued) : int'(irq_shoot_cycle - 1 - b.issued);
+          reg_write(REG_IRQ_STATUS, IRQ_BCAST);
+          bcast_irq_expected--;
+        end else begin
+          iommu_run(form, 1'b1, va, 1'b0, 0, 1'b0, 0, latency);
+        end
+        what = $sformatf("%s FORM %0d with ADDR %h", channel == 0 ? "APB" : "IOMMU", form, va);
+        $display("%s: %0d cycles", what, latency);
+        checked++;
+        if (latency > 60) tb_error($sformatf("%s: %0d cycles with sixteen walks in flight, target 60", what, latency),
+                                   "guest_form_latency");
+        if (latency > worst[channel]) worst[channel] = latency;
+        drain();
+        round++;
+      end
+    end
+  end
+  report_figure("native_guest_form_bcast_latency", real'(worst[0]), "cycles");
+  report_figure("native_guest_form_iommu_latency", real'(worst[1]), "cycles");
+endtask
+
+// PBMTE of each core in global mode
+
+// Two cores ask one page, core 0 with PBMT enabled and core 1 without. Order 0 asks
+// core 0 first and core 1 after its answer, 1 both in one cycle, 2 core 1 one cycle
+// after core 0, and 3 core 1 first.
+task automatic pbmte_pair(string what, ist_core_req_t enabled, ist_core_req_t disabled, int order,
+                          full_result_t want_enabled, full_result_t want_disabled);
+  longint unsigned since;
+  rsp_log_t        answer[2];
+  ist_core_req_t   r[2];
+  full_result_t    want[2];
+  r = '{enabled, disabled};
+  want = '{want_enabled, want_disabled};
+  for (int c = 0; c < 2; c++) expect_model($sformatf("%s, core %0d", what, c), model_now(c, r[c]), want[c],
+                                           "global_pbmte_model");
+  since = cycle;
+  case (order)
+    0: begin
+      directed_req[0].push_back(r[0]);
+      settle();
+      directed_req[1].push_back(r[1]);
+    end
+    1: begin
+      directed_req[0].push_back(r[0]);
+      directed_req[1].push_back(r[1]);
+    end
+    2: begin
+      directed_req[0].push_back(r[0]);
+      tick(1);
+      directed_req[1].push_back(r[1]);
+    end
+    default: begin
+      directed_req[1].push_back(r[1]);
+      settle();
+      directed_req[0].push_back(r[0]);
+    end
+  endcase
+  settle();
+  for (int c = 0; c < 2; c++) begin
+    checked++;
+    if (answers_to(c, r[c].va, since, answer[c]) != 1) begin
+      tb_error($sformatf("%s: core %0d answered %0d times", what, c, answers_to(c, r[c].va, since, answer[c])),
+               "global_pbmte_answered");
+      continue;
+    end
+    expect_answer($sformatf("%s, core %0d (accepted %0d, answered %0d)", what, c, answer[c].accept, answer[c].answer),
+                  answer[c].rsp, want[c], "global_pbmte");
+  end
+endtask
+
+task automatic test_global_pbmte();
+  longint unsigned pbmt_nc;
+  int              gi;
+  longint unsigned gpa[32];
+  pbmt_nc = 64'h1 << 61;
+  if (ist_cfg_pkg::FULL_BUILD) begin
+    full_setup();
+    gi = new_guest(3, 3, 7, 5);
+  end else begin
+    setup_tables();
+  end
+  for (int c = 0; c < 2; c++) begin
+    core_cfg[c].satp = satp_of(SV39, 5, root39);
+    core_cfg[c].log_responses = 1'b1;
+  end
+
+  // First stage: 4 KiB leaves with PBMT NC, four pages for each order
+  for (int k = 0; k < 16; k++)
+    void'(ist_pt_map(root39, 3, 64'h4000_0000 + 64'(k) * 4096, 0,
+                     pte_of(64'h20_0000 + 64'(k), LEAF_RWX) | pbmt_nc, cycle));
+
+  // Guest pages with PBMT NC in the VS leaf (0 to 15) or in the G leaf (16 to 31)
+  if (ist_cfg_pkg::FULL_BUILD) begin
+    for (int k = 0; k < 32; k++) begin
+      longint unsigned va;
+      va = (k < 16 ? 64'h8000_0000 : 64'hc000_0000) + 64'(k % 16) * 4096;
+      gpa[k] = alloc_gpa(gi, 64'h1000);
+      void'(ist_vpt_map(guests[gi].vroot, 3, guests[gi].groot, 3, va, 0,
+                        pte_of(gpa[k] >> 12, LEAF_RWX) | (k < 16 ? pbmt_nc : 0), cycle));
+      void'(ist_gpt_map(guests[gi].groot, 3, gpa[k], 0, pte_of(64'h21_0000 + 64'(k), G_LEAF) | (k < 16 ? 0 : pbmt_nc),
+                        cycle));
+    end
+  end
+  start_block();
+
+  reg_write(REG_CTRL, 32'h1);
+  tick(600);
+  reg_expect(REG_CTRL, 32'h1, 32'h1, "global mode set", "global_pbmte_mode");
+
+  for (int k = 0; k < 16; k++) begin
+    longint unsigned va;
+    va = 64'h4000_0000 + 64'(k) * 4096;
+    pbmte_pair($sformatf("first stage page %0d, order %0d", k, k / 4), make_req(0, va + 64'h10, ACC_LOAD, PRIV_S,
+               ST_PBMTE), make_req(1, va + 64'h20, ACC_LOAD, PRIV_S, 8'h00), k / 4,
+               ok_result((64'h2_0000_0000 + 64'(k) * 4096) | 64'h10, SZ_4K, 1), fault_result(13));
+  end
+  if (!ist_cfg_pkg::FULL_BUILD) return;
+
+  // VS stage under henvcfg.PBMTE, G stage under menvcfg.PBMTE
+  for (int k = 0; k < 32; k++) begin
+    longint unsigned va;
+    longint unsigned hpa;
+    bit              g_side;
+    g_side = k >= 16;
+    va = (g_side ? 64'hc000_0000 : 64'h8000_0000) + 64'(k % 16) * 4096;
+    hpa = (64'h21_0000 + 64'(k)) << 12;
+    pbmte_pair($sformatf("%s page %0d, order %0d", g_side ? "G stage" : "VS stage", k % 16, (k % 16) / 4),
+               make_vreq(0, gi, va + 64'h10, ACC_LOAD, PRIV_S, ST_GUEST),
+               make_vreq(1, gi, va + 64'h20, ACC_LOAD, PRIV_S, g_side ? 8'h00 : ST_PBMTE), (k % 16) / 4,
+               ok_result(hpa | 64'h10, SZ_4K, 1), g_side ? fault_result(21, gpa[k] | 64'h20) : fault_result(13));
+  end
+endtask
+
+endclass
