@@ -152,6 +152,7 @@ module tb_walker #(
   int    answer_limit;  // cycles from acceptance to the answer of a request no broadcast covered
   bit    late_port;     // the port phase of a broadcast comes later, and answers wait before the port
   int    directed;      // directed broadcast stream: 0 none, 1 count, 2 rotate, 3 G-stage address
+  bit    pbmte_mix;     // each request draws its own PBMT enables, and more leaves carry PBMT
   int    stream_gap;    // least cycles between the starts of two stream broadcasts
   longint stream_end;   // no stream broadcast starts after this cycle
   longint cover_t;      // start of the one covering broadcast of the count test
@@ -477,6 +478,7 @@ module tb_walker #(
     m.entry.glob = glob;
     m.entry.perm = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], d: pte[7]};
     m.entry.pbmt = pte[62:61];
+    m.entry.pbmt_first = pte[62:61] != 0;
     if (check_perm) begin
       bit ok;
       bit is_store;
@@ -510,7 +512,7 @@ module tb_walker #(
   endfunction
 
   static function automatic gres_t g_walk(input longint unsigned gpa, input int c, input longint t, input bit implicit,
-                                   input bit mxr);
+                                   input bit mxr, input bit pbmte);
     gres_t g;
     int levels;
     int i;
@@ -540,7 +542,7 @@ module tb_walker #(
       end
       pte = mem_at(pa, t);
       if (!pte[0] || (!pte[1] && pte[2]) || pte[60:54] != 0 || pte[62:61] == 2'd3) return g;
-      if (pte[62:61] != 0 && !ctxs[c].pbmte) return g;
+      if (pte[62:61] != 0 && !pbmte) return g;
       if (pte[1] || pte[3]) break;
       if (pte[7] || pte[6] || pte[4] || pte[63] || pte[62:61] != 0) return g;
       i = i - 1;
@@ -584,7 +586,7 @@ module tb_walker #(
   endfunction
 
   static function automatic model_t model_walk2(input longint unsigned va, input int c, input ist_req_attr_t attr,
-                                         input bit check_perm, input longint t);
+                                         input bit check_perm, input longint t, input bit m_pbmte, input bit h_pbmte);
     model_t m;
     gres_t g;
     ist_stage_e stage;
@@ -628,7 +630,7 @@ module tb_walker #(
       forever begin
         longint unsigned pa;
         pa = (a << 12) + ((va >> (12 + 9 * i)) & 64'h1ff) * 8;
-        g  = g_walk(pa, c, t, 1, attr.status.mxr);
+        g  = g_walk(pa, c, t, 1, attr.status.mxr, m_pbmte);
         if (g.touches_stall) m.touches_stall = 1;
         if (g.access) begin
           m.cause = access_cause(attr.access);
@@ -641,6 +643,7 @@ module tb_walker #(
           return m;
         end
         m.final_pte = g.hpa;
+        if (g.pbmt != 0) m.entry.pbmt_g = 1;
         if (stall_page.exists(g.hpa >> 12)) m.touches_stall = 1;
         if (denied_page.exists(g.hpa >> 12) || slverr_addr.exists(g.hpa)) begin
           m.cause = access_cause(attr.access);
@@ -648,7 +651,7 @@ module tb_walker #(
         end
         pte = mem_at(g.hpa, t);
         if (!pte[0] || (!pte[1] && pte[2]) || pte[60:54] != 0 || pte[62:61] == 2'd3) return m;
-        if (pte[62:61] != 0 && !ctxs[c].h_pbmte) return m;
+        if (pte[62:61] != 0 && !h_pbmte) return m;
         if (pte[1] || pte[3]) break;
         if (pte[7] || pte[6] || pte[4] || pte[63] || pte[62:61] != 0) return m;
         glob |= pte[5];
@@ -672,6 +675,7 @@ module tb_walker #(
       m.entry.glob = glob;
       m.entry.perm = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], d: pte[7]};
       m.entry.pbmt = pte[62:61];
+      m.entry.pbmt_first = pte[62:61] != 0;
       m.entry.size = m.entry.leaf_size;
       m.entry.napot = pte[63];
       m.entry.ppn = ppn;
@@ -707,7 +711,7 @@ module tb_walker #(
     // G stage of the final GPA
     m.cause = guest_cause(attr.access);
     m.gpa = gpa;
-    g = g_walk(gpa, c, t, 0, 0);
+    g = g_walk(gpa, c, t, 0, 0, m_pbmte);
     if (g.touches_stall) m.touches_stall = 1;
     if (g.access) begin
       m.cause = access_cause(attr.access);
@@ -717,6 +721,7 @@ module tb_walker #(
     if (g.fault) return m;
     m.walk_fault = 0;
     m.entry.gperm = g.gperm;
+    if (g.pbmt != 0) m.entry.pbmt_g = 1;
     if (stage == STG_G) begin
       m.entry.leaf_size = g.size;
       m.entry.size = g.size;
@@ -748,8 +753,14 @@ module tb_walker #(
 
   static function automatic model_t model_ctx(input longint unsigned va, input int c, input ist_req_attr_t attr,
                                        input bit check_perm, input longint t);
-    if (ctxs[c].virt) return model_walk2(va, c, attr, check_perm, t);
-    return model_walk(va, ctxs[c].satp, ctxs[c].pbmte, attr, check_perm, t);
+    bit m_pbmte;
+    bit h_pbmte;
+    // An answer follows the request's own enables. A fill or a fence may come from a walk
+    // of any request of the context.
+    m_pbmte = check_perm ? attr.status.m_pbmte : ctxs[c].pbmte || pbmte_mix;
+    h_pbmte = check_perm ? attr.status.h_pbmte : ctxs[c].h_pbmte || pbmte_mix;
+    if (ctxs[c].virt) return model_walk2(va, c, attr, check_perm, t, m_pbmte, h_pbmte);
+    return model_walk(va, ctxs[c].satp, m_pbmte, attr, check_perm, t);
   endfunction
 
   // Page tables
@@ -778,6 +789,7 @@ module tb_walker #(
     if ($urandom % 10 != 0) pte |= 64'h40;  // A
     if ($urandom % 10 < 7) pte |= 64'h80;  // D
     if ($urandom % 8 == 0) pte |= (64'd1 + $urandom % 2) << 61;
+    if (pbmte_mix && $urandom % 3 == 0) pte |= 64'd1 << 61;
     if (napot) pte |= 64'd1 << 63;
     pte |= ppn << 10;
     // Broken leaves
@@ -952,6 +964,7 @@ module tb_walker #(
         2: pte &= ~64'h40;  // A clear
         default: ;
       endcase
+      if (pbmte_mix && $urandom % 4 == 0) pte |= 64'd2 << 61;
     end else begin
       case ($urandom % 5)
         0: pte |= 64'h2;
@@ -964,6 +977,7 @@ module tb_walker #(
       if ($urandom % 25 == 0) pte &= ~64'h10;
       if ($urandom % 25 == 0) pte &= ~64'h40;
       if ($urandom % 8 == 0) pte |= (64'd1 + $urandom % 2) << 61;
+      if (pbmte_mix && $urandom % 3 == 0) pte |= 64'd1 << 61;
       if ($urandom % 100 < p_bad / 2) pte |= 64'd1 << (54 + $urandom % 7);
     end
     if (napot) pte |= 64'd1 << 63;
@@ -1174,7 +1188,7 @@ module tb_walker #(
       gres_t g;
       if (!ctxs[c].virt || ctxs[c].hgatp[63:60] == 0 || ctxs[c].hgatp[57:44] != f.vmid) continue;
       if ((ctxs[c].hgatp[63:60] == 4'd9) != f.g_mode || !ctx_used_by(c, int'(f.core))) continue;
-      g = g_walk({6'd0, f.gvpn, 12'd0}, c, cycle, 0, 0);
+      g = g_walk({6'd0, f.gvpn, 12'd0}, c, cycle, 0, 0, ctxs[c].pbmte || pbmte_mix);
       if (!g.fault && !g.access && g.ppn == f.ppn && g.size == f.size && g.napot == f.napot && g.gperm == f.gperm &&
           g.pbmt == f.pbmt)
         ok = 1;
@@ -1290,6 +1304,11 @@ module tb_walker #(
       slot[s].attr.status.vsum = $urandom % 2;
       slot[s].attr.status.vmxr = $urandom % 2;
       slot[s].attr.status.h_pbmte = ctxs[slot[s].ctx_id].h_pbmte;
+    end
+    // henvcfg.PBMTE reads as zero while menvcfg.PBMTE is clear
+    if (pbmte_mix) begin
+      slot[s].attr.status.m_pbmte = $urandom % 2;
+      slot[s].attr.status.h_pbmte = slot[s].attr.virt && slot[s].attr.status.m_pbmte && ($urandom % 2);
     end
     slot[s].busy = 1;
     slot_overdue[s] = 0;
@@ -1530,7 +1549,8 @@ module tb_walker #(
     if (got.vpn != exp.vpn || got.ppn != exp.ppn || got.size != exp.size ||
         got.leaf_size != exp.leaf_size || got.napot != exp.napot || got.stage != exp.stage ||
         got.s_mode != exp.s_mode || got.g_mode != exp.g_mode || got.asid != exp.asid || got.vmid != exp.vmid ||
-        got.slot != 0 || got.perm != exp.perm || got.gperm != exp.gperm || got.pbmt != exp.pbmt)
+        got.slot != 0 || got.perm != exp.perm || got.gperm != exp.gperm || got.pbmt != exp.pbmt ||
+        got.pbmt_first != exp.pbmt_first || got.pbmt_g != exp.pbmt_g)
       return 0;
     if (got.glob && !exp.glob) return 0;
     if (exact_glob && got.glob != exp.glob) return 0;
@@ -1757,7 +1777,7 @@ module tb_walker #(
       for (int i = levels - 1; i > int'(f.level); i--) begin
         longint unsigned addr;
         addr = (a << 12) + ((va >> (12 + 9 * i)) & 64'h1ff) * 8;
-        if (ctx_stage(c) == STG_VSG) addr = g_walk(addr, c, cycle, 1, ctxs[c].mxr).hpa;
+        if (ctx_stage(c) == STG_VSG) addr = g_walk(addr, c, cycle, 1, ctxs[c].mxr, ctxs[c].pbmte || pbmte_mix).hpa;
         pte = mem_now(addr);
         a   = pte[53:10];
       end
@@ -2215,6 +2235,7 @@ module tb_walker #(
     late_port = 0;
     answer_limit = 0;
     directed = 0;
+    pbmte_mix = 0;
     stream_gap = 0;
     stream_end = 0;
     cover_t = 0;
@@ -2296,6 +2317,22 @@ module tb_walker #(
         n_requests = 3000;
         fence_gap = 100;
         p_broadcast = 50;
+      end
+      // Requests of one context with other PBMT enables meet on pages whose leaves carry
+      // PBMT, in merged walks, parked requests and GPA-to-HPA cache hits
+      "merge_pbmte": begin
+        global_mode = 1'b1;
+        pbmte_mix = 1;
+        p_hot = 80;
+        p_issue = 60;
+      end
+      "nested_pbmte": begin
+        nested = 1;
+        global_mode = 1'b1;
+        pbmte_mix = 1;
+        p_hot = 50;
+        p_issue = 60;
+        n_requests = 4000;
       end
       "nested", "nested_nocache", "nested_errors", "nested_global": begin
         nested = 1;
