@@ -1542,6 +1542,15 @@ module tb_core_port;
     drain();
   endtask
 
+  // Codeword bit of entry bit vpn[0]
+  function automatic int vpn_lsb();
+    ist_entry_t e;
+    e = '0;
+    e.vpn = VPN_W'(1);
+    for (int b = 0; b < ENTRY_W; b++) if (e[b]) return b;
+    return -1;
+  endfunction
+
   // A flipped tag bit makes a second entry match a clean one; the lookup must drop both,
   // report the error and miss, and never answer from either word
   task automatic inject_match(input bit itlb, input int vpn_bit);
@@ -1560,7 +1569,7 @@ module tb_core_port;
     drain();
     inj.armed = 1;
     inj.inst  = 4'(PORT_ID);
-    inj.bit0  = INJ_BIT_W'(ENTRY_W - VPN_W + vpn_bit);
+    inj.bit0  = INJ_BIT_W'(vpn_lsb() + vpn_bit);
     @(negedge clk);
     if (itlb) itlb_inj <= inj;
     else dtlb_inj <= inj;

@@ -789,7 +789,9 @@ module tb_walker #(
     if ($urandom % 10 != 0) pte |= 64'h40;  // A
     if ($urandom % 10 < 7) pte |= 64'h80;  // D
     if ($urandom % 8 == 0) pte |= (64'd1 + $urandom % 2) << 61;
-    if (pbmte_mix && $urandom % 3 == 0) pte |= 64'd1 << 61;
+    if (pbmte_mix) begin
+      if ($urandom % 3 == 0) pte |= 64'd1 << 61;
+    end
     if (napot) pte |= 64'd1 << 63;
     pte |= ppn << 10;
     // Broken leaves
@@ -964,7 +966,9 @@ module tb_walker #(
         2: pte &= ~64'h40;  // A clear
         default: ;
       endcase
-      if (pbmte_mix && $urandom % 4 == 0) pte |= 64'd2 << 61;
+      if (pbmte_mix) begin
+        if ($urandom % 4 == 0) pte |= 64'd2 << 61;
+      end
     end else begin
       case ($urandom % 5)
         0: pte |= 64'h2;
@@ -977,7 +981,9 @@ module tb_walker #(
       if ($urandom % 25 == 0) pte &= ~64'h10;
       if ($urandom % 25 == 0) pte &= ~64'h40;
       if ($urandom % 8 == 0) pte |= (64'd1 + $urandom % 2) << 61;
-      if (pbmte_mix && $urandom % 3 == 0) pte |= 64'd1 << 61;
+      if (pbmte_mix) begin
+        if ($urandom % 3 == 0) pte |= 64'd1 << 61;
+      end
       if ($urandom % 100 < p_bad / 2) pte |= 64'd1 << (54 + $urandom % 7);
     end
     if (napot) pte |= 64'd1 << 63;
