@@ -206,6 +206,8 @@ module ist_walker_step
       walk_entry[w].perm = walk_r[w].perm;
       if ((walk_r[w].key.stage == STG_G) || (walk_r[w].key.stage == STG_VSG)) walk_entry[w].gperm = walk_r[w].gperm;
       walk_entry[w].pbmt = walk_r[w].pbmt;
+      walk_entry[w].pbmt_first = walk_r[w].pbmt_first;
+      walk_entry[w].pbmt_g = walk_r[w].pbmt_g;
       probe = '0;
       probe.vpn = walk_r[w].key.vpn;
       probe.stage = walk_r[w].key.stage;
@@ -511,8 +513,11 @@ module ist_walker_step
   assign rsp_fill_ok = rsp_use && !rsp_r.err && !pte_fault && !i_fence_start && !walk_r[rsp_r.walk].no_fill &&
       !walk_r[rsp_r.walk].g_suspect;
 
+  // A VS table address is not cached once a G-stage leaf with PBMT has translated a table
+  // page above it. A walk that starts from the cached address skips that leaf, and with it
+  // the PBMTE check of its own request.
   always_comb begin
-    o_wc_fill_valid = rsp_fill_ok && !rsp_gphase && !pte_leaf;
+    o_wc_fill_valid = rsp_fill_ok && !rsp_gphase && !pte_leaf && !walk_r[rsp_r.walk].pbmt_g;
     o_wc_fill.vpn = walk_r[rsp_r.walk].key.vpn;
     o_wc_fill.stage = walk_r[rsp_r.walk].key.stage;
     o_wc_fill.s_mode = walk_r[rsp_r.walk].key.s_mode;
