@@ -54,7 +54,7 @@ module ist_tb_apb
     o_paddr <= APB_ADDR_W'(addr);
     o_pwdata <= write ? wdata : 32'h0;
     o_pstrb <= write ? strb : 4'h0;
-    o_pprot <= 3'($urandom);
+    o_pprot <= 3'(draw(STREAM_APB));
     @(posedge i_clk);
     o_penable <= 1'b1;
     waited = 0;

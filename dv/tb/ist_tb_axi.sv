@@ -184,12 +184,12 @@ module ist_tb_axi
     r.addr = aw.addr;
     r.data = data;
     r.resp = a.rresp;
-    r.due = now + MEM_LATENCY + (extra_delay_max > 0 ? $urandom_range(extra_delay_max) : 0);
+    r.due = now + MEM_LATENCY + (extra_delay_max > 0 ? draw_range(STREAM_AXI, extra_delay_max) : 0);
     pending.push_back(r);
     b.id = aw.id;
     b.resp = a.bresp;
-    b.due = now + MEM_LATENCY + (extra_delay_max > 0 ? $urandom_range(extra_delay_max) : 0);
-    if (b_delay_max > 0) b.due += $urandom_range(b_delay_max, 1);
+    b.due = now + MEM_LATENCY + (extra_delay_max > 0 ? draw_range(STREAM_AXI, extra_delay_max) : 0);
+    if (b_delay_max > 0) b.due += draw_range(STREAM_AXI, b_delay_max, 1);
     b_pending.push_back(b);
   endfunction
 
@@ -347,7 +347,7 @@ module ist_tb_axi
         r.addr = 64'(i_araddr);
         r.data = data;
         r.resp = 2'(resp);
-        r.due = now + MEM_LATENCY + (extra_delay_max > 0 ? $urandom_range(extra_delay_max) : 0);
+        r.due = now + MEM_LATENCY + (extra_delay_max > 0 ? draw_range(STREAM_AXI, extra_delay_max) : 0);
         if (hold_until.exists(r.addr) && r.due < hold_until[r.addr]) r.due = hold_until[r.addr];
         pending.push_back(r);
         reads++;
@@ -364,7 +364,7 @@ module ist_tb_axi
         if (pending[i].due <= now + 1 && !hold_addr.exists(pending[i].addr)) choices.push_back(i);
         if (choices.size() > 0 && !stall) begin
           int pick;
-          pick = choices[$urandom_range(choices.size()-1)];
+          pick = choices[draw_range(STREAM_AXI, choices.size()-1)];
           o_rvalid <= 1'b1;
           o_rid <= pending[pick].id;
           o_rdata <= pending[pick].data;
@@ -384,7 +384,7 @@ module ist_tb_axi
         for (int i = 0; i < b_pending.size(); i++) if (b_pending[i].due <= now + 1) choices.push_back(i);
         if (choices.size() > 0 && !stall) begin
           int pick;
-          pick = choices[$urandom_range(choices.size()-1)];
+          pick = choices[draw_range(STREAM_AXI, choices.size()-1)];
           o_bvalid <= 1'b1;
           o_bid <= b_pending[pick].id;
           o_bresp <= b_pending[pick].resp;
@@ -394,9 +394,9 @@ module ist_tb_axi
         end
       end
 
-      o_arready <= ready_pct >= 100 || $urandom_range(99) < ready_pct;
-      o_awready <= ready_pct >= 100 || $urandom_range(99) < ready_pct;
-      o_wready  <= ready_pct >= 100 || $urandom_range(99) < ready_pct;
+      o_arready <= ready_pct >= 100 || draw_range(STREAM_AXI, 99) < ready_pct;
+      o_awready <= ready_pct >= 100 || draw_range(STREAM_AXI, 99) < ready_pct;
+      o_wready  <= ready_pct >= 100 || draw_range(STREAM_AXI, 99) < ready_pct;
 
       // Write channels stay idle in the native build
       if (NATIVE && (i_awvalid || i_wvalid)) tb_error("AXI: write channel active in the native build",

@@ -78,7 +78,7 @@ module ist_tb_core
 
   function automatic int free_tag();
     int start;
-    start = $urandom_range(NUM_TAGS - 1);
+    start = draw_range(CORE, NUM_TAGS - 1);
     for (int i = 0; i < NUM_TAGS; i++) begin
       int t;
       t = (start + i) % NUM_TAGS;
@@ -95,7 +95,7 @@ module ist_tb_core
     if ((mix & MIX_AMO) != 0) options.push_back(ACC_AMO);
     if ((mix & MIX_HLVX) != 0) options.push_back(ACC_HLVX);
     if (options.size() == 0) return ACC_LOAD;
-    return options[$urandom_range(options.size()-1)];
+    return options[draw_range(CORE, options.size()-1)];
   endfunction
 
   // V=1 request to one of the core's guest pieces, from VS-mode or VU-mode
@@ -105,17 +105,17 @@ module ist_tb_core
     longint unsigned offset;
     core_cfg_t       cfg;
     cfg = core_cfg[CORE];
-    piece = guest_pieces[CORE][$urandom_range(guest_pieces[CORE].size() - 1)];
-    offset = {$urandom, $urandom};
+    piece = guest_pieces[CORE][draw_range(CORE, guest_pieces[CORE].size() - 1)];
+    offset = {draw(CORE), draw(CORE)};
     req = '0;
     req.va = piece.va + (offset & (piece.span - 1) & ~64'h7);
     req.access = random_access(cfg.access_mix);
-    req.priv = $urandom_range(99) < cfg.user_pct ? PRIV_U : PRIV_S;
+    req.priv = draw_range(CORE, 99) < cfg.user_pct ? PRIV_U : PRIV_S;
     req.virt = 1'b1;
     req.satp = cfg.satp;
     req.vsatp = piece.vsatp;
     req.hgatp = piece.hgatp;
-    req.status = (cfg.status & ~cfg.status_random) | (8'($urandom) & cfg.status_random);
+    req.status = (cfg.status & ~cfg.status_random) | (8'(draw(CORE)) & cfg.status_random);
     return req;
   endfunction
 
@@ -128,32 +128,32 @@ module ist_tb_core
     int              roll;
     core_cfg_t       cfg;
     cfg   = core_cfg[CORE];
-    if (guest_pieces[CORE].size() > 0 && (pages[CORE].size() == 0 || $urandom_range(99) < cfg.virt_pct))
+    if (guest_pieces[CORE].size() > 0 && (pages[CORE].size() == 0 || draw_range(CORE, 99) < cfg.virt_pct))
       return random_guest_request();
     count = pages[CORE].size();
     if (cfg.cyclic) begin
       index  = cursor % count;
       cursor = index + 1;
     end else begin
-      index = $urandom_range(count - 1);
+      index = draw_range(CORE, count - 1);
     end
     span = page_span[CORE][index];
-    offset = {$urandom, $urandom};
+    offset = {draw(CORE), draw(CORE)};
     offset = offset & (span - 1) & ~64'h7;
     req = '0;
     req.va = pages[CORE][index] + offset;
     req.access = random_access(cfg.access_mix);
-    roll = $urandom_range(99);
+    roll = draw_range(CORE, 99);
     if (roll < cfg.machine_pct) req.priv = PRIV_M;
     else if (roll < cfg.machine_pct + cfg.user_pct) req.priv = PRIV_U;
     else req.priv = PRIV_S;
     req.satp   = cfg.satp;
-    req.status = (cfg.status & ~cfg.status_random) | (8'($urandom) & cfg.status_random);
+    req.status = (cfg.status & ~cfg.status_random) | (8'(draw(CORE)) & cfg.status_random);
     return req;
   endfunction
 
   function automatic longint unsigned rand_offset();
-    return {$urandom, $urandom};
+    return {draw(CORE), draw(CORE)};
   endfunction
 
   function automatic ist_core_fence_t random_fence();
@@ -163,31 +163,31 @@ module ist_tb_core
     for (int k = 0; k < 8; k++) if (((core_cfg[CORE].fence_mix >> k) & 1) != 0) kinds.push_back(k);
     f = '0;
     if (kinds.size() == 0) return f;
-    if (fence_deck_on) f.insn = ist_fence_insn_e'(deal_fence_kind(core_cfg[CORE].fence_mix));
-    else f.insn = ist_fence_insn_e'(kinds[$urandom_range(kinds.size()-1)]);
+    if (fence_deck_on) f.insn = ist_fence_insn_e'(deal_fence_kind(CORE, core_cfg[CORE].fence_mix));
+    else f.insn = ist_fence_insn_e'(kinds[draw_range(CORE, kinds.size()-1)]);
     count = pages[CORE].size();
-    f.has_addr = $urandom_range(3) != 0 && count > 0;
-    if (f.has_addr) f.addr = pages[CORE][$urandom_range(count-1)] + 64'({$urandom_range(255), 12'h0});
-    f.has_asid = $urandom_range(1) == 1;
-    f.asid = $urandom_range(3) == 0 ? 16'($urandom) : core_cfg[CORE].satp[59:44];
-    f.has_vmid = $urandom_range(1) == 1;
-    f.vmid = 14'($urandom);
+    f.has_addr = draw_range(CORE, 3) != 0 && count > 0;
+    if (f.has_addr) f.addr = pages[CORE][draw_range(CORE, count-1)] + 64'({draw_range(CORE, 255), 12'h0});
+    f.has_asid = draw_range(CORE, 1) == 1;
+    f.asid = draw_range(CORE, 3) == 0 ? 16'(draw(CORE)) : core_cfg[CORE].satp[59:44];
+    f.has_vmid = draw_range(CORE, 1) == 1;
+    f.vmid = 14'(draw(CORE));
 
     // The H forms name the core's guests: a guest VA for the VVMA forms, a GPA for the GVMA forms
     if ((f.insn == FI_HFENCE_VVMA || f.insn == FI_HINVAL_VVMA) && guest_pieces[CORE].size() > 0) begin
       guest_piece_t piece;
-      piece = guest_pieces[CORE][$urandom_range(guest_pieces[CORE].size() - 1)];
-      f.has_addr = $urandom_range(3) != 0;
+      piece = guest_pieces[CORE][draw_range(CORE, guest_pieces[CORE].size() - 1)];
+      f.has_addr = draw_range(CORE, 3) != 0;
       f.addr = piece.va + (rand_offset() & (piece.span - 1) & ~64'hfff);
-      if ($urandom_range(3) != 0) f.asid = piece.vsatp[59:44];
-      if ($urandom_range(3) != 0) f.vmid = piece.hgatp[57:44];
+      if (draw_range(CORE, 3) != 0) f.asid = piece.vsatp[59:44];
+      if (draw_range(CORE, 3) != 0) f.vmid = piece.hgatp[57:44];
     end
     if ((f.insn == FI_HFENCE_GVMA || f.insn == FI_HINVAL_GVMA) && guest_gpas[CORE].size() > 0) begin
       guest_gpa_t target;
-      target = guest_gpas[CORE][$urandom_range(guest_gpas[CORE].size() - 1)];
-      f.has_addr = $urandom_range(3) != 0;
+      target = guest_gpas[CORE][draw_range(CORE, guest_gpas[CORE].size() - 1)];
+      f.has_addr = draw_range(CORE, 3) != 0;
       f.addr = target.gpa + (rand_offset() & (target.span - 1) & ~64'hfff);
-      if ($urandom_range(3) != 0) f.vmid = 14'(target.vmid);
+      if (draw_range(CORE, 3) != 0) f.vmid = 14'(target.vmid);
     end
     return f;
   endfunction
@@ -200,9 +200,9 @@ module ist_tb_core
     f = '0;
     f.insn = FI_SFENCE_VMA;
     count = pages[CORE].size();
-    form = $urandom_range(9);
+    form = draw_range(CORE, 9);
     f.has_addr = form >= 5 && count > 0;
-    if (f.has_addr) f.addr = pages[CORE][$urandom_range(count-1)];
+    if (f.has_addr) f.addr = pages[CORE][draw_range(CORE, count-1)];
     f.has_asid = form >= 3 && form != 5 && form != 6;
     f.asid = core_cfg[CORE].satp[59:44];
     return f;
@@ -328,6 +328,8 @@ module ist_tb_core
         accepted_at[t] = now;
         from_directed[t] = next_directed;
         core_stats[CORE].accepted++;
+        trace_event(CORE, now, o_req.va, {o_req.satp[59:44], o_req.tag, o_req.status, 4'(o_req.access), 2'(o_req.priv),
+                                          o_req.virt});
       end
 
       // Fence acceptance and done
@@ -336,6 +338,8 @@ module ist_tb_core
         fence_accepted_at.push_back(now);
         fence_record_at.push_back(fence_records.size());
         fence_records.push_back('{CORE, o_fence, now, 0});
+        trace_event(CORE, now, o_fence.addr, {1'b1, o_fence.vmid, o_fence.asid, 4'(o_fence.insn), o_fence.has_addr,
+                                              o_fence.has_asid, o_fence.has_vmid});
         void'(directed_fence[CORE].pop_front());
         if (is_blocking(o_fence.insn)) begin
           blocking_open  = 1'b1;
@@ -377,9 +381,7 @@ module ist_tb_core
       if (core_cfg[CORE].fence_storm && directed_fence[CORE].size() == 0) directed_fence[CORE].push_back(storm_fence());
 
       // Random fences
-      if (core_cfg[CORE].fence_rate > 0 && directed_fence[CORE].size() < 2 && $urandom_range(
-              9999
-          ) < core_cfg[CORE].fence_rate)
+      if (core_cfg[CORE].fence_rate > 0 && directed_fence[CORE].size() < 2 && draw_range(CORE, 9999) < core_cfg[CORE].fence_rate)
         directed_fence[CORE].push_back(random_fence());
 
       // Next fence: one blocking fence at a time
@@ -474,7 +476,7 @@ module ist_tb_core
           have = 1'b1;
           next_directed = 1'b1;
         end else if (core_cfg[CORE].traffic && (pages[CORE].size() > 0 || guest_pieces[CORE].size() > 0) &&
-                     $urandom_range(99) < core_cfg[CORE].rate) begin
+                     draw_range(CORE, 99) < core_cfg[CORE].rate) begin
           next = random_request();
           have = 1'b1;
         end

@@ -156,22 +156,22 @@ module ist_tb_iommu
   int unsigned     random_sent = 0;
   int unsigned     random_wait = 0;
 
-  function automatic iommu_cmd_t random_command();
+  function automatic iommu_cmd_t random_command(int stream = STREAM_IOMMU_COMMANDS);
     int              core;
     int              roll;
     int              asid;
     int              vmid;
     longint unsigned addr;
-    core = $urandom_range(ist_cfg_pkg::NUM_CORES - 1);
+    core = draw_range(stream, ist_cfg_pkg::NUM_CORES - 1);
     asid = int'(core_cfg[core].satp[59:44]);
-    vmid = $urandom_range(7);
-    addr = {$urandom, $urandom} & 64'h7f_ffff_f000;
+    vmid = draw_range(stream, 7);
+    addr = {draw(stream), draw(stream)} & 64'h7f_ffff_f000;
     if (pages[core].size() > 0) begin
       int k;
-      k = $urandom_range(pages[core].size() - 1);
-      addr = pages[core][k] + ({$urandom, $urandom} & (page_span[core][k] - 1));
+      k = draw_range(stream, pages[core].size() - 1);
+      addr = pages[core][k] + ({draw(stream), draw(stream)} & (page_span[core][k] - 1));
     end
-    roll = $urandom_range(99);
+    roll = draw_range(stream, 99);
     if (roll < 45) return make(0, 1'b1, addr, 1'b0, 0, 1'b0, 0);
     if (roll < 60) return make(0, 1'b1, addr, 1'b1, asid, 1'b0, 0);
     if (roll < 68) return make(0, 1'b0, 0, 1'b1, asid, 1'b0, 0);
@@ -179,38 +179,40 @@ module ist_tb_iommu
     if (roll < 82) begin
       if (guest_pieces[core].size() > 0) begin
         guest_piece_t piece;
-        piece = guest_pieces[core][$urandom_range(guest_pieces[core].size() - 1)];
-        addr = piece.va + ({$urandom, $urandom} & (piece.span - 1));
+        piece = guest_pieces[core][draw_range(stream, guest_pieces[core].size() - 1)];
+        addr = piece.va + ({draw(stream), draw(stream)} & (piece.span - 1));
         asid = int'(piece.vsatp[59:44]);
         vmid = int'(piece.hgatp[57:44]);
       end
-      return make(1, $urandom_range(1), addr, $urandom_range(1), asid, $urandom_range(3) != 0, vmid);
+      return make(1, draw_range(stream, 1), addr, draw_range(stream, 1), asid, draw_range(stream, 3) != 0, vmid);
     end
     if (roll < 95) begin
       if (guest_gpas[core].size() > 0) begin
         guest_gpa_t target;
-        target = guest_gpas[core][$urandom_range(guest_gpas[core].size() - 1)];
-        addr = target.gpa + ({$urandom, $urandom} & (target.span - 1));
+        target = guest_gpas[core][draw_range(stream, guest_gpas[core].size() - 1)];
+        addr = target.gpa + ({draw(stream), draw(stream)} & (target.span - 1));
         vmid = target.vmid;
       end
-      return make(2, $urandom_range(1), addr, 1'b0, 0, $urandom_range(3) != 0, vmid);
+      return make(2, draw_range(stream, 1), addr, 1'b0, 0, draw_range(stream, 3) != 0, vmid);
     end
-    return make(3, $urandom_range(1), addr, $urandom_range(1), asid, $urandom_range(1), vmid);
+    return make(3, draw_range(stream, 1), addr, draw_range(stream, 1), asid, draw_range(stream, 1), vmid);
   endfunction
 
-  always @(posedge i_clk) begin
+  // Called by the driver, so that a command queued in a cycle is offered in the same cycle
+  // in every build
+  function automatic void random_step();
     if (random_on && i_rst_n) begin
       if (random_wait > 0) begin
         random_wait--;
       end else begin
-        random_wait = $urandom_range(random_gap_max, random_gap_min);
-        for (int k = ($urandom_range(9) == 0 ? 4 : 1); k > 0 && in_flight() < QUEUE; k--) begin
+        random_wait = draw_range(STREAM_IOMMU_COMMANDS, random_gap_max, random_gap_min);
+        for (int k = (draw_range(STREAM_IOMMU_COMMANDS, 9) == 0 ? 4 : 1); k > 0 && in_flight() < QUEUE; k--) begin
           send(random_command());
           random_sent++;
         end
       end
     end
-  end
+  endfunction
 
   // Monitor. It runs at the falling edge, where every input already shows what the next
   // rising edge samples, so a completion reaches the model before any response of the
@@ -330,6 +332,8 @@ module ist_tb_iommu
           c.clean = ghosts == 0;
           open.push_back(c);
           accepted_total++;
+          trace_event(TRACE_IOMMU, now, c.addr, {8'(c.id), 2'(c.form), c.has_addr, c.has_asid, 16'(c.asid), c.has_vmid,
+                                                 14'(c.vmid)});
           accepted_since_reset++;
           last_accept_cycle = now;
           if (now == iommu_reset_end) first_cycle_after_iommu_reset++;
@@ -346,6 +350,7 @@ module ist_tb_iommu
   // Driver: the head of the send queue after a random gap, held until accepted. The
   // monitor has already popped an accepted request, so the next one starts here.
   always @(posedge i_clk) begin
+    random_step();
     if (reset_left > 0) begin
       o_iommu_rst_n <= 1'b0;
       o_req_valid <= offer_in_reset && send_queue.size() > 0;
@@ -357,7 +362,7 @@ module ist_tb_iommu
       if (o_req_valid && !(o_iommu_rst_n && i_rst_n && i_init === 1'b0 && i_req_ready === 1'b1)) begin
         o_req_valid <= 1'b1;
       end else begin
-        if (o_req_valid) gap_left = $urandom_range(gap_max, gap_min);
+        if (o_req_valid) gap_left = draw_range(STREAM_IOMMU_DRIVER, gap_max, gap_min);
         if (gap_left > 0) begin
           gap_left--;
           o_req_valid <= 1'b0;

@@ -352,25 +352,138 @@ package ist_tb_pkg;
     int              vmid;
   } guest_gpa_t;
 
-  // Shared deck of fence kinds for the random fences of every core. A test that sets
-  // fence_deck_on gets each kind of the mix once per round of the deck, in an order that
-  // the seed shuffles, so that a short run still carries out every kind.
-  bit fence_deck_on = 1'b0;
-  int fence_deck[$];
+  // Random streams. Each core model, agent and test thread draws from its own splitmix64
+  // stream, seeded from the test seed and the stream number. One shared generator would
+  // hand out its numbers in the simulator's process order, which differs between builds.
+  localparam int STREAM_AXI = 8;
+  localparam int STREAM_IOMMU_DRIVER = 9;
+  localparam int STREAM_IOMMU_COMMANDS = 10;
+  localparam int STREAM_APB = 11;
+  localparam int STREAM_TEST = 16;
+  localparam int STREAMS = 32;
+  localparam longint unsigned GOLDEN_GAMMA = 64'h9e37_79b9_7f4a_7c15;
 
-  function automatic int deal_fence_kind(int mix);
-    if (fence_deck.size() == 0) begin
-      for (int k = 0; k < 8; k++) if (((mix >> k) & 1) != 0) fence_deck.push_back(k);
-      for (int i = fence_deck.size() - 1; i > 0; i--) begin
-        int j;
-        int t;
-        j = $urandom_range(i);
-        t = fence_deck[i];
-        fence_deck[i] = fence_deck[j];
-        fence_deck[j] = t;
+  longint unsigned stream_state[STREAMS];
+  longint unsigned deck_seed;
+  bit streams_seeded = 1'b0;
+
+  function automatic longint unsigned mix64(longint unsigned z);
+    z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic void seed_streams(int unsigned test_seed);
+    for (int s = 0; s < STREAMS; s++) stream_state[s] = mix64({32'(test_seed), 32'(s)});
+    deck_seed = mix64({32'(test_seed), 32'(STREAMS)});
+    streams_seeded = 1'b1;
+  endfunction
+
+  // Seeded on first use, so that no process has to run before the others
+  function automatic void need_streams();
+    int unsigned test_seed;
+    if (streams_seeded) return;
+    if (!$value$plusargs("seed=%d", test_seed)) test_seed = 1;
+    seed_streams(test_seed);
+  endfunction
+
+  function automatic int unsigned draw(int stream);
+    need_streams();
+    stream_state[stream] += GOLDEN_GAMMA;
+    return 32'(mix64(stream_state[stream]) >> 32);
+  endfunction
+
+  // Same bounds as $urandom_range: max and min in either order, both included
+  function automatic int unsigned draw_range(int stream, int unsigned max, int unsigned min = 0);
+    longint unsigned span;
+    if (max < min) begin
+      int unsigned t;
+      t = max;
+      max = min;
+      min = t;
+    end
+    span = 64'(max) - 64'(min) + 1;
+    return min + 32'((64'(draw(stream)) * span) >> 32);
+  endfunction
+
+  // Trace checksum: a CRC-32 of every accepted core request and fence and every accepted
+  // IOMMU request, kept per source because the sources are visited in process order
+  localparam int TRACE_SOURCES = 10;
+  localparam int TRACE_IOMMU = 8;
+  int unsigned trace_crc[TRACE_SOURCES] = '{default: 32'hffff_ffff};
+  int unsigned trace_events[TRACE_SOURCES] = '{default: 0};
+
+  function automatic void trace_word(int source, longint unsigned word);
+    int unsigned crc;
+    crc = trace_crc[source];
+    for (int b = 0; b < 64; b++) begin
+      bit feedback;
+      feedback = crc[0] ^ word[b];
+      crc = crc >> 1;
+      if (feedback) crc ^= 32'hedb8_8320;
+    end
+    trace_crc[source] = crc;
+  endfunction
+
+  function automatic void trace_event(int source, longint unsigned cycle, longint unsigned address,
+                                      longint unsigned kind);
+    trace_word(source, cycle);
+    trace_word(source, address);
+    trace_word(source, kind);
+    trace_events[source]++;
+    if ($test$plusargs("trace_requests"))
+      $display("TRACE %0d %0d %h %h", source, cycle, address, kind);
+  endfunction
+
+  function automatic int unsigned trace_checksum();
+    int unsigned crc;
+    crc = 32'hffff_ffff;
+    for (int s = 0; s < TRACE_SOURCES; s++) begin
+      for (int b = 0; b < 32; b++) begin
+        bit feedback;
+        feedback = crc[0] ^ trace_crc[s][b];
+        crc = crc >> 1;
+        if (feedback) crc ^= 32'hedb8_8320;
       end
     end
-    return fence_deck.pop_front();
+    return ~crc;
+  endfunction
+
+  function automatic int unsigned trace_total();
+    int unsigned total;
+    total = 0;
+    foreach (trace_events[s]) total += trace_events[s];
+    return total;
+  endfunction
+
+  // Fence kinds for the random fences of every core. A test that sets fence_deck_on gets
+  // each kind of the mix once per round of a deck that the seed shuffles, so that a short
+  // run still carries out every kind. Core c deals from position c onwards, and each round
+  // is shuffled from the seed and its number alone, so no core's kinds depend on when the
+  // others deal.
+  bit fence_deck_on = 1'b0;
+  int unsigned fence_dealt[8] = '{default: 0};
+
+  function automatic int deal_fence_kind(int core, int mix);
+    int              kinds[$];
+    int unsigned     position;
+    longint unsigned state;
+    for (int k = 0; k < 8; k++) if (((mix >> k) & 1) != 0) kinds.push_back(k);
+    if (kinds.size() == 0) return 0;
+    position = core + fence_dealt[core];
+    fence_dealt[core]++;
+    need_streams();
+    state = mix64(deck_seed ^ 64'(position / kinds.size()));
+    for (int i = kinds.size() - 1; i > 0; i--) begin
+      int j;
+      int t;
+      state += GOLDEN_GAMMA;
+      j = int'((64'(mix64(state) >> 32) * 64'(i + 1)) >> 32);
+      t = kinds[i];
+      kinds[i] = kinds[j];
+      kinds[j] = t;
+    end
+    return kinds[position % kinds.size()];
   endfunction
 
   guest_piece_t guest_pieces[8][$];

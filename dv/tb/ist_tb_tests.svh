@@ -98,9 +98,21 @@ end
 // The helpers and tests are methods of classes, because Verilator inlines every module
 // task into its caller and would compile each test as one huge function. Each test
 // file's class extends the one included before it, so a test calls any earlier helper
-// without a prefix. The classes hold no data, and the test selection calls the tests
-// through one object of the last class.
+// without a prefix. The classes hold no data but the random stream of their draws, and
+// the test selection calls the tests through one object of the last class. A test that
+// forks threads which draw gives each thread an object of its own stream.
 class ist_tb_tests;
+
+int stream = STREAM_TEST;
+
+// Random draws
+function automatic int unsigned random32();
+  return draw(stream);
+endfunction
+
+function automatic int unsigned random_range(int unsigned max, int unsigned min = 0);
+  return draw_range(stream, max, min);
+endfunction
 
 // Basic steps
 
@@ -109,7 +121,7 @@ task automatic tick(int unsigned n);
 endtask
 
 function automatic longint unsigned rand64();
-  return {$urandom, $urandom};
+  return {random32(), random32()};
 endfunction
 
 function automatic longint unsigned canonical(longint unsigned va, int levels);
@@ -364,31 +376,31 @@ function automatic longint unsigned pick_va(int levels, ist_size_e size);
     longint unsigned vpn0;
     longint unsigned va;
     longint unsigned span;
-    vpn3 = (levels == 4 && $urandom_range(1) == 1) ? 511 : 0;
-    vpn1 = $urandom_range(511);
-    vpn0 = $urandom_range(511);
+    vpn3 = (levels == 4 && random_range(1) == 1) ? 511 : 0;
+    vpn1 = random_range(511);
+    vpn0 = random_range(511);
     span = 4096;
     case (size)
       SZ_2M: begin
-        vpn2 = $urandom_range(127, 64);
+        vpn2 = random_range(127, 64);
         vpn0 = 0;
         span = 64'h20_0000;
       end
       SZ_1G: begin
-        vpn2 = $urandom_range(255, 128);
+        vpn2 = random_range(255, 128);
         vpn1 = 0;
         vpn0 = 0;
         span = 64'h4000_0000;
       end
       SZ_512G: begin
-        vpn3 = $urandom_range(255, 1);
+        vpn3 = random_range(255, 1);
         vpn2 = 0;
         vpn1 = 0;
         vpn0 = 0;
         span = 64'h80_0000_0000;
       end
       default: begin
-        vpn2 = $urandom_range(1) == 1 ? $urandom_range(63, 1) : $urandom_range(511, 448);
+        vpn2 = random_range(1) == 1 ? random_range(63, 1) : random_range(511, 448);
         if (size == SZ_64K) begin
           vpn0 = vpn0 & ~64'hf;
           span = 64'h1_0000;
@@ -480,7 +492,7 @@ function automatic void shuffle_pages(int c);
   for (int i = pages[c].size() - 1; i > 0; i--) begin
     int              j;
     longint unsigned t;
-    j = $urandom_range(i);
+    j = random_range(i);
     t = pages[c][i];
     pages[c][i] = pages[c][j];
     pages[c][j] = t;
@@ -493,14 +505,14 @@ endfunction
 function automatic longint unsigned random_flags(bit always_ok);
   longint unsigned f;
   f = PTE_V | PTE_R | PTE_A;
-  if (always_ok) return LEAF_RWX | ($urandom_range(3) == 0 ? PTE_G : 0);
-  if ($urandom_range(3) != 0) f |= PTE_W;
-  if ($urandom_range(1) == 1) f |= PTE_X;
-  if ($urandom_range(3) != 0) f |= PTE_D;
-  if ($urandom_range(3) == 0) f |= PTE_U;
-  if ($urandom_range(3) == 0) f |= PTE_G;
-  if ($urandom_range(15) == 0) f &= ~PTE_A;
-  if ($urandom_range(15) == 0) f &= ~PTE_V;
+  if (always_ok) return LEAF_RWX | (random_range(3) == 0 ? PTE_G : 0);
+  if (random_range(3) != 0) f |= PTE_W;
+  if (random_range(1) == 1) f |= PTE_X;
+  if (random_range(3) != 0) f |= PTE_D;
+  if (random_range(3) == 0) f |= PTE_U;
+  if (random_range(3) == 0) f |= PTE_G;
+  if (random_range(15) == 0) f &= ~PTE_A;
+  if (random_range(15) == 0) f &= ~PTE_V;
   return f;
 endfunction
 
@@ -650,11 +662,17 @@ function automatic void print_l1_trace_log();
            fence_records[f].fence.has_vmid, fence_records[f].fence.vmid);
 endfunction
 
+// Same seed, same traffic: this line must match between runs and builds
+function automatic void print_trace_checksum();
+  $display("trace checksum %08h over %0d requests, fences and IOMMU requests", trace_checksum(), trace_total());
+endfunction
+
 task automatic end_test();
   int unsigned total;
   if ($test$plusargs("l1_trace")) print_l1_trace_log();
   total = test_program.total_responses();
   $display("responses %0d, checks %0d, AXI reads %0d, APB transfers %0d", total, checked, u_axi.reads, u_apb.transfers);
+  print_trace_checksum();
   if (checked == 0) tb_error("the test checked nothing", "checked_nothing");
   if (errors == 0) $display("RESULT %s seed %0d PASS", test_name, seed);
   else $display("RESULT %s seed %0d FAIL (%0d errors)", test_name, seed, errors);
@@ -806,6 +824,7 @@ initial begin
   end
   wait (cycle >= cycle_limit);
   tb_error($sformatf("test did not finish within %0d cycles", cycle_limit), "test_watchdog");
+  print_trace_checksum();
   $display("RESULT %s seed %0d FAIL (%0d errors)", test_name, seed, errors);
   $finish;
 end

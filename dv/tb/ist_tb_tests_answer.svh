@@ -82,7 +82,7 @@ task automatic answer_round(int c, int form, bit unmap, int unsigned delay, inou
   string           timeline;
   p = map_page(c < 4 ? root39 : root48, c < 4 ? 3 : 4, SZ_4K, LEAF_RWX, 0);
   asid = int'(core_cfg[c].satp[59:44]);
-  req = make_req(c, p.va + 64'(8 * $urandom_range(511)), ACC_LOAD, PRIV_S, core_cfg[c].status);
+  req = make_req(c, p.va + 64'(8 * random_range(511)), ACC_LOAD, PRIV_S, core_cfg[c].status);
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
   for (int n = 0; n < 8 && irq_shoot !== 1'b0; n++) tick(1);
   require(irq_shoot === 1'b0, "o_irq_shoot low after IRQ_STATUS.BCAST is cleared", "answer_irq_cleared");
@@ -258,7 +258,7 @@ task automatic test_bcast_answer_stream();
   if (ist_cfg_pkg::FULL_BUILD) full_setup();
   else setup_tables();
   // Odd seeds take an Sv39 core, even seeds an Sv48 core
-  c = seed % 2 == 1 ? $urandom_range(3) : $urandom_range(NUM_CORES - 1, 4);
+  c = seed % 2 == 1 ? random_range(3) : random_range(NUM_CORES - 1, 4);
   for (int k = 0; k < NUM_CORES; k++) core_cfg[k].log_responses = 1'b1;
   asid = int'(core_cfg[c].satp[59:44]);
   for (int i = 0; i < 6; i++) begin
@@ -309,11 +309,11 @@ task automatic test_bcast_answer_stream();
           list[i].waiting = 1'b0;
         end
       end
-      if (cycle < stop && !list[i].waiting && $urandom_range(1) == 0) begin
+      if (cycle < stop && !list[i].waiting && random_range(1) == 0) begin
         list[i].waiting = 1'b1;
         list[i].queued = cycle;
         list[i].reads_at_queue = leaf_reads_of(list[i].slot);
-        push_req(c, list[i].va + 64'(8 * $urandom_range(511)), ACC_LOAD);
+        push_req(c, list[i].va + 64'(8 * random_range(511)), ACC_LOAD);
         requests++;
       end
       if (list[i].waiting) busy.push_back(i);
@@ -326,17 +326,17 @@ task automatic test_bcast_answer_stream();
       bcast_t          b;
       int              pick;
       int              roll;
-      pick = busy.size() > 0 && $urandom_range(3) != 0 ? busy[$urandom_range(busy.size() - 1)] :
-          $urandom_range(list.size() - 1);
-      roll = $urandom_range(9);
+      pick = busy.size() > 0 && random_range(3) != 0 ? busy[random_range(busy.size() - 1)] :
+          random_range(list.size() - 1);
+      roll = random_range(9);
       s.form = roll < 7 ? 0 : roll < 9 ? 1 : 2;
       s.va = list[pick].va;
-      if ($urandom_range(2) == 0) begin
+      if (random_range(2) == 0) begin
         list[pick].page.pte = list[pick].page.pte[0] ? 64'h0 : pte_of(random_ppn(SZ_4K), LEAF_RWX);
         rewrite_leaf(list[pick].page, list[pick].page.pte);
       end
       case (s.form)
-        0: b = command(0, 1'b1, s.va + 64'(8 * $urandom_range(511)), $urandom_range(1), asid, 1'b0, 0);
+        0: b = command(0, 1'b1, s.va + 64'(8 * random_range(511)), random_range(1), asid, 1'b0, 0);
         1: b = command(0, 1'b0, 0, 1'b1, asid, 1'b0, 0);
         default: b = command(0, 1'b0, 0, 1'b0, 0, 1'b0, 0);
       endcase
@@ -347,7 +347,7 @@ task automatic test_bcast_answer_stream();
       commands.push_back(s);
     end
 
-    gap_end = cycle + $urandom_range(200, 10);
+    gap_end = cycle + random_range(200, 10);
     while (cycle < gap_end) begin
       stream_poll(commands);
       tick(1);
@@ -404,7 +404,7 @@ task automatic test_bcast_answer_spaced();
   if (ist_cfg_pkg::FULL_BUILD) full_setup();
   else setup_tables();
   // Odd seeds take an Sv39 core, even seeds an Sv48 core
-  c = seed % 2 == 1 ? $urandom_range(3) : $urandom_range(NUM_CORES - 1, 4);
+  c = seed % 2 == 1 ? random_range(3) : random_range(NUM_CORES - 1, 4);
   levels = c < 4 ? 3 : 4;
   for (int k = 0; k < NUM_CORES; k++) core_cfg[k].log_responses = 1'b1;
   asid = int'(core_cfg[c].satp[59:44]);
@@ -458,11 +458,11 @@ task automatic test_bcast_answer_spaced();
           list[i].waiting = 1'b0;
         end
       end
-      if (cycle < stop && !list[i].waiting && $urandom_range(1) == 0) begin
+      if (cycle < stop && !list[i].waiting && random_range(1) == 0) begin
         list[i].waiting = 1'b1;
         list[i].queued = cycle;
         list[i].reads_at_queue = leaf_reads_of(list[i].slot);
-        push_req(c, list[i].va + 64'(8 * $urandom_range(511)), ACC_LOAD);
+        push_req(c, list[i].va + 64'(8 * random_range(511)), ACC_LOAD);
         requests++;
       end
     end
@@ -476,17 +476,17 @@ task automatic test_bcast_answer_spaced();
       int              pick;
       int              roll;
       foreach (list[i]) if (list[i].waiting) busy.push_back(i);
-      pick = busy.size() > 0 && $urandom_range(3) != 0 ? busy[$urandom_range(busy.size() - 1)] :
-          $urandom_range(list.size() - 1);
-      roll = $urandom_range(19);
+      pick = busy.size() > 0 && random_range(3) != 0 ? busy[random_range(busy.size() - 1)] :
+          random_range(list.size() - 1);
+      roll = random_range(19);
       s.form = roll < 15 ? 0 : roll < 18 ? 1 : 2;
       s.va = list[pick].va;
-      if ($urandom_range(2) == 0) begin
+      if (random_range(2) == 0) begin
         list[pick].page.pte = list[pick].page.pte[0] ? 64'h0 : pte_of(random_ppn(SZ_4K), LEAF_RWX);
         rewrite_leaf(list[pick].page, list[pick].page.pte);
       end
       case (s.form)
-        0: b = command(0, 1'b1, s.va + 64'(8 * $urandom_range(511)), $urandom_range(1), asid, 1'b0, 0);
+        0: b = command(0, 1'b1, s.va + 64'(8 * random_range(511)), random_range(1), asid, 1'b0, 0);
         1: b = command(0, 1'b0, 0, 1'b1, asid, 1'b0, 0);
         default: b = command(0, 1'b0, 0, 1'b0, 0, 1'b0, 0);
       endcase
@@ -495,7 +495,7 @@ task automatic test_bcast_answer_spaced();
       s.issued = b.issued;
       s.completed = 0;
       commands.push_back(s);
-      next_command = b.issued + walk_cycles + 1 + $urandom_range(walk_cycles);
+      next_command = b.issued + walk_cycles + 1 + random_range(walk_cycles);
     end
 
     stream_poll(commands);

@@ -38,8 +38,8 @@ task automatic test_sizes();
       count = s == SZ_4K ? 16 : s == SZ_512G ? 3 : 5;
       for (int i = 0; i < count; i++) begin
         longint unsigned flags;
-        flags = LEAF_RWX | ($urandom_range(3) == 0 ? PTE_U : 0) | ($urandom_range(3) == 0 ? PTE_G : 0);
-        p = map_page(root, levels, ist_size_e'(s), flags, $urandom_range(2));
+        flags = LEAF_RWX | (random_range(3) == 0 ? PTE_U : 0) | (random_range(3) == 0 ? PTE_G : 0);
+        p = map_page(root, levels, ist_size_e'(s), flags, random_range(2));
         for (int c = r * 4; c < r * 4 + 4; c++) give_page(c, p);
       end
     end
@@ -159,7 +159,7 @@ task automatic test_faults();
             logic [7:0] status;
             if (pr == 2) continue;
             priv   = ist_priv_e'(pr);
-            status = core_cfg[c].status | (8'($urandom) & (ST_SUM | ST_MXR));
+            status = core_cfg[c].status | (8'(random32()) & (ST_SUM | ST_MXR));
             directed_req[c].push_back(make_req(c, vas[i], ist_access_e'(a), priv, status));
           end
         end
@@ -346,7 +346,7 @@ task automatic test_hit_under_miss();
   core_cfg[0].log_responses = 1'b1;
   for (int i = 0; i < 24; i++) begin
     push_req(0, cold[i].va + 64'h40, ACC_LOAD);
-    for (int k = 0; k < 40; k++) push_req(0, warm[$urandom_range(15)].va + 64'(8 * k), ACC_LOAD);
+    for (int k = 0; k < 40; k++) push_req(0, warm[random_range(15)].va + 64'(8 * k), ACC_LOAD);
   end
   drain();
 
@@ -501,10 +501,10 @@ task automatic test_slice_evict();
   int                    found4k;
   int                    found2m;
   setup_tables();
-  slice   = 3'($urandom);
-  group   = 1'($urandom);
-  set4k   = 8'($urandom);
-  set2m   = 8'($urandom);
+  slice   = 3'(random32());
+  group   = 1'(random32());
+  set4k   = 8'(random32());
+  set2m   = 8'(random32());
   found4k = 0;
   found2m = 0;
   // Sv48 gives enough 2 MiB regions to find thirty in one set
@@ -514,7 +514,7 @@ task automatic test_slice_evict();
     logic [VPN_W-1:0] vpn;
     bit big;
     big = found2m < 30 && (tries % 2 == 1 || found4k >= 60);
-    va  = {16'h0, 8'($urandom_range(127, 1)), 1'b0, 9'($urandom), 9'($urandom), big ? 9'h0 : 9'($urandom), 12'h0};
+    va  = {16'h0, 8'(random_range(127, 1)), 1'b0, 9'(random32()), 9'(random32()), big ? 9'h0 : 9'(random32()), 12'h0};
     vpn = va[49:12];
     if (ist_slice_hash(vpn) != slice || ist_group_hash(vpn) != group) continue;
     // The set hashes share bits with the slice and group hashes, so the first page
@@ -682,7 +682,7 @@ task automatic test_global_switch_traffic();
   for (int round = 0; round < 3; round++) begin
     if (round > 0) begin
       reg_write(REG_CTRL, 32'h0);
-      tick(500 + $urandom_range(500));
+      tick(500 + random_range(500));
     end
     reg_write(REG_CTRL, 32'h1);
     traffic(1'b1);

@@ -93,7 +93,7 @@ task automatic bcast_issue_retry(inout bcast_t b, input int unsigned limit, outp
       tb_error($sformatf("command refused for %0d cycles", limit), "bcast_refused_long");
       return;
     end
-    tick($urandom_range(40, 10));
+    tick(random_range(40, 10));
   end
 endtask
 
@@ -114,8 +114,8 @@ function automatic bcast_t make_bcast(int form, bit has_addr, longint unsigned a
   b.addr = addr;
   b.has_asid = has_asid;
   b.asid = asid;
-  b.has_vmid = form != 0 && $urandom_range(1) == 1;
-  b.vmid = $urandom_range(16383);
+  b.has_vmid = form != 0 && random_range(1) == 1;
+  b.vmid = random_range(16383);
   b.irq = irq;
   return b;
 endfunction
@@ -227,7 +227,7 @@ task automatic bcast_latency_sample(bit all, bit with_fences, output int unsigne
 
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
   irq_shoot_armed = 1'b1;
-  b = make_bcast(0, !all, walked[$urandom_range(walked.size() - 1)].va, 1'b0, 0, 1'b1);
+  b = make_bcast(0, !all, walked[random_range(walked.size() - 1)].va, 1'b0, 0, 1'b1);
   bcast_issue(b, refused);
   if (refused) begin
     tb_error("latency command refused", "latency_command_refused");
@@ -287,7 +287,7 @@ task automatic test_bcast_queue_full();
 
   reg_write(REG_BCAST_CTRL, 32'h1);
   for (int n = 0; n < BCAST_DEPTH; n++) begin
-    p = page_list[$urandom_range(page_list.size() - 1)];
+    p = page_list[random_range(page_list.size() - 1)];
     b = make_bcast(0, 1'b1, p.va, 1'b0, 0, n == BCAST_DEPTH - 1);
     bcast_issue(b, refused);
     require(!refused, $sformatf("command %0d of %0d accepted", n + 1, BCAST_DEPTH), "queue_command_accepted");
@@ -363,7 +363,7 @@ task automatic bcast_forms();
   page_t p;
   for (int form = 0; form < 7; form++) begin
     int index;
-    index = $urandom_range(page_list.size() - 1);
+    index = random_range(page_list.size() - 1);
     p = page_list[index];
     for (int c = 0; c < NUM_CORES; c++) begin
       foreach (pages[c][i]) push_req(c, pages[c][i], i % 3 == 0 ? ACC_FETCH : ACC_LOAD);
@@ -398,12 +398,12 @@ task automatic foreign_burst(int count, int vmid, output int unsigned refusals);
     bcast_t          b;
     int unsigned     tries;
     longint unsigned distant;
-    distant = (64'($urandom_range(191, 128)) << 39) | (64'($urandom_range(32'h7ff_ffff)) << 12);
-    case ($urandom_range(2))
+    distant = (64'(random_range(191, 128)) << 39) | (64'(random_range(32'h7ff_ffff)) << 12);
+    case (random_range(2))
       0: b = make_bcast(0, 1'b1, distant, 1'b0, 0, 1'b0);
       1: b = make_bcast(0, 1'b1, distant, 1'b1, 7, 1'b0);
       default: begin
-        b = make_bcast(2, 1'b1, 64'hc0_0000_0000 | (64'($urandom_range(32'h3_ffff)) << 12), 1'b0, 0, 1'b0);
+        b = make_bcast(2, 1'b1, 64'hc0_0000_0000 | (64'(random_range(32'h3_ffff)) << 12), 1'b0, 0, 1'b0);
         b.has_vmid = 1'b1;
         b.vmid = vmid;
       end
@@ -442,32 +442,32 @@ task automatic test_bcast_random();
   irq_checks = 0;
   for (int n = 0; n < 60; n++) begin
     int burst;
-    tick($urandom_range(300, 50));
-    if ($urandom_range(3) == 0) change_random_leaf(1'b0);
+    tick(random_range(300, 50));
+    if (random_range(3) == 0) change_random_leaf(1'b0);
 
     // A leaf change that a burst of commands covers, or not
-    burst = $urandom_range(4) == 0 ? $urandom_range(10, 6) : $urandom_range(2, 1);
+    burst = random_range(4) == 0 ? random_range(10, 6) : random_range(2, 1);
     for (int k = 0; k < burst; k++) begin
       page_t  p;
       int     index;
       int     roll;
       int     asid;
       bcast_t b;
-      index = $urandom_range(page_list.size() - 1);
+      index = random_range(page_list.size() - 1);
       p = page_list[index];
       asid = p.levels == 3 ? 1 : 2;
       if (k == 0) begin
-        p.pte = pte_of(random_ppn(p.size), random_flags($urandom_range(3) != 0)) |
-            (longint'($urandom_range(2)) << 61) | (p.size == SZ_64K ? PTE_N : 0);
+        p.pte = pte_of(random_ppn(p.size), random_flags(random_range(3) != 0)) |
+            (longint'(random_range(2)) << 61) | (p.size == SZ_64K ? PTE_N : 0);
         rewrite_leaf(p, p.pte);
         page_list[index] = p;
       end
-      roll = $urandom_range(19);
-      if (roll < 8) b = make_bcast(0, 1'b1, p.va + (rand64() & (p.span - 1)), 1'b0, 0, $urandom_range(3) == 0);
-      else if (roll < 11) b = make_bcast(0, 1'b1, p.va, 1'b1, $urandom_range(4) == 0 ? 3 : asid, $urandom_range(1));
-      else if (roll < 14) b = make_bcast(0, 1'b0, 0, 1'b1, asid, $urandom_range(1));
-      else if (roll < 16) b = make_bcast(0, 1'b0, 0, 1'b0, 0, $urandom_range(1));
-      else b = make_bcast($urandom_range(2, 1), $urandom_range(1), p.va, $urandom_range(1), asid, $urandom_range(1));
+      roll = random_range(19);
+      if (roll < 8) b = make_bcast(0, 1'b1, p.va + (rand64() & (p.span - 1)), 1'b0, 0, random_range(3) == 0);
+      else if (roll < 11) b = make_bcast(0, 1'b1, p.va, 1'b1, random_range(4) == 0 ? 3 : asid, random_range(1));
+      else if (roll < 14) b = make_bcast(0, 1'b0, 0, 1'b1, asid, random_range(1));
+      else if (roll < 16) b = make_bcast(0, 1'b0, 0, 1'b0, 0, random_range(1));
+      else b = make_bcast(random_range(2, 1), random_range(1), p.va, random_range(1), asid, random_range(1));
       bcast_issue_retry(b, 20000, tries);
       refusals += tries;
       commands++;
@@ -476,7 +476,7 @@ task automatic test_bcast_random();
     // Now and then a stream that covers nothing
     if (n % 3 == 1) begin
       int count;
-      count = $urandom_range(24, 12);
+      count = random_range(24, 12);
       foreign_burst(count, 13, tries);
       refusals += tries;
       foreign += count;
@@ -484,7 +484,7 @@ task automatic test_bcast_random();
 
     // Completion and the interrupt
     bcast_poll(completed);
-    if ($urandom_range(1) == 0 && bcast_irq_expected > 0) begin
+    if (random_range(1) == 0 && bcast_irq_expected > 0) begin
       int unsigned outstanding_irq;
       outstanding_irq = 0;
       foreach (bcast_queue[i]) if (bcast_queue[i].irq) outstanding_irq++;

@@ -217,16 +217,16 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
   if (array <= ARR_DTLB) begin
     c = probe;
   end else begin
-    take_core($urandom_range(NUM_CORES - 1), 1, c);
+    take_core(random_range(NUM_CORES - 1), 1, c);
     saved_fence_rate = core_cfg[c].fence_rate;
     core_cfg[c].fence_rate = 0;
   end
-  inst = array <= ARR_DTLB ? c : array == ARR_SLICE ? $urandom_range(7) : 0;
+  inst = array <= ARR_DTLB ? c : array == ARR_SLICE ? random_range(7) : 0;
   if (array == ARR_SLICE) slice_target = inst;
-  two = $urandom_range(1) == 1;
+  two = random_range(1) == 1;
   width = codeword_bits(array);
-  bit0 = $urandom_range(width - 1);
-  bit1 = (bit0 + $urandom_range(width - 1, 1)) % width;
+  bit0 = random_range(width - 1);
+  bit1 = (bit0 + random_range(width - 1, 1)) % width;
   fill_access = array == ARR_ITLB ? ACC_FETCH : ACC_LOAD;
   read_access = array == ARR_DTLB ? ACC_LOAD : ACC_FETCH;
 
@@ -236,7 +236,7 @@ task automatic campaign_episode(int array, int probe, inout campaign_stats_t sta
       // Few 1 GiB pages exist, so one is reused with a new leaf and fenced
       int          index;
       int unsigned fences_target;
-      index = c < 4 ? $urandom_range(15) : 16 + $urandom_range(15);
+      index = c < 4 ? random_range(15) : 16 + random_range(15);
       p = giant_pool[index];
       p.pte = pte_of(random_ppn(SZ_1G), LEAF_RWX);
       rewrite_leaf(p, p.pte);
@@ -356,13 +356,13 @@ task automatic campaign_guest_episode(int array, inout campaign_stats_t stats);
   int              saved_fence_rate;
   longint unsigned readback_start;
 
-  take_core($urandom_range(NUM_CORES - 1), 1, c);
+  take_core(random_range(NUM_CORES - 1), 1, c);
   saved_fence_rate = core_cfg[c].fence_rate;
   core_cfg[c].fence_rate = 0;
-  two = $urandom_range(1) == 1;
+  two = random_range(1) == 1;
   width = codeword_bits(array);
-  bit0 = $urandom_range(width - 1);
-  bit1 = (bit0 + $urandom_range(width - 1, 1)) % width;
+  bit0 = random_range(width - 1);
+  bit1 = (bit0 + random_range(width - 1, 1)) % width;
   armed = 1'b0;
   pending = 32'h1 << array;
   target = directed_answered[c];
@@ -474,12 +474,13 @@ function automatic int unsigned share_of(int unsigned injections, int array);
 endfunction
 
 task automatic test_campaign();
-  int unsigned     injections;
-  campaign_stats_t stats[CAMPAIGN_ARRAYS];
-  int unsigned     total_walks;
-  int unsigned     worst;
-  int unsigned     recoveries;
-  logic     [31:0] data;
+  int unsigned          injections;
+  campaign_stats_t      stats[CAMPAIGN_ARRAYS];
+  ist_tb_tests_campaign threads[CAMPAIGN_ARRAYS];
+  int unsigned          total_walks;
+  int unsigned          worst;
+  int unsigned          recoveries;
+  logic          [31:0] data;
   if (!$value$plusargs("injections=%d", injections)) injections = 2000;
   raise_cycle_limit(400000 + 64'(injections) * 1000);
   setup_random_pages(48, 0);
@@ -506,15 +507,19 @@ task automatic test_campaign();
   start_block();
   traffic(1'b1);
   foreach (stats[a]) stats[a] = '{default: 0};
+  foreach (threads[a]) begin
+    threads[a] = new;
+    threads[a].stream = STREAM_TEST + 1 + a;
+  end
   fork
-    campaign_thread(ARR_ITLB, share_of(injections, ARR_ITLB), stats[ARR_ITLB]);
-    campaign_thread(ARR_DTLB, share_of(injections, ARR_DTLB), stats[ARR_DTLB]);
-    campaign_thread(ARR_GIANT, share_of(injections, ARR_GIANT), stats[ARR_GIANT]);
-    campaign_thread(ARR_SLICE, share_of(injections, ARR_SLICE), stats[ARR_SLICE]);
-    campaign_thread(ARR_WC_S1, share_of(injections, ARR_WC_S1), stats[ARR_WC_S1]);
+    threads[ARR_ITLB].campaign_thread(ARR_ITLB, share_of(injections, ARR_ITLB), stats[ARR_ITLB]);
+    threads[ARR_DTLB].campaign_thread(ARR_DTLB, share_of(injections, ARR_DTLB), stats[ARR_DTLB]);
+    threads[ARR_GIANT].campaign_thread(ARR_GIANT, share_of(injections, ARR_GIANT), stats[ARR_GIANT]);
+    threads[ARR_SLICE].campaign_thread(ARR_SLICE, share_of(injections, ARR_SLICE), stats[ARR_SLICE]);
+    threads[ARR_WC_S1].campaign_thread(ARR_WC_S1, share_of(injections, ARR_WC_S1), stats[ARR_WC_S1]);
     if (CAMPAIGN_ARRAYS > ARR_COUNT)
-      campaign_guest_thread(share_of(injections, ARR_WC_G) + share_of(injections, ARR_WC_GPA), stats[ARR_WC_G],
-                            stats[ARR_WC_GPA]);
+      threads[ARR_WC_G].campaign_guest_thread(share_of(injections, ARR_WC_G) + share_of(injections, ARR_WC_GPA),
+                                              stats[ARR_WC_G], stats[ARR_WC_GPA]);
   join
   drain(80000);
 

@@ -35,7 +35,7 @@ task automatic reset_with_access(bit write, bit in_reset, int unsigned addr, log
   open = total_outstanding();
   require(open > 0, $sformatf("%s: requests open when reset starts", what), "apb_first_reset_idle");
   rst_n <= 1'b0;
-  tick($urandom_range(8, 2));
+  tick(random_range(8, 2));
   if (in_reset) begin
     fork
       u_apb.transfer_now(write, addr, wdata, rdata, err, waits);
@@ -89,10 +89,10 @@ task automatic test_apb_first_cycle();
     in_reset = k >= 2;
     what = $sformatf("%s with its %s phase in the first cycle after reset", write ? "write" : "read",
                      in_reset ? "access" : "setup");
-    old_limit = 32'h2000 + $urandom_range(32'hf_0000);
-    value = 32'h2000 + $urandom_range(32'hf_0000);
+    old_limit = 32'h2000 + random_range(32'hf_0000);
+    value = 32'h2000 + random_range(32'hf_0000);
     reg_write(REG_WD_LIMIT, old_limit);
-    tick($urandom_range(1200, 400));
+    tick(random_range(1200, 400));
     reset_with_access(write, in_reset, REG_WD_LIMIT, value, what, data);
     if (write) begin
       reg_expect(REG_WD_LIMIT, 32'hffff_ffff, value, {what, ", read back"}, "apb_first_write_lost");
@@ -137,16 +137,16 @@ task automatic region_round(int n);
     0: size = SZ_2M;
     1: size = SZ_1G;
     2: size = SZ_512G;
-    default: size = $urandom_range(1) ? SZ_2M : SZ_1G;
+    default: size = random_range(1) ? SZ_2M : SZ_1G;
   endcase
   if (size == SZ_512G) begin
-    c = $urandom_range(NUM_CORES - 1, 4);
+    c = random_range(NUM_CORES - 1, 4);
     levels = 4;
     root = root48;
     asid = 2;
     first = 4;
   end else begin
-    c = $urandom_range(3);
+    c = random_range(3);
     levels = 3;
     root = root39;
     asid = 1;
@@ -155,7 +155,7 @@ task automatic region_round(int n);
   p = map_page(root, levels, size, LEAF_RWX, 0);
   walk_va = p.va + ((rand64() % p.span) & ~64'h7);
   do command_va = p.va + ((rand64() % p.span) & ~64'hfff); while (command_va >> 12 == walk_va >> 12);
-  has_asid = $urandom_range(1);
+  has_asid = random_range(1);
   what = $sformatf("round %0d, %s page %h, walk for %h, command for %h%s", n, size.name(), p.va, walk_va, command_va,
                    has_asid ? " in its ASID" : "");
 

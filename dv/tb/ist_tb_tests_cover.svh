@@ -58,8 +58,8 @@ task automatic test_reset_fences();
   start_block();
   traffic(1'b1);
   for (int k = 0; k < 4; k++) begin
-    tick($urandom_range(4000, 1500));
-    reset_block($urandom_range(20, 1));
+    tick(random_range(4000, 1500));
+    reset_block(random_range(20, 1));
     wait_init();
   end
   tick(2000);

@@ -7,7 +7,7 @@ class ist_tb_tests_errors extends ist_tb_tests_stuck;
 task automatic slice_error(int slice, bit two);
   page_t p;
   int    bit0;
-  bit0 = $urandom_range(8);
+  bit0 = random_range(8);
   p = map_at(root39, 3, va_in_slice(slice), SZ_4K, LEAF_RWX, 0);
   arm_injection(ARR_SLICE, slice, two, bit0, bit0 + 1);
   push_req(0, p.va, ACC_LOAD);
@@ -21,7 +21,7 @@ endtask
 task automatic giant_error(bit two);
   page_t p;
   int    bit0;
-  bit0 = $urandom_range(8);
+  bit0 = random_range(8);
   p = map_page(root39, 3, SZ_1G, LEAF_RWX, 0);
   arm_injection(ARR_GIANT, 0, two, bit0, bit0 + 1);
   push_req(0, p.va, ACC_LOAD);
@@ -36,7 +36,7 @@ endtask
 task automatic dtlb_error(int c);
   page_t p;
   int    bit0;
-  bit0 = L1_PPN_BIT + $urandom_range(30);
+  bit0 = L1_PPN_BIT + random_range(30);
   p = map_page(c < 4 ? root39 : root48, c < 4 ? 3 : 4, SZ_4K, LEAF_RWX, 0);
   arm_injection(ARR_DTLB, c, 1'b1, bit0, bit0 + 1);
   push_req(c, p.va, ACC_LOAD);
@@ -57,7 +57,7 @@ task automatic test_error_log();
   reg_expect(REG_LOG_STATUS, 32'h7, 32'h0, "log empty after reset", "log_empty_reset");
 
   // First error: a corrected slice word
-  slice = $urandom_range(7);
+  slice = random_range(7);
   slice_error(slice, 1'b0);
   error_count_is(ARR_SLICE, 1, 0, "one corrected slice error", "log_slice_count");
   reg_expect(REG_LOG_STATUS, 32'h7, 32'h5, "first error logged as corrected, no overflow", "log_first_corrected");
@@ -68,7 +68,7 @@ task automatic test_error_log();
   require(syndrome[9:0] != 0, "syndrome of a corrected error is not zero", "log_syndrome_nonzero");
 
   // Later errors, in another array and uncorrectable, only set OVERFLOW
-  c = $urandom_range(NUM_CORES - 1);
+  c = random_range(NUM_CORES - 1);
   dtlb_error(c);
   error_count_is(ARR_DTLB, 0, 1, "one DTLB error", "log_dtlb_count");
   reg_expect(REG_LOG_STATUS, 32'h7, 32'h7, "second error sets OVERFLOW and keeps the first", "log_overflow_set");
@@ -106,12 +106,12 @@ task automatic test_ce_threshold();
 
   // The count reaching the threshold raises the status and the interrupt
   for (int n = 1; n <= 2; n++) begin
-    slice_error($urandom_range(7), 1'b0);
+    slice_error(random_range(7), 1'b0);
     threshold_expect(ARR_SLICE, 1'b0, $sformatf("below the threshold after %0d corrected errors", n),
                      "threshold_below");
     require(irq_ras === 1'b0, "o_irq_ras low below the threshold", "threshold_irq_below");
   end
-  slice_error($urandom_range(7), 1'b0);
+  slice_error(random_range(7), 1'b0);
   error_count_is(ARR_SLICE, 3, 0, "three corrected slice errors", "threshold_count_three");
   threshold_expect(ARR_SLICE, 1'b1, "IRQ_STATUS.THRESHOLD[slice] at the threshold", "threshold_reached");
   require(irq_ras === 1'b1, "o_irq_ras raised at the threshold", "threshold_irq_raised");
@@ -122,18 +122,18 @@ task automatic test_ce_threshold();
   threshold_expect(ARR_SLICE, 1'b0, "THRESHOLD[slice] cleared", "threshold_cleared");
   tick(1);
   require(irq_ras === 1'b0, "o_irq_ras lowered", "threshold_irq_lowered");
-  slice_error($urandom_range(7), 1'b0);
+  slice_error(random_range(7), 1'b0);
   threshold_expect(ARR_SLICE, 1'b0, "a count already past the threshold raises nothing", "threshold_past_count");
 
   // Uncorrectable errors do not count toward it
-  slice_error($urandom_range(7), 1'b1);
+  slice_error(random_range(7), 1'b1);
   error_count_is(ARR_SLICE, 4, 1, "four corrected and one uncorrectable slice error", "threshold_count_five");
 
   // A threshold raised above the count arms it again
   reg_write(REG_THRESHOLD + 4 * ARR_SLICE, 6);
-  slice_error($urandom_range(7), 1'b0);
+  slice_error(random_range(7), 1'b0);
   threshold_expect(ARR_SLICE, 1'b0, "count 5 below the new threshold", "threshold_raised_below");
-  slice_error($urandom_range(7), 1'b0);
+  slice_error(random_range(7), 1'b0);
   threshold_expect(ARR_SLICE, 1'b1, "count 6 at the new threshold", "threshold_raised_at");
   reg_write(REG_IRQ_STATUS, 32'h1 << ARR_SLICE);
 
@@ -142,7 +142,7 @@ task automatic test_ce_threshold();
   error_count_is(ARR_SLICE, 0, 1, "corrected count cleared, uncorrectable count kept", "threshold_count_cleared");
   reg_write(REG_IRQ_ENABLE, 32'h0);
   reg_write(REG_THRESHOLD + 4 * ARR_SLICE, 1);
-  slice_error($urandom_range(7), 1'b0);
+  slice_error(random_range(7), 1'b0);
   threshold_expect(ARR_SLICE, 1'b1, "threshold 1 reached with the interrupt disabled", "threshold_irq_disabled_status");
   require(irq_ras === 1'b0, "o_irq_ras low while disabled", "threshold_irq_disabled");
   reg_write(REG_IRQ_ENABLE, 32'h1 << ARR_SLICE);
@@ -153,7 +153,7 @@ task automatic test_ce_threshold();
   // Threshold 0 turns it off
   reg_write(REG_RAS_CLEAR, 32'h1 << ARR_SLICE);
   reg_write(REG_THRESHOLD + 4 * ARR_SLICE, 0);
-  slice_error($urandom_range(7), 1'b0);
+  slice_error(random_range(7), 1'b0);
   threshold_expect(ARR_SLICE, 1'b0, "threshold 0 raises nothing", "threshold_zero");
 
   // Each array has its own threshold
@@ -185,7 +185,7 @@ task automatic bus_error_case(int c, int guest, longint unsigned va, longint uns
   int unsigned seen_before;
   int unsigned faults_before;
   int unsigned reads_before;
-  access = ist_access_e'($urandom_range(2));
+  access = ist_access_e'(random_range(2));
   cause = int'(ist_access_cause(access));
   fence_everything(c);
   ist_mem_set_err(slot, resp, cycle);

@@ -385,13 +385,13 @@ function automatic longint unsigned random_g_flags(bit always_ok);
   longint unsigned f;
   f = G_LEAF;
   if (always_ok) return f;
-  if ($urandom_range(5) == 0) f &= ~PTE_W;
-  if ($urandom_range(5) == 0) f &= ~PTE_X;
-  if ($urandom_range(7) == 0) f &= ~PTE_R;
-  if ($urandom_range(15) == 0) f &= ~PTE_U;
-  if ($urandom_range(15) == 0) f &= ~PTE_A;
-  if ($urandom_range(7) == 0) f &= ~PTE_D;
-  if ($urandom_range(31) == 0) f &= ~PTE_V;
+  if (random_range(5) == 0) f &= ~PTE_W;
+  if (random_range(5) == 0) f &= ~PTE_X;
+  if (random_range(7) == 0) f &= ~PTE_R;
+  if (random_range(15) == 0) f &= ~PTE_U;
+  if (random_range(15) == 0) f &= ~PTE_A;
+  if (random_range(7) == 0) f &= ~PTE_D;
+  if (random_range(31) == 0) f &= ~PTE_V;
   if ((f & PTE_R) == 0 && (f & PTE_W) != 0) f &= ~PTE_W;
   return f;
 endfunction
@@ -456,8 +456,8 @@ task automatic test_two_stage_sizes();
         if (g.glevels == 0 && gs != 0) continue;
         if (gs == SZ_512G && g.glevels != 4) continue;
         page = map_guest_page(group[i], ist_size_e'(s), ist_size_e'(gs),
-                              LEAF_RWX | ($urandom_range(3) == 0 ? PTE_G : 0),
-                              G_LEAF, $urandom_range(2), $urandom_range(2));
+                              LEAF_RWX | (random_range(3) == 0 ? PTE_G : 0),
+                              G_LEAF, random_range(2), random_range(2));
         give_guest_page(i, page);
         for (int k = guest_pages[page].first_piece; k < guest_pages[page].first_piece + guest_pages[page].pieces; k++)
         push_vreq(i, group[i], pieces[k].va + (rand64() & (pieces[k].span - 1) & ~64'h7), ACC_LOAD);
@@ -751,32 +751,32 @@ task automatic change_guest_leaf();
   guest_page_t pg;
   guest_t      g;
   bit          vs_side;
-  k = $urandom_range(pieces.size() - 1);
+  k = random_range(pieces.size() - 1);
   pc = pieces[k];
   pg = guest_pages[pc.page];
   g  = guests[pg.guest];
-  vs_side = g.glevels == 0 || (g.vlevels != 0 && $urandom_range(1) == 1);
+  vs_side = g.glevels == 0 || (g.vlevels != 0 && random_range(1) == 1);
   if (vs_side) begin
     longint unsigned flags;
-    flags = random_flags($urandom_range(3) != 0);
+    flags = random_flags(random_range(3) != 0);
     pg.vs_pte = (pg.vs_pte & ~64'hff) | (flags & 64'hff);
     vs_write(pg.guest, pg.va, pg.vs_size, pg.vs_pte);
     guest_pages[pc.page] = pg;
   end else begin
-    pc.g_pte = g_pte_of(pg.g_size, random_g_flags($urandom_range(3) != 0), $urandom_range(2));
+    pc.g_pte = g_pte_of(pg.g_size, random_g_flags(random_range(3) != 0), random_range(2));
     g_write(pg.guest, pc.gpa & ~(span_of(pg.g_size) - 1), pg.g_size, pc.g_pte);
     pieces[k] = pc;
   end
-  if ($urandom_range(9) < 3) return;
+  if (random_range(9) < 3) return;
   for (int c = 0; c < NUM_CORES; c++) begin
     bit uses;
     uses = 1'b0;
     foreach (guest_pieces[c][i]) if (guest_pieces[c][i].hgatp == g.hgatp && guest_pieces[c][i].vsatp == g.vsatp) uses = 1'b1;
     if (!uses) continue;
     if (vs_side)
-      directed_fence[c].push_back(make_hfence(FI_HFENCE_VVMA, $urandom_range(3) != 0 && pg.vs_size != SZ_64K,
+      directed_fence[c].push_back(make_hfence(FI_HFENCE_VVMA, random_range(3) != 0 && pg.vs_size != SZ_64K,
                                               pc.va, 1'b0, 0, 1'b1, g.vmid));
-    else if ($urandom_range(3) == 0) begin
+    else if (random_range(3) == 0) begin
       directed_fence[c].push_back(make_hfence(FI_HINVAL_GVMA, 1'b1, pc.gpa, 1'b0, 0, 1'b1, g.vmid));
       directed_fence[c].push_back(make_fence(FI_SFENCE_INVAL_IR, 0, 0, 0, 0));
     end else
@@ -811,8 +811,8 @@ task automatic test_two_stage_random();
       vs_size = g.vlevels == 0 ? SZ_4K : random_guest_size(g.vlevels);
       if (vs_size == SZ_512G && g.glevels == 3) vs_size = SZ_1G;
       g_size = g.glevels == 0 ? SZ_4K : random_guest_size(g.glevels);
-      page = map_guest_page(group[i], vs_size, g_size, random_flags($urandom_range(3) != 0),
-                            random_g_flags($urandom_range(3) != 0), $urandom_range(2), $urandom_range(2));
+      page = map_guest_page(group[i], vs_size, g_size, random_flags(random_range(3) != 0),
+                            random_g_flags(random_range(3) != 0), random_range(2), random_range(2));
       // Each core runs three of the five guests, so VMIDs meet on every core
       for (int c = 0; c < NUM_CORES; c++) if ((c + 5 - i) % 5 < 3) give_guest_page(c, page);
     end
@@ -822,7 +822,7 @@ task automatic test_two_stage_random();
   for (int r = 0; r < 2; r++) begin
     for (int n = 0; n < native_page_count; n++) begin
       p = map_page(r == 0 ? root39 : root48, r == 0 ? 3 : 4, random_size(r == 0 ? 3 : 4),
-                   random_flags($urandom_range(3) != 0), $urandom_range(2));
+                   random_flags(random_range(3) != 0), random_range(2));
       for (int c = r * 4; c < r * 4 + 4; c++) give_page(c, p);
     end
   end
@@ -831,7 +831,7 @@ task automatic test_two_stage_random();
     core_cfg[c].user_pct = 20;
     core_cfg[c].machine_pct = 3;
     core_cfg[c].status_random = ST_SUM | ST_MXR | ST_VSUM | ST_VMXR;
-    core_cfg[c].rate = $urandom_range(90, 20);
+    core_cfg[c].rate = random_range(90, 20);
     core_cfg[c].virt_pct = 60;
     core_cfg[c].fence_rate = 15;
     core_cfg[c].fence_mix = 8'hff;
@@ -946,7 +946,7 @@ endtask
 function automatic longint unsigned va_for_slice(int slice);
   for (int tries = 0; tries < 100000; tries++) begin
     longint unsigned va;
-    va = (64'($urandom_range(63, 1)) << 30) | (64'($urandom_range(511)) << 21);
+    va = (64'(random_range(63, 1)) << 30) | (64'(random_range(511)) << 21);
     if (ist_slice_hash(VPN_W'(va >> 12)) == 3'(slice) && va_free(va, 64'h20_0000)) begin
       for (longint unsigned off = 0; off < 64'h20_0000; off += 4096) va_used[(va+off)>>12] = 1'b1;
       return va;

@@ -64,7 +64,7 @@ task automatic iommu_host_forms();
     int    index;
     int    asid;
     int unsigned latency;
-    index = $urandom_range(page_list.size() - 1);
+    index = random_range(page_list.size() - 1);
     p = page_list[index];
     asid = p.levels == 3 ? 1 : 2;
     for (int c = 0; c < NUM_CORES; c++) foreach (pages[c][i]) push_req(c, pages[c][i], i % 3 == 0 ? ACC_FETCH : ACC_LOAD);
@@ -109,7 +109,7 @@ task automatic iommu_guest_forms();
     int unsigned     latency;
     g = form % 2;
     gi = guest_of[g];
-    page = page_of[g][$urandom_range(3)];
+    page = page_of[g][random_range(3)];
     pg = guest_pages[page];
 
     // Every page on every core, so that each L1 and slice holds them
@@ -215,11 +215,11 @@ task automatic test_iommu_queue();
     void'(iommu_send(0, 1'b0, 0, 1'b0, 0, 1'b0, 0));
     for (int k = 0; k < IOMMU_DEPTH + 3; k++) begin
       page_t p;
-      p = page_list[$urandom_range(page_list.size() - 1)];
-      case ($urandom_range(3))
+      p = page_list[random_range(page_list.size() - 1)];
+      case (random_range(3))
         0: void'(iommu_send(0, 1'b1, p.va, 1'b0, 0, 1'b0, 0));
         1: void'(iommu_send(3, 1'b1, p.va, 1'b1, 1, 1'b0, 0));
-        2: void'(iommu_send($urandom_range(2, 1), 1'b1, p.va, 1'b0, 0, 1'b1, 4));
+        2: void'(iommu_send(random_range(2, 1), 1'b1, p.va, 1'b0, 0, 1'b1, 4));
         default: void'(iommu_send(0, 1'b1, p.va, 1'b1, p.levels == 3 ? 1 : 2, 1'b0, 0));
       endcase
     end
@@ -260,12 +260,12 @@ task automatic test_iommu_reset();
     first_before = u_iommu.first_cycle_after_block_reset;
     void'(iommu_send(0, 1'b0, 0, 1'b1, 1, 1'b0, 0));
     for (int k = 0; k < 3; k++) void'(iommu_send(0, 1'b1, page_list[k].va, 1'b0, 0, 1'b0, 0));
-    tick($urandom_range(60, 10));
+    tick(random_range(60, 10));
     require(u_iommu.open.size() > 0, $sformatf("round %0d: requests open at the block reset", round),
             "iommu_open_at_block_reset");
     void'(iommu_send(0, 1'b1, page_list[$].va, 1'b0, 0, 1'b0, 0));
     $display("block reset round %0d at cycle %0d with %0d requests open", round, cycle, u_iommu.open.size());
-    reset_block($urandom_range(6, 1));
+    reset_block(random_range(6, 1));
     wait_init();
     tick(2);
     require(u_iommu.first_cycle_after_block_reset > first_before, $sformatf(
@@ -274,7 +274,7 @@ task automatic test_iommu_reset();
     iommu_wait_all(10000);
     tick(4);
     iommu_registers($sformatf("round %0d after the block reset", round));
-    tick($urandom_range(1500, 500));
+    tick(random_range(1500, 500));
   end
 
   // IOMMU reset alone, with the same IDs used again afterwards
@@ -290,14 +290,14 @@ task automatic test_iommu_reset();
     reused_id = c.id;
     void'(iommu_send(0, 1'b1, page_list[0].va, 1'b0, 0, 1'b0, 0));
     for (int n = 0; n < 200 && u_iommu.send_queue.size() > 0; n++) tick(1);
-    tick($urandom_range(round == 0 ? 3 : 40, 1));
+    tick(random_range(round == 0 ? 3 : 40, 1));
 
     // The request in flight at the reset is offered through it and after it, with the ID
     // of a suppressed request
     c = u_iommu.make(0, 1'b1, page_list[1].va, 1'b0, 0, 1'b0, 0);
     c.id = reused_id;
     $display("IOMMU reset round %0d at cycle %0d with %0d requests open", round, cycle, u_iommu.open.size());
-    u_iommu.iommu_reset($urandom_range(5, 1), '{c});
+    u_iommu.iommu_reset(random_range(5, 1), '{c});
     tick(2);
     require(u_iommu.suppressed_total > suppressed_before, $sformatf("round %0d: requests open at the IOMMU reset",
                                                                    round), "iommu_open_at_iommu_reset");
@@ -305,7 +305,7 @@ task automatic test_iommu_reset();
             "round %0d: request taken in the first cycle after the IOMMU reset (reset end %0d, last accept %0d)", round,
             u_iommu.iommu_reset_end, u_iommu.last_accept_cycle), "iommu_first_cycle_iommu");
     iommu_wait_all(10000);
-    tick($urandom_range(600, 100));
+    tick(random_range(600, 100));
   end
   u_iommu.offer_in_reset = 1'b0;
   require(u_iommu.refused_in_reset > 0, "requests offered during an IOMMU reset", "iommu_offered_in_reset");
@@ -337,7 +337,7 @@ task automatic iommu_latency_sample(int form, bit all, output int unsigned laten
   require(in_flight >= 16 && u_axi.reads - reads_before >= 16, $sformatf(
           "sixteen walks in flight at the command (%0d misses out, %0d reads made)", in_flight,
           u_axi.reads - reads_before), "iommu_latency_walks");
-  p = walked[$urandom_range(walked.size() - 1)];
+  p = walked[random_range(walked.size() - 1)];
   iommu_run(form, !all, p.va, 1'b0, 0, 1'b0, 0, latency);
   drain();
 endtask
@@ -418,7 +418,7 @@ task automatic test_iommu_stream();
   int unsigned  covering_sent;
   longint unsigned stop;
   setup_random_pages(24, 0);
-  c = seed % 2 == 1 ? $urandom_range(3) : $urandom_range(NUM_CORES - 1, 4);
+  c = seed % 2 == 1 ? random_range(3) : random_range(NUM_CORES - 1, 4);
   asid = int'(core_cfg[c].satp[59:44]);
   pages[c].delete();
   page_span[c].delete();
@@ -470,11 +470,11 @@ task automatic test_iommu_stream();
           list[i].waiting = 1'b0;
         end
       end
-      if (cycle < stop && !list[i].waiting && $urandom_range(3) == 0) begin
+      if (cycle < stop && !list[i].waiting && random_range(3) == 0) begin
         list[i].waiting = 1'b1;
         list[i].queued = cycle;
         list[i].reads_at_queue = leaf_reads_of(list[i].page.slot);
-        push_req(c, list[i].page.va + 64'(8 * $urandom_range(511)), ACC_LOAD);
+        push_req(c, list[i].page.va + 64'(8 * random_range(511)), ACC_LOAD);
         requests++;
       end
       if (list[i].waiting) busy.push_back(i);
@@ -483,14 +483,14 @@ task automatic test_iommu_stream();
     // Keep one request waiting behind a full queue. One command in four covers a page
     // of the watched core, sometimes after its leaf was mapped or unmapped.
     while (cycle < stop && u_iommu.send_queue.size() < 2) begin
-      if ($urandom_range(3) == 0) begin
+      if (random_range(3) == 0) begin
         int pick;
-        pick = busy.size() > 0 ? busy[$urandom_range(busy.size() - 1)] : $urandom_range(list.size() - 1);
-        if ($urandom_range(2) == 0) begin
+        pick = busy.size() > 0 ? busy[random_range(busy.size() - 1)] : random_range(list.size() - 1);
+        if (random_range(2) == 0) begin
           list[pick].page.pte = list[pick].page.pte[0] ? 64'h0 : pte_of(random_ppn(SZ_4K), LEAF_RWX);
           rewrite_leaf(list[pick].page, list[pick].page.pte);
         end
-        case ($urandom_range(11))
+        case (random_range(11))
           0: void'(iommu_send(0, 1'b0, 0, 1'b1, asid, 1'b0, 0));
           1: void'(iommu_send(0, 1'b1, list[pick].page.va, 1'b1, asid, 1'b0, 0));
           default: void'(iommu_send(0, 1'b1, list[pick].page.va + 64'h18, 1'b0, 0, 1'b0, 0));
@@ -498,15 +498,15 @@ task automatic test_iommu_stream();
         covering_sent++;
       end else begin
         page_t p;
-        p = page_list[$urandom_range(page_list.size() - 1)];
-        case ($urandom_range(19))
+        p = page_list[random_range(page_list.size() - 1)];
+        case (random_range(19))
           0: void'(iommu_send(0, 1'b0, 0, 1'b1, asid == 1 ? 2 : 1, 1'b0, 0));
-          1, 2: void'(iommu_send($urandom_range(3, 1), 1'b1, list[0].page.va, 1'b0, 0, 1'b1, 2));
+          1, 2: void'(iommu_send(random_range(3, 1), 1'b1, list[0].page.va, 1'b0, 0, 1'b1, 2));
           default: void'(iommu_send(0, 1'b1, p.va, 1'b0, 0, 1'b0, 0));
         endcase
       end
     end
-    tick($urandom_range(20, 1));
+    tick(random_range(20, 1));
     if (cycle > stop + 2 * answer_bound) begin
       tb_error($sformatf("%0d of %0d requests unanswered after the stream", requests - answered, requests),
                "iommu_stream_unanswered");
@@ -553,11 +553,11 @@ task automatic test_iommu_race();
         int unsigned     refusals;
         longint unsigned seen_at;
         page_t           p;
-        tick($urandom_range(300, 20));
+        tick(random_range(300, 20));
         change_random_leaf(1'b0);
-        p = page_list[$urandom_range(page_list.size() - 1)];
-        b = make_bcast($urandom_range(3) == 0 ? $urandom_range(2, 1) : 0, $urandom_range(3) != 0, p.va,
-                       $urandom_range(1), p.levels == 3 ? 1 : 2, 1'b0);
+        p = page_list[random_range(page_list.size() - 1)];
+        b = make_bcast(random_range(3) == 0 ? random_range(2, 1) : 0, random_range(3) != 0, p.va,
+                       random_range(1), p.levels == 3 ? 1 : 2, 1'b0);
         ahead = bcast_queue.size();
         bcast_issue_retry(b, 20000, refusals);
         if (refusals > 0) continue;
@@ -579,8 +579,9 @@ task automatic test_iommu_race();
     // IOMMU commands in bursts
     begin
       for (int n = 0; n < 40; n++) begin
-        tick($urandom_range(250, 10));
-        for (int k = $urandom_range(IOMMU_DEPTH + 1, 1); k > 0; k--) u_iommu.send(u_iommu.random_command());
+        tick(draw_range(STREAM_TEST + 1, 250, 10));
+        for (int k = draw_range(STREAM_TEST + 1, IOMMU_DEPTH + 1, 1); k > 0; k--)
+          u_iommu.send(u_iommu.random_command(STREAM_TEST + 1));
       end
     end
   join
@@ -679,7 +680,7 @@ task automatic test_iommu_nested();
       page = map_guest_page(gi, SZ_4K, SZ_4K, LEAF_RWX, G_LEAF, 0, 0, 4, hint);
     end
     pg = guest_pages[page];
-    va = pg.va + 64'(8 * $urandom_range(511));
+    va = pg.va + 64'(8 * random_range(511));
     new_gpa = alloc_gpa(gi, 4096);
     g_write(gi, new_gpa, SZ_4K, g_pte_of(SZ_4K, G_LEAF, 0));
     hold_slot = ist_gpt_slot(g.groot, g.glevels, pg.gpa, 0, cycle);
@@ -706,10 +707,10 @@ task automatic test_iommu_nested();
     done_before = u_iommu.completed_total;
     if (kind == 0) begin
       g_write(gi, pg.gpa, SZ_4K, g_pte_of(SZ_4K, G_LEAF, 0));
-      void'(iommu_send(2, $urandom_range(1), pg.gpa, 1'b0, 0, 1'b1, g.vmid));
+      void'(iommu_send(2, random_range(1), pg.gpa, 1'b0, 0, 1'b1, g.vmid));
     end else begin
       vs_write(gi, pg.va, SZ_4K, vs_pte_of(new_gpa, SZ_4K, LEAF_RWX, 0));
-      void'(iommu_send(1, $urandom_range(3) != 0, va, $urandom_range(1), g.asid, $urandom_range(3) != 0, g.vmid));
+      void'(iommu_send(1, random_range(3) != 0, va, random_range(1), g.asid, random_range(3) != 0, g.vmid));
     end
     for (int k = 0; k < 3000 && u_iommu.completed_total == done_before; k++) tick(1);
     require(u_iommu.completed_total > done_before, $sformatf("round %0d: command completed with the read held", n),

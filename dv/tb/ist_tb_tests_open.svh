@@ -299,8 +299,8 @@ task automatic shared_entry_round(int array, shared_set_t s, bit merged);
 
   // Payload bit and check bit, so that the stored tag still matches and the lookup must
   // find the error
-  bit0 = $urandom_range(9);
-  bit1 = codeword_bits(array) - 1 - $urandom_range(7);
+  bit0 = random_range(9);
+  bit1 = codeword_bits(array) - 1 - random_range(7);
 
   // Fill with the injection
   entry_reads = leaf_reads_of(s.entry_slot);

@@ -49,7 +49,7 @@ endfunction
 function automatic longint unsigned fresh_region_va(longint unsigned anchor_va);
   for (int tries = 0; tries < 2000; tries++) begin
     longint unsigned va;
-    va = (anchor_va & ~64'h3fff_ffff) | (64'($urandom_range(511)) << 21) | (64'($urandom_range(511)) << 12);
+    va = (anchor_va & ~64'h3fff_ffff) | (64'(random_range(511)) << 21) | (64'(random_range(511)) << 12);
     if (flip_region_used.exists(va >> 21) || !va_free(va, 4096)) continue;
     flip_region_used[va>>21] = 1'b1;
     va_used[va>>12] = 1'b1;
@@ -64,7 +64,7 @@ function automatic bit [15:0] flip_asid();
   bit [15:0] asid;
   bit        free;
   do begin
-    asid = 16'($urandom_range(65535, 1));
+    asid = 16'(random_range(65535, 1));
     free = !asid_taken.exists(asid);
     for (int k = 0; k < ASID_BITS; k++) if (asid_taken.exists(asid ^ (16'd1 << k))) free = 1'b0;
   end while (!free);
@@ -87,9 +87,9 @@ endfunction
 task automatic flip_guests(output int a, output int neighbours[$]);
   int vmid;
   int first;
-  do vmid = $urandom_range(16383, 1); while (!vmid_family_free(vmid));
+  do vmid = random_range(16383, 1); while (!vmid_family_free(vmid));
   vmid_taken[vmid] = 1'b1;
-  a = new_guest(3, 3, vmid, $urandom_range(255, 1));
+  a = new_guest(3, 3, vmid, random_range(255, 1));
   neighbours.delete();
   for (int k = 0; k < VMID_BITS; k++) begin
     int gi;
@@ -415,7 +415,7 @@ task automatic vmid_flip_phase(int array);
   int              last;
   longint unsigned anchor_va;
   string           what;
-  c = $urandom_range(NUM_CORES - 1);
+  c = random_range(NUM_CORES - 1);
   flip_guests(a, neighbours);
   mirror_table(a, neighbours[0], guests[a].vroot);
   core_cfg[c].log_responses = 1'b1;
@@ -625,7 +625,7 @@ task automatic test_r6_asid_flip();
   setup_tables();
   raise_cycle_limit(4000000);
   start_block();
-  c = $urandom_range(NUM_CORES - 1);
+  c = random_range(NUM_CORES - 1);
   asid = flip_asid();
   root_a = ist_pt_alloc(cycle);
   root_b = ist_pt_alloc(cycle);

@@ -83,11 +83,11 @@ task automatic inject_once(int array, int inst, bit two);
   logic            [31:0] data;
   logic            [31:0] count;
   int unsigned            leaf_reads;
-  core = array <= ARR_DTLB ? inst : $urandom_range(NUM_CORES - 1);
+  core = array <= ARR_DTLB ? inst : random_range(NUM_CORES - 1);
   // Low codeword bits are entry payload (PBMT and permissions, or a table PPN) rather
   // than tag, so a lookup still matches the word and must find the error
-  bit0 = $urandom_range(9);
-  bit1 = (bit0 + $urandom_range(9, 1)) % 10;
+  bit0 = random_range(9);
+  bit1 = (bit0 + random_range(9, 1)) % 10;
 
   // A fresh page, and for the walk cache a sibling under the same pointers
   case (array)
@@ -170,8 +170,8 @@ task automatic test_inject();
   for (int c = 0; c < NUM_CORES; c++) core_cfg[c].satp = satp_of(SV39, 1, root39);
   start_block();
   for (int two = 0; two < 2; two++) begin
-    inject_once(ARR_ITLB, $urandom_range(NUM_CORES - 1), two[0]);
-    inject_once(ARR_DTLB, $urandom_range(NUM_CORES - 1), two[0]);
+    inject_once(ARR_ITLB, random_range(NUM_CORES - 1), two[0]);
+    inject_once(ARR_DTLB, random_range(NUM_CORES - 1), two[0]);
     inject_once(ARR_GIANT, 0, two[0]);
     for (int s = 0; s < 8; s++) inject_once(ARR_SLICE, s, two[0]);
     inject_once(ARR_WC_S1, 0, two[0]);
@@ -191,10 +191,10 @@ task automatic test_inject_random();
     int inst;
     int bit0;
     tick(100);
-    array = $urandom_range(ARR_COUNT - 1);
-    inst  = array <= ARR_DTLB ? $urandom_range(NUM_CORES - 1) : array == ARR_SLICE ? $urandom_range(7) : 0;
-    bit0  = $urandom_range(99);
-    arm_injection(array, inst, $urandom_range(1) == 1, bit0, (bit0 + 1 + $urandom_range(97)) % 100);
+    array = random_range(ARR_COUNT - 1);
+    inst  = array <= ARR_DTLB ? random_range(NUM_CORES - 1) : array == ARR_SLICE ? random_range(7) : 0;
+    bit0  = random_range(99);
+    arm_injection(array, inst, random_range(1) == 1, bit0, (bit0 + 1 + random_range(97)) % 100);
   end
   drain();
   injected = 0;
@@ -236,7 +236,7 @@ task automatic inject_l1_case(int array, int core, int kind);
   int unsigned     neighbour_reads;
   ist_access_e     access;
   access = array == ARR_ITLB ? ACC_FETCH : ACC_LOAD;
-  tag_bit = $urandom_range(8);
+  tag_bit = random_range(8);
 
   // The neighbour differs from the target in one page-number bit
   for (int tries = 0; tries < 1000; tries++) begin
@@ -249,17 +249,17 @@ task automatic inject_l1_case(int array, int core, int kind);
   neighbour = map_at(root39, 3, va ^ (64'd1 << (12 + tag_bit)), SZ_4K, LEAF_RWX, 0);
   case (kind)
     0: begin
-      bit0 = L1_PPN_BIT + $urandom_range(39);
+      bit0 = L1_PPN_BIT + random_range(39);
       bit1 = bit0;
     end
     1: begin
-      bit0 = L1_PPN_BIT + $urandom_range(39);
+      bit0 = L1_PPN_BIT + random_range(39);
       // Payload or check bits only, because a flipped key field would make the
       // entry match nothing and the error could never be found
-      case ($urandom_range(2))
-        0: bit1 = $urandom_range(10);
-        1: bit1 = L1_PPN_BIT + $urandom_range(43);
-        default: bit1 = L1_CODEWORD_BITS - 1 - $urandom_range(8);
+      case (random_range(2))
+        0: bit1 = random_range(10);
+        1: bit1 = L1_PPN_BIT + random_range(43);
+        default: bit1 = L1_CODEWORD_BITS - 1 - random_range(8);
       endcase
       if (bit1 == bit0) bit1 = bit0 + 1;
     end
@@ -308,8 +308,8 @@ task automatic test_inject_l1();
   start_block();
   for (int kind = 0; kind < 3; kind++) begin
     for (int n = 0; n < 4; n++) begin
-      inject_l1_case(ARR_ITLB, $urandom_range(NUM_CORES - 1), kind);
-      inject_l1_case(ARR_DTLB, $urandom_range(NUM_CORES - 1), kind);
+      inject_l1_case(ARR_ITLB, random_range(NUM_CORES - 1), kind);
+      inject_l1_case(ARR_DTLB, random_range(NUM_CORES - 1), kind);
     end
   end
 endtask

@@ -183,7 +183,7 @@ function automatic victim_t new_victim(int c, bit virt);
     v.asid = g.asid;
     v.vmid = g.vmid;
     for (int l = 0; l < v.levels; l++) v.slot[l] = ist_vpt_slot(g.vroot, g.vlevels, g.groot, g.glevels, v.va, l, cycle);
-    v.req = make_vreq(c, stream_guest, v.va + 64'(8 * $urandom_range(511)), ACC_LOAD, PRIV_S, ST_GUEST);
+    v.req = make_vreq(c, stream_guest, v.va + 64'(8 * random_range(511)), ACC_LOAD, PRIV_S, ST_GUEST);
   end else begin
     longint unsigned root;
     v.levels = c < 4 ? 3 : 4;
@@ -192,7 +192,7 @@ function automatic victim_t new_victim(int c, bit virt);
     v.va = v.page.va;
     v.asid = int'(core_cfg[c].satp[59:44]);
     for (int l = 0; l < v.levels; l++) v.slot[l] = ist_pt_slot(root, v.levels, v.va, l, cycle);
-    v.req = make_req(c, v.va + 64'(8 * $urandom_range(511)), ACC_LOAD, PRIV_S, core_cfg[c].status);
+    v.req = make_req(c, v.va + 64'(8 * random_range(511)), ACC_LOAD, PRIV_S, core_cfg[c].status);
   end
   return v;
 endfunction
@@ -208,13 +208,13 @@ function automatic void victim_map(inout victim_t v);
 endfunction
 
 function automatic longint unsigned other_page();
-  return stream_pages[$urandom_range(stream_pages.size() - 1)] + 64'(16 * $urandom_range(255));
+  return stream_pages[random_range(stream_pages.size() - 1)] + 64'(16 * random_range(255));
 endfunction
 
 // Fences and commands that leave the victim's walk alone
 function automatic ist_core_fence_t unrelated_local(int c, victim_t v);
   int roll;
-  roll = $urandom_range(5);
+  roll = random_range(5);
   if (c != v.core && roll == 0) return make_fence(FI_SFENCE_VMA, 1'b0, 0, 1'b0, 0);
   if (v.virt) begin
     case (roll % 3)
@@ -232,7 +232,7 @@ endfunction
 
 function automatic bcast_t unrelated_command(victim_t v);
   int roll;
-  roll = $urandom_range(5);
+  roll = random_range(5);
   if (v.virt) begin
     case (roll)
       0: return command(0, 1'b0, 0, 1'b0, 0, 1'b0, 0);
@@ -254,7 +254,7 @@ endfunction
 // Fences and commands that cover the victim's walk
 function automatic ist_core_fence_t covering_local(victim_t v);
   int roll;
-  roll = $urandom_range(2);
+  roll = random_range(2);
   if (v.virt) begin
     if (roll == 0) return make_hfence(FI_HFENCE_GVMA, 1'b0, 0, 1'b0, 0, 1'b1, v.vmid);
     return make_hfence(FI_HFENCE_VVMA, 1'b1, v.va, roll == 1, v.asid, 1'b1, v.vmid);
@@ -264,7 +264,7 @@ endfunction
 
 function automatic bcast_t covering_command(victim_t v);
   int roll;
-  roll = $urandom_range(3);
+  roll = random_range(3);
   if (v.virt) begin
     case (roll)
       0: return command(1, 1'b1, v.va, 1'b1, v.asid, 1'b1, v.vmid);
@@ -285,10 +285,10 @@ endfunction
 task automatic unrelated_step(victim_t v, inout stream_stats_t stats);
   int          c;
   int unsigned completed;
-  c = $urandom_range(NUM_CORES - 1);
-  if ($urandom_range(2) == 0) begin
+  c = random_range(NUM_CORES - 1);
+  if (random_range(2) == 0) begin
     // The victim's own core fences less often, so that its request is still taken
-    if (directed_fence[c].size() == 0 && (c != v.core || $urandom_range(3) == 0)) begin
+    if (directed_fence[c].size() == 0 && (c != v.core || random_range(3) == 0)) begin
       ist_core_fence_t f;
       f = unrelated_local(c, v);
       directed_fence[c].push_back(f);
@@ -339,7 +339,7 @@ task automatic unrelated_round(victim_t v, inout stream_stats_t stats);
   directed_req[v.core].push_back(v.req);
   while (directed_answered[v.core] == answered_before && cycle - start < answer_bound) begin
     unrelated_step(v, stats);
-    tick($urandom_range(24, 2));
+    tick(random_range(24, 2));
   end
   latency = int'(cycle - start);
   leaf = slot_reads(v, 1'b1) - leaf_before;
@@ -391,8 +391,8 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
   leaf_before = slot_reads(v, 1'b1);
   all_before = slot_reads(v, 1'b0);
   answered_before = directed_answered[v.core];
-  count = $urandom_range(6, 3);
-  remap_at = $urandom_range(1) == 1 ? $urandom_range(count - 2) : -1;
+  count = random_range(6, 3);
+  remap_at = random_range(1) == 1 ? random_range(count - 2) : -1;
   remapped = 1'b0;
   remap_seq = 0;
   remap_seen = 0;
@@ -428,10 +428,10 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
     stats.covering++;
 
     // Local fences, covering ones from the victim's core, and unrelated commands
-    gap_end = cycle + $urandom_range(300, 40);
+    gap_end = cycle + random_range(300, 40);
     while (cycle < gap_end) begin
       int c;
-      c = $urandom_range(NUM_CORES - 1);
+      c = random_range(NUM_CORES - 1);
       if (directed_fence[c].size() == 0) begin
         ist_core_fence_t f;
         f = c == v.core ? covering_local(v) : unrelated_local(c, v);
@@ -439,7 +439,7 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
         round_notes.push_back(describe_fence(c, f));
         stats.locals++;
       end
-      if ($urandom_range(3) == 0 && bcast_queue.size() < BCAST_DEPTH - 1) begin
+      if (random_range(3) == 0 && bcast_queue.size() < BCAST_DEPTH - 1) begin
         bcast_t other;
         bit     refused;
         other = unrelated_command(v);
@@ -452,7 +452,7 @@ task automatic covering_round(victim_t v, inout stream_stats_t stats);
       review_poll(completed);
       if (remap_seq != 0 && remap_seen == 0 && int'(completed - remap_seq) >= 0) remap_seen = cycle;
       if (answered_at == 0 && directed_answered[v.core] > answered_before) answered_at = cycle;
-      tick($urandom_range(30, 4));
+      tick(random_range(30, 4));
     end
   end
 
@@ -594,7 +594,7 @@ task automatic l1_stuck(int array, int c, page_t p, int entry, output logic [31:
   access = array == ARR_ITLB ? ACC_FETCH : ACC_LOAD;
   retire_snapshot(array, previous, status_before);
   reg_write(REG_RAS_CLEAR, 32'h0100_0000 | (32'h101 << array));
-  codeword_bit = L1_PPN_BIT + $urandom_range(39);
+  codeword_bit = L1_PPN_BIT + random_range(39);
 
   // The fill takes the first injection
   arm_injection(array, c, 1'b0, codeword_bit, codeword_bit);
@@ -645,7 +645,7 @@ task automatic shared_no_stuck(int array, int inst, page_t p);
   logic [31:0] status_before;
   retire_snapshot(array, previous, status_before);
   reg_write(REG_RAS_CLEAR, 32'h0100_0000 | (32'h101 << array));
-  codeword_bit = array == ARR_GIANT ? 61 + $urandom_range(39, 18) : 47 + $urandom_range(39);
+  codeword_bit = array == ARR_GIANT ? 61 + random_range(39, 18) : 47 + random_range(39);
   reads_before = leaf_reads_of(p.slot);
   arm_injection(array, inst, 1'b0, codeword_bit, codeword_bit);
   fresh_lookup(p);
@@ -682,7 +682,7 @@ task automatic test_stuck_bit_retire();
   reg_expect(REG_RETIRE_STATUS, 32'h7f, 32'h0, "RETIRE_STATUS after reset", "retire_status_reset");
 
   // DTLB entries of four cores fill the list, and a fifth only sets OVERFLOW
-  first_core = $urandom_range(NUM_CORES - 1);
+  first_core = random_range(NUM_CORES - 1);
   for (int k = 0; k < 5; k++) begin
     target = map_page(root39, 3, SZ_4K, LEAF_RWX, 0);
     l1_stuck(ARR_DTLB, (first_core + k) % NUM_CORES, target, k < 4 ? k : -1, location);
@@ -731,7 +731,7 @@ task automatic test_stuck_bit_retire();
   tick(3000);
   for (int k = 0; k < 4; k++) begin
     int slice;
-    slice = $urandom_range(7);
+    slice = random_range(7);
     target = map_at(root39, 3, va_in_slice(slice), SZ_4K, LEAF_RWX, 0);
     shared_no_stuck(ARR_SLICE, slice, target);
   end
@@ -748,8 +748,8 @@ endtask
 task automatic touch_regions(page_t p, int first_core);
   for (int c = first_core; c < first_core + 4; c++) begin
     for (int r = 0; r < 16; r++) begin
-      push_req(c, p.va + 64'(r) * 4096 + 64'(8 * $urandom_range(511)), r % 2 == 0 ? ACC_LOAD : ACC_FETCH);
-      push_req(c, p.va + 64'(r) * 4096 + 64'(8 * $urandom_range(511)), r % 2 == 0 ? ACC_FETCH : ACC_LOAD);
+      push_req(c, p.va + 64'(r) * 4096 + 64'(8 * random_range(511)), r % 2 == 0 ? ACC_LOAD : ACC_FETCH);
+      push_req(c, p.va + 64'(r) * 4096 + 64'(8 * random_range(511)), r % 2 == 0 ? ACC_FETCH : ACC_LOAD);
     end
   end
 endtask
@@ -794,18 +794,18 @@ task automatic test_napot_fence_every_region();
         for (int c = first_core; c < first_core + 4; c++) begin
           for (int k = 0; k < 16; k++) begin
             directed_fence[c].push_back(make_fence(FI_SFENCE_VMA, 1'b1, p.va + 64'(order[k]) * 4096 +
-                                                   64'(8 * $urandom_range(511)), $urandom_range(1), p.levels == 3 ? 1 : 2));
-            push_req(c, p.va + 64'($urandom_range(15)) * 4096, ACC_LOAD);
-            push_req(c, p.va + 64'($urandom_range(15)) * 4096, ACC_FETCH);
+                                                   64'(8 * random_range(511)), random_range(1), p.levels == 3 ? 1 : 2));
+            push_req(c, p.va + 64'(random_range(15)) * 4096, ACC_LOAD);
+            push_req(c, p.va + 64'(random_range(15)) * 4096, ACC_FETCH);
           end
         end
         drain();
       end
       1: begin
         for (int c = first_core; c < first_core + 4; c++) begin
-          push_req(c, p.va + 64'($urandom_range(15)) * 4096, ACC_LOAD);
-          directed_fence[c].push_back(make_fence(FI_SFENCE_VMA, 1'b0, 0, $urandom_range(1), p.levels == 3 ? 1 : 2));
-          push_req(c, p.va + 64'($urandom_range(15)) * 4096, ACC_FETCH);
+          push_req(c, p.va + 64'(random_range(15)) * 4096, ACC_LOAD);
+          directed_fence[c].push_back(make_fence(FI_SFENCE_VMA, 1'b0, 0, random_range(1), p.levels == 3 ? 1 : 2));
+          push_req(c, p.va + 64'(random_range(15)) * 4096, ACC_FETCH);
         end
         drain();
       end
@@ -813,10 +813,10 @@ task automatic test_napot_fence_every_region();
         for (int k = 0; k < 16; k++) begin
           bcast_t b;
           bit     done;
-          b = command(0, 1'b1, p.va + 64'(order[k]) * 4096, $urandom_range(1), p.levels == 3 ? 1 : 2, 1'b0, 0);
+          b = command(0, 1'b1, p.va + 64'(order[k]) * 4096, random_range(1), p.levels == 3 ? 1 : 2, 1'b0, 0);
           issue_command(b, 4000);
           for (int c = first_core; c < first_core + 4; c++)
-          push_req(c, p.va + 64'($urandom_range(15)) * 4096, $urandom_range(1) ? ACC_LOAD : ACC_FETCH);
+          push_req(c, p.va + 64'(random_range(15)) * 4096, random_range(1) ? ACC_LOAD : ACC_FETCH);
           review_wait(b.seq, 4000, done);
           require(done, "region command completed", "napot_command_done");
         end
@@ -897,7 +897,7 @@ task automatic test_bcast_during_gstage_read();
       page = map_guest_page(gi, SZ_4K, SZ_4K, LEAF_RWX, G_LEAF, 0, 0, 4, hint);
     end
     pg = guest_pages[page];
-    va = pg.va + 64'(8 * $urandom_range(511));
+    va = pg.va + 64'(8 * random_range(511));
     vs_leaf = ist_vpt_slot(g.vroot, g.vlevels, g.groot, g.glevels, pg.va, 0, cycle);
     new_gpa = alloc_gpa(gi, 4096);
     g_write(gi, new_gpa, SZ_4K, g_pte_of(SZ_4K, G_LEAF, 0));
@@ -926,10 +926,10 @@ task automatic test_bcast_during_gstage_read();
     // New mapping and its covering command, which must complete with the read held
     if (kind == 0) begin
       g_write(gi, pg.gpa, SZ_4K, g_pte_of(SZ_4K, G_LEAF, 0));
-      b = command(2, $urandom_range(1), pg.gpa, 1'b0, 0, 1'b1, g.vmid);
+      b = command(2, random_range(1), pg.gpa, 1'b0, 0, 1'b1, g.vmid);
     end else begin
       vs_write(gi, pg.va, SZ_4K, vs_pte_of(new_gpa, SZ_4K, LEAF_RWX, 0));
-      b = command(1, $urandom_range(3) != 0, va, $urandom_range(1), g.asid, $urandom_range(3) != 0, g.vmid);
+      b = command(1, random_range(3) != 0, va, random_range(1), g.asid, random_range(3) != 0, g.vmid);
     end
     issue_command(b, 2000);
     review_wait(b.seq, 3000, done);
@@ -992,20 +992,20 @@ task automatic test_bcast_irq_reset();
   handler_runs = 0;
   for (int n = 0; n < 60; n++) begin
     int burst;
-    burst = $urandom_range(3, 1);
+    burst = random_range(3, 1);
     for (int k = 0; k < burst && bcast_queue.size() < BCAST_DEPTH; k++) begin
       page_t p;
-      p = page_list[$urandom_range(page_list.size() - 1)];
-      case ($urandom_range(3))
+      p = page_list[random_range(page_list.size() - 1)];
+      case (random_range(3))
         0: b = command(0, 1'b0, 0, 1'b0, 0, 1'b0, 0);
         1: b = command(0, 1'b0, 0, 1'b1, p.levels == 3 ? 1 : 2, 1'b0, 0);
         default: b = command(0, 1'b1, p.va, 1'b0, 0, 1'b0, 0);
       endcase
-      b.irq = $urandom_range(2) != 0;
+      b.irq = random_range(2) != 0;
       bcast_issue(b, refused);
       if (!refused && b.irq) irq_seqs.push_back(b.seq);
     end
-    tick($urandom_range(150));
+    tick(random_range(150));
 
     // A completion after the handler's last read must show in IRQ_STATUS
     review_poll(completed);
@@ -1055,7 +1055,7 @@ task automatic test_bcast_irq_reset();
     more.irq = 1'b1;
     bcast_issue(more, refused);
   end
-  tick($urandom_range(80, 10));
+  tick(random_range(80, 10));
   reg_read(REG_BCAST_STATUS, data);
   require(data[3:0] >= 4, $sformatf("commands running and queued at the reset (%h)", data), "irq_reset_queued");
   reset_block(4);

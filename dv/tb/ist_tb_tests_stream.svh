@@ -84,7 +84,7 @@ function automatic int track_host(int c, page_t p, bit bounded, int unsigned all
   tracked_t t;
   t = '{default: 0};
   t.core = c;
-  t.req = make_req(c, p.va + 64'(8 * $urandom_range(511)), ACC_LOAD, PRIV_S, core_cfg[c].status);
+  t.req = make_req(c, p.va + 64'(8 * random_range(511)), ACC_LOAD, PRIV_S, core_cfg[c].status);
   t.asid = int'(core_cfg[c].satp[59:44]);
   t.leaf_slot = p.slot;
   t.walk_cycles = host_walk_cycles(p.levels);
@@ -104,7 +104,7 @@ function automatic int track_guest(int c, int page, bit bounded, int unsigned al
   g = guests[pg.guest];
   t = '{default: 0};
   t.core = c;
-  t.req = make_vreq(c, pg.guest, pg.va + 64'(8 * $urandom_range(511)), ACC_LOAD, PRIV_S, ST_GUEST);
+  t.req = make_vreq(c, pg.guest, pg.va + 64'(8 * random_range(511)), ACC_LOAD, PRIV_S, ST_GUEST);
   t.asid = g.asid;
   t.vmid = g.vmid;
   t.leaf_slot = ist_vpt_slot(g.vroot, g.vlevels, g.groot, g.glevels, pg.va, 0, cycle);
@@ -283,18 +283,18 @@ endfunction
 
 // An address in a 512 GiB region that no table of the tests maps, canonical for Sv48
 function automatic longint unsigned far_va();
-  return (64'($urandom_range(191, 128)) << 39) | (64'($urandom_range(32'h7ff_ffff)) << 12);
+  return (64'(random_range(191, 128)) << 39) | (64'(random_range(32'h7ff_ffff)) << 12);
 endfunction
 
 // Commands that cover no first-stage walk of ASIDs 1 and 2
 function automatic bcast_t host_foreign_command(longint unsigned near_va);
   int roll;
-  roll = $urandom_range(ist_cfg_pkg::FULL_BUILD ? 5 : 4);
+  roll = random_range(ist_cfg_pkg::FULL_BUILD ? 5 : 4);
   case (roll)
     0, 1: return command(0, 1'b1, far_va(), 1'b0, 0, 1'b0, 0);
     2: return command(0, 1'b1, far_va(), 1'b1, FOREIGN_ASID, 1'b0, 0);
     3: return command(0, 1'b1, near_va, 1'b1, FOREIGN_ASID, 1'b0, 0);
-    4: return command($urandom_range(2, 1), 1'b1, near_va, 1'b0, 0, 1'b1, FOREIGN_VMID);
+    4: return command(random_range(2, 1), 1'b1, near_va, 1'b0, 0, 1'b1, FOREIGN_VMID);
     default: return command(2, 1'b1, STREAM_GPA_BASE, 1'b0, 0, 1'b1, FOREIGN_VMID);
   endcase
 endfunction
@@ -348,7 +348,7 @@ task automatic test_bcast_stream_uncovered();
     stop = cycle + stream_cycles;
     foreach (victims[i]) if (i % 2 == 0) tracked[victims[i]].repeat_request = 1'b1;
     while (cycle < stop) begin
-      stream_send(host_foreign_command(tracked[victims[$urandom_range(victims.size() - 1)]].req.va));
+      stream_send(host_foreign_command(tracked[victims[random_range(victims.size() - 1)]].req.va));
       stream_poll_once();
       scan_answers();
       check_waiting(0);
@@ -633,7 +633,7 @@ task automatic gvma_cover_case(int gi, int kind, int round);
   other = 4 + round % 4;
   page = map_guest_page(gi, SZ_4K, SZ_4K, LEAF_RWX, G_LEAF);
   pg = guest_pages[page];
-  va = pg.va + 64'(8 * $urandom_range(511));
+  va = pg.va + 64'(8 * random_range(511));
   table_gpa = ist_vpt_table_gpa(guests[gi].vroot, guests[gi].vlevels, guests[gi].groot, guests[gi].glevels, pg.va, 0);
   what = kind == 0 ? "VS table page" : kind == 1 ? "final GPA in flight" : "final GPA of a slice entry";
 
@@ -669,7 +669,7 @@ task automatic gvma_cover_case(int gi, int kind, int round);
     g_write(gi, pg.gpa, SZ_4K, g_pte);
     gpa = pg.gpa;
   end
-  b = command(2, 1'b1, gpa + 64'(8 * $urandom_range(511)), 1'b0, 0, round % 3 != 2, guests[gi].vmid);
+  b = command(2, 1'b1, gpa + 64'(8 * random_range(511)), 1'b0, 0, round % 3 != 2, guests[gi].vmid);
   b.irq = 1'b1;
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
   irq_shoot_armed = 1'b1;
@@ -817,12 +817,12 @@ task automatic test_bcast_latency_forms();
         form_walks(gi, host, guest);
         if (form == 0) begin
           page_t p;
-          p = host[$urandom_range(host.size() - 1)];
+          p = host[random_range(host.size() - 1)];
           addr = p.va;
           asid = p.levels == 3 ? 1 : 2;
         end else begin
           guest_page_t g;
-          g = guest[$urandom_range(guest.size() - 1)];
+          g = guest[random_range(guest.size() - 1)];
           addr = form == 1 ? g.va : g.gpa;
           asid = guests[gi].asid;
         end

@@ -4,7 +4,7 @@ class ist_tb_tests_stress extends ist_tb_tests_basic;
 
 function automatic ist_size_e random_size(int levels);
   int roll;
-  roll = $urandom_range(99);
+  roll = random_range(99);
   if (roll < 50) return SZ_4K;
   if (roll < 60) return SZ_64K;
   if (roll < 85) return SZ_2M;
@@ -22,21 +22,21 @@ task automatic setup_random_pages(int per_root, int error_pages);
     levels = r == 0 ? 3 : 4;
     root   = r == 0 ? root39 : root48;
     for (int i = 0; i < per_root; i++) begin
-      p = map_page(root, levels, random_size(levels), random_flags($urandom_range(3) != 0), $urandom_range(2));
+      p = map_page(root, levels, random_size(levels), random_flags(random_range(3) != 0), random_range(2));
       for (int c = r * 4; c < r * 4 + 4; c++) give_page(c, p);
     end
   end
   if ($test$plusargs("no_bus_errors")) error_pages = 0;
   for (int i = 0; i < error_pages; i++) begin
-    p = page_list[$urandom_range(page_list.size()-1)];
-    ist_mem_set_err(p.slot, $urandom_range(1) == 1 ? 2 : 3, cycle);
+    p = page_list[random_range(page_list.size()-1)];
+    ist_mem_set_err(p.slot, random_range(1) == 1 ? 2 : 3, cycle);
   end
   for (int c = 0; c < NUM_CORES; c++) begin
     core_cfg[c].access_mix = MIX_LOAD | MIX_STORE | MIX_FETCH | MIX_AMO | MIX_HLVX;
     core_cfg[c].user_pct = 20;
     core_cfg[c].machine_pct = 3;
     core_cfg[c].status_random = ST_SUM | ST_MXR;
-    core_cfg[c].rate = $urandom_range(100, 20);
+    core_cfg[c].rate = random_range(100, 20);
   end
 endtask
 
@@ -48,25 +48,25 @@ task automatic change_random_leaf(bit always_fence);
   int              form;
   int              index;
   bit              was_global;
-  index = $urandom_range(page_list.size() - 1);
+  index = random_range(page_list.size() - 1);
   p = page_list[index];
   was_global = (p.pte & PTE_G) != 0;
-  pte = pte_of(random_ppn(p.size), random_flags($urandom_range(3) != 0)) | (longint'($urandom_range(2)) << 61) |
+  pte = pte_of(random_ppn(p.size), random_flags(random_range(3) != 0)) | (longint'(random_range(2)) << 61) |
       (p.size == SZ_64K ? PTE_N : 0);
   rewrite_leaf(p, pte);
   p.pte = pte;
   page_list[index] = p;
-  if (!always_fence && $urandom_range(9) < 3) return;
+  if (!always_fence && random_range(9) < 3) return;
   group = p.levels == 3 ? 0 : 4;
   // Mostly address fences, as an operating system issues for one leaf
-  form  = $urandom_range(9);
+  form  = random_range(9);
   form  = form < 6 ? 0 : form < 8 ? 2 : form == 8 ? 1 : 3;
   for (int c = group; c < group + 4; c++) begin
     ist_core_fence_t f;
     if (form == 0 && p.size != SZ_64K) f = make_fence(FI_SFENCE_VMA, 1, p.va + (rand64() & (p.span - 1)), 0, 0);
     else if (form == 1) f = make_fence(FI_SFENCE_VMA, 0, 0, 1, int'(core_cfg[c].satp[59:44]));
     else if (form == 2 && p.size != SZ_64K)
-      f = make_fence(FI_SINVAL_VMA, 1, p.va, $urandom_range(1), int'(core_cfg[c].satp[59:44]));
+      f = make_fence(FI_SINVAL_VMA, 1, p.va, random_range(1), int'(core_cfg[c].satp[59:44]));
     else f = make_fence(FI_SFENCE_VMA, 0, 0, 0, 0);
     // The ASID forms leave global leaves alone, so they fence without ASID there
     if (was_global || (p.pte & PTE_G) != 0) f.has_asid = 1'b0;
@@ -181,7 +181,7 @@ task automatic test_random(bit fence_heavy);
   int unsigned answers_floor;
   setup_random_pages(48, 3);
   fence_deck_on = 1'b1;
-  fence_deck.delete();
+  fence_dealt = '{default: 0};
   for (int c = 0; c < NUM_CORES; c++) begin
     core_cfg[c].fence_rate = fence_heavy ? 6 : 2;
     core_cfg[c].fence_mix  = 8'hff;
@@ -205,20 +205,20 @@ task automatic test_random(bit fence_heavy);
   for (int n = 0; n < 20000 / period || n == 0; n++) begin
     tick(period);
     if (!$test$plusargs("no_leaf_changes")) change_random_leaf(fence_heavy);
-    if ($urandom_range(29) == 0) begin
+    if (random_range(29) == 0) begin
       int c;
       int index;
       logic [7:0] cfg;
-      c = $urandom_range(NUM_CORES - 1);
-      index = $urandom_range(15, 1);
-      cfg = 8'($urandom) & 8'h9f;
+      c = random_range(NUM_CORES - 1);
+      index = random_range(15, 1);
+      cfg = 8'(random32()) & 8'h9f;
       if (cfg[1] && !cfg[0]) cfg[1] = 1'b0;
       pmp_set(c, index, cfg, rand64(), 1'b1);
     end
-    if ($urandom_range(49) == 0) begin
+    if (random_range(49) == 0) begin
       int c;
-      c = $urandom_range(NUM_CORES - 1);
-      core_cfg[c].rate = $urandom_range(100, 5);
+      c = random_range(NUM_CORES - 1);
+      core_cfg[c].rate = random_range(100, 5);
     end
   end
   iommu_random(1'b0);
@@ -281,20 +281,20 @@ task automatic test_random_fast();
   for (int n = 0; n < cycles / period; n++) begin
     tick(period);
     change_random_leaf(1'b0);
-    if ($urandom_range(29) == 0) begin
+    if (random_range(29) == 0) begin
       int c;
       int index;
       logic [7:0] cfg;
-      c = $urandom_range(NUM_CORES - 1);
-      index = $urandom_range(15, 1);
-      cfg = 8'($urandom) & 8'h9f;
+      c = random_range(NUM_CORES - 1);
+      index = random_range(15, 1);
+      cfg = 8'(random32()) & 8'h9f;
       if (cfg[1] && !cfg[0]) cfg[1] = 1'b0;
       pmp_set(c, index, cfg, rand64(), 1'b1);
     end
-    if ($urandom_range(49) == 0) begin
+    if (random_range(49) == 0) begin
       int c;
-      c = $urandom_range(NUM_CORES - 1);
-      core_cfg[c].rate = $urandom_range(100, 5);
+      c = random_range(NUM_CORES - 1);
+      core_cfg[c].rate = random_range(100, 5);
     end
   end
   iommu_random(1'b0);
@@ -319,8 +319,8 @@ task automatic test_reset_traffic();
   start_block();
   traffic(1'b1);
   for (int k = 0; k < 4; k++) begin
-    tick($urandom_range(4000, 1500));
-    reset_block($urandom_range(20, 1));
+    tick(random_range(4000, 1500));
+    reset_block(random_range(20, 1));
     wait_init();
   end
   tick(2000);

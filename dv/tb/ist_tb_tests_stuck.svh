@@ -222,7 +222,7 @@ task automatic test_stuck_slice_word();
   slices.shuffle();
 
   // Four words fill the slice list, and a fifth only sets OVERFLOW
-  for (int k = 0; k < 5; k++) slice_stuck_word(slices[k], $urandom_range(ist_slice_pkg::WAYS - 1), k < 4 ? k : -1);
+  for (int k = 0; k < 5; k++) slice_stuck_word(slices[k], random_range(ist_slice_pkg::WAYS - 1), k < 4 ? k : -1);
   drain();
 endtask
 
@@ -256,7 +256,7 @@ task automatic test_stuck_giant_word();
   error_count_is(ARR_GIANT, 0, 0, "giant: no error before the cell sticks", "stuck_giant_quiet");
   retire_snapshot(ARR_GIANT, previous, status_before);
   reg_write(REG_RAS_CLEAR, 32'h0100_0000 | (32'h101 << ARR_GIANT));
-  entry = $urandom_range(ist_cfg_pkg::GIANT_ENTRIES - 1);
+  entry = random_range(ist_cfg_pkg::GIANT_ENTRIES - 1);
   stuck_giant_entry[entry] = 1'b1;
   tick(2);
 
@@ -300,7 +300,7 @@ task automatic test_stuck_giant_word();
   stuck_entries.push_back(entry);
   while (stuck_entries.size() < 5) begin
     int e;
-    e = $urandom_range(ist_cfg_pkg::GIANT_ENTRIES - 1);
+    e = random_range(ist_cfg_pkg::GIANT_ENTRIES - 1);
     if (!listed_in(e, stuck_entries)) stuck_entries.push_back(e);
   end
   foreach (stuck_entries[i]) stuck_giant_entry[stuck_entries[i]] = 1'b1;

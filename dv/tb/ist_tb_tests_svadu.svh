@@ -642,13 +642,13 @@ task automatic test_svadu_off();
   // Random traffic over clean pages
   for (int i = 0; i < 16; i++) begin
     page_t q;
-    q = map_page(root39, 3, SZ_4K, PTE_V | PTE_R | PTE_W | PTE_X | ($urandom_range(1) ? PTE_A : 0), 0);
+    q = map_page(root39, 3, SZ_4K, PTE_V | PTE_R | PTE_W | PTE_X | (random_range(1) ? PTE_A : 0), 0);
     for (int c = 0; c < 4; c++) give_page(c, q);
   end
   for (int i = 0; i < 8; i++) begin
     int page;
-    page = map_guest_page(gi, SZ_4K, SZ_4K, PTE_V | PTE_R | PTE_W | PTE_X | ($urandom_range(1) ? PTE_A : 0),
-                          G_LEAF & ~($urandom_range(1) ? PTE_D : 0));
+    page = map_guest_page(gi, SZ_4K, SZ_4K, PTE_V | PTE_R | PTE_W | PTE_X | (random_range(1) ? PTE_A : 0),
+                          G_LEAF & ~(random_range(1) ? PTE_D : 0));
     for (int c = 4; c < NUM_CORES; c++) give_guest_page(c, page);
   end
   for (int c = 0; c < NUM_CORES; c++) begin
@@ -678,23 +678,23 @@ endtask
 function automatic longint unsigned svadu_flags();
   longint unsigned f;
   f = PTE_V | PTE_R;
-  if ($urandom_range(3) != 0) f |= PTE_W;
-  if ($urandom_range(1) == 1) f |= PTE_X;
-  if ($urandom_range(3) == 0) f |= PTE_U;
-  if ($urandom_range(3) == 0) f |= PTE_G;
-  if ($urandom_range(1) == 1) f |= PTE_A;
-  if ($urandom_range(1) == 1) f |= PTE_D;
-  if ($urandom_range(31) == 0) f &= ~PTE_V;
+  if (random_range(3) != 0) f |= PTE_W;
+  if (random_range(1) == 1) f |= PTE_X;
+  if (random_range(3) == 0) f |= PTE_U;
+  if (random_range(3) == 0) f |= PTE_G;
+  if (random_range(1) == 1) f |= PTE_A;
+  if (random_range(1) == 1) f |= PTE_D;
+  if (random_range(31) == 0) f &= ~PTE_V;
   return f;
 endfunction
 
 function automatic longint unsigned svadu_g_flags();
   longint unsigned f;
   f = G_LEAF;
-  if ($urandom_range(2) == 0) f &= ~PTE_A;
-  if ($urandom_range(1) == 0) f &= ~PTE_D;
-  if ($urandom_range(7) == 0) f &= ~PTE_W;
-  if ($urandom_range(7) == 0) f &= ~PTE_X;
+  if (random_range(2) == 0) f &= ~PTE_A;
+  if (random_range(1) == 0) f &= ~PTE_D;
+  if (random_range(7) == 0) f &= ~PTE_W;
+  if (random_range(7) == 0) f &= ~PTE_X;
   return f;
 endfunction
 
@@ -729,24 +729,24 @@ task automatic svadu_change_leaf();
   bit              vs_side;
   longint unsigned slots[$];
   longint unsigned pte;
-  k = $urandom_range(pieces.size() - 1);
+  k = random_range(pieces.size() - 1);
   pc = pieces[k];
   pg = guest_pages[pc.page];
   g  = guests[pg.guest];
-  vs_side = g.glevels == 0 || (g.vlevels != 0 && $urandom_range(1) == 1);
+  vs_side = g.glevels == 0 || (g.vlevels != 0 && random_range(1) == 1);
   guest_leaf_slots(pc.page, k, vs_side, slots);
   pte = ist_mem_peek(slots[0]);
   foreach (slots[i]) pte_rewritten[slots[i]] = 1'b1;
-  if ($urandom_range(2) == 0) begin
+  if (random_range(2) == 0) begin
     // Another agent sets A and D, or clears the leaf's X
-    u_axi.store_before_atomic[slots[0]] = $urandom_range(1) ? pte | PTE_A | PTE_D : pte & ~PTE_X;
+    u_axi.store_before_atomic[slots[0]] = random_range(1) ? pte | PTE_A | PTE_D : pte & ~PTE_X;
     return;
   end
   pte = (pte & ~64'hdf) | ((vs_side ? svadu_flags() : svadu_g_flags()) & 64'hdf);
   foreach (slots[i]) ist_mem_write(slots[i], pte, cycle);
 
   // +no_leaf_fences leaves the rewrites unfenced, to look at updates without fence traffic
-  if ($urandom_range(9) < 3 || $test$plusargs("no_leaf_fences")) return;
+  if (random_range(9) < 3 || $test$plusargs("no_leaf_fences")) return;
   for (int c = 0; c < NUM_CORES; c++) begin
     bit uses;
     uses = 1'b0;
@@ -855,12 +855,12 @@ task automatic test_svadu_two_stage_random(int b_delay_max = 0);
       vs_size = g.vlevels == 0 ? SZ_4K : random_guest_size(g.vlevels);
       if (vs_size == SZ_512G && g.glevels == 3) vs_size = SZ_1G;
       g_size = g.glevels == 0 ? SZ_4K : random_guest_size(g.glevels);
-      page = map_guest_page(group[i], vs_size, g_size, svadu_flags(), svadu_g_flags(), $urandom_range(2),
-                            $urandom_range(2));
+      page = map_guest_page(group[i], vs_size, g_size, svadu_flags(), svadu_g_flags(), random_range(2),
+                            random_range(2));
       for (int c = 0; c < NUM_CORES; c++) if ((c + 5 - i) % 5 < 3) give_guest_page(c, page);
 
       // Some VS table pages start with A and D clear in their G leaves
-      if (g.vlevels != 0 && g.glevels != 0 && $urandom_range(3) == 0)
+      if (g.vlevels != 0 && g.glevels != 0 && random_range(3) == 0)
         clear_bits(table_g_slot_at(group[i], guest_pages[page].va, level_of(guest_pages[page].vs_size)),
                    PTE_A | PTE_D);
     end
@@ -869,7 +869,7 @@ task automatic test_svadu_two_stage_random(int b_delay_max = 0);
     for (int n = 0; n < 16; n++) begin
       page_t p;
       p = map_page(r == 0 ? root39 : root48, r == 0 ? 3 : 4, random_size(r == 0 ? 3 : 4), svadu_flags(),
-                   $urandom_range(2));
+                   random_range(2));
       for (int c = r * 4; c < r * 4 + 4; c++) give_page(c, p);
     end
   end
@@ -878,7 +878,7 @@ task automatic test_svadu_two_stage_random(int b_delay_max = 0);
     core_cfg[c].user_pct = 20;
     core_cfg[c].machine_pct = 3;
     core_cfg[c].status_random = ST_SUM | ST_MXR | ST_VSUM | ST_VMXR | (c >= 6 ? ST_H_ADUE : 8'h0);
-    core_cfg[c].rate = $urandom_range(90, 20);
+    core_cfg[c].rate = random_range(90, 20);
     core_cfg[c].virt_pct = 60;
     core_cfg[c].fence_rate = 15;
     core_cfg[c].fence_mix = 8'hff;
@@ -938,7 +938,7 @@ task automatic test_no_aw_native();
   answers_floor = answer_floor(3.5, 0.0, 40 * 500);
   for (int t = 0; t < 40; t++) begin
     tick(500);
-    rewrite_leaf(page_list[$urandom_range(page_list.size() - 1)], pte_of(random_ppn(SZ_4K), svadu_flags()));
+    rewrite_leaf(page_list[random_range(page_list.size() - 1)], pte_of(random_ppn(SZ_4K), svadu_flags()));
   end
   drain();
 
@@ -1008,7 +1008,7 @@ task automatic test_svadu_store_under_loads();
     start = cycle;
     while (rsp_log[0].size() == 0 && cycle - start < answer_bound + 1000) begin
       for (int c = 1; c < NUM_CORES; c++) begin
-        if (fences_pending[c] == 0 && $urandom_range(fence_gap - 1) == 0)
+        if (fences_pending[c] == 0 && random_range(fence_gap - 1) == 0)
           directed_fence[c].push_back(make_fence(FI_SINVAL_VMA, 1, p[i].va, 1, ASID));
       end
       tick(1);

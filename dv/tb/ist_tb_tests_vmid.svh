@@ -13,7 +13,7 @@ class ist_tb_tests_vmid extends ist_tb_tests_svadu;
 
 function automatic int fresh_vmid();
   int vmid;
-  do vmid = $urandom_range(16383, 1); while (vmid_taken.exists(vmid));
+  do vmid = random_range(16383, 1); while (vmid_taken.exists(vmid));
   vmid_taken[vmid] = 1'b1;
   return vmid;
 endfunction
@@ -164,28 +164,28 @@ task automatic vmid_change(inout vmid_stats_t stats);
   bit          has_addr;
   piece_t      pc;
   guest_page_t pg;
-  k = $urandom_range(pieces.size() - 1);
+  k = random_range(pieces.size() - 1);
   pc = pieces[k];
   pg = guest_pages[pc.page];
   gi = pg.guest;
-  roll = $urandom_range(9);
-  local_fence = $urandom_range(1) == 1;
-  has_addr = $urandom_range(2) != 0;
+  roll = random_range(9);
+  local_fence = random_range(1) == 1;
+  has_addr = random_range(2) != 0;
 
   // Sometimes a stream of G-stage address commands of this VMID that name no page of it
-  if ($urandom_range(4) == 0) begin
+  if (random_range(4) == 0) begin
     int unsigned refused;
-    foreign_burst($urandom_range(16, 8), guests[gi].vmid, refused);
+    foreign_burst(random_range(16, 8), guests[gi].vmid, refused);
     stats.foreign_bursts++;
   end
 
   // A VMID-wide invalidation with nothing changed, which only retires
   if (roll < 2) begin
     int form;
-    form = $urandom_range(2, 1);
+    form = random_range(2, 1);
     if (local_fence) begin
       int c;
-      c = $urandom_range(NUM_CORES - 1);
+      c = random_range(NUM_CORES - 1);
       directed_fence[c].push_back(make_hfence(form == 2 ? FI_HFENCE_GVMA : FI_HFENCE_VVMA, 1'b0, 0, 1'b0, 0, 1'b1,
                                               guests[gi].vmid));
     end else begin
@@ -203,19 +203,19 @@ task automatic vmid_change(inout vmid_stats_t stats);
     addr = pg.va;
     if (pg.vs_size == SZ_2M) begin
       move_vs_superpage(pc.page);
-      addr = pg.va + (64'($urandom_range(511)) << 12);
+      addr = pg.va + (64'(random_range(511)) << 12);
       stats.split_moves++;
     end else begin
       move_vs_leaf(pc.page);
     end
     if (local_fence) begin
       for (int c = 0; c < NUM_CORES; c++)
-      if (core_runs(c, gi) || $urandom_range(3) == 0)
-        directed_fence[c].push_back(make_hfence(FI_HFENCE_VVMA, has_addr, addr, $urandom_range(1), guests[gi].asid,
+      if (core_runs(c, gi) || random_range(3) == 0)
+        directed_fence[c].push_back(make_hfence(FI_HFENCE_VVMA, has_addr, addr, random_range(1), guests[gi].asid,
                                                 1'b1, guests[gi].vmid));
       stats.vvma_local++;
     end else begin
-      vmid_command(1, has_addr, addr, $urandom_range(1), guests[gi].asid, 1'b1, guests[gi].vmid);
+      vmid_command(1, has_addr, addr, random_range(1), guests[gi].asid, 1'b1, guests[gi].vmid);
       stats.vvma_bcast++;
     end
     return;
@@ -225,7 +225,7 @@ task automatic vmid_change(inout vmid_stats_t stats);
   move_g_leaf(k);
   if (local_fence) begin
     for (int c = 0; c < NUM_CORES; c++)
-    if (core_runs(c, gi) || $urandom_range(3) == 0)
+    if (core_runs(c, gi) || random_range(3) == 0)
       directed_fence[c].push_back(make_hfence(FI_HFENCE_GVMA, has_addr, pc.gpa, 1'b0, 0, 1'b1, guests[gi].vmid));
     stats.gvma_local++;
   end else begin
@@ -292,10 +292,10 @@ task automatic test_vmid_many();
     end
     start = cycle;
     traffic_full(1'b1);
-    tick($urandom_range(250, 100));
+    tick(random_range(250, 100));
     vmid_change(stats);
-    tick($urandom_range(450, 200));
-    if ($urandom_range(2) == 0) vmid_change(stats);
+    tick(random_range(450, 200));
+    if (random_range(2) == 0) vmid_change(stats);
     begin
       int unsigned completed;
       review_poll(completed);
@@ -371,9 +371,9 @@ task automatic late_fill_round(int round);
   full_result_t    expected;
   rsp_log_t        answer;
   kind = round % 3;
-  glevels = $urandom_range(1) == 1 ? 4 : 3;
-  burst = $urandom_range(44, 34);
-  u_axi.extra_delay_max = $urandom_range(3) == 0 ? 0 : $urandom_range(80);
+  glevels = random_range(1) == 1 ? 4 : 3;
+  burst = random_range(44, 34);
+  u_axi.extra_delay_max = random_range(3) == 0 ? 0 : random_range(80);
   va = pick_va(3, SZ_4K);
 
   // Guest A and the read its walk waits on
@@ -392,7 +392,7 @@ task automatic late_fill_round(int round);
   u_axi.hold_addr[hold] = 1'b1;
   reads_before = leaf_reads_of(hold);
   answered_before = directed_answered[0];
-  req = make_vreq(0, a, va + 64'(8 * $urandom_range(511)), ACC_LOAD, PRIV_S, ST_GUEST);
+  req = make_vreq(0, a, va + 64'(8 * random_range(511)), ACC_LOAD, PRIV_S, ST_GUEST);
   directed_req[0].push_back(req);
   seen = 1'b0;
   for (int n = 0; n < 6000 && !seen; n++) begin
@@ -400,11 +400,11 @@ task automatic late_fill_round(int round);
     else tick(1);
   end
   require(seen, $sformatf("round %0d: walk of VMID %0d read %h", round, g.vmid, hold), "late_fill_read");
-  tick($urandom_range(30));
+  tick(random_range(30));
 
   // A gets a new host page, and a broadcast HFENCE.GVMA of A completes with the read still held
   move_g_leaf(pg.first_piece);
-  b = command(2, $urandom_range(1), old_gpa, 1'b0, 0, 1'b1, g.vmid);
+  b = command(2, random_range(1), old_gpa, 1'b0, 0, 1'b1, g.vmid);
   issue_command(b, 4000);
   review_wait(b.seq, 4000, done);
   require(done, $sformatf("round %0d: command %0d completed while the walk waits", round, b.seq),
@@ -423,9 +423,9 @@ task automatic late_fill_round(int round);
     note_guest_page(page);
     fresh.push_back(gi);
     c = 1 + n % (NUM_CORES - 1);
-    push_vreq(c, gi, va + 64'(8 * $urandom_range(511)), ACC_LOAD);
+    push_vreq(c, gi, va + 64'(8 * random_range(511)), ACC_LOAD);
     target[c]++;
-    if ($urandom_range(3) == 0) tick($urandom_range(20));
+    if (random_range(3) == 0) tick(random_range(20));
   end
   for (int c = 1; c < NUM_CORES; c++) wait_directed(c, target[c], 15000);
 
@@ -435,7 +435,7 @@ task automatic late_fill_round(int round);
   begin
     int release_at;
     int late;
-    late = $urandom_range(16, 8);
+    late = random_range(16, 8);
     for (int n = 0; n < late; n++) begin
       int gi;
       gi = vmid_guest(3, glevels, 1);
@@ -443,11 +443,11 @@ task automatic late_fill_round(int round);
       note_guest_page(page);
       fresh.push_back(gi);
     end
-    release_at = $urandom_range(fresh.size() - late, fresh.size() - late / 2);
+    release_at = random_range(fresh.size() - late, fresh.size() - late / 2);
     foreach (fresh[i]) begin
       if (i == release_at) u_axi.hold_addr.delete(hold);
-      push_vreq(i % NUM_CORES, fresh[i], va + 64'(8 * $urandom_range(511)), $urandom_range(1) == 1 ? ACC_LOAD : ACC_STORE);
-      if ($urandom_range(2) == 0) tick($urandom_range(40));
+      push_vreq(i % NUM_CORES, fresh[i], va + 64'(8 * random_range(511)), random_range(1) == 1 ? ACC_LOAD : ACC_STORE);
+      if (random_range(2) == 0) tick(random_range(40));
     end
     u_axi.hold_addr.delete(hold);
   end
@@ -571,7 +571,7 @@ task automatic test_bcast_latency_nested(int kind);
     string          what;
     flush_everything();
     nested_walks(group, walked);
-    p = walked[$urandom_range(walked.size() - 1)];
+    p = walked[random_range(walked.size() - 1)];
     figure_index = 0;
     case (kind)
       0: begin
@@ -672,7 +672,7 @@ task automatic test_local_fence_latency();
       if (full) begin
         guest_page_t p;
         nested_walks(group, walked);
-        p = walked[$urandom_range(walked.size() - 1)];
+        p = walked[random_range(walked.size() - 1)];
         addr = forms[f].insn == FI_HFENCE_GVMA ? p.gpa : p.va;
         asid = forms[f].insn == FI_SFENCE_VMA ? int'(core_cfg[c].satp[59:44]) : guests[p.guest].asid;
         vmid = guests[p.guest].vmid;
@@ -690,7 +690,7 @@ task automatic test_local_fence_latency();
         for (int w = 0; w < 400 && (u_axi.reads - reads_before < 16 || total_outstanding() < 16); w++) tick(1);
         require(total_outstanding() >= 16, $sformatf("sixteen walks in flight (%0d)", total_outstanding()),
                 "local_latency_walks");
-        addr = native[$urandom_range(native.size() - 1)].va;
+        addr = native[random_range(native.size() - 1)].va;
         asid = int'(core_cfg[c].satp[59:44]);
         vmid = 0;
       end
