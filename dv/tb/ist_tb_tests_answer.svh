@@ -1,13 +1,16 @@
 // Answers of walks that a covering broadcast restarted
 
-// Cycles of the reads of one watched leaf PTE, and of every PTE read meanwhile
+// Cycles of the reads of one watched leaf PTE, and the cycle and address of every PTE
+// read meanwhile
 longint unsigned answer_leaf_slot = 0;
 longint unsigned answer_leaf_reads[$];
 longint unsigned answer_all_reads[$];
+longint unsigned answer_read_addrs[$];
 
 always @(posedge clk) begin
   if (rst_n && axi_arvalid && axi_arready && answer_leaf_slot != 0) begin
     answer_all_reads.push_back(cycle);
+    answer_read_addrs.push_back(64'(axi_araddr));
     if (64'(axi_araddr) == answer_leaf_slot) answer_leaf_reads.push_back(cycle);
   end
 end
@@ -61,6 +64,32 @@ function automatic int unsigned answers_to(int c, longint unsigned va, longint u
   return n;
 endfunction
 
+// Walks that read the path of one page since the watch began, and how many of them
+// started by the given cycle
+function automatic int unsigned walk_starts(page_t p, longint unsigned va, longint unsigned by,
+                                            output int unsigned started_by);
+  longint unsigned path[int];
+  int              depth;
+  int              previous;
+  int unsigned     starts;
+  for (int level = p.levels - 1; level >= 0; level--)
+    path[p.levels - 1 - level] = ist_pt_slot(p.root, p.levels, va, level, cycle);
+  starts = 0;
+  started_by = 0;
+  previous = -1;
+  foreach (answer_read_addrs[i]) begin
+    depth = -1;
+    foreach (path[d]) if (path[d] == answer_read_addrs[i]) depth = d;
+    if (depth < 0) continue;
+    if (previous < 0 || depth <= previous) begin
+      starts++;
+      if (answer_all_reads[i] <= by) started_by++;
+    end
+    previous = depth;
+  end
+  return starts;
+endfunction
+
 // One request misses and walks. `delay` cycles after it is queued, software changes the
 // leaf (a new page, or unmapped) and sends a covering command with IRQ. The command
 // may restart the walk once, so the request costs at most two walks, and the core gets
@@ -77,6 +106,7 @@ task automatic answer_round(int c, int form, bit unmap, int unsigned delay, inou
   int unsigned     answers;
   int unsigned     leaf_reads;
   int unsigned     walks;
+  int unsigned     starts_before_mark;
   int              asid;
   rsp_log_t        answer;
   string           timeline;
@@ -89,6 +119,7 @@ task automatic answer_round(int c, int form, bit unmap, int unsigned delay, inou
   irq_shoot_armed = 1'b1;
   answer_leaf_reads.delete();
   answer_all_reads.delete();
+  answer_read_addrs.delete();
   answer_leaf_slot = p.slot;
   answered_before = directed_answered[c];
   start = cycle;
@@ -111,18 +142,19 @@ task automatic answer_round(int c, int form, bit unmap, int unsigned delay, inou
   while (directed_answered[c] == answered_before && cycle - start < answer_bound) tick(1);
   tick(400);
 
-  // Walks: the one under way when phase 1 began, at most two cycles after the command
-  // write, and one for each later leaf read
+  // Walks, counted by their starts. Each walk reads the page's path in order from the
+  // root down, so a read of the path at a level no lower than the read before it starts
+  // a walk. A restart that the walk cache lets begin below the level where the abandoned
+  // walk stopped is not seen, so the count is a lower bound.
   answers = answers_to(c, req.va, start, answer);
   leaf_reads = answer_leaf_reads.size();
   first_leaf = leaf_reads > 0 ? answer_leaf_reads[0] : 0;
   marked_at = b.issued + 2;
-  walks = answer_all_reads.size() > 0 && answer_all_reads[0] <= marked_at ? 1 : 0;
-  foreach (answer_leaf_reads[i]) if (answer_leaf_reads[i] > marked_at) walks++;
+  walks = walk_starts(p, req.va, marked_at, starts_before_mark);
   timeline = $sformatf(
-      "core %0d, %s command after %s, queued at %0d, command at %0d, first leaf read %0d, completed %0d, answered %0d, %0d leaf reads, %0d walks",
+      "core %0d, %s command after %s, queued at %0d, command at %0d, first leaf read %0d, completed %0d, answered %0d, %0d leaf reads, %0d walks (%0d started by %0d)",
       c, answer_form_name(form), unmap ? "unmap" : "remap", start, b.issued, first_leaf, completed_at, answer.answer,
-      leaf_reads, walks);
+      leaf_reads, walks, starts_before_mark, marked_at);
   answer_leaf_slot = 0;
 
   // A round whose walk answered before the command was written tests nothing
