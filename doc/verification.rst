@@ -405,6 +405,51 @@ command covers. The native ``bcast_region_rule:1`` then failed at cycle 399 with
 answers (``scoreboard`` and ``region_stale_answer``). The full build was not run on that
 copy.
 
+Random traffic and its seed
+---------------------------
+
+Every core model, the AXI memory model, the IOMMU model's driver and its random commands,
+the APB driver and the test thread draw from random streams of their own (splitmix64 in
+``ist_tb_pkg``), each seeded from the test seed and its stream number. One generator
+shared by all of them hands its numbers out in the simulator's process order, which
+differs between the plain build and the instrumented build of ``make coverage``. A test that forks threads which draw, such as
+``campaign`` and ``iommu_race``, gives each thread its own stream. Tests and helpers draw
+through ``random_range`` and ``random32``. A plain ``$urandom`` still works, seeded from the
+test seed, but its draws follow the process order.
+
+Every run prints ``trace checksum`` before its result line: a CRC-32 of every accepted
+core request and fence (cycle, VA or address, tag, context and kind) and every accepted
+IOMMU request, kept per source and combined in source order. ``+trace_requests`` prints
+each of these events as a ``TRACE`` line, which shows where two runs part. Two runs of a
+seed must print the same checksum in every build of one configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Plain build, first run
+     - Plain build, second run
+     - Instrumented build
+   * - ``random_fast:8`` native
+     - d0866766
+     - d0866766
+     - d0866766
+   * - ``iommu_stream:1`` native
+     - 9044e86a
+     - 9044e86a
+     - 9044e86a
+   * - ``iommu_stream:1`` full
+     - FULL_IOMMU_A
+     - FULL_IOMMU_B
+     - FULL_IOMMU_COV
+   * - ``random:1`` native
+     - e5070197
+     - e5070197
+     - e5070197
+
+Native ``iommu_stream`` seeds 2 and 3 gave a8611434 and 8dc27665 in the plain build and
+the same in the instrumented build.
+
 Answer floors of the random tests
 ---------------------------------
 
@@ -415,9 +460,11 @@ cycles. A share h of answers that needs no walk raises this to that count divide
 (1 - h), and the cores offer at most their request rates. The floor is half the lower of
 the two bounds, so that a stall fails the test and a slow seed does not. No floor is
 taken from a run. We count every PTE level of the table (no walk-cache credit).
-The random fences of ``random`` and ``random_fast`` take their kinds from one deck that the
-eight cores share, every kind once in each eight draws in an order set by the seed, so
-every seed carries out every kind.
+The random fences of ``random`` and ``random_fast`` take their kinds from a deck that the
+seed shuffles afresh for each round of eight positions. Core c deals from position c
+onwards, so the first fences of the eight cores already cover every kind, and every seed
+carries out every kind. A core's kinds depend only on how many fences it has dealt, never
+on when the other cores deal.
 
 .. list-table::
    :header-rows: 1
