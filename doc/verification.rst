@@ -1475,7 +1475,11 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   125 native rounds took three walks, every one an unmap followed by an address command
   whose restarted walk answered after the port phase. ``bcast_answer_stream`` counts every
   covering command outstanding at any time during a request, which is looser than the
-  interface bound, and does not see a walk cut before its leaf read. Both take a
+  interface bound, and does not see a walk cut before its leaf read.
+  ``bcast_answer_kept`` counts a request's walks by their starts, where a read of the
+  page's path at a level no lower than the read before it starts a walk, and allows the
+  first walk and one for the covering command. A restart that the walk cache lets begin
+  below the level where the abandoned walk stopped is not seen. Both take a
   broadcast's completion from BCAST_COMPLETED over APB, and ``bcast_answer_kept`` dates
   its own check of the new translation by the interrupt (see "Broadcast completions in
   the testbench").
