@@ -438,17 +438,13 @@ seed must print the same checksum in every build of one configuration.
      - 9044e86a
      - 9044e86a
      - 9044e86a
-   * - ``iommu_stream:1`` full
-     - FULL_IOMMU_A
-     - FULL_IOMMU_B
-     - FULL_IOMMU_COV
    * - ``random:1`` native
      - e5070197
      - e5070197
      - e5070197
 
 Native ``iommu_stream`` seeds 2 and 3 gave a8611434 and 8dc27665 in the plain build and
-the same in the instrumented build.
+the same in the instrumented build. The full build has not been run with the streams.
 
 Answer floors of the random tests
 ---------------------------------
