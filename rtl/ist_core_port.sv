@@ -288,9 +288,9 @@ module ist_core_port
       end
     end else if (!s1_canonical) begin
       s1_direct.fault = 1'b1;
+      // gpa stays zero, because the low bits of a wide address name another guest page
       if (s1_stage == STG_G) begin
         s1_direct.cause = ist_guest_cause(s1_req_r.access);
-        s1_direct.gpa   = s1_req_r.va[PA_W-1:0];
       end else begin
         s1_direct.cause = ist_page_cause(s1_req_r.access);
       end
