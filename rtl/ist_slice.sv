@@ -465,8 +465,7 @@ module ist_slice
 
   ist_slice_fence #(
       .NUM_SETS(NUM_SETS),
-      .IDX_W(IDX_W),
-      .SLOTS(SLOTS)
+      .IDX_W(IDX_W)
   ) u_fence (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

@@ -1,14 +1,14 @@
 // Fence engine of a slice. An address fence reads its two sets once, a blind fence
-// writes every set invalid, and any other fence reads every set and writes back the
-// words that S3 finds covered, through a short write queue. The engine owns seven S1
+// writes every set invalid, and any other first-stage fence reads every set and writes
+// back the words that S3 finds covered, through a short write queue. A guest fence
+// finishes in the next cycle without touching the array. The engine owns seven S1
 // cycles in eight while it runs, and it counts the broadcasts that the slice has finished.
 module ist_slice_fence
   import ist_pkg::*;
   import ist_slice_pkg::*;
 #(
     parameter int NUM_SETS = 256,
-    parameter int IDX_W = $clog2(NUM_SETS),
-    parameter bit SLOTS = 1'b0
+    parameter int IDX_W = $clog2(NUM_SETS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -83,7 +83,7 @@ module ist_slice_fence
   logic                                            fence_busy;
   logic                                            fence_open;
   logic             [       TURN_W-1:0]            fence_turn_r;
-  logic                                            slot_fence;
+  logic                                            guest_fence;
 
   // Fence write queue
   logic             [              1:0][IDX_W-1:0] fence_q_addr_r  [FENCE_Q_DEPTH];
@@ -125,7 +125,7 @@ module ist_slice_fence
   end
 
   // Fence
-  assign slot_fence = SLOTS && ist_fence_by_slot(i_fence_op);
+  assign guest_fence = ist_fence_by_slot(i_fence_op);
   assign fence_mode = (fence_op_r.has_addr && (fence_op_r.kind == FK_VMA)) ? FM_ADDR :
       (!fence_op_r.has_addr && !fence_op_r.has_asid) ? FM_BLIND : FM_SWEEP;
   // A fence enters S1 once no fill sits between its read and its write. Fills are held
@@ -143,10 +143,10 @@ module ist_slice_fence
       fence_idx_r    <= '0;
       fence_mode_r   <= FM_ADDR;
     end else begin
-      // A fence that retires a slot has nothing to do here, because the retirement kills
-      // the words of the slot at once
-      fence_done_r <= fence_finish || (i_fence_start && slot_fence);
-      if (i_fence_start && !slot_fence) fence_hold_r <= 1'b1;
+      // A guest fence reads nothing here. In the full build its slot retirement kills the
+      // words of the slot at once, and the native build keeps no guest words.
+      fence_done_r <= fence_finish || (i_fence_start && guest_fence);
+      if (i_fence_start && !guest_fence) fence_hold_r <= 1'b1;
       else if (fence_finish) fence_hold_r <= 1'b0;
       if (fence_enter) begin
         fence_active_r <= 1'b1;
@@ -169,7 +169,7 @@ module ist_slice_fence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen_count_r <= '0;
-    end else if ((fence_finish && fence_op_r.broadcast) || (i_fence_start && slot_fence && i_fence_op.broadcast)) begin
+    end else if ((fence_finish && fence_op_r.broadcast) || (i_fence_start && guest_fence && i_fence_op.broadcast)) begin
       seen_count_r <= seen_count_r + 1'b1;
     end
   end
