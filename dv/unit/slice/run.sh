@@ -54,11 +54,13 @@ tests=(
   "reset_mid 16 7" "reset_mid 256 8"
   "stuck_retire 16 1" "stuck_retire 256 1"
   "sweep_probes 16 1" "sweep_probes 256 1"
+  "guest_fence_probes 16 1" "guest_fence_probes 256 1"
+  "guest_fence_no_slots 16 1" "guest_fence_no_slots 256 1"
   "sweep_fill_race 16 1" "sweep_fill_race 256 1" "sweep_fill_race 256 2"
   "sweep_repair_race 16 1" "sweep_repair_race 256 1"
   "fence_queued_error 16 1" "fence_queued_error 256 1"
   "split_superpage_fence 16 1" "split_superpage_fence 256 1"
-  "vmid_fence 16 1"
+  "vmid_fence 16 1" "vmid_fence 256 1"
   "slot_repair_race 16 1" "slot_repair_race 256 1"
   "slot_fill_race 16 1" "slot_fill_race 256 1"
   "random 16 1" "random 16 2" "random 256 3"
@@ -88,9 +90,11 @@ if [[ -n ${TESTS:-} ]]; then
   done
   tests=("${selected[@]}")
 fi
-# The slot tests need a slice built with VMID slots, which the other tests leave out
+# The slot tests and the tests of guest words need a slice built with VMID slots, as in
+# the full build. The other tests run on the native build's slice, which has none.
+slot_tests=" vmid_fence split_superpage_fence guest_fence_probes "
 config_of() {
-  if [[ $1 == slot_* ]]; then echo "${2}_slots"; else echo "$2"; fi
+  if [[ $1 == slot_* || $slot_tests == *" $1 "* ]]; then echo "${2}_slots"; else echo "$2"; fi
 }
 declare -A needed
 for t in "${tests[@]}"; do

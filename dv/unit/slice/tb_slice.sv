@@ -12,6 +12,13 @@ module tb_slice
   localparam int WATCHDOG = 200000;
   localparam int PROBE_LIMIT = 4000;
 
+  // VMID slots of the tests with SLOTS set. Slot 3 maps VMID 155 and is retired by the
+  // tests, slot 7 maps VMID 2aa and stays live.
+  localparam int OLD_SLOT = 3;
+  localparam int KEPT_SLOT = 7;
+  localparam logic [VMID_W-1:0] OLD_VMID = VMID_W'('h155);
+  localparam logic [VMID_W-1:0] KEPT_VMID = VMID_W'('h2aa);
+
   // Codeword layout of a slice word, from the word fields: valid, scrubbed, vpn, ppn, size,
   // leaf_size, napot, stage, s_mode, g_mode, asid, glob, slot, vmid, core, perm, gperm, pbmt
   localparam int SLICE_WORD_W = 1 + 1 + VPN_W + PPN_W + 3 + 3 + 1 + 2 + 1 + 1 + ASID_W + 1 + SLOT_W +
@@ -138,6 +145,8 @@ module tb_slice
   bit            inj_double;
   bit            busy_seen;
   longint        fence_cycles_last;
+  bit            retire_due;
+  ist_fence_op_t retire_op;
 
   // Reference model and stimulus state
   class slice_model;
@@ -660,6 +669,10 @@ module tb_slice
     if (rst_n && fence_start) begin
       fence_t_start = m.cyc;
       m.model_fence_start(fence_op);
+      if (SLOTS && (fence_op.kind inside {FK_VVMA, FK_GVMA})) begin
+        retire_due = 1;
+        retire_op  = fence_op;
+      end
     end
     if (rst_n && probe_valid && probe_ready) begin
       pending_t pd;
@@ -801,10 +814,15 @@ module tb_slice
     end
   endtask
 
-  // Monitor
+  // Monitor. The slot table retires the slots of a guest fence as the slice takes it, so
+  // the slice sees them dead from the next cycle on.
   always begin
     @(negedge clk);
     m.cyc++;
+    if (retire_due) begin
+      retire_due = 0;
+      retire_fenced_slots(retire_op);
+    end
     #2;
     note_injection();
     sample ();
@@ -884,6 +902,7 @@ module tb_slice
     m.drv_fill_valid = 1'b0;
     inj_pending = 0;
     fence_running = 0;
+    retire_due = 0;
     drive_defaults();
     m.model_reset();
     m.last_fence_or_reset = m.cyc;
@@ -1865,40 +1884,49 @@ module tb_slice
 
   // Probes offered every cycle during each fence kind. Covered words go, the rest keep
   // hitting through the fence, probes get their share of S1 and the fence its bound.
-  task automatic test_sweep_probes();
+  // The guest kinds run on a slice with VMID slots. Their fence retires the slot of its
+  // VMID and finishes in the next cycle, so every word of that VMID goes, and the words
+  // of the other VMID and the host words stay.
+  task automatic test_sweep_probes(input int first_kind, input int last_kind);
     int init_cycles;
     ist_entry_t covered[$];
     ist_entry_t kept[$];
     ist_entry_t e;
     ist_fence_op_t op;
-    string kind_name[5] = '{"address", "ASID sweep", "blind", "guest address sweep", "G-stage address sweep"};
+    string kind_name[5] = '{"address", "ASID sweep", "blind", "guest address", "G-stage address"};
     int bound[5];
     int share[5];
     int accepted;
     int cycles;
+    bit guest;
     // The sweep owns seven S1 cycles in eight, so each of its RAM operations waits for
     // at most one open cycle in seven
     bound[0] = 9;
     bound[1] = (16 * NUM_SETS + 6) / 7 + 4;
     bound[2] = (8 * NUM_SETS + 6) / 7 + 4;
-    bound[3] = (16 * NUM_SETS + 6) / 7 + 4;
-    bound[4] = bound[3];
+    bound[3] = 1;
+    bound[4] = 1;
     share = '{8, 8, 8, 8, 8};
-    for (int kind = 0; kind < 5; kind++) begin
+    if ((last_kind >= 3) != SLOTS) m.fail("guest kinds need VMID slots, first-stage kinds none");
+    for (int kind = first_kind; kind <= last_kind; kind++) begin
+      guest = kind >= 3;
+      if (guest) slots_live();
       do_reset(init_cycles);
       covered.delete();
       kept.delete();
       m.pool.delete();
       for (int i = 0; i < 12; i++) begin
         e = m.plain_entry(38'h22_0000_0000 + 38'(i * 4099), SZ_4K);
-        if (kind == 3) begin
-          e.stage = STG_VS;
-          e.leaf_size = SZ_2M;
-        end
-        if (kind == 4) e.stage = STG_G;
         e.asid = (i % 3 == 0) ? 16'h66 : 16'h77;
+        if (guest && (i % 4 != 3)) begin
+          e.stage = (kind == 3) ? STG_VS : STG_G;
+          if (kind == 3) e.leaf_size = SZ_2M;
+          e.slot = SLOT_W'((i % 4 == 0) ? OLD_SLOT : KEPT_SLOT);
+          e.vmid = (i % 4 == 0) ? OLD_VMID : KEPT_VMID;
+        end
         do_fill(e);
-        if (kind == 2 || (kind == 1 && e.asid == 16'h66) || (kind != 1 && i == 0))
+        if (kind == 2 || (kind == 1 && e.asid == 16'h66) || (kind == 0 && i == 0) ||
+            (guest && e.stage != STG_S && e.vmid == OLD_VMID))
           covered.push_back(e);
         else kept.push_back(e);
         m.pool.push_back(e);
@@ -1935,6 +1963,11 @@ module tb_slice
                          fence_cycles_last));
       foreach (covered[i]) expect_miss(m.key_of(covered[i]), $sformatf("%s fence, covered", kind_name[kind]));
       foreach (kept[i]) expect_hit(kept[i], $sformatf("%s fence, not covered", kind_name[kind]));
+      if (guest) begin
+        finish_slot_sweep();
+        check_no_old_words($sformatf("%s fence", kind_name[kind]));
+        foreach (kept[i]) expect_hit(kept[i], $sformatf("%s fence, not covered, after the sweep", kind_name[kind]));
+      end
     end
   endtask
 
@@ -2194,7 +2227,10 @@ module tb_slice
     if (raced == 0) m.fail("no probe read the word while its fence write was queued");
   endtask
 
-  // A guest address fence leaves no 4 KiB piece of a VS 2 MiB leaf, while probes run
+  // A guest address fence leaves no 4 KiB piece of a VS 2 MiB leaf, while probes run.
+  // The pieces sit in the sets of other addresses, and the fence retires the slot of
+  // their VMID. A piece of another VMID in the same region and a host page at the same
+  // address stay.
   task automatic test_split_superpage_fence();
     int init_cycles;
     int cycles;
@@ -2203,22 +2239,24 @@ module tb_slice
     ist_entry_t other;
     ist_entry_t host;
     ist_fence_op_t op;
+    if (!SLOTS) m.fail("test needs a slice with VMID slots");
+    slots_live();
     do_reset(init_cycles);
     for (int i = 0; i < 24; i++) begin
-      piece = m.plain_entry(38'h25_0000_0000 + 38'(i * 21), SZ_4K);
-      piece.stage = STG_VS;
+      piece = guest_entry(m.plain_entry(38'h25_0000_0000 + 38'(i * 21), SZ_4K), OLD_SLOT, OLD_VMID);
       piece.leaf_size = SZ_2M;
       piece.ppn = piece.ppn + 44'(i);
       do_fill(piece);
       pieces.push_back(piece);
       m.pool.push_back(piece);
     end
-    // A piece of the next 2 MiB region and a host page at the same address stay
-    other = pieces[3];
-    other.vpn = other.vpn + VPN_W'(512);
+    other = guest_entry(pieces[3], KEPT_SLOT, KEPT_VMID);
+    other.ppn = other.ppn + 44'h100;
     do_fill(other);
     host = pieces[5];
     host.stage = STG_S;
+    host.slot = '0;
+    host.vmid = '0;
     host.leaf_size = SZ_4K;
     do_fill(host);
     m.pool.push_back(other);
@@ -2227,7 +2265,7 @@ module tb_slice
     op.kind = FK_VVMA;
     op.has_addr = 1'b1;
     op.has_vmid = 1'b1;
-    op.vmid = pieces[0].vmid;
+    op.vmid = OLD_VMID;
     op.vpn = pieces[0].vpn + VPN_W'(300);
     m.k.p_probe = 90;
     m.k.p_fill = 0;
@@ -2243,33 +2281,43 @@ module tb_slice
     end
     set_knobs_default();
     drain();
+    if (fence_cycles_last != 1) m.fail($sformatf("guest fence took %0d cycles", fence_cycles_last));
     foreach (pieces[i]) expect_miss(m.key_of(pieces[i]), $sformatf("piece %0d of the fenced 2 MiB leaf", i));
-    expect_hit(other, "piece of the next 2 MiB region");
+    expect_hit(other, "piece of another VMID in the same region");
     expect_hit(host, "host page at the same address");
+    finish_slot_sweep();
+    check_no_old_words("split superpage fence");
+    expect_hit(other, "piece of another VMID after the sweep");
+    expect_hit(host, "host page after the sweep");
   endtask
 
-  // A guest fence of one VMID removes that VMID's words and leaves another VMID's words
-  // for the same address. The interface allows a fence to remove more, but the slice
-  // without VMID slots compares the whole VMID, and both words here carry slot 0.
+  // A guest fence of one VMID retires its slot. The words of that VMID go in the next
+  // cycle, and the words of another VMID and the host word at the same address stay.
   task automatic test_vmid_fence();
     int init_cycles;
     int cycles;
     ist_entry_t fenced;
     ist_entry_t kept;
+    ist_entry_t host;
     ist_fence_op_t op;
     string kind_name[3] = '{"VVMA address", "VVMA ASID", "GVMA address"};
+    if (!SLOTS) m.fail("test needs a slice with VMID slots");
     for (int kind = 0; kind < 3; kind++) begin
+      slots_live();
       do_reset(init_cycles);
-      fenced = m.plain_entry(38'h31_0000_0000 + 38'(kind * 8195), SZ_4K);
-      fenced.stage = (kind == 2) ? STG_G : STG_VS;
-      fenced.vmid = VMID_W'('h155);
-      kept = fenced;
-      kept.vmid = VMID_W'('h2aa);
+      host = m.plain_entry(38'h31_0000_0000 + 38'(kind * 8195), SZ_4K);
+      fenced = guest_entry(host, OLD_SLOT, OLD_VMID);
+      if (kind == 2) fenced.stage = STG_G;
+      fenced.ppn = fenced.ppn + 44'h100;
+      kept = guest_entry(fenced, KEPT_SLOT, KEPT_VMID);
+      kept.stage = fenced.stage;
       kept.ppn = kept.ppn + 44'h100;
       do_fill(fenced);
       do_fill(kept);
+      do_fill(host);
       expect_hit(fenced, $sformatf("%s: fenced VMID before the fence", kind_name[kind]));
       expect_hit(kept, $sformatf("%s: other VMID before the fence", kind_name[kind]));
+      expect_hit(host, $sformatf("%s: host word before the fence", kind_name[kind]));
 
       op = '0;
       op.kind = (kind == 2) ? FK_GVMA : FK_VVMA;
@@ -2280,20 +2328,63 @@ module tb_slice
       op.has_asid = kind == 1;
       op.asid = fenced.asid;
       do_fence(op, cycles);
+      if (cycles != 1) m.fail($sformatf("%s: guest fence took %0d cycles", kind_name[kind], cycles));
 
       expect_miss(m.key_of(fenced), $sformatf("%s: fenced VMID", kind_name[kind]));
       expect_hit(kept, $sformatf("%s: other VMID at the same address", kind_name[kind]));
+      expect_hit(host, $sformatf("%s: host word at the same address", kind_name[kind]));
+      finish_slot_sweep();
+      check_no_old_words(kind_name[kind]);
+      expect_hit(kept, $sformatf("%s: other VMID after the sweep", kind_name[kind]));
+    end
+  endtask
+
+  // The native build's slice has no VMID slots and holds no guest words, so a guest fence
+  // of every form finishes in the next cycle, writes nothing and leaves every host word.
+  // Each fence names the address and ASID of a host word that a first-stage fence would
+  // remove, and the hits after a broadcast carry the count that it stepped.
+  task automatic test_guest_fence_no_slots();
+    int init_cycles;
+    int cycles;
+    ist_entry_t host[$];
+    ist_entry_t e;
+    ist_fence_op_t op;
+    logic [SLICE_CODE_W-1:0] snapshot[8][NUM_SETS];
+    if (SLOTS) m.fail("test needs a slice without VMID slots");
+    do_reset(init_cycles);
+    for (int i = 0; i < 24; i++) begin
+      e = m.plain_entry(38'h28_0000_0000 + 38'(i * 4099), (i % 4 == 3) ? SZ_2M : SZ_4K);
+      e.asid = (i % 2 == 0) ? 16'h66 : 16'h77;
+      e.glob = i % 5 == 0;
+      do_fill(e);
+      host.push_back(e);
+    end
+    foreach (host[i]) expect_hit(host[i], $sformatf("host word %0d before the fences", i));
+    for (int form = 0; form < 16; form++) begin
+      op = '0;
+      op.kind = form[0] ? FK_GVMA : FK_VVMA;
+      op.has_addr = form[1];
+      op.vpn = host[form].vpn;
+      op.has_asid = form[2] && (op.kind == FK_VVMA);
+      op.asid = host[form].asid;
+      op.has_vmid = form[3];
+      op.broadcast = form[0] ^ form[3];
+      for (int way = 0; way < 8; way++) for (int set = 0; set < NUM_SETS; set++) snapshot[way][set] = get_word(way, set);
+      do_fence(op, cycles);
+      if (cycles != 1) m.fail($sformatf("guest fence form %0d took %0d cycles without slots", form, cycles));
+      for (int way = 0; way < 8; way++) begin
+        for (int set = 0; set < NUM_SETS; set++) begin
+          if (get_word(way, set) != snapshot[way][set])
+            m.fail($sformatf("guest fence form %0d changed way %0d set %0d", form, way, set));
+        end
+      end
+      foreach (host[i]) expect_hit(host[i], $sformatf("host word %0d after guest fence form %0d", i, form));
     end
   endtask
 
   // ---------------------------------------------------------------------------
-  // VMID slots, on a build with SLOTS set. Slot 3 maps VMID 155 and is retired by the
-  // tests, slot 7 maps VMID 2aa and stays live. A retired slot is swept and then given
-  // to its VMID again, which brings back any word of it that the sweep left behind.
-  localparam int OLD_SLOT = 3;
-  localparam int KEPT_SLOT = 7;
-  localparam logic [VMID_W-1:0] OLD_VMID = VMID_W'('h155);
-  localparam logic [VMID_W-1:0] KEPT_VMID = VMID_W'('h2aa);
+  // VMID slots, on a build with SLOTS set. A retired slot is swept and then given to its
+  // VMID again, which brings back any word of it that the sweep left behind.
 
   function automatic ist_entry_t guest_entry(input ist_entry_t e, input int slot, input logic [VMID_W-1:0] vmid);
     e.stage = STG_VS;
@@ -2319,6 +2410,23 @@ module tb_slice
     foreach (m.recs[i]) begin
       if (m.recs[i].e.stage != STG_S && int'(m.recs[i].e.slot) == OLD_SLOT && m.rec_alive(i))
         m.recs[i].t_dead = m.cyc;
+    end
+  endfunction
+
+  // A guest fence retires the slot of its VMID, or every live slot when it names none.
+  // The slice compares the slot in S3, so a probe taken before the retirement may miss.
+  function automatic void retire_fenced_slots(input ist_fence_op_t op);
+    for (int i = 0; i < NUM_VMID_SLOTS; i++) begin
+      if (slot_view.live[i] && (!op.has_vmid || slot_view.vmid[i] == op.vmid)) begin
+        slot_view.live[i] = 1'b0;
+        sweep_pending[i] = 1'b1;
+        foreach (m.recs[r]) begin
+          if (m.recs[r].e.stage != STG_S && int'(m.recs[r].e.slot) == i && m.rec_alive(r)) begin
+            m.recs[r].t_dead = m.cyc;
+            m.recs[r].uncertain = 1;
+          end
+        end
+      end
     end
   endfunction
 
@@ -2545,6 +2653,7 @@ module tb_slice
     sweep_pending = '0;
     inj_pending = 0;
     fence_running = 0;
+    retire_due = 0;
     probe_at_init = 0;
     fence_op = '0;
     fence_start = 0;
@@ -2576,7 +2685,9 @@ module tb_slice
       "slice_fills_back_to_back": test_slice_fills_back_to_back();
       "slice_scrub_behind_fill": test_slice_scrub_behind_fill();
       "slice_outcome_queue_full": test_slice_outcome_queue_full();
-      "sweep_probes": test_sweep_probes();
+      "sweep_probes": test_sweep_probes(0, 2);
+      "guest_fence_probes": test_sweep_probes(3, 4);
+      "guest_fence_no_slots": test_guest_fence_no_slots();
       "sweep_fill_race": test_sweep_fill_race();
       "sweep_repair_race": test_sweep_repair_race();
       "fence_queued_error": test_fence_queued_error();
