@@ -191,14 +191,55 @@ package core_port_model_pkg;
     return 12 + 9 * w.level;
   endfunction
 
-  function automatic logic translated(input ist_core_req_t req);
-    return (req.priv != PRIV_M) && ((req.satp[63:60] == SATP_SV39) || (req.satp[63:60] == SATP_SV48));
+  function automatic logic mode_on(input logic [63:0] atp);
+    return (atp[63:60] == SATP_SV39) || (atp[63:60] == SATP_SV48);
   endfunction
 
+  // V = 1 counts only in the full build
+  function automatic logic guest(input ist_core_req_t req);
+    return ist_cfg_pkg::FULL_BUILD && req.virt;
+  endfunction
+
+  function automatic logic translated(input ist_core_req_t req);
+    if (req.priv == PRIV_M) return 1'b0;
+    if (guest(req)) return mode_on(req.vsatp) || mode_on(req.hgatp);
+    return mode_on(req.satp);
+  endfunction
+
+  // A G-only request (vsatp Bare) needs a GPA that fits the G stage: bits above 40
+  // (Sv39x4) or 49 (Sv48x4) clear. Otherwise the VA is canonical for its first stage.
   function automatic logic canonical(input ist_core_req_t req);
-    int top = (req.satp[63:60] == SATP_SV48) ? 47 : 38;
+    logic [63:0] atp = guest(req) ? req.vsatp : req.satp;
+    int top = (atp[63:60] == SATP_SV48) ? 47 : 38;
+    if (guest(req) && !mode_on(req.vsatp)) return (req.va >> ((req.hgatp[63:60] == SATP_SV48) ? 50 : 41)) == 0;
     for (int b = top + 1; b < 64; b++) if (req.va[b] != req.va[top]) return 1'b0;
     return 1'b1;
+  endfunction
+
+  function automatic logic [4:0] guest_cause_of(input ist_access_e access);
+    if (access == ACC_FETCH) return 5'd20;
+    if ((access == ACC_STORE) || (access == ACC_AMO)) return 5'd23;
+    return 5'd21;
+  endfunction
+
+  // A guest request in range, against a G stage whose root table holds no valid PTE and
+  // a VS stage that is Bare or Sv39/Sv48. A G-only request faults on its own GPA, and a
+  // VS and G request on the implicit read of its VS root PTE.
+  function automatic ist_core_rsp_t expect_guest_rsp(input ist_core_req_t req);
+    ist_core_rsp_t rsp = '0;
+    int top = (req.vsatp[63:60] == SATP_SV48) ? 3 : 2;
+    rsp.tag = req.tag;
+    rsp.size = SZ_4K;
+    if (!mode_on(req.hgatp)) $fatal(1, "model: V = 1 with hgatp Bare is not modelled");
+    rsp.fault = 1'b1;
+    rsp.cause = guest_cause_of(req.access);
+    if (mode_on(req.vsatp)) begin
+      rsp.gpa = 56'({8'b0, req.vsatp[43:0], 12'b0} + 64'(vpn_part(req.va, top)) * 8);
+      rsp.implicit_access = 1'b1;
+    end else begin
+      rsp.gpa = req.va[55:0];
+    end
+    return rsp;
   endfunction
 
   // Expected response for a request against memory as it stands
@@ -219,9 +260,10 @@ package core_port_model_pkg;
     end
     if (!canonical(req)) begin
       rsp.fault = 1'b1;
-      rsp.cause = cause_of(req.access, 1'b0);
+      rsp.cause = (guest(req) && !mode_on(req.vsatp)) ? guest_cause_of(req.access) : cause_of(req.access, 1'b0);
       return rsp;
     end
+    if (guest(req)) return expect_guest_rsp(req);
     w = walk(req.satp, req.va, req.status.m_pbmte);
     if (w.kind != WALK_OK || !leaf_allows(w.pte, req.access, req.priv, req.status.sum, req.status.mxr)) begin
       rsp.fault = 1'b1;
@@ -262,7 +304,9 @@ package core_port_model_pkg;
 
   function automatic logic rsp_equal(input ist_core_rsp_t a, input ist_core_rsp_t b);
     if (a.fault != b.fault) return 1'b0;
-    if (a.fault) return (a.cause == b.cause) && (a.pa == '0) && (b.pa == '0);
+    if (a.fault)
+      return (a.cause == b.cause) && (a.pa == '0) && (b.pa == '0) && (a.gpa == b.gpa) &&
+          (a.implicit_access == b.implicit_access) && (a.implicit_write == b.implicit_write);
     return (a.pa == b.pa) && (a.size == b.size) && (a.pbmt == b.pbmt) && (a.gpa == '0) &&
         !a.implicit_access && !a.implicit_write;
   endfunction

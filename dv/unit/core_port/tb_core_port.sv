@@ -42,6 +42,7 @@ module tb_core_port;
   logic fence_start = 1'b0;
   ist_fence_op_t fence_op = '0;
   logic fence_done;
+  ist_slot_view_t slot_view = '0;
 
   // Broadcasts that the port has counted. The router model reads its translation when
   // it accepts a probe, so a result carries the count of that cycle.
@@ -99,7 +100,12 @@ module tb_core_port;
       .i_itlb_inj(itlb_inj),
       .i_dtlb_inj(dtlb_inj),
       .o_itlb_inj_taken(itlb_inj_taken),
-      .o_dtlb_inj_taken(dtlb_inj_taken)
+      .o_dtlb_inj_taken(dtlb_inj_taken),
+      .i_slot_view(slot_view),
+      .o_slot_req_valid(),
+      .o_slot_req_vmid(),
+      .o_slot_held(),
+      .o_slot_running()
   );
 
   always #5 clk = ~clk;
@@ -207,21 +213,26 @@ module tb_core_port;
     return n;
   endfunction
 
-  // Contexts held by open requests, which are exactly the live entries of the context table
-  function automatic bit ctx_open(input logic [63:0] satp);
+  // Contexts held by open requests, which are exactly the live entries of the context
+  // table. The native build compares satp alone, and its requests leave vsatp and hgatp zero.
+  function automatic logic [191:0] ctx_of(input ist_core_req_t r);
+    return {r.satp, r.vsatp, r.hgatp};
+  endfunction
+
+  function automatic bit ctx_open(input ist_core_req_t r);
     for (int t = 0; t < NUM_TAGS; t++) begin
-      if (score[t].open && translated(score[t].item.req) && (score[t].item.req.satp == satp)) return 1;
+      if (score[t].open && translated(score[t].item.req) && (ctx_of(score[t].item.req) == ctx_of(r))) return 1;
     end
     return 0;
   endfunction
 
   function automatic int open_ctx_count();
-    logic [63:0] seen[$];
+    logic [191:0] seen[$];
     for (int t = 0; t < NUM_TAGS; t++) begin
       if (score[t].open && translated(score[t].item.req)) begin
         bit known = 0;
-        foreach (seen[k]) if (seen[k] == score[t].item.req.satp) known = 1;
-        if (!known) seen.push_back(score[t].item.req.satp);
+        foreach (seen[k]) if (seen[k] == ctx_of(score[t].item.req)) known = 1;
+        if (!known) seen.push_back(ctx_of(score[t].item.req));
       end
     end
     return seen.size();
@@ -253,7 +264,7 @@ module tb_core_port;
     if (rst_n && !init && req_valid && translated(req)) begin
       bit known;
       int count;
-      known = ctx_open(req.satp);
+      known = ctx_open(req);
       count = open_ctx_count();
       if (req_ready && !known && count >= CTX_ENTRIES)
         fail($sformatf("request with satp %h accepted while %0d other contexts are open", req.satp, count));
@@ -284,7 +295,7 @@ module tb_core_port;
         exp_new = expect_rsp(score[t].item.req);
         if (!rsp_equal(rsp, exp_new) && (score[t].item.strict || !rsp_equal(rsp, score[t].exp_old))) begin
           fail($sformatf(
-               "tag %0d va %h acc %0d priv %0d: got fault %0d cause %0d pa %h size %0d pbmt %0d, want fault %0d cause %0d pa %h size %0d pbmt %0d",
+               "tag %0d va %h acc %0d priv %0d: got fault %0d cause %0d pa %h size %0d pbmt %0d gpa %h implicit %0d%0d, want fault %0d cause %0d pa %h size %0d pbmt %0d gpa %h implicit %0d%0d",
                t,
                score[t].item.req.va,
                score[t].item.req.access,
@@ -294,11 +305,17 @@ module tb_core_port;
                rsp.pa,
                rsp.size,
                rsp.pbmt,
+               rsp.gpa,
+               rsp.implicit_access,
+               rsp.implicit_write,
                exp_new.fault,
                exp_new.cause,
                exp_new.pa,
                exp_new.size,
-               exp_new.pbmt
+               exp_new.pbmt,
+               exp_new.gpa,
+               exp_new.implicit_access,
+               exp_new.implicit_write
                ));
         end
         if (latency < 2) fail($sformatf("tag %0d answered after %0d cycles", t, latency));
@@ -376,6 +393,26 @@ module tb_core_port;
       answers = 0;
       return r;
     end
+    // The walker's answer to a guest request, with the requester's own page offset
+    if (p.attr.virt) begin
+      ist_core_req_t q;
+      ist_core_rsp_t g;
+      q = '0;
+      q.va = c.va;
+      q.access = p.attr.access;
+      q.priv = p.attr.priv;
+      q.virt = 1'b1;
+      q.satp = c.satp;
+      q.vsatp = c.vsatp;
+      q.hgatp = c.hgatp;
+      g = expect_guest_rsp(q);
+      r.kind = RES_FAULT;
+      r.cause = g.cause;
+      r.gpa = g.gpa;
+      r.implicit_access = g.implicit_access;
+      r.entry.leaf_size = SZ_512G;
+      return r;
+    end
     w = walk(c.satp, c.va, p.attr.status.m_pbmte);
     if (w.kind != WALK_OK) begin
       r.kind  = RES_FAULT;
@@ -422,12 +459,19 @@ module tb_core_port;
         if (int'(p.mq) >= MISSQ_ENTRIES) fail("probe names a missing entry");
         else if (probe_out[p.mq]) fail($sformatf("entry %0d probed twice", p.mq));
         if (p.key.core != CORE_W'(PORT_ID)) fail("probe key core is not the port");
-        if (p.key.stage != STG_S) fail("native probe with a stage other than S");
         if (int'(ist_slice_hash(p.key.vpn) & 3'(NUM_SLICES - 1)) != s) fail("probe offered to the wrong slice");
         if (c.va[49:12] != p.key.vpn) fail("context va does not match the probe");
-        if (c.satp[59:44] != p.key.asid) fail("context satp does not match the probe ASID");
-        if (p.key.s_mode != (c.satp[63:60] == SATP_SV48)) fail("probe mode does not match satp");
-        if (p.attr.virt) fail("native probe with V set");
+        if (p.attr.virt) begin
+          if (!ist_cfg_pkg::FULL_BUILD) fail("native probe with V set");
+          if (p.key.stage != (mode_on(c.vsatp) ? STG_VSG : STG_G)) fail("guest probe with the wrong stage");
+          if (p.key.vmid != c.hgatp[57:44]) fail("context hgatp does not match the probe VMID");
+          if (!slot_view.live[p.key.slot] || (slot_view.vmid[p.key.slot] != p.key.vmid))
+            fail("guest probe without the live slot of its VMID");
+        end else begin
+          if (p.key.stage != STG_S) fail("probe with V clear and a stage other than S");
+          if (c.satp[59:44] != p.key.asid) fail("context satp does not match the probe ASID");
+          if (p.key.s_mode != (c.satp[63:60] == SATP_SV48)) fail("probe mode does not match satp");
+        end
         probe_accept[s] <= 1'b1;
         pend.res = make_result(p, c, answers);
         pend.answers = answers;
@@ -1158,6 +1202,68 @@ module tb_core_port;
     drain();
     if (total_probes != probes) fail("non-canonical requests sent probes");
   endtask
+
+  // G-only and VS and G requests of the full build against G-stage roots that hold no
+  // valid PTE. A G-only VA that does not fit the G stage and a VS VA that is not canonical
+  // are answered by the port in two cycles, the G-only one with gpa zero. The others
+  // miss, and the walker's guest-page fault reaches the core unchanged.
+  task automatic test_guest_range();
+    logic [63:0] hgatp[2];
+    logic [63:0] vsatp[2];
+    logic [63:0] va;
+    logic [63:0] atp;
+    int fits;
+    int probes = total_probes;
+    int direct_before = direct;
+    if (!ist_cfg_pkg::FULL_BUILD) begin
+      fail("test needs the full build");
+      return;
+    end
+    hgatp[0] = {SATP_SV39, 2'b0, 14'd5, new_table() << 2};
+    hgatp[1] = {SATP_SV48, 2'b0, 14'd9, new_table() << 2};
+    vsatp[0] = make_satp(0, 16'h0055, new_table());
+    vsatp[1] = make_satp(1, 16'h0066, new_table());
+    slot_view.live[4] = 1'b1;
+    slot_view.vmid[4] = 14'd5;
+    slot_view.live[6] = 1'b1;
+    slot_view.vmid[6] = 14'd9;
+
+    // Addresses that fit or just miss each G-stage mode
+    foreach (hgatp[g]) begin
+      fits = (g == 0) ? 41 : 50;
+      push(guest_req(64'hFF00_0000_0000_1000, ACC_LOAD, PRIV_U, 64'h0, hgatp[g]), 1, 0, 1);
+      push(guest_req(64'h1 << fits, ACC_LOAD, PRIV_U, 64'h0, hgatp[g]), 1, 0, 1);
+      push(guest_req((64'h1 << 56) | 64'h2345, ACC_STORE, PRIV_S, 64'h0, hgatp[g]), 1, 0, 1);
+      push(guest_req((64'h1 << (fits - 1)) | 64'h678, ACC_FETCH, PRIV_U, 64'h0, hgatp[g]), 0, 1, 1);
+      push(guest_req(64'h0000_0200_0000_0000, ACC_LOAD, PRIV_U, 64'h0, hgatp[g]), g == 0, g != 0, 1);
+    end
+
+    for (int i = 0; i < 400; i++) begin
+      int g = $urandom_range(1);
+      int v = $urandom_range(2);
+      va = {$urandom(), $urandom()};
+      atp = (v == 2) ? 64'h0 : vsatp[v];
+      case ($urandom_range(3))
+        0: va = va >> $urandom_range(63, 14);
+        1: va[63:36] = '0;
+        2: va[63:47] = va[47] ? '1 : '0;
+        default: ;
+      endcase
+      push(guest_req(va, ist_access_e'($urandom_range(4)), $urandom_range(1) ? PRIV_U : PRIV_S, atp, hgatp[g]), 0, 0, 1);
+    end
+    drain();
+    if (direct - direct_before < 8) fail("too few guest requests answered by the port");
+    if (total_probes == probes) fail("no guest request missed");
+  endtask
+
+  function automatic ist_core_req_t guest_req(input logic [63:0] va, input ist_access_e access, input ist_priv_e priv,
+                                              input logic [63:0] vsatp, input logic [63:0] hgatp);
+    ist_core_req_t r = make_req(va, access, priv, 64'h0);
+    r.virt = 1'b1;
+    r.vsatp = vsatp;
+    r.hgatp = hgatp;
+    return r;
+  endfunction
 
   task automatic test_fence();
     ist_fence_op_t op;
@@ -1903,6 +2009,7 @@ module tb_core_port;
       "ctx_full": test_ctx_full();
       "ctx_reset": test_ctx_reset();
       "mode_switch": test_mode_switch();
+      "guest_range": test_guest_range();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (accepted == 0) fail("no request was accepted");
