@@ -558,11 +558,13 @@ that contains the named guest physical page, for one of its VS table pages or as
 final GPA. Phase 2 reads and writes the 4 KiB and 2 MiB sets of a
 first-stage address command once in each slice, writes every word invalid without reading for a
 command with neither address nor ASID (256 cycles), and reads and writes every set for
-a first-stage ASID command (up to 512 cycles). A VVMA or GVMA command reads no slice in
-the full build, whatever its operands. With a VMID it retires that VMID's slot, and
-without one it retires every live slot (see VMID slots below). The slices acknowledge
-in the next cycle, so its phase 2 takes no longer than that of a first-stage address
-command, and every form of command meets the address and all-ASID targets. Local fences use the same
+a first-stage ASID command (up to 512 cycles). A VVMA or GVMA command reads no slice,
+whatever its operands. In the full build it retires that VMID's slot when it names a
+VMID, and every live slot when it does not (see VMID slots below). The native build
+keeps no guest translations, so there it retires nothing. The slices acknowledge in
+the next cycle in both builds, so its phase 2 takes no longer than that of a
+first-stage address command, and every form of command meets the address and all-ASID
+targets. Local fences use the same
 slice operations. A slice keeps answering probes and taking fills while it sweeps, at
 one cycle in eight, so with a probe for it in every cycle a sweep takes at most 589
 cycles and a blind sweep at most 296. Phase 3 invalidates the covered entries of every

@@ -53,6 +53,11 @@ translation, which the port checks with ``ist_check_perm`` before it answers the
 and fills the L1. ``RES_FAULT`` carries the cause and, for guest-page faults, the GPA
 and implicit-access flags. ``RES_RETRY`` tells the port to issue the same probe again.
 
+A port answers some requests itself, two cycles after acceptance and without a probe:
+a request that needs no translation, a VA that is not canonical for its first stage,
+and a G-only request whose VA does not fit the G stage. The last one is a guest-page
+fault with ``gpa`` zero.
+
 The walker pool reads a miss-queue entry's full context through ``o_ctx_mq``, which
 every port sees, and each port's ``o_ctx`` answers in the same cycle. A miss-queue
 entry's context must stay unchanged until its result has been consumed.
@@ -300,7 +305,8 @@ from the first start pulse until the last done.
    HFENCE.VVMA and HFENCE.GVMA, with or without a VMID, address or ASID) retires slots
    in the slot table on the start pulse, the VMID's own slot when the fence names a
    VMID and every live slot when it does not. Each slice pulses its done in the next
-   cycle without reading anything. For any other fence a slice first lets its
+   cycle without reading anything. A native slice does the same, because the native
+   build keeps no guest words. For any other fence a slice first lets its
    pipeline drain of fills, then holds probes and fills and invalidates the covered
    words (one read and one write of the 4 KiB and 2 MiB sets for an address fence, a
    blind write of every word for a fence without address or ASID, and a read and write
