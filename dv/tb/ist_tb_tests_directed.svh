@@ -325,6 +325,8 @@ task automatic merged_behind_store(string what, int c, ist_core_req_t store, ist
                                    longint unsigned leaf_slot, full_result_t want_store, full_result_t want_load);
   rsp_log_t    answer[2];
   int unsigned reads_before;
+  int unsigned reads_at_store;
+  bit          store_seen;
   ist_core_rsp_t rsp;
   expect_model({what, ", store"}, model_now(c, store), want_store, "merged_load_model");
   expect_model({what, ", load"}, model_now(c, load), want_load, "merged_load_model");
@@ -332,6 +334,20 @@ task automatic merged_behind_store(string what, int c, ist_core_req_t store, ist
   reads_before = leaf_reads_of(leaf_slot);
   directed_req[c].push_back(store);
   directed_req[c].push_back(load);
+
+  // Leaf reads up to the store's answer. A load that needed no part of the failed update
+  // may walk again after it, so only the reads before it show the merge.
+  store_seen = 0;
+  reads_at_store = 0;
+  fork
+    begin
+      while (!store_seen) begin
+        @(posedge clk);
+        foreach (rsp_log[c][i]) if (rsp_log[c][i].req.access == ACC_STORE) store_seen = 1;
+      end
+      reads_at_store = leaf_reads_of(leaf_slot);
+    end
+  join_none
   settle();
   checked++;
   if (rsp_log[c].size() != 2) begin
@@ -342,9 +358,9 @@ task automatic merged_behind_store(string what, int c, ist_core_req_t store, ist
   $display("%s: store accepted %0d answered %0d, load accepted %0d answered %0d, %0d reads of the leaf", what,
            answer[0].accept, answer[0].answer, answer[1].accept, answer[1].answer,
            leaf_reads_of(leaf_slot) - reads_before);
-  require(answer[1].accept == answer[0].accept + 1 && answer[1].accept < answer[0].answer &&
-          leaf_reads_of(leaf_slot) == reads_before + 1, $sformatf(
-          "%s: the load was accepted the cycle after the store, while its walk was open, and the leaf was read once",
+  require(store_seen && answer[1].accept == answer[0].accept + 1 && answer[1].accept < answer[0].answer &&
+          reads_at_store == reads_before + 1, $sformatf(
+          "%s: the load was accepted the cycle after the store, while its walk was open, and the leaf was read once before the store's answer",
           what), "merged_load_merge");
   expect_answer({what, ", store"}, answer[0].rsp, want_store, "merged_store_answer");
   expect_answer({what, ", merged load"}, answer[1].rsp, want_load, "merged_load_answer");
