@@ -650,3 +650,57 @@ the specification documents of the block.
      - wrong translation
      - A suspect's read fills no walk cache.
      - ``full:iommu_nested``, ``full:gvma_addr_cover``, ``full:bcast_stream_gvma_pages``
+   * - C23
+     - ``make synth`` of the full walker gives -766 ps from the registered rejoin winner
+       through a compare of every slot and the 128-way round-robin pick of rejoining
+       requester slots, whose negations, mask subtraction and encoder are each a chain as
+       long as the vector.
+     - missed timing, blocks layout
+     - The round-robin arbiter finds its grant with prefix trees and encodes it with an
+       OR tree, and the rejoin pick leaves out last cycle's winner by its registered
+       grant bit. A rejoining slot is pushed at most 129 cycles after its walk gives up
+       its context.
+     - ``make synth`` (full ist_walker), ``unit:walker`` (``a_rejoin_wait``),
+       ``make formal`` (``rr_arb``)
+   * - C24
+     - A G-only request (vsatp Bare) with VA 0xFF00_0000_0000_1000 under Sv39x4 is
+       answered by its port with cause 21 and gpa 0x1000, the VA cut to 56 bits, which
+       names another guest page.
+     - wrong faulting address
+     - The port's direct answer of a VA too wide for the G stage gives gpa 0. The
+       reference model gave the same wrong value and was corrected.
+     - ``unit:core_port`` (``guest_range``), ``full:g_only_wide_va``
+   * - C25
+     - Native FORM 1 or 2 commands with an address, from APB or the IOMMU, take 278 to
+       307 cycles with 16 walks in flight, because a slice without VMID slots sweeps
+       every set for a guest fence although the native build keeps no guest words.
+     - missed target
+     - A slice without slots finishes a guest fence in the next cycle. The slice bench
+       tests guest words on a slice with slots, the only configuration that has them.
+     - ``unit:slice`` (``guest_fence_no_slots``), ``top:native_guest_form_latency``,
+       ``top:iommu_latency``
+   * - C26
+     - In global mode core 0 with menvcfg.PBMTE set walks a leaf with PBMT = 1, and core 1
+       with PBMTE clear then loads the page. The slice hit answers core 1 with the
+       translation instead of its page fault. Merged walks, giant entries, GPA-to-HPA
+       hits and first-stage walk-cache entries that skip a G-stage leaf do the same for
+       the VS and G stages.
+     - wrong translation
+     - Entries record whether their first-stage leaf or any G-stage leaf of their walk had
+       PBMT not zero, and a lookup takes such an entry as a miss for a requester whose
+       own enable is clear. Walks merge only requests with equal enables, a GPA-to-HPA
+       hit with PBMT is read again under a clear menvcfg.PBMTE, and a walk past such a
+       G-stage leaf fills no further first-stage walk-cache entries.
+     - ``unit:slice`` (``pbmte``, ``random_pbmt``), ``unit:walker`` (``merge_pbmte``,
+       ``nested_pbmte``), ``top:global_pbmte``, ``full:global_pbmte``
+   * - C27
+     - A store and a load of one page merge into one walk, and the store's D update fails
+       (SLVERR on the AtomicCompare, a PMP write denial, or a G-stage leaf without W for
+       the VS leaf's implicit store). The load takes access fault 5 or guest-page fault
+       21 with implicit_write, where alone it translates.
+     - wrong answer
+     - A merged requester takes the walk's fault only if the failed update set A or a D
+       that its own access needs. Any other requester is answered from the leaf of a
+       single-stage walk, or walks again after a nested or G-only walk.
+     - ``unit:walker`` (``merge_fail_*``, ``nested_merge_*``),
+       ``full:merged_load_failed_update``
