@@ -1876,7 +1876,9 @@ module tb_walker #(
       for (int i = levels - 1; i > int'(f.level); i--) begin
         longint unsigned addr;
         addr = (a << 12) + ((va >> (12 + 9 * i)) & 64'h1ff) * 8;
-        if (ctx_stage(c) == STG_VSG) addr = g_walk(addr, c, cycle, 1, ctxs[c].mxr, ctxs[c].pbmte || pbmte_mix).hpa;
+        // The fill holds a guest physical table address, which stays valid when the G stage
+        // of a table page changes, so we find each VS table at the host page it was built on
+        if (ctx_stage(c) == STG_VSG) addr = vs_host(c, addr);
         pte = mem_now(addr);
         a   = pte[53:10];
       end
