@@ -1612,9 +1612,26 @@ module tb_walker #(
     endcase
     m = model_ctx(va, c, attr, 0, cycle);
     // A walk that has read a global table is global even if its leaf now faults, as in the
-    // walker, which passes over it on an ASID fence
-    if (f.op.has_asid && (f.op.asid != ctxs[c].satp[59:44] || (!m.walk_fault && m.entry.glob) || m.path_glob))
-      return 0;
+    // walker, which passes over it on an ASID fence. So is a global VS leaf whose final GPA
+    // has no G-stage translation.
+    if (f.op.has_asid && (f.op.asid != ctxs[c].satp[59:44] || m.entry.glob || m.path_glob)) return 0;
+
+    // Nor does an ASID fence cover a global leaf that the change ahead of it made invalid,
+    // because the old translation is global and may still be answered
+    if (f.op.has_asid) begin
+      model_t earlier;
+      longint t_change;
+      t_change = f.t;
+      for (int i = changes.size() - 1; i >= 0; i--) begin
+        if (changes[i].t <= f.t) begin
+          t_change = changes[i].t - 1;
+          break;
+        end
+      end
+      earlier = model_ctx(va, c, attr, 0, t_change);
+      if (earlier.entry.glob || earlier.path_glob) return 0;
+    end
+
     // An address that is not canonical in the context's mode names no page of it, and
     // the fence compares address bits 49:12, so it removes none of its translations
     if (f.op.has_addr && st == STG_S && sext_va(f.va, levels_of(ctxs[c].satp)) != f.va) return 0;
