@@ -64,7 +64,10 @@ These and the other open points are in the known issues.
 - Full build: hardware A/D updating (Svadu, menvcfg.ADUE and henvcfg.ADUE) with one AXI5
   AtomicCompare per PTE in walk order and a write PMP and PMA check before each. A store
   or AMO merges only into a walk that will set D, so a store is sent back for D at most
-  once. A failed compare restarts the walk. The native build issues no AW or W transfer.
+  once. A failed compare restarts the walk. When an update fails, a merged requester
+  takes the walk's fault only if its own access needed that update. The others are
+  answered from the leaf of a single-stage walk or walk again. The native build issues
+  no AW or W transfer.
 - Local SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA in every form, the Svinval forms, and the
   three-phase fence order (walks, then shared arrays, then ports). A local fence marks the
   walks it covers no-fill and the covered misses in flight no-L1-fill, and never restarts
@@ -86,10 +89,14 @@ These and the other open points are in the known issues.
   IOMMU_ERRORS show the queue.
 - Full build: VMID slots. A fence of one VMID, or a guest fence without a VMID for every
   live slot, retires slots instead of reading the slices, and the slices sweep retired
-  slots in the background, every slot retired at the start of a pass in that pass.
+  slots in the background, every slot retired at the start of a pass in that pass. The
+  native build keeps no guest words, so its slices finish a guest fence in the next cycle.
 - Hart-local mode (the reset state) and global mode. A CTRL write that sets global mode
   runs a flush of every entry first, and fills that land during that flush replace the
   word of any core for their page, so global mode never starts with two words for a key.
+  PBMTE is checked for each requester: an entry whose first-stage leaf, or any G-stage
+  leaf of its walk, had PBMT not zero answers only requesters whose own menvcfg.PBMTE or
+  henvcfg.PBMTE allows it, and walks merge only requests with the same enables.
 - RAS: error logs with first-error capture and overflow, correctable-error counters with
   thresholds, per-array error injection, a walk watchdog, and a four-entry retire list per
   array kind. The C header is `sw/include/ist_regs.h`.
@@ -155,29 +162,30 @@ Targets of the requirements, measured against a 40-cycle memory model:
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L1 miss that hits in its slice, no contention | at most 9 cycles | 9 cycles (met) | `make test` (top test `perf_latency`) |
-| Eight cores missing every cycle, 4 KiB pages | at least 5 per cycle | 5.79 L1 misses per cycle (met), 0.00 L1 hits per cycle beside them | `make test` (top test `perf_tput_4k`) |
-| Eight cores missing every cycle, 4 KiB and 2 MiB mix | at least 5 per cycle | 5.57 L1 misses per cycle (met), 0.00 L1 hits per cycle beside them | `make test` (top test `perf_tput_mix`) |
+| Eight cores missing every cycle, 4 KiB pages | at least 5 per cycle | 5.78 L1 misses per cycle (met), 0.00 L1 hits per cycle beside them | `make test` (top test `perf_tput_4k`) |
+| Eight cores missing every cycle, 4 KiB and 2 MiB mix | at least 5 per cycle | 5.58 L1 misses per cycle (met), 0.00 L1 hits per cycle beside them | `make test` (top test `perf_tput_mix`) |
 | Broadcast of one address, 16 walks in flight | at most 60 cycles | 18 cycles native, 22 full (met) | `make test` (top test `bcast_latency_addr` of each build) |
-| Broadcast of every ASID, 16 walks in flight | at most 400 cycles | 282 cycles native, 287 full (met) | `make test` (top test `bcast_latency_all` of each build) |
+| Broadcast of every ASID, 16 walks in flight | at most 400 cycles | 281 cycles native, 285 full (met) | `make test` (top test `bcast_latency_all` of each build) |
 | Broadcast of one address, nested walks in flight | at most 60 cycles | 22 cycles (met) | `make test` (full-build top test `bcast_latency_nested`) |
 | Broadcast of every ASID, nested walks in flight | at most 400 cycles | 275 cycles (met) | `make test` (full-build top test `bcast_latency_nested`) |
 | HFENCE.GVMA broadcast of one guest physical address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_gvma_addr`) |
 | HFENCE.VVMA broadcast of one guest address, nested walks in flight | at most 60 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vvma_addr`) |
 | Broadcast of one VMID, nested walks in flight | at most 400 cycles | 17 cycles (met) | `make test` (full-build top test `bcast_latency_vmid`) |
 | Broadcast of every form with ADDR (FORM 0, 1 and 2, with and without ASID and VMID), 16 walks in flight | at most 60 cycles | FORM 0: 18 native, 22 full; FORM 1 and 2: 17 full (met) | `make test` (top test `bcast_latency_forms` of each build) |
-| Broadcast of every form without ADDR, 16 walks in flight | at most 400 cycles | FORM 0: 281 to 289 native, 282 to 286 full; FORM 1 and 2: 17 full (met) | `make test` (top test `bcast_latency_forms` of each build) |
-| IOMMU command of one address, 16 walks in flight, no APB command | at most 60 cycles | full build 21, worst over every form (met); native FORM 0 17 (met), native FORM 1 and 2 282 (missed, see the known issues) | `make test` (top test `iommu_latency` of each build) |
-| IOMMU command of every ASID, 16 walks in flight, no APB command | at most 400 cycles | 280 native, 284 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
-| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.23 to 0.26 native (seeds 1 to 3), 0.15 full | `make test` (top test `campaign` of each build) |
-| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.18 full, on the release 1.0 RTL (before this RTL's broadcast-stream, IOMMU and slice-fill changes) | `make campaign` |
+| Native FORM 1 and 2 with ADDR, 16 walks in flight | at most 60 cycles | 13 from APB, 12 from the IOMMU (met) | `make test` (top test `native_guest_form_latency`) |
+| Broadcast of every form without ADDR, 16 walks in flight | at most 400 cycles | FORM 0: 279 to 288 native, 280 to 290 full; FORM 1 and 2: 17 full (met) | `make test` (top test `bcast_latency_forms` of each build) |
+| IOMMU command of one address, 16 walks in flight, no APB command | at most 60 cycles | 17 native, 21 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
+| IOMMU command of every ASID, 16 walks in flight, no APB command | at most 400 cycles | 278 native, 282 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
+| Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.25 native, 0.18 full | `make test` (top test `campaign` of each build) |
+| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.18 full, on the release 1.0 RTL (not run on this RTL) | `make campaign` |
 
 The throughput figures count only answers that missed the L1, and the tests print the L1
 hits beside them. Each core cycles over 256 pages, so a 48-entry DTLB whose pseudo-LRU
 serves every entry gets no hits. Before the pseudo-LRU change entries 33 to 47 of a DTLB
 were never replaced, and 0.32 hits per cycle came from them. The figures come from the
-coverage builds of the CI run below. The plain builds of `make test` give the same
-latency and throughput figures; their campaigns draw other traffic, with means of 0.25
-native (each of seeds 1 to 3) and 0.18 full.
+plain builds of `make test` on this RTL. Every random stream of the top-level testbench
+is seeded from the test seed and its own index, so the coverage builds draw the same
+traffic, and each run prints a checksum of its requests to show it.
 Local fences with sixteen walks in flight, from acceptance to done, are reported without a
 target by `local_fence_latency` (`doc/verification.rst`).
 
@@ -308,42 +316,14 @@ must first install the packages adds the download and installation time.
 
 Failing runs listed in `dv/known_failures.txt` (each fails only the check named):
 
-- `top:random_fast:8 random_fast_hit_share`: the test requires that L1 hits are at least
-  half of the answers, to show that its traffic exercised the L1s. With this release's
-  walk-cache timing, seed 8 on the plain build of `make test` draws traffic in which 803
-  of 1,684 answers (48%) are hits; every answer is checked by the scoreboard and right.
-  The share is a property of each seed's traffic, with its random PMP, rate and leaf
-  changes: the plain build gives 58% to 91% on seeds 1 to 7, 9 and 10, and an earlier
-  build of the RTL and testbench gave 36% on seed 2. The instrumented build of `make
-  coverage` runs this seed with other traffic (8,503 answers; why its random flow differs
-  has not been traced), and there it passes with 89%. The random tests now also send
-  IOMMU commands, and in the instrumented build seeds 2 and 6 fall under half as well
-  (402 of 1,154 and 689 of 1,472 answers are hits), with every answer checked and right.
-- `random_fast` seeds 1 to 10 (`random_fast_hit_share`) and `iommu_stream` seeds 1 to 3 of
-  both builds (`iommu_stream_restarts`, which requires that some command met walks in
-  flight): two clean-clone CI runs of the same commit series gave different traffic, so
-  these coverage checks failed on seeds 2 and 6 in one run and on seeds 9 and 10 and
-  native `iommu_stream:1` in the next. The random draws of these tests are not yet
-  reproducible from their seed once IOMMU traffic runs beside them, which has not been
-  traced. Only these coverage checks may fail; the scoreboard and every other check of
-  these runs still fail CI.
-- `top:iommu_latency:1 iommu_address_latency`: in the native build an IOMMU command of
-  FORM 1 or 2 with an address takes 278 to 284 cycles, because a slice without VMID
-  slots carries out a guest fence as a sweep of every set, although the native build
-  keeps no guest words. FORM 0 meets the 60 cycles (17), and the full build meets them
-  for every form. Letting such a slice finish a guest fence at once was tried, and it
-  broke the slice bench's guest-fence tests, which fill guest words into a slice without
-  slots, so it was taken back.
-- `top:bcast_answer_kept:1 answer_walks` and `top_full:bcast_answer_kept:1 answer_walks`:
-  after an address-and-ASID command over a remapped page, the test counts three walks
-  for requests of cores 5, 6, 7 and 0 where one covering command allows two. Every
-  answer is right (the scoreboard passes). Traced for core 5: an ASID command now leaves
-  a walk whose leaf is not yet known as a suspect until the leaf's G bit is known, so the
-  walk reads its leaf after the command, is then marked and released, and one new walk
-  answers. That is two walks, but the test counts a read before the mark as one walk and
-  each leaf read after the mark as another. The restart is also wasted work, because the
-  suspect's leaf read came after the command. Whether the test's count or the suspect
-  rule changes has not been decided.
+- `top:random_fast:4 random_fast_hit_share`: the test requires that L1 hits are at least
+  half of the answers, to show that its traffic exercised the L1s. Seed 4 sends IOMMU
+  commands beside its core traffic, whose every-ASID forms keep the fence sequencer busy
+  for much of the run, so the cores are refused in most cycles and cold and in-flight
+  misses outweigh the hits: 467 of 1,125 answers (42%) are hits, every one checked by the
+  scoreboard and right. The seed draws the same traffic in the plain and the
+  instrumented build (the same trace checksum), and seeds 1 to 3 and 5 to 10 pass.
+
 Missed targets and work not done:
 
 - Timing of the full build before placement (`make synth`): the top missed the 375 ps
@@ -428,13 +408,31 @@ Weaknesses of the checks:
   APB commands by 1 to 10 cycles around switches to global mode, which the interface
   specification's start bounds leave out. It has not been traced, so mutant rows 68 and
   69 now name the shoot tests `iommu_random` and `each_kind`, which kill them.
-- Mutant rows 76, 77 and 80 survive their tests and are recorded as known survivors.
-  Row 76 sets the default of the IOMMU pick before a case whose every arm assigns it,
-  so it changes nothing; an eqy proof of ist_shoot ran past the half hour that the
-  mutant runner allows and was stopped. Row 77 makes every walk outside a G-stage wait a
-  G-stage suspect, which only delays marks, and row 80 leaves out the cover of a walk
-  that stopped on a G-stage PTE; no walker test yet has a FORM 2 command with an address
-  over such a walk.
+- Mutant row 76 is proved equivalent on ist_shoot at two cores, two slices and queues of
+  two only (`dv/equiv/shoot_iommu_pick.eqy`). No parameter reaches the changed line, and
+  a proof at the default sizes did not finish within the runner's half hour.
+- `bcast_answer_kept` counts a walk per start: a read of the page's path no deeper than
+  the previous read starts a walk. A restart that the walk cache lets begin below where
+  the abandoned walk stopped is not seen, so the count is a lower bound. The count has not
+  been shown failing on a deliberate test bug: on the one copy tried (a restarted walk
+  keeps its old broadcast count) the walker's assertion `a_seen_window` stopped the run
+  before the test's own check.
+- The interface specification says that a request accepted in the cycle of a blocking
+  fence's done pulse is answered as one accepted after the fence. The reference model
+  treats such a request as one before the fence, so no test checks the stricter rule.
+- `make equiv-slice` does not pass on this RTL. Its unsplit reference predates both the
+  native guest-fence change and earlier slice changes, and a run stopped after 1,614
+  proved partitions had six not equivalent (`fence_done_r`, `fence_hold_r`,
+  `seen_count_r`, `fill_alive`, `fill_write`, `inj_take`). The reference has not been
+  brought forward.
+- The walker bench's `bcast_gvma_stream` fails on seeds 4, 7, 16, 18, 22 and 27 of 40 (the
+  suite runs seeds 1 and 2). Four of them were traced: a walk that starts from a VS
+  walk-cache entry below the root has not used the G-stage translation of the root page,
+  so a FORM 2 command for that page rightly leaves it running, but the bench's model
+  takes every HFENCE.GVMA of the VMID as covering and always walks from the root.
+- A merged load that walks again after a nested walk's failed A/D update can merge into
+  the walk of another failing store of the same page, so it is sent back once for each
+  such store.
 - The broadcast-stream tests were not shown failing on the release RTL at the top level:
   the walker unit tests `bcast_stream_count` and `bcast_rotate` failed there (native) and
   `bcast_gvma_stream` (full), the slot tests `retire_all`, `retire_all_busy` and
