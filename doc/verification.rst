@@ -862,7 +862,9 @@ unmodified copy of the RTL and runs every test of the rows in it. Only a suite t
 there runs its tests again one by one, to find which fail. A test that fails on the
 unmodified copy would kill every mutant put to it, so the rows that name it are not run
 and each counts as a failure (``fails-unmutated``). The run prints one ``unmutated`` line
-per test with its result and one per suite with its time.
+per test with its result and one per suite with its time. A suite's rows start as soon as
+its unmutated run ends, and the equivalence proofs start first, so no row waits for the
+slowest suite.
 
 Every other outcome is a failure and fails the run: a row that survives and is not
 waived, a copy that does not build, a proof that fails or stays undecided, a missing tool,

@@ -422,13 +422,7 @@ def run(args):
         return suite, results, time.monotonic() - begin
 
     base = {}
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for suite, results, spent in pool.map(base_run, sorted(by_suite)):
-            for test, (status, tail, catcher) in sorted(results.items()):
-                base[test] = (status, tail)
-                verdict = {"survived": "pass", "killed": "fail"}.get(status, status)
-                print(f"unmutated {test}: {verdict}" + (f" by {catcher}" if catcher else ""))
-            print(f"unmutated suite {suite}: {spent:.0f} s")
+    lock = threading.Lock()
 
     def timed(row):
         begin = time.monotonic()
@@ -445,8 +439,35 @@ def run(args):
             shutil.rmtree(work / part, ignore_errors=True)
         return result
 
+    # A suite's rows are queued as soon as its unmutated run ends, so that no row waits for
+    # the slowest suite. The proofs start first, then the suites with the most tests.
+    row_futures = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(timed, selected))
+        def queue_rows(suite):
+            for row in selected:
+                if row["test"].partition(":")[0] == suite and not row["test"].startswith("equiv:"):
+                    row_futures[row["id"]] = pool.submit(timed, row)
+
+        def base_and_queue(suite):
+            suite, results, spent = base_run(suite)
+            with lock:
+                for test, (status, tail, catcher) in sorted(results.items()):
+                    base[test] = (status, tail)
+                    verdict = {"survived": "pass", "killed": "fail"}.get(status, status)
+                    print(f"unmutated {test}: {verdict}" + (f" by {catcher}" if catcher else ""), flush=True)
+                print(f"unmutated suite {suite}: {spent:.0f} s", flush=True)
+                queue_rows(suite)
+
+        for row in selected:
+            if row["test"].startswith("equiv:"):
+                row_futures[row["id"]] = pool.submit(timed, row)
+        suite_futures = [pool.submit(base_and_queue, suite)
+                         for suite in sorted(by_suite, key=lambda name: (-len(by_suite[name]), name))]
+        for future in suite_futures:
+            future.result()
+        with lock:
+            pending = [row_futures[row["id"]] for row in selected]
+        results = [future.result() for future in pending]
     by_id = {r["id"]: r for r in rows}
     counts = {name: 0 for name in ("killed", "proven", "waived", "failure")}
     narrowed = 0
