@@ -403,8 +403,8 @@ def run(args):
         suite, _, name = test.partition(":")
         by_suite.setdefault(suite, []).append(name)
 
-    def base_one(test):
-        work = build / ("base-" + re.sub(r"\W+", "_", test))
+    def base_one(test, label):
+        work = build / ("base-" + re.sub(r"\W+", "_", label))
         status, tail, catcher = run_suite({"test": test}, work, mutate=False)
         for part in ("build", "rtl"):
             shutil.rmtree(work / part, ignore_errors=True)
@@ -414,11 +414,11 @@ def run(args):
         begin = time.monotonic()
         names = by_suite[suite]
         together = suite + ":" + ("all" if "all" in names else " ".join(names))
-        status, tail, catcher = base_one(together)
+        status, tail, catcher = base_one(together, suite)
         if status == "survived" or len(names) == 1:
             results = {f"{suite}:{n}": (status, tail, catcher) for n in names}
         else:
-            results = {f"{suite}:{n}": base_one(f"{suite}:{n}") for n in names}
+            results = {f"{suite}:{n}": base_one(f"{suite}:{n}", f"{suite}:{n}") for n in names}
         return suite, results, time.monotonic() - begin
 
     base = {}
