@@ -27,10 +27,14 @@ module ist_tb_netlist_x #(
   wire                  pslverr;
   wire                  irq_ras;
   wire                  irq_shoot;
+  wire                  iommu_req_ready;
+  wire                  iommu_cpl_valid;
+  wire                  iommu_init;
 
   always #5 clk = ~clk;
 
-  // Every request, fence, PMP and bus input stays idle, so only reset and initialization run
+  // Every request, fence, PMP, IOMMU and bus input stays idle, so only reset and
+  // initialization run
   ist_top_gate u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
@@ -94,11 +98,19 @@ module ist_tb_netlist_x #(
       .o_apb_prdata       (),
       .o_apb_pready       (pready),
       .o_apb_pslverr      (pslverr),
+      .i_iommu_rst_n      (rst_n),
+      .i_iommu_req_valid  (1'b0),
+      .o_iommu_req_ready  (iommu_req_ready),
+      .i_iommu_req        ('0),
+      .o_iommu_cpl_valid  (iommu_cpl_valid),
+      .o_iommu_cpl_id     (),
+      .o_iommu_cpl_status (),
+      .o_iommu_init       (iommu_init),
       .o_irq_ras          (irq_ras),
       .o_irq_shoot        (irq_shoot)
   );
 
-  wire [6*NUM_CORES+9:0] control = {
+  wire [6*NUM_CORES+12:0] control = {
     req_ready,
     rsp_valid,
     init,
@@ -112,6 +124,9 @@ module ist_tb_netlist_x #(
     rready,
     pready,
     pslverr,
+    iommu_req_ready,
+    iommu_cpl_valid,
+    iommu_init,
     irq_ras,
     irq_shoot
   };
@@ -162,6 +177,10 @@ module ist_tb_netlist_x #(
       errors++;
       $display("CHECK-FAIL x_ready: requests still refused %0d cycles after reset (%b)", checked,
                req_ready);
+    end
+    if (iommu_req_ready !== 1'b1) begin
+      errors++;
+      $display("CHECK-FAIL x_iommu_ready: IOMMU requests still refused %0d cycles after reset", checked);
     end
     if (errors == 0) $display("RESULT netlist_x PASS: %0d cycles checked", checked);
     else $display("RESULT netlist_x FAIL: %0d errors in %0d cycles", errors, checked);

@@ -18,10 +18,16 @@ task automatic test_smoke();
           "first_cycle_accept");
   core_cfg[0].traffic = 1'b1;
   core_cfg[0].rate = 30;
-  tick(3000);
+  tick(1500);
+
+  // One IOMMU command of a page in use, so the netlist runs carry the channel too
+  u_iommu.send(u_iommu.make(0, 1'b1, pages[0][5] + 64'h140, 1'b0, 0, 1'b0, 0));
+  tick(1500);
   drain();
   require(core_stats[0].responses > 200, "smoke traffic answered", "smoke_answers");
   require(core_stats[0].hits > 0, "L1 hits seen", "smoke_l1_hits");
+  require(u_iommu.completed_total == 1 && u_iommu.forms_done[0] == 1, "IOMMU command completed",
+          "smoke_iommu_done");
 endtask
 
 task automatic test_sizes();

@@ -175,7 +175,6 @@ module ist_tb_top
       .o_apb_prdata       (apb_prdata),
       .o_apb_pready       (apb_pready),
       .o_apb_pslverr      (apb_pslverr),
-`ifndef IST_NETLIST
       .i_iommu_rst_n      (iommu_rst_n),
       .i_iommu_req_valid  (iommu_req_valid),
       .o_iommu_req_ready  (iommu_req_ready),
@@ -184,7 +183,6 @@ module ist_tb_top
       .o_iommu_cpl_id     (iommu_cpl_id),
       .o_iommu_cpl_status (iommu_cpl_status),
       .o_iommu_init       (iommu_init),
-`endif
       .o_irq_ras          (irq_ras),
       .o_irq_shoot        (irq_shoot)
   );
@@ -285,15 +283,6 @@ module ist_tb_top
       .i_cpl_status (iommu_cpl_status),
       .i_init       (iommu_init)
   );
-
-  // The netlist wrapper has no IOMMU channel yet, so the channel stays in initialization
-`ifdef IST_NETLIST
-  assign iommu_req_ready = 1'b0;
-  assign iommu_cpl_valid = 1'b0;
-  assign iommu_cpl_id = '0;
-  assign iommu_cpl_status = IOMMU_OK;
-  assign iommu_init = 1'b1;
-`endif
 
   // A synthesized netlist keeps none of the internal names that the statistics, the trace
   // and a few tests read (IST_NETLIST, set by dv/run_netlist.sh)

@@ -77,10 +77,19 @@ module ist_top
     output logic                  o_apb_pready,
     output logic                  o_apb_pslverr,
 
+    // IOMMU invalidation channel
+    input  logic                  i_iommu_rst_n,
+    input  logic                  i_iommu_req_valid,
+    output logic                  o_iommu_req_ready,
+    input  ist_iommu_req_t        i_iommu_req,
+    output logic                  o_iommu_cpl_valid,
+    output logic [IOMMU_ID_W-1:0] o_iommu_cpl_id,
+    output ist_iommu_status_e     o_iommu_cpl_status,
+    output logic                  o_iommu_init,
+
     // Interrupts
     output logic o_irq_ras,
     output logic o_irq_shoot
-
 );
 
   localparam int REQ_W = $bits(ist_core_req_t);
@@ -102,6 +111,7 @@ module ist_top
   logic [NUM_CORES-1:0] pmp_wr_valid;
   logic [NUM_CORES*PMP_W-1:0] pmp_wr;
   logic [NUM_CORES-1:0] pmp_done;
+  logic [$bits(ist_iommu_status_e)-1:0] iommu_cpl_status;
 
   // Synthesis flattens each per-core array with core 0 in the top slice
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
@@ -123,6 +133,8 @@ module ist_top
     assign o_core_fence_done[c] = fence_done[FLAT];
     assign o_core_pmp_resync[c] = pmp_resync[FLAT];
   end
+
+  assign o_iommu_cpl_status = ist_iommu_status_e'(iommu_cpl_status);
 
   ist_top_gate u_gate (
       .i_clk              (i_clk),
@@ -187,6 +199,14 @@ module ist_top
       .o_apb_prdata       (o_apb_prdata),
       .o_apb_pready       (o_apb_pready),
       .o_apb_pslverr      (o_apb_pslverr),
+      .i_iommu_rst_n      (i_iommu_rst_n),
+      .i_iommu_req_valid  (i_iommu_req_valid),
+      .o_iommu_req_ready  (o_iommu_req_ready),
+      .i_iommu_req        (i_iommu_req),
+      .o_iommu_cpl_valid  (o_iommu_cpl_valid),
+      .o_iommu_cpl_id     (o_iommu_cpl_id),
+      .o_iommu_cpl_status (iommu_cpl_status),
+      .o_iommu_init       (o_iommu_init),
       .o_irq_ras          (o_irq_ras),
       .o_irq_shoot        (o_irq_shoot)
   );
