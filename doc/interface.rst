@@ -347,12 +347,25 @@ update the leaf, and whichever compare came second would fail once and start its
 again (below). Loads and fetches still merge into a store's walk.
 
 When the walk ends in a guest-page fault or an access fault after its S or VS leaf has
-been read (in a later G-stage step, or through a PMP or PMA denial or an AXI error on
-an update), a requester that fails the check of that leaf takes its page fault, and
-every other requester takes the walk's fault, whether it needed D or not. The walk sets
-D only for its own access, so a merged store that faults this way leaves D as it was.
-A walk started by a store may already have set the VS leaf's D (step 3) when the final
-GPA faults, which is the order of the privileged specification.
+been read, a requester that fails the check of that leaf takes its page fault. Every
+other requester, and every requester of a G-only walk, takes the walk's fault only if
+its own access needed the step that failed. A read of the final GPA's G-stage tables is
+needed by every requester. A failed A/D update (a PMP or PMA write denial, SLVERR or
+DECERR on the R beat or the B response, or a fault of step 2 or of the second read of
+the VS leaf, which belong to the update of the VS leaf) is needed by a requester when the update sets A, or when it sets a D that the requester's own access
+needs under its own ADUE bits. A requester that did not need the update is answered as
+a walk of its own would answer it. In a single-stage walk it gets the leaf as read, with
+D clear. In a nested or G-only walk, whose final translation is not known at that
+point, it is walked again.
+
+For example, a V = 0 store and a load merged behind it reach a leaf with A set and D
+clear, and memory answers the AtomicCompare with SLVERR. The store takes access fault
+7 and the load gets its translation. Had A been clear, the load would have taken
+access fault 5 as well. Likewise a V = 1 load behind a store whose step 2 finds the
+G-stage leaf of the VS leaf's page without W is walked again and translates, while the
+store takes guest-page fault 23 with ``implicit_write`` set. A walk started by a store
+may already have set the VS leaf's D (step 3) when the final GPA faults, which is the
+order of the privileged specification.
 
 Which answer is correct
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -382,6 +395,18 @@ across the whole cluster may set global mode (CTRL.GLOBAL). In global mode, core
 running the same ASID share translations, so they must use the same page tables and
 agree on the PMP settings that cover page-table memory. The mode changes what is
 shared, never whether a response is correct for the core that receives it.
+
+The PBMT enables are not shared. Every request is checked with its own
+menvcfg.PBMTE (first stage of V = 0, and the G stage) and henvcfg.PBMTE (VS stage), in
+both modes. A request whose enable is clear is never answered through a leaf with PBMT
+not zero in a stage that the bit governs, even when another core walked that
+translation with the bit set. It takes the page fault, or the guest-page fault with its
+GPA, that its own walk of memory gives. For example, in global mode core 0 with
+menvcfg.PBMTE set loads a page whose leaf has PBMT = 1 and gets the translation, and
+core 1 with the same satp and menvcfg.PBMTE clear then loads the same page and takes a
+load page fault (cause 13). A core that changes either bit must still fence, as the
+privileged specification requires, before translations cached from its own requests
+follow the new value.
 
 In hart-local mode a local fence only has to remove the translations of the core that
 issued it, and the block removes no more than that where it can (see Merging in the
@@ -562,11 +587,13 @@ that contains the named guest physical page, for one of its VS table pages or as
 final GPA. Phase 2 reads and writes the 4 KiB and 2 MiB sets of a
 first-stage address command once in each slice, writes every word invalid without reading for a
 command with neither address nor ASID (256 cycles), and reads and writes every set for
-a first-stage ASID command (up to 512 cycles). A VVMA or GVMA command reads no slice in
-the full build, whatever its operands. With a VMID it retires that VMID's slot, and
-without one it retires every live slot (see VMID slots below). The slices acknowledge
-in the next cycle, so its phase 2 takes no longer than that of a first-stage address
-command, and every form of command meets the address and all-ASID targets. Local fences use the same
+a first-stage ASID command (up to 512 cycles). A VVMA or GVMA command reads no slice,
+whatever its operands. In the full build it retires that VMID's slot when it names a
+VMID, and every live slot when it does not (see VMID slots below). The native build
+keeps no guest translations, so there it retires nothing. The slices acknowledge in
+the next cycle in both builds, so its phase 2 takes no longer than that of a
+first-stage address command, and every form of command meets the address and all-ASID
+targets. Local fences use the same
 slice operations. A slice keeps answering probes and taking fills while it sweeps, at
 one cycle in eight, so with a probe for it in every cycle a sweep takes at most 589
 cycles and a blind sweep at most 296. Phase 3 invalidates the covered entries of every
@@ -1006,15 +1033,15 @@ bits.
      - Codeword bits
    * - ITLB, DTLB
      - SEC-DED check bits, used for detection only
-     - 0 to 142 ``ist_entry_t``, 143 to 151 check bits (the valid flop is outside the
+     - 0 to 144 ``ist_entry_t``, 145 to 153 check bits (the valid flop is outside the
        codeword)
    * - giant array
      - SEC-DED
-     - 0 to 142 ``ist_entry_t``, 143 valid, 144 to 152 check bits
+     - 0 to 144 ``ist_entry_t``, 145 valid, 146 to 154 check bits
    * - slice
      - SEC-DED
-     - 0 to 142 the word fields of ``ist_slice_word_t`` below ``scrubbed``, 143
-       ``scrubbed``, 144 valid, 145 to 153 check bits
+     - 0 to 144 the word fields of ``ist_slice_word_t`` below ``scrubbed``, 145
+       ``scrubbed``, 146 valid, 147 to 155 check bits
    * - first-stage walk cache
      - SEC-DED
      - 0 to 110 the stored entry, 111 valid, 112 to 119 check bits
@@ -1159,7 +1186,8 @@ Where requests meet
      - Outcome
    * - Two cores miss on one page at once
      - In hart-local mode each core gets a translation walked for itself. In global
-       mode the misses may share one walk. Each request is answered once.
+       mode the misses may share one walk when their PBMT enables of the walk's stages
+       are equal. Each request is answered once.
    * - Several requests of one core miss on one page
      - They may share one walk. Each is checked against its own access type and
        privilege, so one may fault while another succeeds.

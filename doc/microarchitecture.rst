@@ -36,6 +36,18 @@ the modes of the stages that the entry has, the VMID (and in slice words its slo
 the core number unless global mode is set. ``ist_fence_covers`` decides whether a fence
 covers an entry.
 
+``pbmt`` is the PBMT that a response carries. ``pbmt_first`` is set when the first-stage
+leaf had PBMT not zero, and ``pbmt_g`` when some G-stage leaf that the walk used, for a
+VS table page or for the final GPA, had PBMT not zero. Both sit above ``vpn``, so the
+other fields keep their codeword bits. A slice takes a matching word or giant entry as
+a miss when ``ist_pbmt_usable`` finds a flag set whose enable is clear in the probe's
+status (``m_pbmte`` for the first stage of V = 0 and for the G stage, ``h_pbmte`` for the
+VS stage), and the request then walks with its own enables. For example, a two-stage
+entry whose VS leaf had PBMT = 0 and whose VS root table page had a G-stage leaf with
+PBMT = 2 has ``pbmt_g`` set and answers only requests with ``m_pbmte`` set. The L1s do
+not look at the flags, because a port fills its L1s only from answers to its own core,
+and a core fences after it changes an enable.
+
 Core port and router
 --------------------
 
@@ -52,6 +64,11 @@ A result names the port and miss-queue entry that it answers. ``RES_ENTRY`` carr
 translation, which the port checks with ``ist_check_perm`` before it answers the core
 and fills the L1. ``RES_FAULT`` carries the cause and, for guest-page faults, the GPA
 and implicit-access flags. ``RES_RETRY`` tells the port to issue the same probe again.
+
+A port answers some requests itself, two cycles after acceptance and without a probe:
+a request that needs no translation, a VA that is not canonical for its first stage,
+and a G-only request whose VA does not fit the G stage. The last one is a guest-page
+fault with ``gpa`` zero.
 
 The walker pool reads a miss-queue entry's full context through ``o_ctx_mq``, which
 every port sees, and each port's ``o_ctx`` answers in the same cycle. A miss-queue
@@ -109,6 +126,27 @@ could send it back without end. A store that finds D clear in an L1 or slice ent
 still sent back by its port's permission check as a forced walk, and that walk follows
 the same rule. The assertion ``a_slot_joined`` checks that every merged or parked slot
 may join its walk.
+
+A walk's answer (``ist_walk_answer_t``) carries ``ad_fault`` (``ist_ad_fault_t``), which
+says whether a fault came from the A/D update of the first-stage leaf (``first``, which
+covers step 2 of a nested walk and the second read of its VS leaf) or of the final
+G-stage leaf (``g``), and whether that update set A (``a``, from the leaf's A bit as the
+walk last read it). The requester table checks each merged slot against it. A slot whose
+access needs no bit of the update gets ``RES_ENTRY`` with the leaf when the walk has a
+single stage, and ``RES_RETRY`` otherwise, so its port probes again and the miss takes a
+walk of its own.
+
+A walk checks every PTE with the PBMT enables of its own request, so a miss also merges
+or parks only where ``ist_same_pbmte`` finds the enables of the walk's stages equal to
+those of the walk's own request (``m_pbmte`` for the first stage of V = 0 and the G stage,
+``h_pbmte`` for the VS stage). The assertion ``a_slot_same_pbmte`` checks it. The
+GPA-to-HPA cache keeps the PBMT of each leaf, and a hit with PBMT not zero is used only
+when the walk's ``m_pbmte`` is set. Otherwise the leaf is read again from memory, where
+the PTE check gives the walk's guest-page fault. A walk that has passed a G-stage leaf
+with PBMT not zero for one of its VS table pages fills no further first-stage walk-cache
+entries, because a later walk that starts from such an entry would skip that leaf and
+its own PBMTE check. So every G-stage leaf that a walk skips had PBMT = 0, and
+``pbmt_g`` of its entry is complete.
 
 The walk cache takes one lookup per cycle on ``i_lookup_valid`` and ``i_lookup`` and
 answers exactly two cycles later on ``o_result_valid`` and ``o_result`` with the deepest
@@ -304,7 +342,8 @@ from the first start pulse until the last done.
    HFENCE.VVMA and HFENCE.GVMA, with or without a VMID, address or ASID) retires slots
    in the slot table on the start pulse, the VMID's own slot when the fence names a
    VMID and every live slot when it does not. Each slice pulses its done in the next
-   cycle without reading anything. For any other fence a slice first lets its
+   cycle without reading anything. A native slice does the same, because the native
+   build keeps no guest words. For any other fence a slice first lets its
    pipeline drain of fills, then holds probes and fills and invalidates the covered
    words (one read and one write of the 4 KiB and 2 MiB sets for an address fence, a
    blind write of every word for a fence without address or ASID, and a read and write

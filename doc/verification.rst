@@ -404,6 +404,47 @@ command covers. The native ``bcast_region_rule:1`` then failed at cycle 399 with
 answers (``scoreboard`` and ``region_stale_answer``). The full build was not run on that
 copy.
 
+Random traffic and its seed
+---------------------------
+
+Every core model, the AXI memory model, the IOMMU model's driver and its random commands,
+the APB driver and the test thread draw from random streams of their own (splitmix64 in
+``ist_tb_pkg``), each seeded from the test seed and its stream number. One generator
+shared by all of them hands its numbers out in the simulator's process order, which
+differs between the plain build and the instrumented build of ``make coverage``. A test that forks threads which draw, such as
+``campaign`` and ``iommu_race``, gives each thread its own stream. Tests and helpers draw
+through ``random_range`` and ``random32``. A plain ``$urandom`` still works, seeded from the
+test seed, but its draws follow the process order.
+
+Every run prints ``trace checksum`` before its result line: a CRC-32 of every accepted
+core request and fence (cycle, VA or address, tag, context and kind) and every accepted
+IOMMU request, kept per source and combined in source order. ``+trace_requests`` prints
+each of these events as a ``TRACE`` line, which shows where two runs part. Two runs of a
+seed must print the same checksum in every build of one configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Plain build, first run
+     - Plain build, second run
+     - Instrumented build
+   * - ``random_fast:8`` native
+     - d0866766
+     - d0866766
+     - d0866766
+   * - ``iommu_stream:1`` native
+     - 9044e86a
+     - 9044e86a
+     - 9044e86a
+   * - ``random:1`` native
+     - e5070197
+     - e5070197
+     - e5070197
+
+Native ``iommu_stream`` seeds 2 and 3 gave a8611434 and 8dc27665 in the plain build and
+the same in the instrumented build. The full build has not been run with the streams.
+
 Answer floors of the random tests
 ---------------------------------
 
@@ -414,9 +455,11 @@ cycles. A share h of answers that needs no walk raises this to that count divide
 (1 - h), and the cores offer at most their request rates. The floor is half the lower of
 the two bounds, so that a stall fails the test and a slow seed does not. No floor is
 taken from a run. We count every PTE level of the table (no walk-cache credit).
-The random fences of ``random`` and ``random_fast`` take their kinds from one deck that the
-eight cores share, every kind once in each eight draws in an order set by the seed, so
-every seed carries out every kind.
+The random fences of ``random`` and ``random_fast`` take their kinds from a deck that the
+seed shuffles afresh for each round of eight positions. Core c deals from position c
+onwards, so the first fences of the eight cores already cover every kind, and every seed
+carries out every kind. A core's kinds depend only on how many fences it has dealt, never
+on when the other cores deal.
 
 .. list-table::
    :header-rows: 1
@@ -618,7 +661,7 @@ target.
      - bounded, 9 cycles (smtbmc with Boolector)
    * - ist_ecc_enc with ist_ecc_dec
      - A clean codeword decodes to its own data with a zero syndrome and neither flag. A codeword with any one bit flipped, data or check, decodes to the original data and is flagged correctable only. A codeword with any two bits flipped is flagged uncorrectable only.
-     - data widths 94, 111, 112, 143, 144 and 145, every width that either build instantiates
+     - data widths 94, 111, 112, 145, 146 and 147, every width that either build instantiates
      - every input (ABC collapses the logic into BDDs, then abc pdr)
    * - ist_shoot with ist_regs
      - A BCAST_CMD write is refused with PSLVERR exactly when eight commands are queued or its form or strobe is not allowed, and a refused write queues nothing. The queue count follows the accepted writes and the completions, and BCAST_ISSUED rises by one two cycles after each accepted write. BCAST_COMPLETED rises by one in the cycle after the last port acknowledgement of a broadcast and at no other time. An operation starts only when none runs, and its fence operation stays the same until it ends, so a local fence and a broadcast never share a phase. The shared-array phase starts exactly in the cycle after the last walker-pool and walk-cache acknowledgement, and the port phase exactly in the cycle after the last giant-array and slice acknowledgement. A broadcast that waits unheld while the sequencer is free starts at once, unless a switch to global mode waits. ``o_irq_shoot`` follows IRQ_STATUS.BCAST and its enable.
@@ -813,20 +856,20 @@ in ``MUTANT_ROWS``.
    * - ``waived``
      - equivalent by argument, at most two rows
      - the named suite passes
-   * - ``survived``
-     - known survivor, listed in the known issues below
-     - the named suite passes
 
+Before any mutant, the run builds each suite that the selected rows name once on an
+unmodified copy of the RTL and runs every test of the rows in it. Only a suite that fails
+there runs its tests again one by one, to find which fail. A test that fails on the
+unmodified copy would kill every mutant put to it, so the rows that name it are not run
+and each counts as a failure (``fails-unmutated``). The run prints one ``unmutated`` line
+per test with its result and one per suite with its time.
 
-Before any mutant, the run builds every distinct test that the selected rows name on an
-unmodified copy of the RTL and runs it once. A test that fails there would kill every
-mutant put to it, so the rows that name it are not run and each counts as a failure
-(``fails-unmutated``). The run prints one ``unmutated`` line per test with its result.
-
-Every other outcome is a failure and fails the run: a ``killed`` row that survives, a copy
-that does not build, a proof that fails or stays undecided, a missing tool, a time-out, or
-a test name that the suite does not have. A failing test that the unmutated suite also
-fails, listed in ``dv/known_failures.txt``, kills nothing.
+Every other outcome is a failure and fails the run: a row that survives and is not
+waived, a copy that does not build, a proof that fails or stays undecided, a missing tool,
+a time-out, or a test name that the suite does not have. A failing test that the unmutated suite also
+fails, listed in ``dv/known_failures.txt``, kills nothing. A run also fails while more than
+two rows of the table are waived (``WAIVER_LIMIT`` in the script), whichever rows it runs.
+The reason for each waiver is given in "Notes on the known issues".
 
 We checked the first run on a scratch copy of the repository in which the pseudo-LRU
 bench's ``victim_cycle`` test fails on purpose at 16 entries, with
@@ -837,10 +880,10 @@ reported as ``fails-unmutated`` and counted as a failure instead of a kill. Row 
 out after 1,800 s on its mutated copy, with no line of output from the register bench,
 on a machine whose load average was near 50. Its register bench has no time limit of its
 own, and the row has not been run again. The run prints a line for each row
-and ends with the count of every outcome. Before rows 57 to 70 were added it ended with
-``mutants: 51 killed, 1 proven, 2 waived, 0 known survivors, 0 failures``. The whole
-table has not been run since, and the new rows alone end with
-``mutants: 13 killed, 1 proven, 0 waived, 0 known survivors, 0 failures``.
+and ends with the count of every outcome, for example
+``mutants: 3 killed, 1 proven, 0 waived, 0 failures``. Before rows 57 to 70 were added the
+whole table gave 51 rows killed, 1 proven, 2 waived and no failure. It has not been run
+whole since, and rows 57 to 70 alone gave 13 killed, 1 proven and no failure.
 
 Mutant row 14 moved with its line from ``ist_slice.sv`` to ``ist_slice_repair.sv`` when
 the slice was split, and the five slice rows (14, 17, 27, 29 and 52) are still killed.
@@ -1056,6 +1099,38 @@ the G-cache arbiter's, where the walker suite passed. The row is back on the PMP
 arbiter's line and ``walker:native_pmp_fair_seed1`` kills it again. The runner and
 ``relocate`` now take a moved line only when its text occurs once in the file, and leave
 any other row to be placed by hand.
+
+Rows 76, 77 and 80 survived their first tests. Row 80 drops the cover of a walk that has
+decided a fault on a G-stage PTE, so a FORM 2 command with an address for that GPA page
+passes over the walk and its old fault is answered. No walker test had sent such a command
+over such a walk. The walker test ``bcast_gvma_fault`` (full build) clears U in the
+G-stage leaf of a page of VMID 3, lets the page's walk decide its guest-page fault while
+four answers of VMID 4 fill the answer queue, then sets U again and sends the command for
+the page's final GPA. The request must walk again and translate. The test
+passes on the RTL with seeds 1 and 2, and seed 1 fails on the row's mutant.
+
+Row 77 turns around the state compare of the G-stage suspect. A walk that waits for a
+G-stage cache lookup is then no suspect, and every other walk that has neither decided nor
+found its G-stage leaf becomes one. The first half lets a walk use a leaf that its lookup
+read before the command. ``bcast_gvma_flight`` walks a page once, so that the GPA-to-HPA
+cache holds the leaf of its final GPA, then clears U in that leaf in memory and asks for
+the page again. The command for the final GPA page starts after the second walk's lookup
+has read the cache and before its result is back. The walk must be marked when the old
+leaf arrives, and its request must walk again to a guest-page fault. The test
+passes on the RTL with seeds 1 and 2, and seed 1 fails on the row's mutant.
+
+Row 76 sets the IOMMU pick to 1 before the case on the kind that ran last, whose three
+arms (APB, IOMMU, and the default for the other two codes) all assign the pick, so the
+first value is never seen. ``dv/equiv/shoot_iommu_pick.eqy`` proves the mutated copy
+equivalent on the whole of ist_shoot at two cores, two slices and queues of two, because
+an eqy run at the default sizes was stopped at the half hour that the runner allows. No
+parameter reaches the case, but the proof covers only those sizes. It has 2,265
+partitions, each proved by SymbiYosys with smtbmc, by induction of depth 5, and took 11 to
+16 minutes of wall time with two jobs on a busy machine. The same script fails, as it
+should, on a copy that also leaves out the pick of the default arm, in the partition of
+``pick_iommu``. ``make mutants MUTANT_ROWS=76,77,78,79,80`` then took 829 s of wall time
+and ended with ``mutants: 4 killed, 1 proven, 0 waived, 0 failures``.
+
 Equivalence of the split slice
 ------------------------------
 
@@ -1210,8 +1285,12 @@ own, which never names cores):
      - 0 to 10
      - no
      - no
+   * - ``pbmt_first``, ``pbmt_g``
+     - 144, 143
+     - no
+     - no
    * - check bits
-     - 143 to 151
+     - 145 to 153
      - in the codeword check of the matching word
      - no
 
@@ -1402,7 +1481,7 @@ RTL of their time, and a note that names a test says when it was run.
 
 Failing runs stay in the suites and are listed in ``dv/known_failures.txt`` with the tag of
 the check that each one fails (see "Failed checks and known failures" above). A mutant
-survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none is at present.
+survivor fails ``make mutants`` unless its row is one of the two waived below.
 
 - ``dv/known_failures.txt`` lists one run, the native ``random_fast`` seed 8, for its
   check ``random_fast_hit_share``: with the release's walk-cache timing, 803 of its 1,684
@@ -1427,7 +1506,11 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   125 native rounds took three walks, every one an unmap followed by an address command
   whose restarted walk answered after the port phase. ``bcast_answer_stream`` counts every
   covering command outstanding at any time during a request, which is looser than the
-  interface bound, and does not see a walk cut before its leaf read. Both take a
+  interface bound, and does not see a walk cut before its leaf read.
+  ``bcast_answer_kept`` counts a request's walks by their starts, where a read of the
+  page's path at a level no lower than the read before it starts a walk, and allows the
+  first walk and one for the covering command. A restart that the walk cache lets begin
+  below the level where the abandoned walk stopped is not seen. Both take a
   broadcast's completion from BCAST_COMPLETED over APB, and ``bcast_answer_kept`` dates
   its own check of the new translation by the interrupt (see "Broadcast completions in
   the testbench").
@@ -1721,11 +1804,6 @@ survivor is marked ``survived`` in ``dv/mutants.tsv`` and listed here, and none 
   never sees a VMID, and the native build has no guest words. The slice test
   ``vmid_fence`` kills it on the slice alone at the native sizes, where such a fence still
   reads the slice.
-- ``make mutants`` never runs a row's test on the unmutated RTL, so a named run that fails
-  when it runs alone would count as a kill. The register bench had such a case (its first
-  test releases reset for the whole list), and a test run alone there now starts with a
-  reset. Each run that this release wrote into the table passed alone on the unmutated RTL
-  when it was recorded, but ``make test`` runs the suites whole and does not check this again.
 - Mutant row 49 sits in the L1 fill's overlap test, not in the lookup compare. It drops
   the first-stage mode there, so a fill under Sv48 also clears the Sv39 entry of the same
   address and ASID. The port test ``mode_switch`` kills it: it fills a page under Sv39,

@@ -97,6 +97,8 @@ package ist_walker_pkg;
     logic               napot;
     ist_perm_t          perm;
     logic [1:0]         pbmt;
+    logic               pbmt_first;  // first-stage leaf had PBMT not zero
+    logic               pbmt_g;      // a G-stage leaf used so far had PBMT not zero
     // G-stage translation of gpa, either a VS table address or the final GPA
     logic               gphase;
     logic               gfinal;
@@ -123,6 +125,7 @@ package ist_walker_pkg;
     logic               amo_a;
     logic               amo_d;
     logic               tbl_write;  // G stage of the VS leaf's table page, as an implicit store
+    logic               leaf_a;     // A of the first-stage leaf as last read
     logic               vs_seen;    // first-stage leaf recorded in perm
     logic               amo_pend;
     logic               wc_pend;
@@ -132,6 +135,15 @@ package ist_walker_pkg;
     logic               mem_pend;
   } ist_walk_t;
 
+  // A/D update that a walk's fault came from, where the walk took that step for the
+  // update alone. The first-stage leaf's update includes the implicit store of a nested
+  // walk and the second read of its VS leaf.
+  typedef struct packed {
+    logic first;  // first-stage leaf
+    logic g;      // G-stage leaf of the final GPA
+    logic a;      // the update sets A, which every access needs
+  } ist_ad_fault_t;
+
   // What the answer path reads from a walk
   typedef struct packed {
     ist_walk_outcome_e outcome;
@@ -140,6 +152,7 @@ package ist_walker_pkg;
     logic              implicit;
     logic              implicit_write;
     logic              vs_leaf;   // decided after the first-stage leaf was read
+    ist_ad_fault_t     ad_fault;
     ist_seen_t         seen;
   } ist_walk_answer_t;
 
@@ -188,6 +201,28 @@ package ist_walker_pkg;
     own_store = (own.access == ACC_STORE) || (own.access == ACC_AMO);
     if (!a_store || !(ist_adue_first(a) || ist_adue_g(a))) return 1'b1;
     return own_store && (own.priv == a.priv) && (own.virt == a.virt) && (own.status == a.status);
+  endfunction
+
+  // Do two requests have the same PBMT enables in the stages of a walk. The walk checks
+  // every PTE with the enables of its own request, so a request with other enables would
+  // get the wrong answer from it.
+  function automatic logic ist_same_pbmte(input ist_stage_e stage, input ist_req_attr_t own, input ist_req_attr_t a);
+    logic first_same;
+    logic g_same;
+    first_same = (stage == STG_G) || ((stage == STG_S) ? (own.status.m_pbmte == a.status.m_pbmte) :
+                                      (own.status.h_pbmte == a.status.h_pbmte));
+    g_same = ((stage != STG_G) && (stage != STG_VSG)) || (own.status.m_pbmte == a.status.m_pbmte);
+    return first_same && g_same;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ist_ad_fault_t ist_ad_fault_of(input ist_walk_t w);
+    ist_ad_fault_t f;
+    f.first = w.tbl_write || (w.amo && !w.gphase);
+    f.g = w.amo && w.gphase && w.gfinal;
+    f.a = f.g ? w.amo_a : !w.leaf_a;
+    return f;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

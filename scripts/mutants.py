@@ -19,6 +19,10 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 
+# Survivors waived as equivalent by argument, each with its reason in the verification
+# document. Every other survivor fails the run.
+WAIVER_LIMIT = 2
+
 # Fixed operator list, tried in a seeded order per line
 OPERATORS = [
     ("==", "!="),
@@ -365,9 +369,6 @@ def outcome_of(row, status):
         return "proven"
     if status == "survived" and row["status"] == "waived":
         return "waived"
-    # A survivor recorded in the table is listed in the README's known issues
-    if status == "survived" and row["status"] == "survived":
-        return "known survivor"
     return "failure"
 
 
@@ -385,7 +386,7 @@ def run(args):
     build.mkdir(parents=True, exist_ok=True)
     if not selected:
         print("mutants: no row selected")
-        print("mutants: 0 killed, 0 proven, 0 waived, 0 known survivors, 1 failures")
+        print("mutants: 0 killed, 0 proven, 0 waived, 1 failures")
         return 1
     # A row of the table that is not run is a failure of the whole run
     skipped = [] if args.rows else [r["id"] for r in rows if r not in selected]
@@ -393,24 +394,41 @@ def run(args):
     seconds = {}
 
     # Each test first runs on the unmutated RTL. A test that fails there would kill every
-    # mutant, so its rows are failures and are not run.
+    # mutant, so its rows are failures and are not run. The tests of one suite run together
+    # in one build, and only a suite that fails there has its tests run one by one to find
+    # the failing ones, because a build per test doubled the time of the whole run.
     base_tests = sorted({r["test"] for r in selected if not r["test"].startswith("equiv:")})
+    by_suite = {}
+    for test in base_tests:
+        suite, _, name = test.partition(":")
+        by_suite.setdefault(suite, []).append(name)
 
-    def base_run(test):
-        begin = time.monotonic()
+    def base_one(test):
         work = build / ("base-" + re.sub(r"\W+", "_", test))
         status, tail, catcher = run_suite({"test": test}, work, mutate=False)
         for part in ("build", "rtl"):
             shutil.rmtree(work / part, ignore_errors=True)
-        return test, status, tail, catcher, time.monotonic() - begin
+        return status, tail, catcher
+
+    def base_run(suite):
+        begin = time.monotonic()
+        names = by_suite[suite]
+        together = suite + ":" + ("all" if "all" in names else " ".join(names))
+        status, tail, catcher = base_one(together)
+        if status == "survived" or len(names) == 1:
+            results = {f"{suite}:{n}": (status, tail, catcher) for n in names}
+        else:
+            results = {f"{suite}:{n}": base_one(f"{suite}:{n}") for n in names}
+        return suite, results, time.monotonic() - begin
 
     base = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, status, tail, catcher, spent in pool.map(base_run, base_tests):
-            base[test] = (status, tail)
-            verdict = {"survived": "pass", "killed": "fail"}.get(status, status)
-            print(f"unmutated {test}: {verdict}"
-                  + (f" by {catcher}" if catcher else "") + f", {spent:.0f} s")
+        for suite, results, spent in pool.map(base_run, sorted(by_suite)):
+            for test, (status, tail, catcher) in sorted(results.items()):
+                base[test] = (status, tail)
+                verdict = {"survived": "pass", "killed": "fail"}.get(status, status)
+                print(f"unmutated {test}: {verdict}" + (f" by {catcher}" if catcher else ""))
+            print(f"unmutated suite {suite}: {spent:.0f} s")
 
     def timed(row):
         begin = time.monotonic()
@@ -430,16 +448,14 @@ def run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(timed, selected))
     by_id = {r["id"]: r for r in rows}
-    counts = {name: 0 for name in ("killed", "proven", "waived", "known survivor", "failure")}
+    counts = {name: 0 for name in ("killed", "proven", "waived", "failure")}
     narrowed = 0
     for ident, status, tail, catcher in results:
         row = by_id[ident]
         outcome = outcome_of(row, status)
         counts[outcome] += 1
         note = ""
-        if outcome == "known survivor":
-            note = " (known survivor)"
-        elif outcome == "waived":
+        if outcome == "waived":
             note = " (waived)"
         elif outcome == "killed" and row["status"] != "killed":
             note = f" (recorded as {row['status']})"
@@ -459,6 +475,10 @@ def run(args):
         row = by_id[ident]
         print(f"mutant {ident} {row['unit']}: not run (unit not enabled or no test): FAILURE")
         counts["failure"] += 1
+    waived = [r["id"] for r in rows if r["status"] == "waived"]
+    if len(waived) > WAIVER_LIMIT:
+        print(f"mutants: {len(waived)} rows waived ({' '.join(waived)}), at most {WAIVER_LIMIT}: FAILURE")
+        counts["failure"] += 1
     if args.record:
         write_table(rows)
         print(f"mutants: {narrowed} rows narrowed to the test that killed them")
@@ -466,7 +486,7 @@ def run(args):
     print(f"mutants: {time.monotonic() - started:.0f} s wall, "
           f"{cpu.children_user + cpu.children_system:.0f} s CPU")
     print(f"mutants: {counts['killed']} killed, {counts['proven']} proven, {counts['waived']} waived, "
-          f"{counts['known survivor']} known survivors, {counts['failure']} failures")
+          f"{counts['failure']} failures")
     return 1 if counts["failure"] else 0
 
 

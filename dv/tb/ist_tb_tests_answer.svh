@@ -1,13 +1,16 @@
 // Answers of walks that a covering broadcast restarted
 
-// Cycles of the reads of one watched leaf PTE, and of every PTE read meanwhile
+// Cycles of the reads of one watched leaf PTE, and the cycle and address of every PTE
+// read meanwhile
 longint unsigned answer_leaf_slot = 0;
 longint unsigned answer_leaf_reads[$];
 longint unsigned answer_all_reads[$];
+longint unsigned answer_read_addrs[$];
 
 always @(posedge clk) begin
   if (rst_n && axi_arvalid && axi_arready && answer_leaf_slot != 0) begin
     answer_all_reads.push_back(cycle);
+    answer_read_addrs.push_back(64'(axi_araddr));
     if (64'(axi_araddr) == answer_leaf_slot) answer_leaf_reads.push_back(cycle);
   end
 end
@@ -61,6 +64,32 @@ function automatic int unsigned answers_to(int c, longint unsigned va, longint u
   return n;
 endfunction
 
+// Walks that read the path of one page since the watch began, and how many of them
+// started by the given cycle
+function automatic int unsigned walk_starts(page_t p, longint unsigned va, longint unsigned by,
+                                            output int unsigned started_by);
+  longint unsigned path[int];
+  int              depth;
+  int              previous;
+  int unsigned     starts;
+  for (int level = p.levels - 1; level >= 0; level--)
+    path[p.levels - 1 - level] = ist_pt_slot(p.root, p.levels, va, level, cycle);
+  starts = 0;
+  started_by = 0;
+  previous = -1;
+  foreach (answer_read_addrs[i]) begin
+    depth = -1;
+    foreach (path[d]) if (path[d] == answer_read_addrs[i]) depth = d;
+    if (depth < 0) continue;
+    if (previous < 0 || depth <= previous) begin
+      starts++;
+      if (answer_all_reads[i] <= by) started_by++;
+    end
+    previous = depth;
+  end
+  return starts;
+endfunction
+
 // One request misses and walks. `delay` cycles after it is queued, software changes the
 // leaf (a new page, or unmapped) and sends a covering command with IRQ. The command
 // may restart the walk once, so the request costs at most two walks, and the core gets
@@ -77,18 +106,20 @@ task automatic answer_round(int c, int form, bit unmap, int unsigned delay, inou
   int unsigned     answers;
   int unsigned     leaf_reads;
   int unsigned     walks;
+  int unsigned     starts_before_mark;
   int              asid;
   rsp_log_t        answer;
   string           timeline;
   p = map_page(c < 4 ? root39 : root48, c < 4 ? 3 : 4, SZ_4K, LEAF_RWX, 0);
   asid = int'(core_cfg[c].satp[59:44]);
-  req = make_req(c, p.va + 64'(8 * $urandom_range(511)), ACC_LOAD, PRIV_S, core_cfg[c].status);
+  req = make_req(c, p.va + 64'(8 * random_range(511)), ACC_LOAD, PRIV_S, core_cfg[c].status);
   reg_write(REG_IRQ_STATUS, IRQ_BCAST);
   for (int n = 0; n < 8 && irq_shoot !== 1'b0; n++) tick(1);
   require(irq_shoot === 1'b0, "o_irq_shoot low after IRQ_STATUS.BCAST is cleared", "answer_irq_cleared");
   irq_shoot_armed = 1'b1;
   answer_leaf_reads.delete();
   answer_all_reads.delete();
+  answer_read_addrs.delete();
   answer_leaf_slot = p.slot;
   answered_before = directed_answered[c];
   start = cycle;
@@ -111,18 +142,19 @@ task automatic answer_round(int c, int form, bit unmap, int unsigned delay, inou
   while (directed_answered[c] == answered_before && cycle - start < answer_bound) tick(1);
   tick(400);
 
-  // Walks: the one under way when phase 1 began, at most two cycles after the command
-  // write, and one for each later leaf read
+  // Walks, counted by their starts. Each walk reads the page's path in order from the
+  // root down, so a read of the path at a level no lower than the read before it starts
+  // a walk. A restart that the walk cache lets begin below the level where the abandoned
+  // walk stopped is not seen, so the count is a lower bound.
   answers = answers_to(c, req.va, start, answer);
   leaf_reads = answer_leaf_reads.size();
   first_leaf = leaf_reads > 0 ? answer_leaf_reads[0] : 0;
   marked_at = b.issued + 2;
-  walks = answer_all_reads.size() > 0 && answer_all_reads[0] <= marked_at ? 1 : 0;
-  foreach (answer_leaf_reads[i]) if (answer_leaf_reads[i] > marked_at) walks++;
+  walks = walk_starts(p, req.va, marked_at, starts_before_mark);
   timeline = $sformatf(
-      "core %0d, %s command after %s, queued at %0d, command at %0d, first leaf read %0d, completed %0d, answered %0d, %0d leaf reads, %0d walks",
+      "core %0d, %s command after %s, queued at %0d, command at %0d, first leaf read %0d, completed %0d, answered %0d, %0d leaf reads, %0d walks (%0d started by %0d)",
       c, answer_form_name(form), unmap ? "unmap" : "remap", start, b.issued, first_leaf, completed_at, answer.answer,
-      leaf_reads, walks);
+      leaf_reads, walks, starts_before_mark, marked_at);
   answer_leaf_slot = 0;
 
   // A round whose walk answered before the command was written tests nothing
@@ -258,7 +290,7 @@ task automatic test_bcast_answer_stream();
   if (ist_cfg_pkg::FULL_BUILD) full_setup();
   else setup_tables();
   // Odd seeds take an Sv39 core, even seeds an Sv48 core
-  c = seed % 2 == 1 ? $urandom_range(3) : $urandom_range(NUM_CORES - 1, 4);
+  c = seed % 2 == 1 ? random_range(3) : random_range(NUM_CORES - 1, 4);
   for (int k = 0; k < NUM_CORES; k++) core_cfg[k].log_responses = 1'b1;
   asid = int'(core_cfg[c].satp[59:44]);
   for (int i = 0; i < 6; i++) begin
@@ -309,11 +341,11 @@ task automatic test_bcast_answer_stream();
           list[i].waiting = 1'b0;
         end
       end
-      if (cycle < stop && !list[i].waiting && $urandom_range(1) == 0) begin
+      if (cycle < stop && !list[i].waiting && random_range(1) == 0) begin
         list[i].waiting = 1'b1;
         list[i].queued = cycle;
         list[i].reads_at_queue = leaf_reads_of(list[i].slot);
-        push_req(c, list[i].va + 64'(8 * $urandom_range(511)), ACC_LOAD);
+        push_req(c, list[i].va + 64'(8 * random_range(511)), ACC_LOAD);
         requests++;
       end
       if (list[i].waiting) busy.push_back(i);
@@ -326,17 +358,17 @@ task automatic test_bcast_answer_stream();
       bcast_t          b;
       int              pick;
       int              roll;
-      pick = busy.size() > 0 && $urandom_range(3) != 0 ? busy[$urandom_range(busy.size() - 1)] :
-          $urandom_range(list.size() - 1);
-      roll = $urandom_range(9);
+      pick = busy.size() > 0 && random_range(3) != 0 ? busy[random_range(busy.size() - 1)] :
+          random_range(list.size() - 1);
+      roll = random_range(9);
       s.form = roll < 7 ? 0 : roll < 9 ? 1 : 2;
       s.va = list[pick].va;
-      if ($urandom_range(2) == 0) begin
+      if (random_range(2) == 0) begin
         list[pick].page.pte = list[pick].page.pte[0] ? 64'h0 : pte_of(random_ppn(SZ_4K), LEAF_RWX);
         rewrite_leaf(list[pick].page, list[pick].page.pte);
       end
       case (s.form)
-        0: b = command(0, 1'b1, s.va + 64'(8 * $urandom_range(511)), $urandom_range(1), asid, 1'b0, 0);
+        0: b = command(0, 1'b1, s.va + 64'(8 * random_range(511)), random_range(1), asid, 1'b0, 0);
         1: b = command(0, 1'b0, 0, 1'b1, asid, 1'b0, 0);
         default: b = command(0, 1'b0, 0, 1'b0, 0, 1'b0, 0);
       endcase
@@ -347,7 +379,7 @@ task automatic test_bcast_answer_stream();
       commands.push_back(s);
     end
 
-    gap_end = cycle + $urandom_range(200, 10);
+    gap_end = cycle + random_range(200, 10);
     while (cycle < gap_end) begin
       stream_poll(commands);
       tick(1);
@@ -404,7 +436,7 @@ task automatic test_bcast_answer_spaced();
   if (ist_cfg_pkg::FULL_BUILD) full_setup();
   else setup_tables();
   // Odd seeds take an Sv39 core, even seeds an Sv48 core
-  c = seed % 2 == 1 ? $urandom_range(3) : $urandom_range(NUM_CORES - 1, 4);
+  c = seed % 2 == 1 ? random_range(3) : random_range(NUM_CORES - 1, 4);
   levels = c < 4 ? 3 : 4;
   for (int k = 0; k < NUM_CORES; k++) core_cfg[k].log_responses = 1'b1;
   asid = int'(core_cfg[c].satp[59:44]);
@@ -458,11 +490,11 @@ task automatic test_bcast_answer_spaced();
           list[i].waiting = 1'b0;
         end
       end
-      if (cycle < stop && !list[i].waiting && $urandom_range(1) == 0) begin
+      if (cycle < stop && !list[i].waiting && random_range(1) == 0) begin
         list[i].waiting = 1'b1;
         list[i].queued = cycle;
         list[i].reads_at_queue = leaf_reads_of(list[i].slot);
-        push_req(c, list[i].va + 64'(8 * $urandom_range(511)), ACC_LOAD);
+        push_req(c, list[i].va + 64'(8 * random_range(511)), ACC_LOAD);
         requests++;
       end
     end
@@ -476,17 +508,17 @@ task automatic test_bcast_answer_spaced();
       int              pick;
       int              roll;
       foreach (list[i]) if (list[i].waiting) busy.push_back(i);
-      pick = busy.size() > 0 && $urandom_range(3) != 0 ? busy[$urandom_range(busy.size() - 1)] :
-          $urandom_range(list.size() - 1);
-      roll = $urandom_range(19);
+      pick = busy.size() > 0 && random_range(3) != 0 ? busy[random_range(busy.size() - 1)] :
+          random_range(list.size() - 1);
+      roll = random_range(19);
       s.form = roll < 15 ? 0 : roll < 18 ? 1 : 2;
       s.va = list[pick].va;
-      if ($urandom_range(2) == 0) begin
+      if (random_range(2) == 0) begin
         list[pick].page.pte = list[pick].page.pte[0] ? 64'h0 : pte_of(random_ppn(SZ_4K), LEAF_RWX);
         rewrite_leaf(list[pick].page, list[pick].page.pte);
       end
       case (s.form)
-        0: b = command(0, 1'b1, s.va + 64'(8 * $urandom_range(511)), $urandom_range(1), asid, 1'b0, 0);
+        0: b = command(0, 1'b1, s.va + 64'(8 * random_range(511)), random_range(1), asid, 1'b0, 0);
         1: b = command(0, 1'b0, 0, 1'b1, asid, 1'b0, 0);
         default: b = command(0, 1'b0, 0, 1'b0, 0, 1'b0, 0);
       endcase
@@ -495,7 +527,7 @@ task automatic test_bcast_answer_spaced();
       s.issued = b.issued;
       s.completed = 0;
       commands.push_back(s);
-      next_command = b.issued + walk_cycles + 1 + $urandom_range(walk_cycles);
+      next_command = b.issued + walk_cycles + 1 + random_range(walk_cycles);
     end
 
     stream_poll(commands);

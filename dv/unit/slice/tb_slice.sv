@@ -12,9 +12,17 @@ module tb_slice
   localparam int WATCHDOG = 200000;
   localparam int PROBE_LIMIT = 4000;
 
-  // Codeword layout of a slice word, from the word fields: valid, scrubbed, vpn, ppn, size,
-  // leaf_size, napot, stage, s_mode, g_mode, asid, glob, slot, vmid, core, perm, gperm, pbmt
-  localparam int SLICE_WORD_W = 1 + 1 + VPN_W + PPN_W + 3 + 3 + 1 + 2 + 1 + 1 + ASID_W + 1 + SLOT_W +
+  // VMID slots of the tests with SLOTS set. Slot 3 maps VMID 155 and is retired by the
+  // tests, slot 7 maps VMID 2aa and stays live.
+  localparam int OLD_SLOT = 3;
+  localparam int KEPT_SLOT = 7;
+  localparam logic [VMID_W-1:0] OLD_VMID = VMID_W'('h155);
+  localparam logic [VMID_W-1:0] KEPT_VMID = VMID_W'('h2aa);
+
+  // Codeword layout of a slice word, from the word fields: valid, scrubbed, pbmt_first, pbmt_g,
+  // vpn, ppn, size, leaf_size, napot, stage, s_mode, g_mode, asid, glob, slot, vmid, core, perm,
+  // gperm, pbmt
+  localparam int SLICE_WORD_W = 1 + 1 + 1 + 1 + VPN_W + PPN_W + 3 + 3 + 1 + 2 + 1 + 1 + ASID_W + 1 + SLOT_W +
       VMID_W + CORE_W + 5 + 4 + 2;
   localparam int SLICE_CODE_W = SLICE_WORD_W + ist_ecc_check_w(SLICE_WORD_W);
 
@@ -126,6 +134,7 @@ module tb_slice
     int regions;
     int asids;
     bit other_stages;
+    bit pbmt_flags;
   } knobs_t;
 
   string         test_name;
@@ -138,6 +147,8 @@ module tb_slice
   bit            inj_double;
   bit            busy_seen;
   longint        fence_cycles_last;
+  bit            retire_due;
+  ist_fence_op_t retire_op;
 
   // Reference model and stimulus state
   class slice_model;
@@ -228,6 +239,16 @@ module tb_slice
         SZ_2M:   return ~VPN_W'(511);
         default: return '1;
       endcase
+    endfunction
+
+    // Svpbmt: menvcfg.PBMTE governs the S stage and every G-stage leaf, henvcfg.PBMTE the
+    // VS stage. A requester never uses a translation through a leaf whose enable it lacks.
+    function bit pbmt_allowed(input ist_entry_t e, input ist_status_t st);
+      bit first_enable;
+      first_enable = (e.stage == STG_S) ? st.m_pbmte : st.h_pbmte;
+      if (e.pbmt_first && !first_enable) return 0;
+      if (e.pbmt_g && !st.m_pbmte) return 0;
+      return 1;
     endfunction
 
     // Whether one key could match both entries (compared as stored)
@@ -379,6 +400,7 @@ module tb_slice
         if (recs[i].broken) continue;
         if (recs[i].t_accept >= cyc || recs[i].t_dead <= pd.t_accept) continue;
         if (!ist_key_match(stored_form(recs[i].e), pd.p.probe.key, gm, 1'b1)) continue;
+        if (!pbmt_allowed(recs[i].e, pd.p.probe.attr.status)) continue;
         if (r.entry == recs[i].e) ok = 1;
       end
       if (!ok) begin
@@ -423,6 +445,7 @@ module tb_slice
       for (int i = 0; i < recs.size(); i++) begin
         if (recs[i].broken || recs[i].uncertain) continue;
         if (recs[i].t_written > pd.t_accept || recs[i].t_dead <= pd.t_accept) continue;
+        if (!pbmt_allowed(recs[i].e, m.attr.status)) continue;
         if (ist_key_match(stored_form(recs[i].e), m.key, gm, 1'b1)) begin
           fail($sformatf(
                "miss for vpn %h asid %h although entry %0d (vpn %h) is present",
@@ -501,6 +524,7 @@ module tb_slice
     logic             drv_probe_valid;
     ist_slice_probe_t drv_probe;
     bit               drv_giant_usable;
+    bit               drv_giant_kept;  // corrected word still matches the key, whatever its PBMT
     ist_entry_t       drv_giant_entry;
     int               drv_giant_flips;
     logic             drv_fill_valid;
@@ -532,6 +556,10 @@ module tb_slice
       e.perm.r = 1'b1;
       e.gperm  = ist_gperm_t'(rnd());
       e.pbmt   = 2'(rnd());
+      if (k.pbmt_flags) begin
+        e.pbmt_first = (e.stage != STG_G) && chance(40);
+        e.pbmt_g = ((e.stage == STG_G) || (e.stage == STG_VSG)) && chance(40);
+      end
       return e;
     endfunction
 
@@ -580,6 +608,10 @@ module tb_slice
         g.vmid = p.probe.key.vmid;
         g.core = p.probe.key.core;
         g.perm = ist_perm_t'(rnd());
+        if (k.pbmt_flags) begin
+          g.pbmt_first = (g.stage != STG_G) && chance(40);
+          g.pbmt_g = ((g.stage == STG_G) || (g.stage == STG_VSG)) && chance(40);
+        end
         gdata = {1'b1, g};
         gcheck = GIANT_CHECK_W'(ecc_check(256'(gdata), GIANT_DATA_W));
         drv_giant_flips = rnd_below(3);
@@ -595,7 +627,8 @@ module tb_slice
         p.giant_data = gdata;
         p.giant_check = gcheck;
         drv_giant_entry = g;
-        drv_giant_usable = (drv_giant_flips < 2) && ist_key_match(g, p.probe.key, gm, 1'b1);
+        drv_giant_kept = (drv_giant_flips < 2) && ist_key_match(g, p.probe.key, gm, 1'b1);
+        drv_giant_usable = drv_giant_kept && pbmt_allowed(g, p.probe.attr.status);
       end
       // A giant count from two behind to one ahead of ours, as the router can give
       p.seen.count = SEEN_W'(n_bcasts + rnd_below(4) - 2);
@@ -660,6 +693,10 @@ module tb_slice
     if (rst_n && fence_start) begin
       fence_t_start = m.cyc;
       m.model_fence_start(fence_op);
+      if (SLOTS && (fence_op.kind inside {FK_VVMA, FK_GVMA})) begin
+        retire_due = 1;
+        retire_op  = fence_op;
+      end
     end
     if (rst_n && probe_valid && probe_ready) begin
       pending_t pd;
@@ -677,7 +714,7 @@ module tb_slice
       m.n_probes++;
       if (probe.giant_hit && !probe.probe.force_walk && m.drv_giant_flips > 0) begin
         fix_t f;
-        f.drop = !m.drv_giant_usable;
+        f.drop = !m.drv_giant_kept;
         f.idx  = probe.giant_idx;
         m.fix_expect.push_back(f);
       end
@@ -801,10 +838,15 @@ module tb_slice
     end
   endtask
 
-  // Monitor
+  // Monitor. The slot table retires the slots of a guest fence as the slice takes it, so
+  // the slice sees them dead from the next cycle on.
   always begin
     @(negedge clk);
     m.cyc++;
+    if (retire_due) begin
+      retire_due = 0;
+      retire_fenced_slots(retire_op);
+    end
     #2;
     note_injection();
     sample ();
@@ -884,6 +926,7 @@ module tb_slice
     m.drv_fill_valid = 1'b0;
     inj_pending = 0;
     fence_running = 0;
+    retire_due = 0;
     drive_defaults();
     m.model_reset();
     m.last_fence_or_reset = m.cyc;
@@ -921,7 +964,8 @@ module tb_slice
   endtask
 
   // Send a probe for a key and wait for its outcome; returns 1 on a hit
-  task automatic do_probe(input ist_key_t key, output bit hit, output ist_entry_t answer);
+  task automatic do_probe(input ist_key_t key, output bit hit, output ist_entry_t answer,
+                          input ist_status_t status = '0);
     int before_hits;
     int before_misses;
     m.drv_probe = '0;
@@ -929,6 +973,7 @@ module tb_slice
     m.drv_probe.probe.mq = MQ_W'(m.next_mq);
     m.next_mq = (m.next_mq + 1) % 128;
     m.drv_probe.probe.key = key;
+    m.drv_probe.probe.attr.status = status;
     m.drv_probe_valid = 1'b1;
     m.drv_giant_usable = 0;
     m.drv_giant_flips = 0;
@@ -994,6 +1039,7 @@ module tb_slice
     m.k.regions = 6;
     m.k.asids = 3;
     m.k.other_stages = 0;
+    m.k.pbmt_flags = 0;
   endtask
 
   task automatic test_init_probe();
@@ -1128,6 +1174,7 @@ module tb_slice
   task automatic test_giant();
     int init_cycles;
     ist_entry_t g;
+    ist_entry_t vpn_top;
     ist_key_t key;
     logic [GIANT_DATA_W-1:0] gdata;
     logic [GIANT_CHECK_W-1:0] gcheck;
@@ -1143,9 +1190,11 @@ module tb_slice
       gdata = {1'b1, g};
       if (c == 3) begin
         // Stored bits match the key only because of the flip
-        gdata[VPN_W-1+(ENTRY_W-VPN_W)] = !gdata[VPN_W-1+(ENTRY_W-VPN_W)];
+        vpn_top = '0;
+        vpn_top.vpn[VPN_W-1] = 1'b1;
+        gdata = gdata ^ {1'b0, vpn_top};
         gcheck = GIANT_CHECK_W'(m.ecc_check(256'(gdata), GIANT_DATA_W));
-        gdata[VPN_W-1+(ENTRY_W-VPN_W)] = !gdata[VPN_W-1+(ENTRY_W-VPN_W)];
+        gdata = gdata ^ {1'b0, vpn_top};
         g = ist_entry_t'(gdata[ENTRY_W-1:0]);
       end else begin
         gcheck = GIANT_CHECK_W'(m.ecc_check(256'(gdata), GIANT_DATA_W));
@@ -1164,6 +1213,7 @@ module tb_slice
       m.drv_giant_flips = case_flips[c];
       m.drv_giant_entry = g;
       m.drv_giant_usable = (c < 2);
+      m.drv_giant_kept = (c < 2);
       while (m.drv_probe_valid) step();
       drain();
     end
@@ -1524,6 +1574,126 @@ module tb_slice
     do_fence(op, cycles);
   endtask
 
+  // A translation whose leaves carry PBMT answers only a requester whose own enables allow
+  // them, whichever core walked it. The other requesters miss and walk for their own fault.
+  task automatic test_pbmte();
+    int init_cycles;
+    int cycles;
+    ist_entry_t e;
+    ist_entry_t g;
+    ist_key_t key;
+    ist_fence_op_t op;
+    ist_status_t st;
+    bit hit;
+    ist_entry_t answer;
+    do_reset(init_cycles);
+
+    // S stage in hart-local mode, the walking core itself
+    e = m.plain_entry(38'h12_0000_0042, SZ_4K);
+    e.pbmt = 2'd1;
+    e.pbmt_first = 1'b1;
+    do_fill(e);
+    key = m.key_of(e);
+    st = '0;
+    do_probe(key, hit, answer, st);
+    if (hit) m.fail("S stage, menvcfg.PBMTE clear: hit");
+    st.m_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (!hit || answer != e) m.fail("S stage, menvcfg.PBMTE set: no hit");
+
+    // Global mode, another core
+    op = '0;
+    do_fence(op, cycles);
+    global_mode = 1'b1;
+    ctrl_global_mode = 1'b1;
+    m.gm = 1'b1;
+    m.ctrl_gm = 1'b1;
+    do_fill(e);
+    key = m.key_of(e);
+    key.core = 3'd1;
+    st = '0;
+    st.h_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (hit) m.fail("global mode, other core, menvcfg.PBMTE clear: hit");
+    st.m_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (!hit || answer != e) m.fail("global mode, other core, menvcfg.PBMTE set: no hit");
+
+    // VS stage: henvcfg.PBMTE alone decides
+    e = m.plain_entry(38'h12_0000_0243, SZ_4K);
+    e.stage = STG_VS;
+    e.vmid = 14'h155;
+    e.pbmt = 2'd2;
+    e.pbmt_first = 1'b1;
+    do_fill(e);
+    key = m.key_of(e);
+    key.core = 3'd2;
+    st = '0;
+    st.m_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (hit) m.fail("VS stage, henvcfg.PBMTE clear: hit");
+    st.h_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (!hit || answer != e) m.fail("VS stage, henvcfg.PBMTE set: no hit");
+
+    // Two stages with PBMT only on a G-stage leaf: menvcfg.PBMTE alone decides
+    e = m.plain_entry(38'h12_0000_0444, SZ_4K);
+    e.stage = STG_VSG;
+    e.vmid = 14'h155;
+    e.gperm = '{r: 1'b1, w: 1'b1, x: 1'b0, d: 1'b1};
+    e.pbmt = 2'd1;
+    e.pbmt_g = 1'b1;
+    do_fill(e);
+    key = m.key_of(e);
+    key.core = 3'd3;
+    st = '0;
+    st.h_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (hit) m.fail("G-stage leaf, menvcfg.PBMTE clear: hit");
+    st = '0;
+    st.m_pbmte = 1'b1;
+    do_probe(key, hit, answer, st);
+    if (!hit || answer != e) m.fail("G-stage leaf, menvcfg.PBMTE set: no hit");
+
+    // Giant entry: a miss for the clear enable, and the clean word is kept
+    g = m.plain_entry(38'h00_4000_0000, SZ_4K);
+    g.size = SZ_1G;
+    g.leaf_size = SZ_1G;
+    g.ppn = 44'h123 << 18;
+    g.pbmt = 2'd1;
+    g.pbmt_first = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      m.drv_probe = '0;
+      m.drv_probe.probe.port = 3'd4;
+      m.drv_probe.probe.mq = MQ_W'(c);
+      m.drv_probe.probe.key = m.key_of(g);
+      m.drv_probe.probe.key.core = 3'd5;
+      m.drv_probe.probe.key.vpn[17:0] = 18'h1_2345;
+      m.drv_probe.probe.attr.status.m_pbmte = c[0];
+      m.drv_probe.giant_hit = 1'b1;
+      m.drv_probe.giant_idx = GIANT_W'(2);
+      m.drv_probe.giant_data = {1'b1, g};
+      m.drv_probe.giant_check = GIANT_CHECK_W'(m.ecc_check(256'({1'b1, g}), GIANT_DATA_W));
+      m.drv_probe_valid = 1'b1;
+      m.drv_giant_flips = 0;
+      m.drv_giant_entry = g;
+      m.drv_giant_usable = c[0];
+      m.drv_giant_kept = 1'b1;
+      while (m.drv_probe_valid) step();
+      drain();
+    end
+    if (m.n_fixes != 0) m.fail($sformatf("giant word repaired %0d times, expected never", m.n_fixes));
+
+    global_mode = 1'b0;
+    ctrl_global_mode = 1'b0;
+    m.gm = 1'b0;
+    m.ctrl_gm = 1'b0;
+    do_fence(op, cycles);
+    $display("INFO pbmte: %0d hits, %0d misses", m.n_hits, m.n_misses);
+    if (m.n_hits != 5 || m.n_misses != 5) m.fail($sformatf("pbmte: %0d hits %0d misses, expected 5 and 5",
+                                                           m.n_hits, m.n_misses));
+  endtask
+
   // Between the CTRL write that sets global mode and the end of its flush, probes still
   // compare the core, but a fill must replace the word of any core for its page. Two
   // cores fill one page in that window, and once global mode takes effect a probe of a
@@ -1633,7 +1803,7 @@ module tb_slice
   // Slice word of an entry in the documented layout, with its check bits
   function automatic logic [SLICE_CODE_W-1:0] code_of(input ist_entry_t e, input bit valid);
     logic [SLICE_WORD_W-1:0] w;
-    w = {valid, 1'b0, e.vpn, e.ppn, e.size, e.leaf_size, e.napot, e.stage, e.s_mode, e.g_mode, e.asid,
+    w = {valid, 1'b0, e.pbmt_first, e.pbmt_g, e.vpn, e.ppn, e.size, e.leaf_size, e.napot, e.stage, e.s_mode, e.g_mode, e.asid,
          e.glob, e.slot, e.vmid, e.core, e.perm, e.gperm, e.pbmt};
     return {SLICE_CODE_W'(m.ecc_check(256'(w), SLICE_WORD_W)) << SLICE_WORD_W} | SLICE_CODE_W'(w);
   endfunction
@@ -1865,40 +2035,49 @@ module tb_slice
 
   // Probes offered every cycle during each fence kind. Covered words go, the rest keep
   // hitting through the fence, probes get their share of S1 and the fence its bound.
-  task automatic test_sweep_probes();
+  // The guest kinds run on a slice with VMID slots. Their fence retires the slot of its
+  // VMID and finishes in the next cycle, so every word of that VMID goes, and the words
+  // of the other VMID and the host words stay.
+  task automatic test_sweep_probes(input int first_kind, input int last_kind);
     int init_cycles;
     ist_entry_t covered[$];
     ist_entry_t kept[$];
     ist_entry_t e;
     ist_fence_op_t op;
-    string kind_name[5] = '{"address", "ASID sweep", "blind", "guest address sweep", "G-stage address sweep"};
+    string kind_name[5] = '{"address", "ASID sweep", "blind", "guest address", "G-stage address"};
     int bound[5];
     int share[5];
     int accepted;
     int cycles;
+    bit guest;
     // The sweep owns seven S1 cycles in eight, so each of its RAM operations waits for
     // at most one open cycle in seven
     bound[0] = 9;
     bound[1] = (16 * NUM_SETS + 6) / 7 + 4;
     bound[2] = (8 * NUM_SETS + 6) / 7 + 4;
-    bound[3] = (16 * NUM_SETS + 6) / 7 + 4;
-    bound[4] = bound[3];
+    bound[3] = 1;
+    bound[4] = 1;
     share = '{8, 8, 8, 8, 8};
-    for (int kind = 0; kind < 5; kind++) begin
+    if ((last_kind >= 3) != SLOTS) m.fail("guest kinds need VMID slots, first-stage kinds none");
+    for (int kind = first_kind; kind <= last_kind; kind++) begin
+      guest = kind >= 3;
+      if (guest) slots_live();
       do_reset(init_cycles);
       covered.delete();
       kept.delete();
       m.pool.delete();
       for (int i = 0; i < 12; i++) begin
         e = m.plain_entry(38'h22_0000_0000 + 38'(i * 4099), SZ_4K);
-        if (kind == 3) begin
-          e.stage = STG_VS;
-          e.leaf_size = SZ_2M;
-        end
-        if (kind == 4) e.stage = STG_G;
         e.asid = (i % 3 == 0) ? 16'h66 : 16'h77;
+        if (guest && (i % 4 != 3)) begin
+          e.stage = (kind == 3) ? STG_VS : STG_G;
+          if (kind == 3) e.leaf_size = SZ_2M;
+          e.slot = SLOT_W'((i % 4 == 0) ? OLD_SLOT : KEPT_SLOT);
+          e.vmid = (i % 4 == 0) ? OLD_VMID : KEPT_VMID;
+        end
         do_fill(e);
-        if (kind == 2 || (kind == 1 && e.asid == 16'h66) || (kind != 1 && i == 0))
+        if (kind == 2 || (kind == 1 && e.asid == 16'h66) || (kind == 0 && i == 0) ||
+            (guest && e.stage != STG_S && e.vmid == OLD_VMID))
           covered.push_back(e);
         else kept.push_back(e);
         m.pool.push_back(e);
@@ -1935,6 +2114,11 @@ module tb_slice
                          fence_cycles_last));
       foreach (covered[i]) expect_miss(m.key_of(covered[i]), $sformatf("%s fence, covered", kind_name[kind]));
       foreach (kept[i]) expect_hit(kept[i], $sformatf("%s fence, not covered", kind_name[kind]));
+      if (guest) begin
+        finish_slot_sweep();
+        check_no_old_words($sformatf("%s fence", kind_name[kind]));
+        foreach (kept[i]) expect_hit(kept[i], $sformatf("%s fence, not covered, after the sweep", kind_name[kind]));
+      end
     end
   endtask
 
@@ -2194,7 +2378,10 @@ module tb_slice
     if (raced == 0) m.fail("no probe read the word while its fence write was queued");
   endtask
 
-  // A guest address fence leaves no 4 KiB piece of a VS 2 MiB leaf, while probes run
+  // A guest address fence leaves no 4 KiB piece of a VS 2 MiB leaf, while probes run.
+  // The pieces sit in the sets of other addresses, and the fence retires the slot of
+  // their VMID. A piece of another VMID in the same region and a host page at the same
+  // address stay.
   task automatic test_split_superpage_fence();
     int init_cycles;
     int cycles;
@@ -2203,22 +2390,24 @@ module tb_slice
     ist_entry_t other;
     ist_entry_t host;
     ist_fence_op_t op;
+    if (!SLOTS) m.fail("test needs a slice with VMID slots");
+    slots_live();
     do_reset(init_cycles);
     for (int i = 0; i < 24; i++) begin
-      piece = m.plain_entry(38'h25_0000_0000 + 38'(i * 21), SZ_4K);
-      piece.stage = STG_VS;
+      piece = guest_entry(m.plain_entry(38'h25_0000_0000 + 38'(i * 21), SZ_4K), OLD_SLOT, OLD_VMID);
       piece.leaf_size = SZ_2M;
       piece.ppn = piece.ppn + 44'(i);
       do_fill(piece);
       pieces.push_back(piece);
       m.pool.push_back(piece);
     end
-    // A piece of the next 2 MiB region and a host page at the same address stay
-    other = pieces[3];
-    other.vpn = other.vpn + VPN_W'(512);
+    other = guest_entry(pieces[3], KEPT_SLOT, KEPT_VMID);
+    other.ppn = other.ppn + 44'h100;
     do_fill(other);
     host = pieces[5];
     host.stage = STG_S;
+    host.slot = '0;
+    host.vmid = '0;
     host.leaf_size = SZ_4K;
     do_fill(host);
     m.pool.push_back(other);
@@ -2227,7 +2416,7 @@ module tb_slice
     op.kind = FK_VVMA;
     op.has_addr = 1'b1;
     op.has_vmid = 1'b1;
-    op.vmid = pieces[0].vmid;
+    op.vmid = OLD_VMID;
     op.vpn = pieces[0].vpn + VPN_W'(300);
     m.k.p_probe = 90;
     m.k.p_fill = 0;
@@ -2243,33 +2432,43 @@ module tb_slice
     end
     set_knobs_default();
     drain();
+    if (fence_cycles_last != 1) m.fail($sformatf("guest fence took %0d cycles", fence_cycles_last));
     foreach (pieces[i]) expect_miss(m.key_of(pieces[i]), $sformatf("piece %0d of the fenced 2 MiB leaf", i));
-    expect_hit(other, "piece of the next 2 MiB region");
+    expect_hit(other, "piece of another VMID in the same region");
     expect_hit(host, "host page at the same address");
+    finish_slot_sweep();
+    check_no_old_words("split superpage fence");
+    expect_hit(other, "piece of another VMID after the sweep");
+    expect_hit(host, "host page after the sweep");
   endtask
 
-  // A guest fence of one VMID removes that VMID's words and leaves another VMID's words
-  // for the same address. The interface allows a fence to remove more, but the slice
-  // without VMID slots compares the whole VMID, and both words here carry slot 0.
+  // A guest fence of one VMID retires its slot. The words of that VMID go in the next
+  // cycle, and the words of another VMID and the host word at the same address stay.
   task automatic test_vmid_fence();
     int init_cycles;
     int cycles;
     ist_entry_t fenced;
     ist_entry_t kept;
+    ist_entry_t host;
     ist_fence_op_t op;
     string kind_name[3] = '{"VVMA address", "VVMA ASID", "GVMA address"};
+    if (!SLOTS) m.fail("test needs a slice with VMID slots");
     for (int kind = 0; kind < 3; kind++) begin
+      slots_live();
       do_reset(init_cycles);
-      fenced = m.plain_entry(38'h31_0000_0000 + 38'(kind * 8195), SZ_4K);
-      fenced.stage = (kind == 2) ? STG_G : STG_VS;
-      fenced.vmid = VMID_W'('h155);
-      kept = fenced;
-      kept.vmid = VMID_W'('h2aa);
+      host = m.plain_entry(38'h31_0000_0000 + 38'(kind * 8195), SZ_4K);
+      fenced = guest_entry(host, OLD_SLOT, OLD_VMID);
+      if (kind == 2) fenced.stage = STG_G;
+      fenced.ppn = fenced.ppn + 44'h100;
+      kept = guest_entry(fenced, KEPT_SLOT, KEPT_VMID);
+      kept.stage = fenced.stage;
       kept.ppn = kept.ppn + 44'h100;
       do_fill(fenced);
       do_fill(kept);
+      do_fill(host);
       expect_hit(fenced, $sformatf("%s: fenced VMID before the fence", kind_name[kind]));
       expect_hit(kept, $sformatf("%s: other VMID before the fence", kind_name[kind]));
+      expect_hit(host, $sformatf("%s: host word before the fence", kind_name[kind]));
 
       op = '0;
       op.kind = (kind == 2) ? FK_GVMA : FK_VVMA;
@@ -2280,20 +2479,63 @@ module tb_slice
       op.has_asid = kind == 1;
       op.asid = fenced.asid;
       do_fence(op, cycles);
+      if (cycles != 1) m.fail($sformatf("%s: guest fence took %0d cycles", kind_name[kind], cycles));
 
       expect_miss(m.key_of(fenced), $sformatf("%s: fenced VMID", kind_name[kind]));
       expect_hit(kept, $sformatf("%s: other VMID at the same address", kind_name[kind]));
+      expect_hit(host, $sformatf("%s: host word at the same address", kind_name[kind]));
+      finish_slot_sweep();
+      check_no_old_words(kind_name[kind]);
+      expect_hit(kept, $sformatf("%s: other VMID after the sweep", kind_name[kind]));
+    end
+  endtask
+
+  // The native build's slice has no VMID slots and holds no guest words, so a guest fence
+  // of every form finishes in the next cycle, writes nothing and leaves every host word.
+  // Each fence names the address and ASID of a host word that a first-stage fence would
+  // remove, and the hits after a broadcast carry the count that it stepped.
+  task automatic test_guest_fence_no_slots();
+    int init_cycles;
+    int cycles;
+    ist_entry_t host[$];
+    ist_entry_t e;
+    ist_fence_op_t op;
+    logic [SLICE_CODE_W-1:0] snapshot[8][NUM_SETS];
+    if (SLOTS) m.fail("test needs a slice without VMID slots");
+    do_reset(init_cycles);
+    for (int i = 0; i < 24; i++) begin
+      e = m.plain_entry(38'h28_0000_0000 + 38'(i * 4099), (i % 4 == 3) ? SZ_2M : SZ_4K);
+      e.asid = (i % 2 == 0) ? 16'h66 : 16'h77;
+      e.glob = i % 5 == 0;
+      do_fill(e);
+      host.push_back(e);
+    end
+    foreach (host[i]) expect_hit(host[i], $sformatf("host word %0d before the fences", i));
+    for (int form = 0; form < 16; form++) begin
+      op = '0;
+      op.kind = form[0] ? FK_GVMA : FK_VVMA;
+      op.has_addr = form[1];
+      op.vpn = host[form].vpn;
+      op.has_asid = form[2] && (op.kind == FK_VVMA);
+      op.asid = host[form].asid;
+      op.has_vmid = form[3];
+      op.broadcast = form[0] ^ form[3];
+      for (int way = 0; way < 8; way++) for (int set = 0; set < NUM_SETS; set++) snapshot[way][set] = get_word(way, set);
+      do_fence(op, cycles);
+      if (cycles != 1) m.fail($sformatf("guest fence form %0d took %0d cycles without slots", form, cycles));
+      for (int way = 0; way < 8; way++) begin
+        for (int set = 0; set < NUM_SETS; set++) begin
+          if (get_word(way, set) != snapshot[way][set])
+            m.fail($sformatf("guest fence form %0d changed way %0d set %0d", form, way, set));
+        end
+      end
+      foreach (host[i]) expect_hit(host[i], $sformatf("host word %0d after guest fence form %0d", i, form));
     end
   endtask
 
   // ---------------------------------------------------------------------------
-  // VMID slots, on a build with SLOTS set. Slot 3 maps VMID 155 and is retired by the
-  // tests, slot 7 maps VMID 2aa and stays live. A retired slot is swept and then given
-  // to its VMID again, which brings back any word of it that the sweep left behind.
-  localparam int OLD_SLOT = 3;
-  localparam int KEPT_SLOT = 7;
-  localparam logic [VMID_W-1:0] OLD_VMID = VMID_W'('h155);
-  localparam logic [VMID_W-1:0] KEPT_VMID = VMID_W'('h2aa);
+  // VMID slots, on a build with SLOTS set. A retired slot is swept and then given to its
+  // VMID again, which brings back any word of it that the sweep left behind.
 
   function automatic ist_entry_t guest_entry(input ist_entry_t e, input int slot, input logic [VMID_W-1:0] vmid);
     e.stage = STG_VS;
@@ -2319,6 +2561,23 @@ module tb_slice
     foreach (m.recs[i]) begin
       if (m.recs[i].e.stage != STG_S && int'(m.recs[i].e.slot) == OLD_SLOT && m.rec_alive(i))
         m.recs[i].t_dead = m.cyc;
+    end
+  endfunction
+
+  // A guest fence retires the slot of its VMID, or every live slot when it names none.
+  // The slice compares the slot in S3, so a probe taken before the retirement may miss.
+  function automatic void retire_fenced_slots(input ist_fence_op_t op);
+    for (int i = 0; i < NUM_VMID_SLOTS; i++) begin
+      if (slot_view.live[i] && (!op.has_vmid || slot_view.vmid[i] == op.vmid)) begin
+        slot_view.live[i] = 1'b0;
+        sweep_pending[i] = 1'b1;
+        foreach (m.recs[r]) begin
+          if (m.recs[r].e.stage != STG_S && int'(m.recs[r].e.slot) == i && m.rec_alive(r)) begin
+            m.recs[r].t_dead = m.cyc;
+            m.recs[r].uncertain = 1;
+          end
+        end
+      end
     end
   endfunction
 
@@ -2545,6 +2804,7 @@ module tb_slice
     sweep_pending = '0;
     inj_pending = 0;
     fence_running = 0;
+    retire_due = 0;
     probe_at_init = 0;
     fence_op = '0;
     fence_start = 0;
@@ -2569,6 +2829,7 @@ module tb_slice
       "evict": test_evict();
       "global_mode": test_global_mode();
       "global_switch_fill": test_global_switch_fill();
+      "pbmte": test_pbmte();
       "core_fence": test_core_fence();
       "reset_mid": test_reset_mid();
       "stuck_retire": test_stuck_retire();
@@ -2576,7 +2837,9 @@ module tb_slice
       "slice_fills_back_to_back": test_slice_fills_back_to_back();
       "slice_scrub_behind_fill": test_slice_scrub_behind_fill();
       "slice_outcome_queue_full": test_slice_outcome_queue_full();
-      "sweep_probes": test_sweep_probes();
+      "sweep_probes": test_sweep_probes(0, 2);
+      "guest_fence_probes": test_sweep_probes(3, 4);
+      "guest_fence_no_slots": test_guest_fence_no_slots();
       "sweep_fill_race": test_sweep_fill_race();
       "sweep_repair_race": test_sweep_repair_race();
       "fence_queued_error": test_fence_queued_error();
@@ -2585,6 +2848,10 @@ module tb_slice
       "slot_repair_race": test_slot_repair_race();
       "slot_fill_race": test_slot_fill_race();
       "random": test_random(20000, 0);
+      "random_pbmt": begin
+        m.k.pbmt_flags = 1;
+        test_random(20000, 0);
+      end
       "random_reset": test_random(20000, 1);
       default: m.fail({"unknown test ", test_name});
     endcase

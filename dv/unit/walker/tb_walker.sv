@@ -151,13 +151,16 @@ module tb_walker #(
   bit    region_bcast;  // broadcasts name the neighbour page of hot page 0
   int    answer_limit;  // cycles from acceptance to the answer of a request no broadcast covered
   bit    late_port;     // the port phase of a broadcast comes later, and answers wait before the port
-  int    directed;      // directed broadcast stream: 0 none, 1 count, 2 rotate, 3 G-stage address
+  int    directed;      // directed broadcast stream: 0 none, 1 count, 2 rotate, 3 G-stage address,
+                        // 4 G-stage fault decided, 5 G-stage lookup in flight
+  bit    pbmte_mix;     // each request draws its own PBMT enables, and more leaves carry PBMT
   int    stream_gap;    // least cycles between the starts of two stream broadcasts
   longint stream_end;   // no stream broadcast starts after this cycle
   longint cover_t;      // start of the one covering broadcast of the count test
   int    cover_limit;   // cycles from a port mark to the answer of the marked request
   bit    bound_all;     // answer_limit also holds for requests that ports marked
   bit    sticky_marks;  // a port mark stays after it drops an answer, as in the port
+  bit    hold_answers;  // the answer port takes nothing until a fence is done
   bit    debug;
   int    stale_picks = 0;
 
@@ -212,6 +215,7 @@ module tb_walker #(
     longint unsigned gpa;
     bit implicit;
     bit path_glob;  // G bit of a table read, kept when the walk faults below it
+    longint unsigned leaf_gpa;  // final GPA of a nested walk that reached its G stage
   } model_t;
 
   // Two-stage walk model, written from the hypervisor chapter (two-stage address
@@ -314,6 +318,10 @@ module tb_walker #(
   int g_covers = 0;
   longint answer_rx_t;
   longint port_mark_t = -1;
+  longint unsigned g_target_va;   // request of the FORM 2 tests, its final GPA and the
+  longint unsigned g_target_gpa;  // G-stage leaf PTE that maps it
+  longint unsigned g_target_pte;
+  int g_step = 0;
   longint port_mark_done_t = -1;
   int drv_slot[NS];
   bit miss_taken[NS];
@@ -477,6 +485,7 @@ module tb_walker #(
     m.entry.glob = glob;
     m.entry.perm = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], d: pte[7]};
     m.entry.pbmt = pte[62:61];
+    m.entry.pbmt_first = pte[62:61] != 0;
     if (check_perm) begin
       bit ok;
       bit is_store;
@@ -510,7 +519,7 @@ module tb_walker #(
   endfunction
 
   static function automatic gres_t g_walk(input longint unsigned gpa, input int c, input longint t, input bit implicit,
-                                   input bit mxr);
+                                   input bit mxr, input bit pbmte);
     gres_t g;
     int levels;
     int i;
@@ -540,7 +549,7 @@ module tb_walker #(
       end
       pte = mem_at(pa, t);
       if (!pte[0] || (!pte[1] && pte[2]) || pte[60:54] != 0 || pte[62:61] == 2'd3) return g;
-      if (pte[62:61] != 0 && !ctxs[c].pbmte) return g;
+      if (pte[62:61] != 0 && !pbmte) return g;
       if (pte[1] || pte[3]) break;
       if (pte[7] || pte[6] || pte[4] || pte[63] || pte[62:61] != 0) return g;
       i = i - 1;
@@ -584,7 +593,7 @@ module tb_walker #(
   endfunction
 
   static function automatic model_t model_walk2(input longint unsigned va, input int c, input ist_req_attr_t attr,
-                                         input bit check_perm, input longint t);
+                                         input bit check_perm, input longint t, input bit m_pbmte, input bit h_pbmte);
     model_t m;
     gres_t g;
     ist_stage_e stage;
@@ -628,7 +637,7 @@ module tb_walker #(
       forever begin
         longint unsigned pa;
         pa = (a << 12) + ((va >> (12 + 9 * i)) & 64'h1ff) * 8;
-        g  = g_walk(pa, c, t, 1, attr.status.mxr);
+        g  = g_walk(pa, c, t, 1, attr.status.mxr, m_pbmte);
         if (g.touches_stall) m.touches_stall = 1;
         if (g.access) begin
           m.cause = access_cause(attr.access);
@@ -641,6 +650,7 @@ module tb_walker #(
           return m;
         end
         m.final_pte = g.hpa;
+        if (g.pbmt != 0) m.entry.pbmt_g = 1;
         if (stall_page.exists(g.hpa >> 12)) m.touches_stall = 1;
         if (denied_page.exists(g.hpa >> 12) || slverr_addr.exists(g.hpa)) begin
           m.cause = access_cause(attr.access);
@@ -648,7 +658,7 @@ module tb_walker #(
         end
         pte = mem_at(g.hpa, t);
         if (!pte[0] || (!pte[1] && pte[2]) || pte[60:54] != 0 || pte[62:61] == 2'd3) return m;
-        if (pte[62:61] != 0 && !ctxs[c].h_pbmte) return m;
+        if (pte[62:61] != 0 && !h_pbmte) return m;
         if (pte[1] || pte[3]) break;
         if (pte[7] || pte[6] || pte[4] || pte[63] || pte[62:61] != 0) return m;
         glob |= pte[5];
@@ -672,6 +682,7 @@ module tb_walker #(
       m.entry.glob = glob;
       m.entry.perm = '{r: pte[1], w: pte[2], x: pte[3], u: pte[4], d: pte[7]};
       m.entry.pbmt = pte[62:61];
+      m.entry.pbmt_first = pte[62:61] != 0;
       m.entry.size = m.entry.leaf_size;
       m.entry.napot = pte[63];
       m.entry.ppn = ppn;
@@ -707,7 +718,8 @@ module tb_walker #(
     // G stage of the final GPA
     m.cause = guest_cause(attr.access);
     m.gpa = gpa;
-    g = g_walk(gpa, c, t, 0, 0);
+    m.leaf_gpa = gpa;
+    g = g_walk(gpa, c, t, 0, 0, m_pbmte);
     if (g.touches_stall) m.touches_stall = 1;
     if (g.access) begin
       m.cause = access_cause(attr.access);
@@ -717,6 +729,7 @@ module tb_walker #(
     if (g.fault) return m;
     m.walk_fault = 0;
     m.entry.gperm = g.gperm;
+    if (g.pbmt != 0) m.entry.pbmt_g = 1;
     if (stage == STG_G) begin
       m.entry.leaf_size = g.size;
       m.entry.size = g.size;
@@ -748,8 +761,14 @@ module tb_walker #(
 
   static function automatic model_t model_ctx(input longint unsigned va, input int c, input ist_req_attr_t attr,
                                        input bit check_perm, input longint t);
-    if (ctxs[c].virt) return model_walk2(va, c, attr, check_perm, t);
-    return model_walk(va, ctxs[c].satp, ctxs[c].pbmte, attr, check_perm, t);
+    bit m_pbmte;
+    bit h_pbmte;
+    // An answer follows the request's own enables. A fill or a fence may come from a walk
+    // of any request of the context.
+    m_pbmte = check_perm ? attr.status.m_pbmte : ctxs[c].pbmte || pbmte_mix;
+    h_pbmte = check_perm ? attr.status.h_pbmte : ctxs[c].h_pbmte || pbmte_mix;
+    if (ctxs[c].virt) return model_walk2(va, c, attr, check_perm, t, m_pbmte, h_pbmte);
+    return model_walk(va, ctxs[c].satp, m_pbmte, attr, check_perm, t);
   endfunction
 
   // Page tables
@@ -778,6 +797,9 @@ module tb_walker #(
     if ($urandom % 10 != 0) pte |= 64'h40;  // A
     if ($urandom % 10 < 7) pte |= 64'h80;  // D
     if ($urandom % 8 == 0) pte |= (64'd1 + $urandom % 2) << 61;
+    if (pbmte_mix) begin
+      if ($urandom % 3 == 0) pte |= 64'd1 << 61;
+    end
     if (napot) pte |= 64'd1 << 63;
     pte |= ppn << 10;
     // Broken leaves
@@ -952,6 +974,9 @@ module tb_walker #(
         2: pte &= ~64'h40;  // A clear
         default: ;
       endcase
+      if (pbmte_mix) begin
+        if ($urandom % 4 == 0) pte |= 64'd2 << 61;
+      end
     end else begin
       case ($urandom % 5)
         0: pte |= 64'h2;
@@ -964,6 +989,9 @@ module tb_walker #(
       if ($urandom % 25 == 0) pte &= ~64'h10;
       if ($urandom % 25 == 0) pte &= ~64'h40;
       if ($urandom % 8 == 0) pte |= (64'd1 + $urandom % 2) << 61;
+      if (pbmte_mix) begin
+        if ($urandom % 3 == 0) pte |= 64'd1 << 61;
+      end
       if ($urandom % 100 < p_bad / 2) pte |= 64'd1 << (54 + $urandom % 7);
     end
     if (napot) pte |= 64'd1 << 63;
@@ -1174,7 +1202,7 @@ module tb_walker #(
       gres_t g;
       if (!ctxs[c].virt || ctxs[c].hgatp[63:60] == 0 || ctxs[c].hgatp[57:44] != f.vmid) continue;
       if ((ctxs[c].hgatp[63:60] == 4'd9) != f.g_mode || !ctx_used_by(c, int'(f.core))) continue;
-      g = g_walk({6'd0, f.gvpn, 12'd0}, c, cycle, 0, 0);
+      g = g_walk({6'd0, f.gvpn, 12'd0}, c, cycle, 0, 0, ctxs[c].pbmte || pbmte_mix);
       if (!g.fault && !g.access && g.ppn == f.ppn && g.size == f.size && g.napot == f.napot && g.gperm == f.gperm &&
           g.pbmt == f.pbmt)
         ok = 1;
@@ -1291,6 +1319,11 @@ module tb_walker #(
       slot[s].attr.status.vmxr = $urandom % 2;
       slot[s].attr.status.h_pbmte = ctxs[slot[s].ctx_id].h_pbmte;
     end
+    // henvcfg.PBMTE reads as zero while menvcfg.PBMTE is clear
+    if (pbmte_mix) begin
+      slot[s].attr.status.m_pbmte = $urandom % 2;
+      slot[s].attr.status.h_pbmte = slot[s].attr.virt && slot[s].attr.status.m_pbmte && ($urandom % 2);
+    end
     slot[s].busy = 1;
     slot_overdue[s] = 0;
     slot[s].in_walker = 0;
@@ -1333,6 +1366,72 @@ module tb_walker #(
     slot[s].t_ready = cycle;
     slot[s].t_cover = -1;
     issued++;
+  endfunction
+
+  // A load of context 0 (VMID 3) that translates, whose final GPA has a G-stage leaf of its
+  // own with U and A set. Clearing U there must give a guest-page fault on that GPA.
+  static function automatic bit pick_g_target();
+    ist_req_attr_t attr;
+    attr = '0;
+    attr.access = ACC_LOAD;
+    attr.priv = PRIV_S;
+    attr.status.sum = 1;
+    attr.status.vsum = 1;
+    attr.status.mxr = ctxs[0].mxr;
+    foreach (mapped_va[k]) begin
+      model_t m;
+      model_t cleared;
+      longint unsigned a;
+      longint unsigned pte;
+      if (mapped_ctx[k] != 0) continue;
+      m = model_ctx(mapped_va[k], 0, attr, 1, 0);
+      if (m.fault) continue;
+      a = g_leaf_addr(0, m.leaf_gpa);
+      pte = mem_now(a);
+      if (!pte[4] || !pte[6] || pte[63]) continue;
+      mem[a] = pte & ~64'h10;
+      cleared = model_ctx(mapped_va[k], 0, attr, 1, 0);
+      mem[a] = pte;
+      if (!cleared.fault || cleared.cause != guest_cause(ACC_LOAD) || cleared.implicit ||
+          (cleared.gpa >> 12) != (m.leaf_gpa >> 12))
+        continue;
+      g_target_va = mapped_va[k];
+      g_target_gpa = m.leaf_gpa;
+      g_target_pte = a;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // HFENCE.GVMA broadcast of VMID 3 for the target's final GPA page
+  static task automatic g_target_fence();
+    fence_rec_t f;
+    f.t = cycle;
+    f.op = '0;
+    f.op.kind = FK_GVMA;
+    f.op.broadcast = 1;
+    f.op.has_vmid = 1;
+    f.op.vmid = ctxs[0].hgatp[57:44];
+    f.op.has_addr = 1;
+    f.va = g_target_gpa & ~64'hfff;
+    f.op.vpn = f.va[49:12];
+    broadcasts++;
+    fence_log.push_back(f);
+    fence_start <= 1'b1;
+    fence_op <= f.op;
+    fence_active = 1;
+    fence_t_start = cycle;
+    fences++;
+  endtask
+
+  // A walk that has decided a fault on a G-stage PTE and waits to answer
+  static function automatic bit g_fault_waiting();
+    for (int w = 0; w < NW; w++) begin
+      if (dut.u_step.walk_r[w].decided && dut.u_step.walk_r[w].gphase && !dut.u_step.walk_r[w].g_known &&
+          (dut.u_step.walk_r[w].state == ist_walker_pkg::WS_ANSWER))
+        return 1;
+    end
+    return 0;
   endfunction
 
   // Directed requests: count and rotate tests use first-stage contexts, the G-stage test
@@ -1391,6 +1490,25 @@ module tb_walker #(
           want--;
         end
       end
+    end else if (directed >= 4) begin
+      // The fault test sends four misses of context 1 (VMID 4), and the target once their
+      // answers fill the answer queue. The lookup test sends the target twice, the second
+      // time after the first answer and the change of its G-stage leaf.
+      if (!pick_g_target()) begin
+        $display("no target page for %s", test_name);
+        $finish;
+      end
+      if (directed == 4) begin
+        mem[g_target_pte] = mem_now(g_target_pte) & ~64'h10;
+        for (int k = 0; k < mapped_va.size() && n < 4; k++) begin
+          if (mapped_ctx[k] != 1) continue;
+          plan.push_back('{t: 100 + n, slot: n * (MQ + 1), ctx: 1, va: mapped_va[k], access: ACC_LOAD});
+          n++;
+        end
+      end else begin
+        plan.push_back('{t: 100, slot: 0, ctx: 0, va: g_target_va, access: ACC_LOAD});
+      end
+      plan.push_back('{t: 64'h7fff_ffff, slot: SLOTS - 1, ctx: 0, va: g_target_va, access: ACC_LOAD});
     end else begin
       // Misses of nested contexts 0 and 1 (VMIDs 3 and 4), one every 150 cycles
       for (int c = 0; c < 2; c++) begin
@@ -1530,7 +1648,8 @@ module tb_walker #(
     if (got.vpn != exp.vpn || got.ppn != exp.ppn || got.size != exp.size ||
         got.leaf_size != exp.leaf_size || got.napot != exp.napot || got.stage != exp.stage ||
         got.s_mode != exp.s_mode || got.g_mode != exp.g_mode || got.asid != exp.asid || got.vmid != exp.vmid ||
-        got.slot != 0 || got.perm != exp.perm || got.gperm != exp.gperm || got.pbmt != exp.pbmt)
+        got.slot != 0 || got.perm != exp.perm || got.gperm != exp.gperm || got.pbmt != exp.pbmt ||
+        got.pbmt_first != exp.pbmt_first || got.pbmt_g != exp.pbmt_g)
       return 0;
     if (got.glob && !exp.glob) return 0;
     if (exact_glob && got.glob != exp.glob) return 0;
@@ -1757,7 +1876,7 @@ module tb_walker #(
       for (int i = levels - 1; i > int'(f.level); i--) begin
         longint unsigned addr;
         addr = (a << 12) + ((va >> (12 + 9 * i)) & 64'h1ff) * 8;
-        if (ctx_stage(c) == STG_VSG) addr = g_walk(addr, c, cycle, 1, ctxs[c].mxr).hpa;
+        if (ctx_stage(c) == STG_VSG) addr = g_walk(addr, c, cycle, 1, ctxs[c].mxr, ctxs[c].pbmte || pbmte_mix).hpa;
         pte = mem_now(addr);
         a   = pte[53:10];
       end
@@ -1771,7 +1890,7 @@ module tb_walker #(
   // Per-cycle input drive
   static task automatic drive();
     // Answers, fills and reads take backpressure
-    res_ready <= ($urandom % 100) < p_res_ready;
+    res_ready <= (($urandom % 100) < p_res_ready) && !hold_answers;
     fill_ready <= ($urandom % 100) < p_fill_ready;
     mem_rd_ready <= ($urandom % 100) < p_rd_ready;
 
@@ -1845,6 +1964,31 @@ module tb_walker #(
       fence_t_start = cycle;
       fence_t_next = cycle + fence_gap + $urandom % fence_gap;
       fences++;
+    end
+
+    // FORM 2 tests. The fault test restores U in the target's G-stage leaf and sends the
+    // command while the walk waits with its fault. The lookup test clears U after the first
+    // answer, and sends the command once the second walk's GPA-to-HPA lookup has read the
+    // cache and before its result is back.
+    if (directed == 4 && g_step == 0) begin
+      if (plan.size() == 1 && int'(dut.u_req.out_count) == 4) plan[0].t = cycle;
+      if (plan.size() == 0 && g_fault_waiting()) begin
+        changes.push_back('{t: cycle, addr: g_target_pte, old_value: mem_now(g_target_pte)});
+        mem[g_target_pte] = mem_now(g_target_pte) | 64'h10;
+        g_target_fence();
+        g_step = 1;
+      end
+    end
+    if (directed == 5 && g_step == 0 && answered == 1) begin
+      changes.push_back('{t: cycle, addr: g_target_pte, old_value: mem_now(g_target_pte)});
+      mem[g_target_pte] = mem_now(g_target_pte) & ~64'h10;
+      plan[0].t = cycle + 1;
+      g_step = 1;
+    end else if (directed == 5 && g_step == 1 && gpa_pipe_valid[0] && gpa_pipe[0].hit &&
+                 dut.u_step.walk_r[gpa_pipe[0].walk].gfinal &&
+                 (dut.u_step.walk_r[gpa_pipe[0].walk].state == ist_walker_pkg::WS_GPA_WAIT)) begin
+      g_target_fence();
+      g_step = 2;
     end
 
     // Directed broadcast stream. In the G-stage test every twentieth command follows a
@@ -2155,6 +2299,7 @@ module tb_walker #(
     // Fence handshake
     if (fence_done) begin
       if (!fence_active) fail("fence done without a fence", "fence_done_unexpected");
+      hold_answers = 0;
       foreach (fill_written[i]) if (fill_written[i] >= cycle) fail("fence done before a fill was written", "fence_done_early");
       if (cycle - fence_t_start > 40) fail($sformatf("fence took %0d cycles", cycle - fence_t_start), "fence_slow");
       fence_active = 0;
@@ -2215,12 +2360,14 @@ module tb_walker #(
     late_port = 0;
     answer_limit = 0;
     directed = 0;
+    pbmte_mix = 0;
     stream_gap = 0;
     stream_end = 0;
     cover_t = 0;
     cover_limit = 0;
     bound_all = 0;
     sticky_marks = 0;
+    hold_answers = 0;
     global_mode = 1'b0;
     case (test_name)
       "random_sv39": sv48_pct = 0;
@@ -2296,6 +2443,22 @@ module tb_walker #(
         n_requests = 3000;
         fence_gap = 100;
         p_broadcast = 50;
+      end
+      // Requests of one context with other PBMT enables meet on pages whose leaves carry
+      // PBMT, in merged walks, parked requests and GPA-to-HPA cache hits
+      "merge_pbmte": begin
+        global_mode = 1'b1;
+        pbmte_mix = 1;
+        p_hot = 80;
+        p_issue = 60;
+      end
+      "nested_pbmte": begin
+        nested = 1;
+        global_mode = 1'b1;
+        pbmte_mix = 1;
+        p_hot = 50;
+        p_issue = 60;
+        n_requests = 4000;
       end
       "nested", "nested_nocache", "nested_errors", "nested_global": begin
         nested = 1;
@@ -2387,6 +2550,23 @@ module tb_walker #(
         answer_limit = 4000;
         bound_all = 1;
         sticky_marks = 1;
+      end
+      // A FORM 2 command with an address over a walk that has decided a guest-page fault on
+      // the G-stage leaf of that page, while four answers of VMID 4 fill the answer queue.
+      // U was set again before the command, so the request must walk again and translate.
+      "bcast_gvma_fault": begin
+        directed = 4;
+        nested = 1;
+        global_mode = 1'b1;
+        hold_answers = 1;
+      end
+      // A FORM 2 command with an address over a walk whose GPA-to-HPA lookup of that page is
+      // in flight and hits a leaf whose U bit memory has since cleared. The walk must not
+      // answer or fill from that leaf, and its request must walk again and fault.
+      "bcast_gvma_flight": begin
+        directed = 5;
+        nested = 1;
+        global_mode = 1'b1;
       end
       "watchdog": begin
         stall_on = 1;
@@ -2546,6 +2726,9 @@ module tb_walker #(
       if (entries == 0 || page_faults == 0) fail("no entries or no page faults", "entries_faults_seen");
       if (nested && (guest_faults == 0 || implicit_faults == 0)) fail("no guest-page fault or none from an implicit access", "guest_fault_seen");
       if (nested && wc_on && (gpa_hits == 0 || wcg_hits == 0)) fail("no G-stage cache hit", "g_cache_hit_seen");
+    end else if (directed >= 4) begin
+      if (g_step < directed - 3 || bcast_marks == 0)
+        fail("the FORM 2 command met no walk of its page", "g_form2_seen");
     end else begin
       if (entries == 0 || broadcasts < 50 || bcast_marks == 0) fail("stream too short or nothing covered", "stream_seen");
       if (directed == 1 && page_faults == 0) fail("no page fault among the covered walks", "stream_fault_seen");
