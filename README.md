@@ -197,12 +197,12 @@ sweep pass was half done at the fence (slot unit tests `retire_all`, `retire_all
 and `retire_all_mid_pass`, `make test`). Guests whose VMID finds a free slot wait a few
 cycles only.
 
-Coverage of this RTL (`make coverage`, in the CI run described below):
+Coverage of this RTL (`make coverage`, in a clean-clone `.ci/run` of this RTL and testbench):
 
 | Build | Lines | Branches | Before exclusions | Cover points |
 |---|---:|---:|---|---|
-| Native | 99.5% (2,584 of 2,596) | 98.9% (1,009 of 1,020) | 91.6% and 89.2% | all 97 points of the native build reached |
-| Full | 99.5% (3,282 of 3,297) | 98.6% (1,277 of 1,295) | 98.7% and 97.5% | all 150 points of the full build reached |
+| Native | 98.9% (2,719 of 2,750) | 98.2% (1,065 of 1,085) | 91.8% and 89.7% | all 114 points of the native build reached |
+| Full | 99.6% (3,448 of 3,463) | 98.8% (1,349 of 1,366) | 98.8% and 97.7% | all 168 points of the full build reached |
 
 Both builds meet the 90% of the requirements after the exclusions of
 `dv/coverage_exclusions.tsv`, each with its reason. In the native build the full-build
@@ -290,17 +290,18 @@ memory in two attempts; at 64 sets it ended in congested global routing once wit
 The netlists of ist_top at the reduced sizes of `make elab` pass `make netlist-test` in
 both builds on this RTL. Verilator runs `smoke` with the full scoreboard on a copy of
 each netlist whose cells are replaced by their Liberty functions, and Icarus starts the
-netlist with the vendor's cell models from X.
+netlist with the vendor's cell models from X. `smoke` sends one IOMMU command (FORM 0
+with an address) during its traffic, and the IOMMU agent checks its completion.
 
 | Build | Cells | Synthesis | `smoke` on the netlist | Start from X |
 |---|---:|---:|---|---|
-| Native | 167,657 | 253 s | pass, 609 answers, 612 checks | pass, 2,000 cycles |
-| Full | 237,049 | 494 s | pass, 620 answers, 623 checks | pass, 2,000 cycles |
+| Native | 170,061 | 345 s | pass, 654 answers, 679 checks | pass, 2,000 cycles |
+| Full | 253,971 | 555 s | pass, 654 answers, 679 checks | pass, 2,000 cycles |
 
-The whole target took 29 minutes on the 8-CPU machine beside a layout, with a peak of
-3.7 GB in the full build's Verilator run. On a copy of the netlist wrapper with a
-deliberate test bug (bit 12 of core 0's physical addresses inverted) `smoke` failed with
-614 scoreboard errors, on the RTL before this release's timing changes.
+The whole target took 37 minutes beside other builds, with a peak of 4.1 GB in the full
+build's Verilator run. On a copy of the netlist wrapper with a deliberate test bug (bit
+12 of core 0's physical addresses inverted) `smoke` failed with 614 scoreboard errors, on
+the RTL before the release 1.0 timing changes.
 
 CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 21
 minutes (1,234 s of wall time) on the 8-CPU machine, with its packages already installed
@@ -346,14 +347,12 @@ Missed targets and work not done:
   sets. ist_core_port, ist_router, ist_walker and ist_walk_cache are laid out at reduced
   sizes only, as planned, and the top is not laid out.
 - Netlist tests: with the vendor's cell models in place of the Liberty functions, the
-  Verilator run of `smoke` on the native netlist stops at cycle 52 on the testbench's
-  request-stability assertion (`a_req_stable`), which has not been traced. Small
-  Verilator tests of the vendor's flops sample as expected, and the leading suspect is
-  request ready, which depends on the offered request, read at two different points by
-  the core model and by the assertion (`doc/verification.rst`). The Icarus start from X
-  uses the vendor's models and passes. `make netlist-test` has not been run on this RTL,
-  and its netlist wrapper has no IOMMU ports yet, so the netlist test holds the channel
-  in initialization.
+  Verilator run of `smoke` on the native netlist stops at cycle 52 on `a_req_stable`.
+  The vendor flops write their outputs at the clock edge before the core model's clocked
+  process reads request ready, so the model acts on the ready of the next cycle while the
+  port and the assertion use the ready from before the edge. The testbench's agents do
+  not yet take the design's outputs as sampled before the edge, as the IOMMU monitor
+  does. The Icarus start from X uses the vendor's models and passes.
 - Layout of ist_shoot with the IOMMU queue (`make pnr` with `PNR_UNITS=ist_shoot`, full
   build, this RTL's shoot logic) placed 26,063 cells and reached 1,112.9 ps of WC setup
   slack with no hold violation after clock-tree synthesis and 1,044.5 ps after global
