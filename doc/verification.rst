@@ -530,14 +530,14 @@ simulators fill with its behavioral model. Two runs check each netlist:
   (``syn/netlist_sim.tcl``). On the native netlist Verilator took 125 s and 2.5 GB for
   this copy, against 401 s and 4.3 GB with the vendor's Verilog cell models. The build
   with the vendor's models ran ``smoke`` only to 525 ns (cycle 52), where the testbench's
-  own request-stability assertion (``a_req_stable``) failed. This stop has not been
-  traced yet, and the vendor's models are not used in Verilator until it is.
+  own request-stability assertion (``a_req_stable``) failed, for the reason below, and the
+  vendor's models are not used in Verilator until the testbench samples around it.
 - Icarus runs the netlist with the vendor's cell models from X. Every flop and RAM word
   starts unknown, and every control output (readies, valids, the
   initialization flags, the fence and PMP handshakes, the AXI and APB handshakes and both
   interrupts) must be known in every cycle for 2,000 cycles after reset ends.
 
-What we know about the stop so far:
+What we know about the stop:
 
 - Verilator 5.052 turns each vendor flop (a table primitive clocked through the delayed
   signals of ``$setuphold``) into a process that runs on every edge of the clock and of
@@ -547,16 +547,18 @@ What we know about the stop so far:
   testbench, a two-flop chain through cells, a two-flop ring and an eight-bit XOR stage
   all sampled the value from before the edge, and the testbench read the flops' old
   outputs. The delayed clock alone therefore does not explain the stop.
-- ``a_req_stable`` compares sampled values, while the core model decides whether to hold
-  its request from ``o_core_req_ready`` as read inside its clocked process. A port's ready
-  depends combinationally on the offered request (its privilege and translation modes),
-  so the next step is to print both readings of ready and the request tag for cycles 45
-  to 52 on the vendor build.
-- To split flops from gates, a view with Liberty functions for the combinational cells
-  and the vendor's models for the flops was Verilated in 318 s with a peak of 3.4 GB. Its
-  C++ compile did not finish on the shared machine, so it has not run. A rebuild of the
-  vendor-model view with that print was stopped by the machine's memory limit during
-  Verilation, at a peak of 4.35 GB.
+- A rebuild of the vendor-model view with both readings of ready printed shows the cause.
+  At cycle 50 core 0 offers tag 1 and ready is high before the edge, so the port accepts,
+  but the core model reads ready low inside its clocked process and holds the request.
+  At cycle 51 ready is low before the edge and the model reads it high, counts tag 1 as
+  accepted and drops valid, and the assertion, which sampled valid high and ready low,
+  fails at cycle 52. The request did not change between the two readings. The vendor
+  flops in this netlist write their outputs with blocking assignments at the edge, before
+  the core model's process runs, so the model sees ready from after the edge. With the
+  Liberty functions the flops update like non-blocking assignments and there is no race.
+  The fix is in the testbench: every agent that reads the design's outputs at the rising
+  edge (core, AXI, APB, the IOMMU driver and the statistics block) should use values
+  sampled before the edge, as the IOMMU monitor does. That has not been done.
 
 We tried the netlist test on a deliberate test bug. In a copy of the netlist wrapper
 ``dv/tb/ist_top_netlist.sv``, bit 12 of the physical address in core 0's responses was
