@@ -959,17 +959,16 @@ before ``issued_r`` in the miss queue's set of waiting entries
 still decides which entries may be offered to a slice, and the slots only added the
 ``mapped`` term. The port test ``hits_under_miss`` kills it, as it killed row 3.
 
-Row 52 flips the VMID flag of the slice fence's call of ``ist_fence_covers`` in
-ist_slice_lookup, the same argument of the same call that row 48 flipped. The flag was 1
-while slice words held a VMID as its slot only, and it is 0 now that they hold the whole
-VMID. With it set, a fence that names a VMID also covers every guest word in slot 0,
-whatever that word's VMID. The slice suite passed whole on this copy, so the slice test
-``vmid_fence`` was added. It fills the words of two VMIDs for one address, both in slot 0,
-fences one VMID (an HFENCE.VVMA with an address, one with an ASID, and an HFENCE.GVMA
-with an address) and expects the other VMID's word to hit afterwards. The interface
-specification lets a fence invalidate more than it covers, so this test checks what the
-microarchitecture specification promises for the slice (it invalidates the words that
-``ist_fence_covers`` covers), not a requirement seen at the ports.
+Row 52 flipped the slot argument of the slice fence's call of ``ist_fence_covers`` in
+ist_slice_lookup, the same argument of the same call that row 48 flipped. Every slice
+now takes a guest fence without reading its sets (by slot retirement, or at once in a
+slice without slots), so no guest kind reaches that compare, and every caller passed the
+argument as 0. The slot compare of ``ist_fence_covers`` was therefore taken out with its
+arguments, the row's line is gone, and the row has left the table. Before that, an eqy
+proof that the row was equivalent at the slice's ports did not close: a guest fence
+started during another fence reaches the compare at the slice's own ports, so the proof
+needs the sequencer's rule of one fence at a time, and neither k-induction to depth 32
+nor PDR held that invariant within the runner's half hour.
 
 Rows 53 to 56 were drawn with seed 5 from the VMID slot table (ist_shoot_slots), the one
 unit file that had no row (``scripts/mutants.py draw --file ist_shoot_slots``), and the table
@@ -1803,11 +1802,7 @@ survivor fails ``make mutants`` unless its row is one of the two waived below.
   ist_mem. Rows 41 to 47, 49 and 50 are killed.
 - Mutant rows 3 and 48 left ``dv/mutants.tsv`` when their lines changed, and rows 51 and
   52 put their faults back on the lines that now do the same jobs (see "Mutants"). The
-  table holds 68 rows. Row 52 changes nothing in either shipped build. In the full build
-  a fence of one VMID retires its slot and reads no slice, so the slice fence compare
-  never sees a VMID, and the native build has no guest words. The slice test
-  ``vmid_fence`` kills it on the slice alone at the native sizes, where such a fence still
-  reads the slice.
+  table then held 68 rows. Row 52 has since left it as well (see "Mutants").
 - Mutant row 49 sits in the L1 fill's overlap test, not in the lookup compare. It drops
   the first-stage mode there, so a fill under Sv48 also clears the Sv39 entry of the same
   address and ASID. The port test ``mode_switch`` kills it: it fills a page under Sv39,

@@ -192,7 +192,7 @@ module ist_core_port_l1
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       overlap[i]   = valid_r[i] && pages_overlap(data_r[i], fill_r);
-      fence_hit[i] = i_fence_start && valid_r[i] && ist_fence_covers(data_r[i], i_fence_op, 1'b0, '0);
+      fence_hit[i] = i_fence_start && valid_r[i] && ist_fence_covers(data_r[i], i_fence_op);
     end
   end
 

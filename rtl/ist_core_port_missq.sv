@@ -121,7 +121,7 @@ module ist_core_port_missq
     for (int z = int'(SZ_512G); z >= int'(SZ_4K); z--) begin
       e.leaf_size = ist_size_e'(z);
       e.size = e.leaf_size;
-      if ((wide || (z != int'(SZ_512G))) && ist_fence_covers(e, f, 1'b0, '0)) begin
+      if ((wide || (z != int'(SZ_512G))) && ist_fence_covers(e, f)) begin
         c.hit  = 1'b1;
         c.size = ist_size_e'(z);
       end

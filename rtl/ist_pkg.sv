@@ -617,15 +617,14 @@ package ist_pkg;
   endfunction
 
   // Does a fence cover an entry (over-invalidation is allowed, under-invalidation never)
-  function automatic logic ist_fence_covers(input ist_entry_t e, input ist_fence_op_t f, input logic by_slot,
-                                            input logic [SLOT_W-1:0] f_slot);
+  function automatic logic ist_fence_covers(input ist_entry_t e, input ist_fence_op_t f);
     logic addr_ok;
     logic asid_ok;
     logic vmid_ok;
     if (f.by_core && !f.cores[e.core]) return 1'b0;
     addr_ok = !f.has_addr || (((e.vpn ^ f.vpn) & ist_size_mask(e.leaf_size)) == '0);
     asid_ok = !f.has_asid || (!e.glob && (e.asid == f.asid));
-    vmid_ok = !f.has_vmid || (e.vmid == f.vmid) || (by_slot && (e.slot == f_slot));
+    vmid_ok = !f.has_vmid || (e.vmid == f.vmid);
     case (f.kind)
       FK_VMA:  return (e.stage == STG_S) && addr_ok && asid_ok;
       FK_VVMA: return ((e.stage == STG_VS) || (e.stage == STG_VSG)) && vmid_ok && addr_ok && asid_ok;

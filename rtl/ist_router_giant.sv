@@ -177,7 +177,7 @@ module ist_router_giant
   always_comb begin
     for (int e = 0; e < GIANT_ENTRIES; e++) begin
       fence_drop[e] = fence_busy_r && ((stored_valid[e] && ist_fence_covers(
-                                        stored_entry[e], i_fence_op, 1'b0, '0)) || word_error[e]);
+                                        stored_entry[e], i_fence_op)) || word_error[e]);
     end
   end
 

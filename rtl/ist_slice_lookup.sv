@@ -344,7 +344,7 @@ module ist_slice_lookup
     for (int w = 0; w < WAYS; w++) begin
       covered[w] = s3_en_r[w] && !fill_hazard[w] &&
           (s3_unc_r[w] || (s3_word_r[w].valid && ist_fence_covers(ist_slice_entry_of(s3_word_r[w]),
-                                                                  i_fence_op, 1'b0, '0)));
+                                                                  i_fence_op)));
     end
   end
 

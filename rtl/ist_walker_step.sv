@@ -218,7 +218,7 @@ module ist_walker_step
       probe.leaf_size = (walk_r[w].decided && (walk_r[w].outcome == OUT_LEAF)) ? walk_r[w].leaf_size :
           ist_level_size(walk_r[w].level);
       probe.size = probe.leaf_size;
-      covered[w] = ist_fence_covers(probe, i_fence_op, 1'b0, '0) &&
+      covered[w] = ist_fence_covers(probe, i_fence_op) &&
           !(g_addr_fence && (walk_r[w].key.stage == STG_VSG));
 
       // Smallest page size that the fence covers
@@ -228,7 +228,7 @@ module ist_walker_step
         sized = probe;
         sized.leaf_size = ist_size_e'(z);
         sized.size = sized.leaf_size;
-        if ((z <= int'(probe.leaf_size)) && ist_fence_covers(sized, i_fence_op, 1'b0, '0)) begin
+        if ((z <= int'(probe.leaf_size)) && ist_fence_covers(sized, i_fence_op)) begin
           cover_size[w] = ist_size_e'(z);
         end
       end

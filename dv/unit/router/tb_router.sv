@@ -178,7 +178,7 @@ module tb_router
   endfunction
 
   function automatic bit covered_at(input logic [DW-1:0] d, input ist_fence_op_t f);
-    return d[DW-1] && ist_fence_covers(entry_of(d), f, 1'b0, '0);
+    return d[DW-1] && ist_fence_covers(entry_of(d), f);
   endfunction
 
   function automatic int slice_of(input logic [VPN_W-1:0] vpn);

@@ -346,7 +346,7 @@ module tb_slice
 
     // A fence with neither address nor ASID clears every word, whatever its kind
     function bit fence_clears(input int i, input ist_fence_op_t op);
-      return ist_fence_covers(stored_form(recs[i].e), op, 1'b0, '0) || (!op.has_addr && !op.has_asid);
+      return ist_fence_covers(stored_form(recs[i].e), op) || (!op.has_addr && !op.has_asid);
     endfunction
 
     function void model_fence_start(input ist_fence_op_t op);
@@ -359,7 +359,7 @@ module tb_slice
       bit covered;
       for (int i = 0; i < recs.size(); i++) begin
         if (!rec_alive(i) || recs[i].t_accept >= cyc) continue;
-        covered = ist_fence_covers(stored_form(recs[i].e), op, 1'b0, '0);
+        covered = ist_fence_covers(stored_form(recs[i].e), op);
         if (covered && fence_reaches(i, op) && recs[i].t_accept <= t_start) recs[i].t_dead = cyc;
         else if (covered || (!op.has_addr && !op.has_asid)) recs[i].uncertain = 1;
       end

@@ -220,42 +220,28 @@ picks into chains as long as the cache.
 
 | Unit | Native cells | Native flops | Native area (µm²) | Native slack (ps) | Full cells | Full flops | Full area (µm²) | Full slack (ps) |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
-| ist_core_port | 123,122 | 17,113 | 17,250.4 | 840.2 | 149,766 | 18,163 | 20,314.7 | 869.6 |
-| ist_router | 153,708 | 10,163 | 18,390.4 | 526.8 | 153,708 | 10,163 | 18,390.4 | 526.8 |
-| ist_slice (plus 8 macros of 256x256) | 44,500 | 5,259 | 5,971.8 | 694.1 | 47,221 | 5,305 | 6,281.6 | 705.6 |
-| ist_walker | 167,508 | 14,398 | 19,878.1 | 1,076.9 | 301,330 | 19,866 | 34,443.9 | -766.0 |
+| ist_core_port | 123,122 | 17,113 | 17,250.4 | 840.2 | 149,298 | 18,279 | 20,294.3 | 824.5 |
+| ist_router | 153,708 | 10,163 | 18,390.4 | 526.8 | 155,008 | 10,263 | 18,617.6 | 684.7 |
+| ist_slice (plus 8 macros of 256x256) | 44,500 | 5,259 | 5,971.8 | 694.1 | 48,257 | 5,339 | 6,404.8 | 648.6 |
+| ist_walker | 167,508 | 14,398 | 19,878.1 | 1,076.9 | 302,413 | 20,056 | 34,756.5 | 601.1 |
 | ist_walk_cache | 39,295 | 4,341 | 5,659.0 | 625.6 | 136,905 | 16,264 | 20,009.0 | 387.6 |
 | ist_mem | 3,479 | 635 | 488.4 | 1,617.6 | 5,222 | 1,016 | 753.5 | 1,583.4 |
 | ist_pmp | 33,523 | 7,524 | 5,418.5 | 525.5 | 33,523 | 7,524 | 5,418.5 | 525.5 |
-| ist_shoot | 22,240 | 3,291 | 3,190.7 | 1,284.1 | 22,313 | 3,291 | 3,239.5 | 1,286.9 |
-| ist_shoot_slots | none | | | | 11,013 | 1,768 | 1,550.3 | 737.1 |
+| ist_shoot | 22,240 | 3,291 | 3,190.7 | 1,284.1 | 25,276 | 3,703 | 3,646.1 | 1,253.7 |
+| ist_shoot_slots | none |  |  |  | 11,073 | 1,768 | 1,553.2 | 711.6 |
 | ist_ras | 19,382 | 2,309 | 2,589.7 | 524.1 | 19,382 | 2,309 | 2,589.7 | 524.1 |
 | ist_regs | 2,718 | 396 | 384.4 | 1,470.6 | 2,490 | 396 | 366.6 | 1,465.7 |
-| ist_top (plus 64 macros of 256x256) | 1,780,564 | 222,025 | 241,798.4 | 399.8 | 2,203,621 | 247,304 | 293,113.7 | 330.4 |
+| ist_top (plus 64 macros of 256x256) | 1,780,564 | 222,025 | 241,798.4 | 399.8 | 2,271,748 | 252,243 | 301,304.7 | 419.8 |
 
-Every unit of both builds and the native top keep the 375 ps of slack that we require
-before placement. The full top has positive slack everywhere (no negative slack) but
-misses the margin on 2,247 endpoints: its worst paths run from a core port's miss-queue
-valid through the probe selection into the router's giant-array pseudo-LRU (330.4 ps),
-and from the VMID slot table into a slice's repair register (367.8 ps). It started at
--544.9 ps (the walker's GPA fill into the GPA-to-HPA cache) and -436.6 ps (the slot view
-through a port's probe into the router); the changes that closed those are in the
-review table of the design review (row C18). The units were run once per build, then
-ist_core_port and ist_top again after the last miss-queue change, which touched no other
-unit. The largest unit run took 9.6 minutes and 1.75 GB, and the full top took 6.5 GB
-to time.
-
-Every unit of the full build was run again on the RTL that touches the giant pseudo-LRU
-a cycle after the lookup and writes a slice fill whose slot died as an invalid word
-(design review row C21). The router, the slice, ist_shoot and ist_regs changed, the last
-two by the IOMMU ports, and the other units gave the figures above again. The full walker
-and ist_shoot_slots were then run on this RTL, with the rotating walkers and the slot
-retirement of guest commands without a VMID, and their full columns are from that run.
-The native walker column is from the release RTL. The router
-has no logic that depends on the build, so its one run fills both columns, and the native
-slice's logic is unchanged. The full top has not been timed on this RTL. Its run was
-stopped unfinished on a shared, overloaded machine (the units took up to 90 minutes
-each), so the top row and the paths above are from the RTL before the change.
+The full columns are from one run of every unit and the top on this RTL (65 minutes,
+one unit at a time beside other work), before the fence function lost its slot
+argument, which every caller set to 0. Every unit of the full build and the full top
+keep the 375 ps of slack that we require before placement. The top's worst path runs
+from a port's miss-queue issue flag into the router's probe register (419.8 ps), and its
+timing took 6.7 GB. The rejoin pick of the walker, which had cost -766 ps, now picks
+through prefix trees (design review row C23), and the walker's worst path is the merge
+key's compare into the requester table (601.1 ps). The native columns are from runs on
+earlier RTL and have not been repeated on this RTL.
 
 Layout with the stock OpenROAD flow on ASAP7 (`make pnr`, full build, 2.5 ns, WC and BC
 corners, `syn/pnr_report.py`):
@@ -266,19 +252,23 @@ corners, `syn/pnr_report.py`):
 | ist_mem | default | 6,026 | 833 | 48% | 1,291.0 | 31.0 | 1,804.1 | 23.5 | 0 | 0 | pass |
 | ist_pmp | default | 42,066 | 6,290 | 47% | 585.9 | 31.4 | 1,409.3 | 21.1 | 0 | 0 | pass |
 | ist_shoot | default | 23,434 | 3,359 | 47% | 1,054.0 | 43.8 | 1,740.7 | 28.1 | 0 | 0 | pass |
-| ist_ras | default | 24,536 | 3,088 | 47% | 813.8 | 47.0 | 1,642.9 | 31.2 | 0 | 0 | pass |
+| ist_ras | default, 28 error sources | 26,107 | 3,277 | 47% | 843.1 | 46.3 | 1,629.5 | 29.8 | 0 | 0 | pass |
+| ist_shoot_slots | default | 11,753 | 1,734 | 49% | 297.1 | 46.3 | 1,338.7 | 30.0 | 0 | 0 | pass |
 | ist_walker | 2 ports, 2 slices, 4-entry miss queues, 2 walkers | 25,084 | 3,327 | 47% | 831.2 | 35.8 | 1,715.2 | 23.3 | 0 | 0 | pass |
 | ist_router | 2 ports, 2 slices, 4 giant entries | 24,159 | 3,344 | 48% | 701.6 | 33.9 | 1,512.8 | 25.2 | 0 | 0 | pass |
 | ist_walk_cache | 4 entries in each cache | 24,225 | 3,598 | 45% | 625.0 | 48.2 | 1,576.2 | 32.8 | 0 | 0 | pass |
 | ist_slice | 64 sets on 8 macros of 64x256 | 42,145 | 18,169 | 36% | 252.7 | 37.0 | 1,288.7 | 20.7 | 0 | 0 | pass |
 | ist_core_port | 2 slices, 4-entry ITLB, DTLB and miss queue | 35,474 | 5,000 | 47% | 499.0 | 14.9 | 1,415.7 | 17.1 | 0 | 0 | pass |
 
-ist_walk_cache and ist_core_port were laid out on this RTL, and ist_router and ist_slice
-on the RTL before this release's walk-cache and miss-queue changes, which left both units'
-logic as it is (the package only gained two functions that they do not use). ist_ras
-was laid out on the RTL with the port and slice straps, and the ist_regs, ist_mem,
-ist_pmp, ist_shoot and ist_walker layouts earlier still, before the straps, which changed
-none of these units' logic; nothing since has changed it either.
+ist_ras was laid out with the 28 error sources that the top gives it, and ist_shoot_slots
+at its default size, both at the start of this RTL's work (33 and 13 minutes). Since
+then the round-robin arbiter picks through prefix trees (the same grants in every
+cycle), which ist_shoot_slots, ist_shoot, ist_router and ist_walker use, and the entry
+format, the slice's guest fences, the port's direct answers and the walker's merge and
+answer rules have changed. So ist_core_port, ist_router, ist_slice, ist_walker,
+ist_shoot and ist_shoot_slots have not been laid out on this RTL, and ist_shoot has not
+been laid out since the IOMMU queue was added. ist_walk_cache, ist_mem, ist_pmp, ist_ras
+and ist_regs have not changed since their layouts.
 ist_pmp has 42,452 cells after the flow's own synthesis and was laid out whole at its
 default size, with 1 h 40 min of run time and a peak of 16 GB in detailed routing. The
 units past 40,000 cells are laid out at the reduced sizes of `syn/pnr/config.mk`. The
