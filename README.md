@@ -27,15 +27,14 @@ slot retirement). The repository holds the RTL of both builds with their file li
 top-level and unit testbenches with the C reference model, the register header, the
 specification and design documents in `doc/`, the Murphi models of the fence protocol,
 the SymbiYosys proofs, the mutant table, and the synthesis, layout and netlist flows in
-`syn/`. Every unit of both builds except the full walker, and the native top, kept the
-375 ps of slack that we require before placement (`make synth`) when last run. The full-build top missed it by
-44.6 ps between units (330.4 ps) before this RTL's giant-array and slice changes, and it
-has not been timed whole since. Every unit of the full build has been laid out without a
-DRC or timing violation on earlier RTL, the large ones at reduced sizes, and the slice at
-64 sets after two memory-limited attempts at its default size (`make pnr`). This RTL is
-not a release: the full walker misses timing by 766 ps in the arbiter that the rotating
-walkers added, and one covering command can cost a request a wasted walk.
-These and the other open points are in the known issues.
+`syn/`. Every unit of the full build and the full top keep the 375 ps of slack that we
+require before placement on this RTL (`make synth`, full top 419.8 ps, full walker
+601.1 ps). The native units were last synthesized on earlier RTL. The units were laid out
+without a DRC or timing violation on earlier RTL, the large ones at reduced sizes and
+the slice at 64 sets (`make pnr`), and six units that this RTL changed have not been laid
+out again. The netlist tests pass in both builds on this RTL (`make netlist-test`).
+Every random test draws the same traffic from its seed in every build. The open points
+are in the known issues.
 
 ## Features
 
@@ -317,25 +316,17 @@ Failing runs listed in `dv/known_failures.txt` (each fails only the check named)
 
 Missed targets and work not done:
 
-- Timing of the full build before placement (`make synth`): the top missed the 375 ps
-  that we keep by 44.6 ps, from a core port's miss-queue valid through the probe
-  selection into the router's giant-array pseudo-LRU (330.4 ps), with 2,247 endpoints
-  under the margin and none under zero. Two rounds of RTL changes brought it there from
-  -544.9 ps (design review row C18). The giant pseudo-LRU touch and the slice's slot
-  check have since been moved off those paths (row C21), and every unit keeps the
-  margin, but the top has not been timed whole on that RTL: the run on it was stopped
-  unfinished on an overloaded machine, so 330.4 ps stays the best figure of the top.
-- Timing of the full walker before placement (`make synth`, ist_walker alone, full
-  build, this RTL): -766.0 ps on 128 endpoints, from `u_req.rejoin_slot_r` into the mask
-  of the arbiter that picks one rejoining requester slot of 128 in each cycle, which the
-  walkers that rotate under covering broadcasts added (301,330 cells, against 241,640
-  cells and 585.0 ps before). That pick has to be pipelined or split before this RTL can
-  be placed. ist_shoot_slots keeps 737.1 ps on this RTL (11,013 cells).
-- Layout: the slice at its default size (eight 256x256 macros) was stopped twice by the
-  memory limit in detailed routing (14 GB at eight threads, over 20 GB at four) after
-  clock-tree synthesis had shown no setup or hold violation, so it is laid out at 64
-  sets. ist_core_port, ist_router, ist_walker and ist_walk_cache are laid out at reduced
-  sizes only, as planned, and the top is not laid out.
+- Synthesis of the native build (`make synth`) has not been run on this RTL. Its last
+  figures, all above the margin, are from earlier RTL.
+- Layout: ist_core_port, ist_router, ist_slice, ist_walker, ist_shoot and ist_shoot_slots
+  changed after their last layouts and have not been laid out on this RTL, so the layout
+  sign-off of this RTL is not done. The slice at its default size (eight 256x256 macros)
+  was stopped twice by the memory limit in detailed routing (14 GB at eight threads, over
+  20 GB at four) after clock-tree synthesis had shown no setup or hold violation, so it
+  is laid out at 64 sets. ist_core_port, ist_router, ist_walker and ist_walk_cache are
+  laid out at reduced sizes only, as planned, and the top is not laid out.
+- Release checks of this RTL not run: `make campaign` (20,000 injections), `make model`
+  and `make equiv-slice` (see the weaknesses below).
 - Netlist tests: with the vendor's cell models in place of the Liberty functions, the
   Verilator run of `smoke` on the native netlist stops at cycle 52 on `a_req_stable`.
   The vendor flops write their outputs at the clock edge before the core model's clocked
@@ -344,12 +335,10 @@ Missed targets and work not done:
   not yet take the design's outputs as sampled before the edge, as the IOMMU monitor
   does. The Icarus start from X uses the vendor's models and passes.
 - Layout of ist_shoot with the IOMMU queue (`make pnr` with `PNR_UNITS=ist_shoot`, full
-  build, this RTL's shoot logic) placed 26,063 cells and reached 1,112.9 ps of WC setup
+  build, on the shoot logic before the arbiter change) placed 26,063 cells and reached 1,112.9 ps of WC setup
   slack with no hold violation after clock-tree synthesis and 1,044.5 ps after global
   routing, and was then stopped by the memory limit in detailed routing, beside a CI run
-  on the same machine, so it has no routed result. Synthesis of the top with the IOMMU
-  queue has not been run. ist_shoot and ist_regs were synthesized in both builds on this
-  RTL's IOMMU logic and keep the margin (ist_shoot 1,253.7 ps native and 1,278.5 ps full).
+  on the same machine, so it has no routed result.
 - The rumur fence model has no IOMMU command source: each earlier run with broadcasts
   and queued local fences already passed twelve million states and five minutes. It
   models the new count rule with a stream of broadcasts of other pages, but not suspects.
