@@ -27,12 +27,11 @@ slot retirement). The repository holds the RTL of both builds with their file li
 top-level and unit testbenches with the C reference model, the register header, the
 specification and design documents in `doc/`, the Murphi models of the fence protocol,
 the SymbiYosys proofs, the mutant table, and the synthesis, layout and netlist flows in
-`syn/`. Every unit of the full build and the full top keep the 375 ps of slack that we
-require before placement on this RTL (`make synth`, full top 419.8 ps, full walker
-601.1 ps). The native units were last synthesized on earlier RTL. The units were laid out
-without a DRC or timing violation on earlier RTL, the large ones at reduced sizes and
-the slice at 64 sets (`make pnr`), and six units that this RTL changed have not been laid
-out again. The netlist tests pass in both builds on this RTL (`make netlist-test`).
+`syn/`. Every unit and the top of both builds keep the 375 ps of slack that we require
+before placement on this RTL (`make synth`, full top 419.8 ps, full walker 601.1 ps).
+The units were laid out without a DRC or timing violation on earlier RTL, the large ones
+at reduced sizes and the slice at 64 sets (`make pnr`), and six units that this RTL
+changed have not been laid out again. The netlist tests pass in both builds on this RTL (`make netlist-test`).
 Every random test draws the same traffic from its seed in every build. The open points
 are in the known issues.
 
@@ -219,28 +218,27 @@ picks into chains as long as the cache.
 
 | Unit | Native cells | Native flops | Native area (µm²) | Native slack (ps) | Full cells | Full flops | Full area (µm²) | Full slack (ps) |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
-| ist_core_port | 123,122 | 17,113 | 17,250.4 | 840.2 | 149,298 | 18,279 | 20,294.3 | 824.5 |
-| ist_router | 153,708 | 10,163 | 18,390.4 | 526.8 | 155,008 | 10,263 | 18,617.6 | 684.7 |
-| ist_slice (plus 8 macros of 256x256) | 44,500 | 5,259 | 5,971.8 | 694.1 | 48,257 | 5,339 | 6,404.8 | 648.6 |
-| ist_walker | 167,508 | 14,398 | 19,878.1 | 1,076.9 | 302,413 | 20,056 | 34,756.5 | 601.1 |
+| ist_core_port | 123,717 | 17,285 | 17,388.1 | 848.5 | 149,298 | 18,279 | 20,294.3 | 824.5 |
+| ist_router | 155,008 | 10,263 | 18,617.6 | 684.7 | 155,008 | 10,263 | 18,617.6 | 684.7 |
+| ist_slice (plus 8 macros of 256x256) | 44,835 | 5,293 | 6,021.4 | 672.6 | 48,257 | 5,339 | 6,404.8 | 648.6 |
+| ist_walker | 169,457 | 14,897 | 20,402.9 | 877.7 | 302,413 | 20,056 | 34,756.5 | 601.1 |
 | ist_walk_cache | 39,295 | 4,341 | 5,659.0 | 625.6 | 136,905 | 16,264 | 20,009.0 | 387.6 |
 | ist_mem | 3,479 | 635 | 488.4 | 1,617.6 | 5,222 | 1,016 | 753.5 | 1,583.4 |
 | ist_pmp | 33,523 | 7,524 | 5,418.5 | 525.5 | 33,523 | 7,524 | 5,418.5 | 525.5 |
-| ist_shoot | 22,240 | 3,291 | 3,190.7 | 1,284.1 | 25,276 | 3,703 | 3,646.1 | 1,253.7 |
+| ist_shoot | 25,152 | 3,703 | 3,593.0 | 1,253.7 | 25,276 | 3,703 | 3,646.1 | 1,253.7 |
 | ist_shoot_slots | none |  |  |  | 11,073 | 1,768 | 1,553.2 | 711.6 |
 | ist_ras | 19,382 | 2,309 | 2,589.7 | 524.1 | 19,382 | 2,309 | 2,589.7 | 524.1 |
-| ist_regs | 2,718 | 396 | 384.4 | 1,470.6 | 2,490 | 396 | 366.6 | 1,465.7 |
-| ist_top (plus 64 macros of 256x256) | 1,780,564 | 222,025 | 241,798.4 | 399.8 | 2,271,748 | 252,243 | 301,304.7 | 419.8 |
+| ist_regs | 2,736 | 396 | 388.2 | 1,491.5 | 2,490 | 396 | 366.6 | 1,465.7 |
+| ist_top (plus 64 macros of 256x256) | 1,796,464 | 224,692 | 244,434.7 | 470.7 | 2,271,748 | 252,243 | 301,304.7 | 419.8 |
 
-The full columns are from one run of every unit and the top on this RTL (65 minutes,
-one unit at a time beside other work), before the fence function lost its slot
-argument, which every caller set to 0. Every unit of the full build and the full top
-keep the 375 ps of slack that we require before placement. The top's worst path runs
-from a port's miss-queue issue flag into the router's probe register (419.8 ps), and its
-timing took 6.7 GB. The rejoin pick of the walker, which had cost -766 ps, now picks
-through prefix trees (design review row C23), and the walker's worst path is the merge
-key's compare into the requester table (601.1 ps). The native columns are from runs on
-earlier RTL and have not been repeated on this RTL.
+Both builds were run on this RTL, every unit and then the top (65 minutes for the full
+build and 40 for the native one, one unit at a time beside other work), before the fence
+function lost its slot argument, which every caller set to 0. Every unit of both builds
+and both tops keep the 375 ps of slack that we require before placement. The tops' worst
+paths run from a port's miss queue into the router's probe register (full 419.8 ps,
+native 470.7 ps), and timing the full top took 6.7 GB. The rejoin pick of the walker,
+which had cost -766 ps, now picks through prefix trees (design review row C23), and the
+full walker's worst path is the merge key's compare into the requester table (601.1 ps).
 
 Layout with the stock OpenROAD flow on ASAP7 (`make pnr`, full build, 2.5 ns, WC and BC
 corners, `syn/pnr_report.py`):
@@ -292,15 +290,19 @@ build's Verilator run. On a copy of the netlist wrapper with a deliberate test b
 12 of core 0's physical addresses inverted) `smoke` failed with 614 scoreboard errors, on
 the RTL before the release 1.0 timing changes.
 
-CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 21
-minutes (1,234 s of wall time) on the 8-CPU machine, with its packages already installed
-and nothing else running. `make test` inside `make coverage` took 1,229 s (5,369 s of
-CPU), the native top-level suite 960 s and the full one 1,228 s, beside `make mutants`
-(810 s, 2,870 s of CPU, `64 killed, 2 proven, 2 waived, 0 known survivors, 0 failures`),
-`make formal` (30 tasks and runs, all passing) and the lint and elaboration jobs. The
-suites gave 725 passed and 0 failed; the listed `random_fast` seed 8 passed in this
-instrumented build (see the known issues), and the coverage judge passed. A machine that
-must first install the packages adds the download and installation time.
+CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 34
+minutes (2,040 s of wall time) on the 8-CPU machine, with its packages already installed
+and one synthesis job and a unit-bench build beside it. `make test` inside `make
+coverage` took 2,031 s (7,308 s of CPU), the native top-level suite 1,534 s and the full
+one 2,030 s, beside `make mutants` (1,503 s, 5,463 s of CPU) and `make formal` (30 tasks
+and runs, all passing) and the lint and elaboration jobs. The suites gave 900 passed and
+0 failed, with the one listed known failure, and the coverage judge passed. `make
+mutants` gave `72 killed, 3 proven, 2 waived, 1 failures`: row 78 survived, because the
+walker bench's walk-cache fill check that had killed it flagged fills that the
+specification allows and was corrected. The walker test `full_bcast_gvma_table` was then
+written for it and kills it (`make mutants MUTANT_ROWS=78`). The whole of `.ci/run` has
+not been run again after that test. A machine that must first install the packages adds
+the download and installation time.
 
 ## Known issues
 
@@ -316,8 +318,6 @@ Failing runs listed in `dv/known_failures.txt` (each fails only the check named)
 
 Missed targets and work not done:
 
-- Synthesis of the native build (`make synth`) has not been run on this RTL. Its last
-  figures, all above the margin, are from earlier RTL.
 - Layout: ist_core_port, ist_router, ist_slice, ist_walker, ist_shoot and ist_shoot_slots
   changed after their last layouts and have not been laid out on this RTL, so the layout
   sign-off of this RTL is not done. The slice at its default size (eight 256x256 macros)
@@ -325,6 +325,9 @@ Missed targets and work not done:
   20 GB at four) after clock-tree synthesis had shown no setup or hold violation, so it
   is laid out at 64 sets. ist_core_port, ist_router, ist_walker and ist_walk_cache are
   laid out at reduced sizes only, as planned, and the top is not laid out.
+- CI time: the clean-clone `.ci/run` of this RTL took 34 minutes beside other work, over
+  the 30 that we keep. Its longest part is the full build's top-level suite in the
+  instrumented build (2,030 s). A run on an otherwise idle machine has not been timed.
 - Release checks of this RTL not run: `make campaign` (20,000 injections), `make model`
   and `make equiv-slice` (see the weaknesses below).
 - Netlist tests: with the vendor's cell models in place of the Liberty functions, the
