@@ -146,7 +146,8 @@ Features of the interface specification
    * - G-stage address commands against guest requests (full build)
      - ``c_bcast_gvma_addr_over_guest_request``: FORM 2 with ADDR accepted while a guest
        request of its VMID is open
-     - ``full:bcast_stream_gvma_pages``, ``full:gvma_addr_cover``
+     - ``full:bcast_stream_gvma_pages``, ``full:gvma_addr_cover``,
+       ``unit:walker:bcast_gvma_table``
    * - IOMMU invalidation channel
      - ``cg_iommu.cp_form`` (FORM 0, 1, 2 and the reserved FORM 3, each accepted),
        ``cg_iommu.cp_vma`` (every operand set of FORM 0), ``c_iommu_accepted``,

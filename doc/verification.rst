@@ -1124,6 +1124,12 @@ has read the cache and before its result is back. The walk must be marked when t
 leaf arrives, and its request must walk again to a guest-page fault. The test
 passes on the RTL with seeds 1 and 2, and seed 1 fails on the row's mutant.
 
+Row 78 survived ``bcast_gvma_stream``, whose remaps keep what the guest sees. Its test is
+``bcast_gvma_table`` (full build), in which a FORM 2 command names the VS root page of a
+nested walk that waits 120 cycles for its next read, after the page's G-stage leaf has
+moved to a copy where the walk's root PTE is invalid. The request must walk again and take
+a page fault. Seeds 1 and 2 pass on the RTL and fail on the mutant (``g_table_answer``).
+
 Row 76 sets the IOMMU pick to 1 before the case on the kind that ran last, whose three
 arms (APB, IOMMU, and the default for the other two codes) all assign the pick, so the
 first value is never seen. ``dv/equiv/shoot_iommu_pick.eqy`` proves the mutated copy

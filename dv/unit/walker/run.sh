@@ -19,7 +19,7 @@ cover_file() {
 native_tests="random_sv39 random_sv48 nocache global merge errors fence fence_bcast fence_mix fence_storm answer_race bcast_late_port bcast_region
   pmp_fair watchdog full bcast_stream_count bcast_rotate merge_pbmte"
 full_tests="nested nested_nocache nested_global nested_errors nested_fence random_sv48 fence_mix bcast_stream_count bcast_rotate
-  bcast_gvma_stream bcast_gvma_fault bcast_gvma_flight nested_pbmte"
+  bcast_gvma_stream bcast_gvma_fault bcast_gvma_flight bcast_gvma_table nested_pbmte"
 # Six ports give 96 requester slots, so the table's pointers wrap at a count that is not a power of two
 ports6_tests="random_sv39 merge fence_bcast full"
 ad_tests="s_load_a s_store_ad s_store_d s_store_denied svade compare_fail amo_error no_atomics merge_load_store

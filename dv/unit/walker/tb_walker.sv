@@ -152,7 +152,8 @@ module tb_walker #(
   int    answer_limit;  // cycles from acceptance to the answer of a request no broadcast covered
   bit    late_port;     // the port phase of a broadcast comes later, and answers wait before the port
   int    directed;      // directed broadcast stream: 0 none, 1 count, 2 rotate, 3 G-stage address,
-                        // 4 G-stage fault decided, 5 G-stage lookup in flight
+                        // 4 G-stage fault decided, 5 G-stage lookup in flight,
+                        // 6 VS root table page moved
   bit    pbmte_mix;     // each request draws its own PBMT enables, and more leaves carry PBMT
   int    stream_gap;    // least cycles between the starts of two stream broadcasts
   longint stream_end;   // no stream broadcast starts after this cycle
@@ -322,6 +323,10 @@ module tb_walker #(
   longint unsigned g_target_gpa;  // G-stage leaf PTE that maps it
   longint unsigned g_target_pte;
   int g_step = 0;
+  longint unsigned g_table_read;   // read past the root table in the table test, held back
+  longint unsigned g_table_leaf;   // G-stage leaf PTE of VMID 3's VS root table page
+  longint unsigned g_table_moved;  // that leaf pointing to the changed copy of the table
+  int g_table_answers = 0;
   longint port_mark_done_t = -1;
   int drv_slot[NS];
   bit miss_taken[NS];
@@ -1341,23 +1346,29 @@ module tb_walker #(
   endfunction
 
   // A request of a directed test, as a supervisor access with SUM set
+  static function automatic ist_req_attr_t plan_attr(input int c, input ist_access_e access);
+    ist_req_attr_t attr;
+    attr = '0;
+    attr.access = access;
+    attr.priv = PRIV_S;
+    attr.status.sum = 1;
+    attr.status.m_pbmte = ctxs[c].pbmte;
+    if (ctxs[c].virt) begin
+      attr.virt = 1;
+      attr.status.mxr = ctxs[c].mxr;
+      attr.status.vsum = 1;
+      attr.status.h_pbmte = ctxs[c].h_pbmte;
+    end
+    return attr;
+  endfunction
+
   static function automatic void plan_request(input plan_t p);
     int s;
     s = p.slot;
     slot[s] = '{default: 0};
     slot[s].ctx_id = p.ctx;
     slot[s].va = p.va;
-    slot[s].attr = '0;
-    slot[s].attr.access = p.access;
-    slot[s].attr.priv = PRIV_S;
-    slot[s].attr.status.sum = 1;
-    slot[s].attr.status.m_pbmte = ctxs[p.ctx].pbmte;
-    if (ctxs[p.ctx].virt) begin
-      slot[s].attr.virt = 1;
-      slot[s].attr.status.mxr = ctxs[p.ctx].mxr;
-      slot[s].attr.status.vsum = 1;
-      slot[s].attr.status.h_pbmte = ctxs[p.ctx].h_pbmte;
-    end
+    slot[s].attr = plan_attr(p.ctx, p.access);
     slot[s].busy = 1;
     slot_overdue[s] = 0;
     slot[s].reissue = 1;
@@ -1403,8 +1414,62 @@ module tb_walker #(
     return 0;
   endfunction
 
-  // HFENCE.GVMA broadcast of VMID 3 for the target's final GPA page
-  static task automatic g_target_fence();
+  // A load of context 0 (VMID 3) that translates through a pointer in its VS root table,
+  // and a copy of that table on a new host page in which the pointer is invalid. Moving the
+  // root page's G-stage leaf to the copy must turn the load into a page fault at the root.
+  static function automatic bit pick_g_table();
+    ist_req_attr_t attr;
+    gres_t g;
+    longint unsigned root_gpa;
+    longint unsigned root_host;
+    longint unsigned copy;
+    longint unsigned saved;
+    int levels;
+    attr = plan_attr(0, ACC_LOAD);
+    levels = levels_of(ctxs[0].satp);
+    root_gpa = {ctxs[0].satp[43:0], 12'h000};
+    root_host = vs_host(0, root_gpa);
+    g = g_walk(root_gpa, 0, 0, 1, 0, ctxs[0].pbmte);
+    if (g.fault || g.access || g.size != SZ_4K) return 0;
+    g_table_leaf = g_leaf_addr(0, root_gpa);
+    saved = mem_now(g_table_leaf);
+
+    // Copy of the root table
+    copy = alloc_table();
+    for (int i = 0; i < 512; i++) begin
+      if (mem.exists(root_host + i * 8)) mem[(copy<<12)+i*8] = mem[root_host+i*8];
+    end
+    g_table_moved = (saved & ~(64'hfff_ffff_ffff << 10)) | (copy << 10);
+
+    foreach (mapped_va[k]) begin
+      model_t m;
+      model_t moved;
+      longint unsigned index;
+      longint unsigned pte;
+      if (mapped_ctx[k] != 0) continue;
+      m = model_ctx(mapped_va[k], 0, attr, 1, 0);
+      if (m.fault) continue;
+      index = (mapped_va[k] >> (12 + 9 * (levels - 1))) & 64'h1ff;
+      pte = mem_now(root_host + index * 8);
+      if (!pte[0] || pte[1] || pte[3]) continue;
+
+      mem[(copy<<12)+index*8] = pte & ~64'h1;
+      mem[g_table_leaf] = g_table_moved;
+      moved = model_ctx(mapped_va[k], 0, attr, 1, 0);
+      mem[g_table_leaf] = saved;
+      if (!moved.fault || moved.cause != page_cause(ACC_LOAD) || moved.implicit) begin
+        mem[(copy<<12)+index*8] = pte;
+        continue;
+      end
+      g_target_va = mapped_va[k];
+      g_table_read = vs_host(0, (longint'(pte[53:10]) << 12) + ((mapped_va[k] >> (12 + 9 * (levels - 2))) & 64'h1ff) * 8);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // HFENCE.GVMA broadcast of VMID 3 for one guest physical page
+  static task automatic g_target_fence(input longint unsigned gpa);
     fence_rec_t f;
     f.t = cycle;
     f.op = '0;
@@ -1413,7 +1478,7 @@ module tb_walker #(
     f.op.has_vmid = 1;
     f.op.vmid = ctxs[0].hgatp[57:44];
     f.op.has_addr = 1;
-    f.va = g_target_gpa & ~64'hfff;
+    f.va = gpa & ~64'hfff;
     f.op.vpn = f.va[49:12];
     broadcasts++;
     fence_log.push_back(f);
@@ -1490,6 +1555,12 @@ module tb_walker #(
           want--;
         end
       end
+    end else if (directed == 6) begin
+      if (!pick_g_table()) begin
+        $display("no target page for %s", test_name);
+        $finish;
+      end
+      plan.push_back('{t: 100, slot: 0, ctx: 0, va: g_target_va, access: ACC_LOAD});
     end else if (directed >= 4) begin
       // The fault test sends four misses of context 1 (VMID 4), and the target once their
       // answers fill the answer queue. The lookup test sends the target twice, the second
@@ -1759,6 +1830,16 @@ module tb_walker #(
                        slot[s].drops, slot[s].covers), "drops_over_covers");
       return;
     end
+    // After the table test's command the target must be answered from the moved table
+    if (directed == 6 && s == 0 && g_step == 3) begin
+      model_t m;
+      m = model_ctx(slot[s].va, slot[s].ctx_id, slot[s].attr, 1, cycle);
+      g_table_answers++;
+      if (m.fault ? !(r.kind == RES_FAULT && r.cause == m.cause && r.implicit_access == m.implicit) :
+                    !(r.kind == RES_ENTRY && entry_equal(r.entry, m.entry, s / MQ, !wc_on)))
+        fail($sformatf("va %h answered kind %0d cause %0d ppn %h after the command, model fault %0d cause %0d ppn %h",
+                       slot[s].va, r.kind, r.cause, r.entry.ppn, m.fault, m.cause, m.entry.ppn), "g_table_answer");
+    end
     candidate_times(slot[s].va, slot[s].ctx_id, slot[s].t_req, cycle, times);
     ok = 0;
     foreach (times[i]) begin
@@ -1994,7 +2075,7 @@ module tb_walker #(
       if (plan.size() == 0 && g_fault_waiting()) begin
         changes.push_back('{t: cycle, addr: g_target_pte, old_value: mem_now(g_target_pte)});
         mem[g_target_pte] = mem_now(g_target_pte) | 64'h10;
-        g_target_fence();
+        g_target_fence(g_target_gpa);
         g_step = 1;
       end
     end
@@ -2006,7 +2087,16 @@ module tb_walker #(
     end else if (directed == 5 && g_step == 1 && gpa_pipe_valid[0] && gpa_pipe[0].hit &&
                  dut.u_step.walk_r[gpa_pipe[0].walk].gfinal &&
                  (dut.u_step.walk_r[gpa_pipe[0].walk].state == ist_walker_pkg::WS_GPA_WAIT)) begin
-      g_target_fence();
+      g_target_fence(g_target_gpa);
+      g_step = 2;
+    end
+
+    // The table test moves the VS root table page of VMID 3 and sends the command for it
+    // once the target's walk has sent its read past the root
+    if (directed == 6 && g_step == 1) begin
+      changes.push_back('{t: cycle, addr: g_table_leaf, old_value: mem_now(g_table_leaf)});
+      mem[g_table_leaf] = g_table_moved;
+      g_target_fence({ctxs[0].satp[43:0], 12'h000});
       g_step = 2;
     end
 
@@ -2282,6 +2372,12 @@ module tb_walker #(
     if (mem_rd_valid && mem_rd_ready) begin
       int lat;
       lat = mem_lat_min + $urandom % mem_lat_span;
+      // Hold the table test's read past the root, so that the command completes while
+      // the walk waits for it
+      if (directed == 6 && g_step == 0 && longint'(mem_rd.addr) == g_table_read) begin
+        lat = 120;
+        g_step = 1;
+      end
       foreach (mem_pend[i]) if (mem_pend[i].walk == int'(mem_rd.walk)) fail("second read of one walk", "second_read");
       mem_pend.push_back('{walk: int'(mem_rd.walk), addr: longint'(mem_rd.addr), due: cycle + lat});
     end
@@ -2321,6 +2417,13 @@ module tb_walker #(
       hold_answers = 0;
       foreach (fill_written[i]) if (fill_written[i] >= cycle) fail("fence done before a fill was written", "fence_done_early");
       if (cycle - fence_t_start > 40) fail($sformatf("fence took %0d cycles", cycle - fence_t_start), "fence_slow");
+      if (directed == 6 && g_step == 2) begin
+        bit pending;
+        pending = 0;
+        foreach (mem_pend[i]) if (mem_pend[i].addr == g_table_read) pending = 1;
+        if (pending) g_step = 3;
+        else fail("the held read returned before the command completed", "g_table_read_held");
+      end
       fence_active = 0;
     end
     if (fence_active && cycle - fence_t_start > 200) begin
@@ -2587,6 +2690,16 @@ module tb_walker #(
         nested = 1;
         global_mode = 1'b1;
       end
+      // A FORM 2 command for the VS root table page of VMID 3 while a walk that has read
+      // its root PTE waits 120 cycles for the next read. Just before the command the root
+      // page's G-stage leaf moves to a copy in which that PTE is invalid, so the request
+      // must walk again and fault at the root. The walk-cache models empty at the command,
+      // so the new walk reads the copy.
+      "bcast_gvma_table": begin
+        directed = 6;
+        nested = 1;
+        global_mode = 1'b1;
+      end
       "watchdog": begin
         stall_on = 1;
         wc_on = 0;
@@ -2748,6 +2861,8 @@ module tb_walker #(
     end else if (directed >= 4) begin
       if (g_step < directed - 3 || bcast_marks == 0)
         fail("the FORM 2 command met no walk of its page", "g_form2_seen");
+      if (directed == 6 && g_table_answers != 1)
+        fail($sformatf("%0d answers of the target after the command", g_table_answers), "g_table_answer_seen");
     end else begin
       if (entries == 0 || broadcasts < 50 || bcast_marks == 0) fail("stream too short or nothing covered", "stream_seen");
       if (directed == 1 && page_faults == 0) fail("no page fault among the covered walks", "stream_fault_seen");
