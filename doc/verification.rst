@@ -1695,8 +1695,10 @@ survivor fails ``make mutants`` unless its row is one of the two waived below.
   A deliberate test bug in a copy of the RTL drops the compare with the G-stage
   translations that a walk used for its VS table pages, so a walk past its root table
   is no longer marked by a command for that table page. ``bcast_gvma_stream`` seeds 1
-  and 2 fail on the copy with ``scoreboard`` (6 and 10), ``fill_mismatch`` (5 and 5) and
-  ``wc_fill_not_table`` (2 and 5). On this RTL the native top-level tests
+  and 2 failed on the copy with ``scoreboard`` (6 and 10), ``fill_mismatch`` (5 and 5) and
+  ``wc_fill_not_table`` (2 and 5), before that fill check was corrected to judge VS
+  table entries in guest physical terms. The copy has not been run against the
+  corrected bench, and ``bcast_gvma_table`` now covers this case directly. On this RTL the native top-level tests
   ``bcast_random``, ``fence_stream_covering``, ``bcast_answer_stream``,
   ``bcast_latency_addr`` (18 cycles), ``bcast_latency_all`` (281 cycles) and ``random``
   pass on seed 1, and in the full build the same six with ``bcast_latency_nested`` and

@@ -299,7 +299,7 @@ and runs, all passing) and the lint and elaboration jobs. The suites gave 900 pa
 0 failed, with the one listed known failure, and the coverage judge passed. `make
 mutants` gave `72 killed, 3 proven, 2 waived, 1 failures`: row 78 survived, because the
 walker bench's walk-cache fill check that had killed it flagged fills that the
-specification allows and was corrected. The walker test `full_bcast_gvma_table` was then
+specification allows and was corrected. The walker test `bcast_gvma_table` (full build) was then
 written for it and kills it (`make mutants MUTANT_ROWS=78`). The whole of `.ci/run` has
 not been run again after that test. A machine that must first install the packages adds
 the download and installation time.
