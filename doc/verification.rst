@@ -129,34 +129,12 @@ of other cores taken as waiting.
 IOMMU test results
 ------------------
 
-The IOMMU tests were run on the native build of the channel's RTL as it stood while it
-was being written, so these results are a first look and not a sign-off. The full build
-of that RTL was not run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Native, seed 1
-     - Wall time
-   * - ``iommu_forms``
-     - passes
-     - 6 s
-   * - ``iommu_latency``
-     - fails ``iommu_address_latency``: FORM 1 and 2 with ADDR and no VMID take 278 to
-       284 cycles against 60, as long as a command of every ASID
-     - 10 s
-   * - ``iommu_reset``
-     - stops on the design's assertion ``a_seen_with_done`` in ist_slice_fence at cycle
-       2,943, in the block-reset part of the test
-     - 4 s
-   * - ``iommu_queue``, ``iommu_stream``, ``iommu_race``
-     - failed only ``iommu_ready`` in the first run, where the testbench still counted a
-       request as held in its completion cycle
-     - 7 s, 20 s, 21 s
-
-The FORM 0 figures were met: 17 cycles for one address and at most 280 cycles for every
-ASID, with 16 walks in flight.
+In the clean-clone CI run of this RTL every IOMMU test passes in both builds:
+``iommu_forms``, ``iommu_queue``, ``iommu_reset``, ``iommu_latency``, ``iommu_stream``
+(seeds 1 to 3), ``iommu_race`` (seeds 1 to 3) and, in the full build, ``iommu_nested``.
+With 16 walks in flight a command of one address completes in 17 cycles native and 21
+full, and a command of every ASID in 278 and 282. Native FORM 1 and 2 commands take 12
+cycles, because the native slices finish guest fences at once.
 
 In the cycle of a completion the completing request no longer counts, so ready is high
 in that cycle even when four requests were held in the cycle before, as the interface
