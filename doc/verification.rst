@@ -1113,12 +1113,13 @@ arms (APB, IOMMU, and the default for the other two codes) all assign the pick, 
 first value is never seen. ``dv/equiv/shoot_iommu_pick.eqy`` proves the mutated copy
 equivalent on the whole of ist_shoot at two cores, two slices and queues of two, because
 an eqy run at the default sizes was stopped at the half hour that the runner allows. No
-parameter reaches the case, but the proof covers only those sizes. It has 2,265
-partitions, each proved by SymbiYosys with smtbmc, by induction of depth 5, and took 11 to
-16 minutes of wall time with two jobs on a busy machine. The same script fails, as it
-should, on a copy that also leaves out the pick of the default arm, in the partition of
-``pick_iommu``. ``make mutants MUTANT_ROWS=76,77,78,79,80`` then took 829 s of wall time
-and ended with ``mutants: 4 killed, 1 proven, 0 waived, 0 failures``.
+parameter reaches the case, but the proof covers only those sizes. The script merges
+the unit into one partition, which SymbiYosys proves with smtbmc by induction of depth 5
+in about 8 minutes with two jobs (502 s of wall time on this RTL). Proved
+one by one, its 2,268 partitions took 20 minutes, most of it in starting SymbiYosys. The
+merged script fails, as it should, on a copy that also leaves out the pick of the default
+arm (17 s, at the first step of the base case). A copy whose only change sets the BCAST
+pick to 1 before the case passes, because every arm assigns that pick as well.
 
 Equivalence of the split slice
 ------------------------------

@@ -15,3 +15,8 @@ prep -top ist_shoot
 use sby
 engine smtbmc
 depth 5
+
+# One partition for the whole unit: proved one by one, its 2,268 partitions spent most of
+# their 20 minutes starting SymbiYosys, and the single proof takes about 8
+[partition *]
+merge *

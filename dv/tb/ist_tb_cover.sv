@@ -70,6 +70,10 @@ module ist_tb_cover
 );
 
   localparam bit FULL = ist_cfg_pkg::FULL_BUILD;
+
+  // Every loop here stays rolled (verilator unroll_disable): unrolled over the cores and
+  // their tags, the sampling block of the full build became a single C++ function of
+  // 26 MB, the longest compilation of the instrumented build.
   localparam int TAGS = 2 ** TAG_W;
   localparam int IDS = 2 ** AXI_ID_W;
   localparam int MISSQ = 16;
@@ -155,6 +159,7 @@ module ist_tb_cover
     int levels;
     levels = req.satp[63:60] == SATP_SV48 ? 4 : 3;
     table_base = {req.satp[43:0], 12'h000};
+    /*verilator unroll_disable*/
     for (int level = levels - 1; level >= 0; level--) begin
       pte = ist_mem_peek(table_base + 8 * ((req.va >> (12 + 9 * level)) & 64'h1ff));
       if (!pte[0]) return 1'b0;
@@ -430,6 +435,7 @@ module ist_tb_cover
 
     // Reset in mid-traffic, then forget everything open
     if (!rst_n) begin
+      /*verilator unroll_disable*/
       for (int c = 0; c < NUM_CORES; c++) begin
         if (open_count[c] > 0) ev_reset_requests = 1;
         if (fences[c].size() > 0) ev_reset_fences = 1;
@@ -438,7 +444,9 @@ module ist_tb_cover
       if (bcast_issued != bcast_completed) ev_reset_bcast = 1;
       bcast_issued = '0;
       bcast_completed = '0;
+      /*verilator unroll_disable*/
       for (int c = 0; c < NUM_CORES; c++) begin
+        /*verilator unroll_disable*/
         for (int t = 0; t < TAGS; t++) open_r[c][t].open = 0;
         open_count[c] = 0;
         fences[c].delete();
@@ -446,6 +454,7 @@ module ist_tb_cover
         fence_addr_done[c] = 0;
         resync_seen[c] = 0;
       end
+      /*verilator unroll_disable*/
       for (int i = 0; i < IDS; i++) begin
         id_busy[i] = 0;
         id_atomic[i] = 0;
@@ -460,6 +469,7 @@ module ist_tb_cover
       apb_access = apb_psel && apb_penable && apb_pready;
 
       // Responses first, because a tag can be answered and reused in one cycle
+      /*verilator unroll_disable*/
       for (int c = 0; c < NUM_CORES; c++) begin
         if (core_rsp_valid[c] && open_r[c][core_rsp[c].tag].open) begin
           open_req_t       o;
@@ -474,6 +484,7 @@ module ist_tb_cover
           l1_hit = 0;
           if (translated(o.req) && !o.req.virt && outcome == OUT_OK && latency == 2) begin
             l1_hit = o.req.access == ACC_FETCH ? 1 : 2;
+            /*verilator unroll_disable*/
             for (int t = 0; t < TAGS; t++) begin
               if (open_r[c][t].open && (cycle - open_r[c][t].accept > 10)) ev_hit_under_miss = 1;
             end
@@ -499,6 +510,7 @@ module ist_tb_cover
       end
 
       // Requests
+      /*verilator unroll_disable*/
       for (int c = 0; c < NUM_CORES; c++) begin
         if (core_req_valid[c] && !core_req_ready[c] && !core_init[c] && !fence_open[c]) begin
           if (open_count[c] >= MISSQ) ev_missq_full = 1;
@@ -506,6 +518,7 @@ module ist_tb_cover
             logic [63:0] roots[$];
             bit          known;
             known = 0;
+            /*verilator unroll_disable*/
             for (int t = 0; t < TAGS; t++) begin
               if (open_r[c][t].open && translated(open_r[c][t].req)) begin
                 logic [63:0] root;
@@ -529,6 +542,7 @@ module ist_tb_cover
             bit kinds[5];
             foreach (kinds[k]) kinds[k] = 0;
             kinds[core_req[c].access] = 1;
+            /*verilator unroll_disable*/
             for (int t = 0; t < TAGS; t++) begin
               if (open_r[c][t].open && (open_r[c][t].req.va[63:12] == core_req[c].va[63:12]) &&
                   (open_r[c][t].req.satp == core_req[c].satp) && (open_r[c][t].req.virt == core_req[c].virt)) begin
@@ -537,6 +551,7 @@ module ist_tb_cover
             end
             if (kinds[ACC_FETCH] && kinds[ACC_LOAD] && kinds[ACC_STORE]) ev_merge_kinds = 1;
           end
+          /*verilator unroll_disable*/
           for (int d = 0; d < c; d++) begin
             if (core_req_valid[d] && core_req_ready[d] && (core_req[d].va[63:12] == core_req[c].va[63:12]) &&
                 (core_req[d].satp == core_req[c].satp) && translated(core_req[c])) begin
@@ -553,6 +568,7 @@ module ist_tb_cover
       end
 
       // Fences, done in the order they were accepted
+      /*verilator unroll_disable*/
       for (int c = 0; c < NUM_CORES; c++) begin
         if (core_fence_done[c] && fences[c].size() > 0) begin
           fence_rec_t done;
@@ -575,6 +591,7 @@ module ist_tb_cover
             cg_fence_guest_i.sample(int'(core_fence[c].insn), core_fence[c].has_addr, core_fence[c].has_asid,
                                     core_fence[c].has_vmid);
           end
+          /*verilator unroll_disable*/
           for (int d = 0; d < c; d++) begin
             if (core_fence_valid[d] && core_fence_ready[d]) ev_two_fences = 1;
           end
@@ -584,6 +601,7 @@ module ist_tb_cover
       end
 
       // PMP channel
+      /*verilator unroll_disable*/
       for (int c = 0; c < NUM_CORES; c++) begin
         if (core_pmp_resync[c]) resync_seen[c] = 1;
         if (core_pmp_done[c] && resync_seen[c]) ev_pmp_resync = 1;
@@ -592,6 +610,7 @@ module ist_tb_cover
 
       // AXI: reads and AtomicCompares share the IDs
       if (axi_rvalid && axi_rready && id_busy[axi_rid]) begin
+        /*verilator unroll_disable*/
         for (int i = 0; i < IDS; i++) begin
           if (id_busy[i] && !id_atomic[i] && !id_atomic[axi_rid] && (id_order[i] < id_order[axi_rid])) begin
             ev_read_out_of_order = 1;
@@ -617,6 +636,7 @@ module ist_tb_cover
         if (id_r_seen[axi_bid] && !(axi_rvalid && axi_rready && axi_rid == axi_bid)) ev_atomic_r_first = 1;
         id_b_seen[axi_bid] = 1;
       end
+      /*verilator unroll_disable*/
       for (int i = 0; i < IDS; i++) begin
         if (id_busy[i] && id_atomic[i] && id_r_seen[i] && id_b_seen[i]) begin
           id_busy[i] = 0;
@@ -645,11 +665,14 @@ module ist_tb_cover
         end
 
         // An update while one core holds a load, a store and a fetch of one page
+        /*verilator unroll_disable*/
         for (int c = 0; c < NUM_CORES; c++) begin
+          /*verilator unroll_disable*/
           for (int t = 0; t < TAGS; t++) begin
             bit kinds[5];
             foreach (kinds[k]) kinds[k] = 0;
             if (!open_r[c][t].open || open_r[c][t].req.access != ACC_STORE) continue;
+            /*verilator unroll_disable*/
             for (int u = 0; u < TAGS; u++) begin
               if (open_r[c][u].open && (open_r[c][u].req.va[63:12] == open_r[c][t].req.va[63:12])) begin
                 kinds[open_r[c][u].req.access] = 1;
@@ -688,7 +711,9 @@ module ist_tb_cover
         // ports never see.
         if (apb_paddr == REG_BCAST_CMD && apb_pslverr && open_count.sum() >= 16) ev_refused_sixteen_open = 1;
         if (apb_paddr == REG_BCAST_CMD && !apb_pslverr && apb_pwdata[1:0] != 2'd3) begin
+          /*verilator unroll_disable*/
           for (int c = 0; c < NUM_CORES; c++) begin
+            /*verilator unroll_disable*/
             for (int t = 0; t < TAGS; t++) begin
               ist_core_req_t r;
               bit            foreign;
@@ -709,7 +734,9 @@ module ist_tb_cover
 
         // A first-stage address command while a request of its page is open
         if (apb_paddr == REG_BCAST_CMD && !apb_pslverr && apb_pwdata[1:0] == 2'd0 && apb_pwdata[4]) begin
+          /*verilator unroll_disable*/
           for (int c = 0; c < NUM_CORES; c++) begin
+            /*verilator unroll_disable*/
             for (int t = 0; t < TAGS; t++) begin
               if (open_r[c][t].open && !open_r[c][t].req.virt &&
                   (open_r[c][t].req.va[49:12] == {bcast_addr_hi[17:0], bcast_addr_lo[31:12]})) begin
@@ -957,6 +984,7 @@ module ist_tb_cover_ras
     wc_ue_three_walks = 0;
     if (!i_rst_n) rst_seen = 1;
     if (i_rst_n && rst_seen) begin
+      /*verilator unroll_disable*/
       for (int s = 0; s < NUM_ERR_SRC; s++) begin
         if (i_err[s].valid) begin
           cg_error_i.sample(int'(i_err[s].array), i_err[s].corrected, i_err[s].stuck);
@@ -999,6 +1027,7 @@ module ist_tb_cover_walker
   bit marked_in_g_read;
   always @(posedge i_clk) begin
     marked_in_g_read = 0;
+    /*verilator unroll_disable*/
     for (int w = 0; w < NUM_WALKERS; w++) begin
       if (walk_r[w].marked && walk_r[w].gphase && (walk_r[w].state == WS_MEM_WAIT) &&
           (walk_r[w].key.stage == STG_VSG)) begin
