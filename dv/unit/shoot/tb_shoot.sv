@@ -193,6 +193,7 @@ module tb_shoot;
     bit             silent;        // accepted before an IOMMU reset
     int             accept_cycle;
     int             ahead;         // requests held when it was accepted
+    int             flush_base;    // mode flushes started before it, less one running at acceptance
     int             start_by;      // start bound from the restated formula, -1 when not yet known
   } iommu_entry_t;
 
@@ -224,9 +225,11 @@ module tb_shoot;
   int starts_while_kind_waits[3][3];
   int max_other_starts = 0;
   int longest[3] = '{0, 0, 0};
+  int longest_flush = 0;
   int cur_start_cycle = 0;
   int bcast_arrival[$];
   int bcast_ahead[$];
+  int bcast_flush_base[$];
   int bound_checks = 0;
 
   // Fence in progress
@@ -316,6 +319,7 @@ module tb_shoot;
     for (int k = 0; k < 3; k++) for (int j = 0; j < 3; j++) starts_while_kind_waits[k][j] = 0;
     bcast_arrival.delete();
     bcast_ahead.delete();
+    bcast_flush_base.delete();
     model_global = 1'b0;
     flush_kept = 1'b0;
     flush_due = 1'b0;
@@ -356,14 +360,25 @@ module tb_shoot;
   endfunction
 
   // Start bound of the interface specification for work that arrives in cycle t with k
-  // of its own kind ahead, from the longest operation of each kind seen so far
-  function automatic int start_bound(input kind_e kind, input int t, input int k);
+  // of its own kind ahead, from the longest operation of each kind seen so far. Each
+  // mode flush that runs between arrival and start, one already running at arrival
+  // included, goes ahead of the waiting work and adds the longest flush and its gap.
+  function automatic int start_bound(input kind_e kind, input int t, input int k, input int flushes);
     int step[3];
+    int ahead_flushes;
     for (int i = 0; i < 3; i++) step[i] = longest[i] + 2;
+    ahead_flushes = flushes * (longest_flush + 2);
     case (kind)
-      KIND_APB: return t + 2 + (k + 1) * step[KIND_LOCAL] + (k + 1) * step[KIND_IOMMU] + k * step[KIND_APB];
-      default: return t + 2 + (k + 1) * step[KIND_LOCAL] + (k + 1) * step[KIND_APB] + k * step[KIND_IOMMU];
+      KIND_APB:
+      return t + 2 + (k + 1) * step[KIND_LOCAL] + (k + 1) * step[KIND_IOMMU] + k * step[KIND_APB] + ahead_flushes;
+      default:
+      return t + 2 + (k + 1) * step[KIND_LOCAL] + (k + 1) * step[KIND_APB] + k * step[KIND_IOMMU] + ahead_flushes;
     endcase
+  endfunction
+
+  // Count from which the flushes ahead of work arriving now are counted
+  function automatic int flush_base_now();
+    return mode_flushes - int'(in_fence && cur_mode);
   endfunction
 
   function automatic bit local_accepted_now();
@@ -402,6 +417,8 @@ module tb_shoot;
     end else begin
       bit bcast_waits;
       bit mode_next;
+      int flushes_ahead;
+      int bound;
       bit now_waiting[3];
       bit popped;
       bit was_in_fence;
@@ -543,10 +560,12 @@ module tb_shoot;
           end else begin
             check(got == expected_bcast_op(bcast_queue[0]), "broadcast operation of the queue head");
             check(!bcast_hold, "broadcast start while held");
+            flushes_ahead = mode_flushes - bcast_flush_base[0];
+            bound = start_bound(KIND_APB, bcast_arrival[0], bcast_ahead[0], flushes_ahead);
             if (bcast_arrival[0] >= 0)
-              check(cycle <= start_bound(KIND_APB, bcast_arrival[0], bcast_ahead[0]), $sformatf(
-                  "APB command pushed in cycle %0d with %0d ahead started in cycle %0d, bound %0d", bcast_arrival[0],
-                  bcast_ahead[0], cycle, start_bound(KIND_APB, bcast_arrival[0], bcast_ahead[0])));
+              check(cycle <= bound, $sformatf(
+                  "APB command pushed in cycle %0d with %0d ahead and %0d mode flushes started in cycle %0d, bound %0d",
+                  bcast_arrival[0], bcast_ahead[0], flushes_ahead, cycle, bound));
             bound_checks++;
             bcast_running = 1'b1;
             take_covered_heads(-1);
@@ -560,10 +579,11 @@ module tb_shoot;
             check(1'b0, "IOMMU start with no request waiting");
           end else begin
             check(got == expected_iommu_op(iommu_queue[0].req), "IOMMU operation of the queue head");
-            check(cycle <= start_bound(KIND_IOMMU, iommu_queue[0].accept_cycle, iommu_queue[0].ahead), $sformatf(
-                  "IOMMU request accepted in cycle %0d with %0d ahead started in cycle %0d, bound %0d",
-                  iommu_queue[0].accept_cycle, iommu_queue[0].ahead, cycle,
-                  start_bound(KIND_IOMMU, iommu_queue[0].accept_cycle, iommu_queue[0].ahead)));
+            flushes_ahead = mode_flushes - iommu_queue[0].flush_base;
+            bound = start_bound(KIND_IOMMU, iommu_queue[0].accept_cycle, iommu_queue[0].ahead, flushes_ahead);
+            check(cycle <= bound, $sformatf(
+                  "IOMMU request accepted in cycle %0d with %0d ahead and %0d mode flushes started in cycle %0d, bound %0d",
+                  iommu_queue[0].accept_cycle, iommu_queue[0].ahead, flushes_ahead, cycle, bound));
             if (iommu_queue[0].start_by >= 0) begin
               check(cycle == iommu_queue[0].start_by, $sformatf(
                     "IOMMU request accepted in cycle %0d into an idle engine started in cycle %0d",
@@ -630,6 +650,7 @@ module tb_shoot;
         ops_completed++;
         if (cur_mode) mode_next = flush_kept;
         if (!cur_mode && cycle - cur_start_cycle > longest[cur_kind]) longest[cur_kind] = cycle - cur_start_cycle;
+        if (cur_mode && cycle - cur_start_cycle > longest_flush) longest_flush = cycle - cur_start_cycle;
         if (cur_bcast) begin
           bcasts_completed++;
           completed_expected++;
@@ -637,6 +658,7 @@ module tb_shoot;
           void'(bcast_queue.pop_front());
           void'(bcast_arrival.pop_front());
           void'(bcast_ahead.pop_front());
+          void'(bcast_flush_base.pop_front());
           bcast_running = 1'b0;
         end
         if (cur_iommu) begin
@@ -749,6 +771,7 @@ module tb_shoot;
         bcast_queue.push_back(shoot_cfg.bcast_cmd);
         bcast_arrival.push_back(shoot_cfg.bcast_hold ? -1 : cycle);
         bcast_ahead.push_back(bcast_queue.size() - 1);
+        bcast_flush_base.push_back(flush_base_now());
         issued_expected++;
       end
 
@@ -763,6 +786,7 @@ module tb_shoot;
         entry.silent = 1'b0;
         entry.accept_cycle = cycle;
         entry.ahead = iommu_queue.size();
+        entry.flush_base = flush_base_now();
         entry.start_by = -1;
         if (iommu_queue.size() == 0 && !in_fence && !walk_start && !now_waiting[KIND_LOCAL] &&
             !now_waiting[KIND_APB] && !flush_due && iommu_req.form != IOMMU_FORM_RSVD &&
