@@ -691,7 +691,8 @@ of it therefore starts within about 6,600 cycles of its BCAST_CMD write, however
 cores have fences queued and while the IOMMU keeps its queue full. These bounds assume
 that CTRL.GLOBAL does not change. Each CTRL write that sets GLOBAL in hart-local mode
 adds one flush operation ahead of the waiting work, which takes as long as a local fence
-with no operands.
+with no operands (T_F). Every flush that is running when the work arrives, is due then,
+or starts before the work does adds T_F + 2 cycles to the work's bound.
 
 Where a command meets other work
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

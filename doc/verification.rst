@@ -1024,11 +1024,11 @@ committed with the fourteen rows before any of them ran.
    * - 68
      - ist_shoot local pick
      - a local fence is picked whenever the sequencer is idle, and also while it runs
-     - killed by ``shoot:mode_switch_seed1``
+     - killed by ``shoot:iommu_random_seed1``
    * - 69
      - ist_shoot flush pick
      - the flush is picked whenever the sequencer is idle
-     - killed by ``shoot:mode_switch_seed1``
+     - killed by ``shoot:each_kind_seed1``
    * - 70
      - ist_core_port_l1 lowest-set search
      - the fill searches the unusable entries instead of the usable ones

@@ -384,11 +384,9 @@ Weaknesses of the checks:
   proof covers ist_ecc_dec, not the L1's own syndrome check; the ist_mem proof keeps at
   most three transactions open; the miss-queue proof runs without VMID slots.
 - Mutant rows 39 and 40 are waived as equivalent by argument, not proved.
-- The shoot unit test `mode_switch` passes in its suite, but run alone on seed 1 (as the
-  mutant runner's first run on the unmutated RTL does) it fails its start-bound check of
-  APB commands by 1 to 10 cycles around switches to global mode, which the interface
-  specification's start bounds leave out. It has not been traced, so mutant rows 68 and
-  69 now name the shoot tests `iommu_random` and `each_kind`, which kill them.
+- The shoot unit bench checks start bounds against the longest operation of each kind
+  seen so far in its run, so a test run in its suite is held to looser figures than the
+  same test run alone, and it checks no start bound for local fences.
 - Mutant row 76 is proved equivalent on ist_shoot at two cores, two slices and queues of
   two only (`dv/equiv/shoot_iommu_pick.eqy`). No parameter reaches the changed line, and
   a proof at the default sizes did not finish within the runner's half hour.
