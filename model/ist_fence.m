@@ -13,6 +13,7 @@ const
   OTHER   : 0;  -- 1: broadcasts of another page, which cover nothing in the model
   NOLEAF  : 0;  -- 1: the page has no valid leaf, so a walk answers a fault and fills nothing
   CREDIT  : 2;  -- most walks a request may have in hand (BOUND only)
+  IOMMU   : 0;  -- places in the IOMMU command queue, 0: no IOMMU commands
 
   -- Design rules, each cleared alone by run.sh to show the fault it prevents
   FIX_MARK_RESTART : 1;  -- a broadcast-marked walk neither fills nor answers, and restarts
@@ -32,6 +33,10 @@ const
   FIX_ANSWER_COUNT : 1;  -- a broadcast mark drops only a result read before that broadcast
   FIX_COUNT_AGE    : 1;  -- the count compare holds however many broadcasts a result outlives
   FIX_FRESH_COUNT  : 1;  -- a walk that a broadcast does not cover takes the new count
+  FIX_IOMMU_PHASES : 1;  -- an IOMMU command completes only after its phase 3
+  FIX_IOMMU_COUNT  : 1;  -- an IOMMU command is counted as a broadcast
+  FIX_IOMMU_REDO   : 1;  -- an IOMMU command restarts walks and reissues probes
+  FIX_TURNS        : 1;  -- local, APB and IOMMU work take turns (0: in that priority)
 
 type
   port_t : scalarset(NP);
@@ -45,6 +50,9 @@ type
   -- any mark. With FIX_COUNT_AGE = 0 it is instead a bare two-bit count that wraps,
   -- compared as a signed difference.
   count_t : 0..4;
+
+  kind_t : enum { K_LOCAL, K_APB, K_IOMMU };
+  iommu_t : 0..IOMMU;
 
   -- E_HIDE is a corrected error that hides a flop-array entry from stored-bit
   -- compares. In a slice word it is a correctable error that a probe scrubs.
@@ -126,6 +134,12 @@ type
 
 var
   f_other : boolean;  -- the running broadcast is for another page
+  f_iommu : boolean;  -- the running broadcast is an IOMMU command
+
+  -- IOMMU queue and the sequencer's turns (IOMMU > 0 only)
+  iommu_held : iommu_t;  -- accepted and not yet completed, the head may be running
+  last_kind  : kind_t;
+  passed     : array [kind_t] of boolean;  -- kinds that started while the IOMMU head waited
 
   -- Memory: the non-leaf PTE points at a leaf table, and each table holds a leaf
   mem_nl   : ver_t;
@@ -224,6 +238,12 @@ end;
 
 -- Broadcast counts
 
+-- The running broadcast moves the counts
+function counted() : boolean;
+begin
+  return f_bcast & !(f_iommu & FIX_IOMMU_COUNT = 0);
+end;
+
 -- The pool counts a broadcast at its start, the slice and the giant array once their
 -- phase 2 is done, and a port at its phase 3.
 function count_now() : count_t;
@@ -236,7 +256,7 @@ end;
 
 function array_count() : count_t;
 begin
-  if fphase = F_IDLE | !f_bcast | fphase = F_P3 | (fphase = F_P2 & !f_arr_pend) then
+  if fphase = F_IDLE | !counted() | fphase = F_P3 | (fphase = F_P2 & !f_arr_pend) then
     return count_now();
   end;
   if FIX_COUNT_AGE = 1 then
@@ -419,7 +439,7 @@ end;
 -- The fence restarts walks and reissues probes like a broadcast
 function fence_redoes() : boolean;
 begin
-  return f_bcast | FIX_LOCAL_GENTLE = 0;
+  return (f_bcast & !(f_iommu & FIX_IOMMU_REDO = 0)) | FIX_LOCAL_GENTLE = 0;
 end;
 
 -- A marked walk that must restart instead of filling or answering
@@ -469,6 +489,12 @@ begin
 
   fphase := F_IDLE;
   f_other := false;
+  f_iommu := false;
+  for k : kind_t do
+    passed[k] := false;
+  end;
+  iommu_held := 0;
+  last_kind := K_LOCAL;
   undefine f_bcast;
   undefine f_core;
   undefine f_floor;
@@ -543,64 +569,156 @@ ruleset c : port_t do
   end;
 end;
 
+-- Turns among the three kinds of work. A queued local fence and a held IOMMU command
+-- wait for certain. An APB command may always be taken as not yet written, because
+-- the model issues one only when it starts.
+function waiting(k : kind_t) : boolean;
+begin
+  if k = K_LOCAL then
+    return exists p : port_t do queued[p] end;
+  end;
+  if k = K_IOMMU then
+    return iommu_held > 0;
+  end;
+  return false;
+end;
+
+function next_kind(k : kind_t) : kind_t;
+begin
+  if k = K_LOCAL then
+    return K_APB;
+  end;
+  if k = K_APB then
+    return K_IOMMU;
+  end;
+  return K_LOCAL;
+end;
+
+function may_start(k : kind_t) : boolean;
+var ahead : kind_t;
+begin
+  if IOMMU = 0 then
+    return true;
+  end;
+  if FIX_TURNS = 1 then
+    ahead := next_kind(last_kind);
+  else
+    ahead := K_LOCAL;
+  end;
+  if ahead = k then
+    return true;
+  end;
+  if waiting(ahead) then
+    return false;
+  end;
+  ahead := next_kind(ahead);
+  return ahead = k | !waiting(ahead);
+end;
+
+-- The IOMMU head waits for at most one operation of each other kind
+procedure take_turn(k : kind_t);
+begin
+  if IOMMU > 0 then
+    if k = K_IOMMU then
+      for j : kind_t do
+        passed[j] := false;
+      end;
+    elsif iommu_held > 0 then
+      if passed[k] then
+        error "an IOMMU command waits behind two operations of one other kind";
+      end;
+      passed[k] := true;
+    end;
+    last_kind := k;
+  end;
+end;
+
 -- Every queued local fence joins the chosen local fence or broadcast, because in the
 -- model each of them covers the one page. A joined fence gets the promise of the
 -- start, which is at least as new as the one it was issued with.
+procedure start_operation(b : boolean; from_iommu : boolean);
+begin
+  fphase := F_P1;
+  f_bcast := b;
+  f_iommu := from_iommu;
+  for p : port_t do
+    if queued[p] then
+      f_cores[p] := true;
+      queued[p] := false;
+    end;
+  end;
+  f_floor := mem_cur;
+  if b then
+    if counted() then
+      count_broadcast();
+    end;
+    for p : port_t do
+      if mq[p].st != M_IDLE then
+        count_covering(p);
+      end;
+    end;
+  end;
+
+  -- Phase 1: marks, walk cache and the fill hold start in the same cycle
+  if wk.st != W_IDLE then
+    if fence_redoes() then
+      wk.local := wk.local | !b;
+      if FIX_REMARK = 1 | !wk.restarted then
+        wk.marked := true;
+      else
+        wk.awaited := true;
+      end;
+    else
+      wk.nofill := true;
+    end;
+  end;
+  if walk_stopped() then
+    -- the restart sets a new count
+    undefine wk.count;
+  end;
+  if wc.valid & (wc.ecc = E_OK | wc.ecc = E_UE | FIX_ERR_FENCE = 1) then
+    wc.valid := false;
+    undefine wc.tbl;
+    undefine wc.ecc;
+  end;
+  hold := true;
+  f_walk_pend := true;
+end;
+
 ruleset c : port_t; b : boolean do
   rule "fence starts"
-    fphase = F_IDLE & (b | queued[c] | !core_block[c]) & (BCAST = 1 | !b)
+    fphase = F_IDLE & (b | queued[c] | !core_block[c]) & (BCAST = 1 | !b) &
+    ((b & may_start(K_APB)) | (!b & may_start(K_LOCAL)))
   ==>
   begin
-    fphase := F_P1;
-    f_bcast := b;
     if b then
       undefine f_core;
+      take_turn(K_APB);
     else
       f_core := c;
       core_block[c] := true;
       f_cores[c] := true;
+      take_turn(K_LOCAL);
     end;
-    for p : port_t do
-      if queued[p] then
-        f_cores[p] := true;
-        queued[p] := false;
-      end;
-    end;
-    f_floor := mem_cur;
-    if b then
-      count_broadcast();
-      for p : port_t do
-        if mq[p].st != M_IDLE then
-          count_covering(p);
-        end;
-      end;
-    end;
-
-    -- Phase 1: marks, walk cache and the fill hold start in the same cycle
-    if wk.st != W_IDLE then
-      if fence_redoes() then
-        wk.local := wk.local | !b;
-        if FIX_REMARK = 1 | !wk.restarted then
-          wk.marked := true;
-        else
-          wk.awaited := true;
-        end;
-      else
-        wk.nofill := true;
-      end;
-    end;
-    if walk_stopped() then
-      -- the restart sets a new count
-      undefine wk.count;
-    end;
-    if wc.valid & (wc.ecc = E_OK | wc.ecc = E_UE | FIX_ERR_FENCE = 1) then
-      wc.valid := false;
-      undefine wc.tbl;
-      undefine wc.ecc;
-    end;
-    hold := true;
-    f_walk_pend := true;
+    start_operation(b, false);
   end;
+end;
+
+-- IOMMU commands are accepted at any time and run one by one from the queue head
+rule "IOMMU command accepted"
+  iommu_held < IOMMU
+==>
+begin
+  iommu_held := iommu_held + 1;
+end;
+
+rule "IOMMU command starts"
+  fphase = F_IDLE & iommu_held > 0 & may_start(K_IOMMU)
+==>
+begin
+  undefine f_core;
+  take_turn(K_IOMMU);
+  start_operation(true, true);
 end;
 
 -- A broadcast of another page changes nothing here but the counts. Queued local fences
@@ -608,9 +726,10 @@ end;
 -- the walk not covered, and with FIX_FRESH_COUNT the walk takes the new count as a
 -- restarted walk does.
 rule "broadcast of another page starts"
-  OTHER = 1 & BCAST = 1 & fphase = F_IDLE
+  OTHER = 1 & BCAST = 1 & fphase = F_IDLE & may_start(K_APB)
 ==>
 begin
+  take_turn(K_APB);
   fphase := F_P1;
   f_bcast := true;
   f_other := true;
@@ -638,12 +757,41 @@ ruleset c : port_t do
   end;
 end;
 
+-- A broadcast promises that no core uses the old translation after completion,
+-- so requests still in flight then take its floor as well.
+procedure keep_promise();
+begin
+  for p : port_t do
+    if (f_bcast | f_cores[p]) & core_floor[p] < f_floor then
+      core_floor[p] := f_floor;
+    end;
+    if f_bcast & mq[p].st != M_IDLE then
+      if mq[p].floor < f_floor then
+        mq[p].floor := f_floor;
+      end;
+    end;
+  end;
+  if glob_floor < f_floor then
+    glob_floor := f_floor;
+  end;
+end;
+
+-- The IOMMU completion leaves with the queue head
+procedure complete_iommu();
+begin
+  keep_promise();
+  iommu_held := iommu_held - 1;
+end;
+
 rule "phase 1 done: walker pool"
   fphase = F_P1 & f_walk_pend & !fill_out.valid &
   (fill_idle() | FIX_FILL_IDLE = 0) &
   !(wk.st != W_IDLE & wk.awaited)
 ==>
 begin
+  if f_iommu & FIX_IOMMU_PHASES = 0 then
+    complete_iommu();
+  end;
   f_walk_pend := false;
   hold := false;
   fphase := F_P2;
@@ -746,31 +894,24 @@ ruleset p : port_t do
   end;
 end;
 
--- A broadcast promises that no core uses the old translation after completion,
--- so requests still in flight then take its floor as well.
 rule "fence complete"
   fphase = F_P3 & forall p : port_t do !f_port_pend[p] end
 ==>
 begin
+  if f_iommu & FIX_IOMMU_PHASES = 1 then
+    complete_iommu();
+  else
+    keep_promise();
+  end;
   for p : port_t do
-    if (f_bcast | f_cores[p]) & core_floor[p] < f_floor then
-      core_floor[p] := f_floor;
-    end;
     if f_cores[p] then
       core_block[p] := false;
       f_cores[p] := false;
     end;
-    if f_bcast & mq[p].st != M_IDLE then
-      if mq[p].floor < f_floor then
-        mq[p].floor := f_floor;
-      end;
-    end;
-  end;
-  if glob_floor < f_floor then
-    glob_floor := f_floor;
   end;
   fphase := F_IDLE;
   f_other := false;
+  f_iommu := false;
   undefine f_bcast;
   undefine f_core;
   undefine f_floor;
@@ -1138,7 +1279,7 @@ invariant "one page never has two usable slice words that differ"
 
 invariant "a live walk's count is at most one broadcast behind the pool's"
   (FIX_FRESH_COUNT = 1 & FIX_COUNT_AGE = 1 & FIX_REMARK = 1 & FIX_MARK_RESTART = 1 &
-   wk.st != W_IDLE & !wk.marked) -> wk.count <= 1;
+   FIX_IOMMU_REDO = 1 & wk.st != W_IDLE & !wk.marked) -> wk.count <= 1;
 
 invariant "a requester slot is used only by a miss waiting for its result"
   forall p : port_t do
@@ -1146,4 +1287,4 @@ invariant "a requester slot is used only by a miss waiting for its result"
   end;
 
 liveness "every request and fence can complete"
-  fphase = F_IDLE & forall p : port_t do mq[p].st = M_IDLE end;
+  fphase = F_IDLE & iommu_held = 0 & forall p : port_t do mq[p].st = M_IDLE end;

@@ -82,6 +82,7 @@ giant_ecc=(NP=1 NWAY=1 MAXV=1 MAXERR=1 GIANT=1)
 queue=(NP=2 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 QUEUE=1 BCAST=0)
 bound=(NP=1 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 BOUND=1)
 stream=(NP=1 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 BOUND=1 OTHER=1 NOLEAF=1)
+iommu=(NP=1 NWAY=1 MAXV=1 MAXERR=0 GIANT=0 QUEUE=1 BOUND=1 IOMMU=2)
 slots_ports=(NP=2 NSL=1 NWAY=1 NV=3 NS=2)
 slots_ways=(NP=1 NSL=1 NWAY=2 NV=3 NS=2)
 slots_slices=(NP=2 NSL=2 NWAY=1 NV=2 NS=1)
@@ -100,6 +101,9 @@ run slice_pipe ist_slice_pipe.m pass
 run fence_queue ist_fence.m pass "${queue[@]}"
 run fence_bound ist_fence.m pass "${bound[@]}"
 run fence_stream ist_fence.m pass "${stream[@]}"
+# IOMMU commands run with one port, because with two ports and queued local fences
+# the run had not finished at 49 million states
+run fence_iommu ist_fence.m pass "${iommu[@]}"
 run slots_base ist_slots.m pass "${slots_ports[@]}"
 run slots_ways ist_slots.m pass "${slots_ways[@]}"
 run slots_slices ist_slots.m pass "${slots_slices[@]}"
@@ -148,6 +152,14 @@ removal fence_count_wraps ist_fence.m "$stale" \
   "${bound[@]}" FIX_COUNT_AGE=0
 removal fence_stream_aged ist_fence.m "walks more than once" \
   "${stream[@]}" FIX_FRESH_COUNT=0
+removal fence_iommu_early ist_fence.m "$stale" \
+  "${iommu[@]}" FIX_IOMMU_PHASES=0
+removal fence_iommu_uncounted ist_fence.m "$stale" \
+  "${iommu[@]}" FIX_IOMMU_COUNT=0
+removal fence_iommu_gentle ist_fence.m "$stale" \
+  "${iommu[@]}" FIX_IOMMU_REDO=0
+removal fence_iommu_priority ist_fence.m "waits behind" \
+  "${iommu[@]}" FIX_TURNS=0
 removal slice_no_sweep_spare ist_slice_pipe.m "erases a fill" \
   FIX_SWEEP_SPARE=0
 removal slice_spare_any_write ist_slice_pipe.m "covered" \
