@@ -93,6 +93,15 @@ never restarts a walk or reissues a probe, and only a broadcast does.
    waiting for its leaf, takes the new count as a restarted walk does. Broadcasts that
    do not cover a walk then never age its answer, and a live walk's count is never
    more than one broadcast behind the pool's.
+#. An IOMMU command is a broadcast in every phase. It restarts the walks that it
+   covers, is counted by the pool, the slice, the giant array and the ports, marks the
+   covered miss-queue entries with its number and takes the queued local fences that it
+   covers. Its completion is given only after its last port done, and the promise of
+   the completion is the one that an APB command gives at its own.
+#. When the sequencer is free it starts the first waiting kind of work in the order
+   local, APB, IOMMU that follows the kind it started last. The head of the IOMMU queue
+   therefore waits for at most one local operation and one APB command besides the
+   operation that is running.
 
 A probe that reads a set before the fence writes it may answer the old translation.
 The models check that this never outlives the fence: the port phase runs after the
@@ -160,6 +169,10 @@ The architecture leaves a few points open, and the model settles them as follows
 * A walk marked by a covering broadcast is not refreshed by a later broadcast that
   does not cover it, because the restart will give it a new count anyway. The model
   has no suspects, so rule 19's exception for them is not checked (see Left out).
+* The interface specification promises the new translation from PTE reads made after
+  an IOMMU command's acceptance. The model takes the memory version at the command's
+  start as its floor, as it does for a queued local fence. That version is at least
+  as new, so the check is at least as strict.
 
 The fence model
 ---------------
@@ -186,7 +199,17 @@ no L1, and every reissued probe walks again, as in design review row L1. With ``
 while another operation runs. It then blocks its core and waits in the queue, and
 every queued fence joins the next operation that starts, because in the model every
 fence covers the one page. A joined fence takes the floor of that start, which is at
-least its own. When a fence completes, the floor of every covered
+least its own.
+
+With ``IOMMU`` set, the IOMMU command queue holds up to that many commands, each a
+broadcast of the page. A command is accepted at any time, also while an operation
+runs, and the queue head starts when rule 21 lets it. An APB command is still issued
+only in the step in which it starts, so for rule 21 it never waits for certain, and
+the model may always take it as written later. A queued local fence and a held IOMMU
+command wait for certain. When an IOMMU command completes, it raises the floors as an
+APB command does and frees its place in the queue.
+
+When a fence completes, the floor of every covered
 core rises to it, and a request accepted later must be answered with a version at or
 above its core's floor. A broadcast also raises the floor of every request still in
 flight.
@@ -202,8 +225,10 @@ flight.
        take) and one result with its count on its way from the response crossbar
    * - ist_shoot
      - the phase, the kind of fence, each target's pending done, the cores whose local
-       fences the running operation carries, each core's queued fence, and the cores
-       blocked by a local fence
+       fences the running operation carries, each core's queued fence, the cores
+       blocked by a local fence, and with ``IOMMU`` the number of commands held in the
+       IOMMU queue, the kind of work started last and the kinds started while the
+       IOMMU queue head waited
    * - Walker pool
      - one walk context with its restart and no-fill marks and its count, one
        requester slot per port (waiting, merged, parked), the fill hold, and the fill
@@ -262,7 +287,8 @@ Properties
        a local fence set
    * - No deadlock, and every request and fence completes
      - rumur's deadlock check and a liveness property: from every state, a state with
-       no fence running and every miss-queue entry idle can be reached
+       no fence running, every miss-queue entry idle and the IOMMU queue empty can be
+       reached
    * - Every request is answered exactly once
      - a second result for one miss-queue entry, a result for an entry with no probe
        out, and a requester slot that outlives its miss are errors
@@ -270,6 +296,9 @@ Properties
      - an invariant over the slice words
    * - A live walk's count is at most one broadcast behind the pool's
      - an invariant on every walk that no broadcast has marked
+   * - The IOMMU queue head waits for at most one operation of each other kind
+     - with ``IOMMU`` set, an error when a second local operation or a second APB
+       command starts while the head waits
    * - A request walks at most once more than the broadcasts that cover it
      - with ``BOUND`` set, each miss-queue entry starts with one walk in hand and
        gains one for each covering broadcast that starts while it is outstanding. A broadcast
@@ -300,16 +329,16 @@ pseudo-LRU, reset, Svinval batches and the broadcast command queue are left out.
 Software does not change memory while a fence runs. Only two versions are explored.
 Which queue heads an operation covers is not modelled, since every fence covers the
 page, and the shoot unit testbench checks that choice against its own copy of the
-rule. The clean runs other than ``fence_queue`` issue local fences only while the
-sequencer is idle, because queued fences triple the state count.
+rule. The clean runs other than ``fence_queue`` and ``fence_iommu`` issue local fences
+only while the sequencer is idle, because queued fences triple the state count.
 
 ``fence_queue`` clears ``BCAST`` and runs no broadcasts, so it checks local fences that
-merge with other local fences but not a queued local fence that joins a broadcast, nor
-a broadcast against entries that local fences marked while queued. No model run checks
-those cases. With broadcasts, but with local fences queued only behind other local
-fences, the run came to 12,706,570 states and took 750 s on the loaded machine with
-four threads, and with queueing behind broadcasts too it came to 18,810,836 states
-before rule 18 was added.
+merge with other local fences with two ports. A queued local fence that joins an APB or
+IOMMU command, and a broadcast against entries that local fences marked while queued,
+are checked only with one port, in ``fence_iommu``. With two ports and broadcasts, but
+with local fences queued only behind other local fences, the run came to 12,706,570
+states and took 750 s on the loaded machine with four threads, and with queueing
+behind broadcasts too it came to 18,810,836 states before rule 18 was added.
 
 The non-covering stream runs with one port (``fence_stream``), with the walk bound and
 a page without a leaf. With two ports and no walk bound it explored 17.4 million
@@ -317,13 +346,19 @@ states in 292 s and had not finished its liveness check at 600 s, and with two p
 and a page without a leaf it was still in its liveness check at 300 s, so neither is in
 ``make model``.
 
-The model has one broadcast source. A second one, the IOMMU command queue, would need
-commands that wait in their own queue and take turns with queued local fences and APB
-commands, and every run with queued local fences and broadcasts so far went past
-twelve million states and five minutes (see above). We have not added it, so the models
-do not check that the two sources never merge, that each completes in its own order,
-or the turn order among the three kinds of work. An IOMMU command runs the phases of a
-broadcast command, which the model does check.
+IOMMU commands are checked in ``fence_iommu`` only, with one port, one slice way, two
+versions, no errors, no giant page, no broadcasts of other pages, the walk bound, and a
+queue of two commands where the design has four. With two ports and queued local
+fences the same run had not finished at 49 million states, where it reached a 3 GB
+memory cap after 375 s, and with two ports and local fences issued only while the
+sequencer is idle it explored 18.4 million states in 146 s and had not proved its
+liveness at 300 s, both on two threads. So no run checks an IOMMU command against a
+requester merged into another port's walk or against the fences of two cores. The
+queue is a count, because every command covers the page with the same operands, and
+APB commands have no queue. The model therefore does not check the order of IOMMU
+completions, the IOMMU reset, the reserved FORM, or that commands of the two sources
+never merge. The formal proofs of ist_shoot with the IOMMU channel check the first
+three, and the turn rule, in the RTL.
 
 The runs are cut to stay under five minutes. The two-port runs keep one slice way,
 because two ways with two ports came to 5,118,300 states and 296 s on the loaded
@@ -550,23 +585,19 @@ Results
 -------
 
 Every run below was made by one whole ``make model`` with ``THREADS=2`` and
-``MODEL_JOBS=2`` on rumur v2025.02.02, on a shared machine under load (a load average
-near 15 on eight cores when it started), and its times vary with that load. The runs
+``MODEL_JOBS=1`` on rumur v2025.02.02, on a shared machine under load (a load average
+near 11 on eight cores when it started) and with the address space of each process
+limited to 3 GB, and its times vary with that load. The runs
 that clear a rule stop at their first error, so their state count is the count
 explored when the error was found. The script runs them on one thread, so each one
-always reports the same property. The whole of ``make model`` took 762 s of wall time
-and 1,134 s of CPU time. The ten clean runs took 496 s of that, and the rest went into
-compiling the forty verifiers and into the removal runs, which the script builds and
-runs two at a time with ``MODEL_JOBS=2`` and four at a time by default. A second
-whole run in the same way, after a change to the slot model that left its behaviour
-alone, found the same state counts in every run and took 906 s of wall time and
-1,320 s of CPU time. An earlier
-whole run of the fence and slice models alone, with ``THREADS=4`` and four removal runs
-at a time, took 547 s. At a load average near 33 an earlier whole run of the same
-fence model, with a looser walk bound, took 1,453 s, and ``slice_pipe`` alone took
-328 s there, past the five-minute limit. Each run has a limit of 900 s
-(``MODEL_TIMEOUT``), which only guards against a run that does not end. ``make model``
-is not part of ``make ci``.
+always reports the same property. The whole of ``make model`` took 747 s of wall time
+for its 47 runs. The twelve clean runs took 431 s of that, and the rest went into
+compiling the verifiers and into the removal runs, which the script builds and runs
+one at a time with ``MODEL_JOBS=1`` and four at a time by default. At a load average
+near 33 an earlier whole run of the fence model, with a looser walk bound, took
+1,453 s, and ``slice_pipe`` alone took 328 s there, past the five-minute limit. Each
+run has a limit of 900 s (``MODEL_TIMEOUT``), which only guards against a run that
+does not end. ``make model`` is not part of ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -581,17 +612,17 @@ is not part of ``make ci``.
      - 2 ports, 1 way, 2 versions, no errors, slice page
      - no error
      - 5,166,149
-     - 114 s
+     - 89 s
    * - ``fence_ecc``
      - 1 port, 2 ways, 2 versions, 1 error, slice page
      - no error
      - 681,250
-     - 11 s
+     - 10 s
    * - ``fence_giant``
      - 2 ports, 2 versions, no errors, giant page
      - no error
      - 3,522,151
-     - 71 s
+     - 60 s
    * - ``fence_giant_ecc``
      - 1 port, 2 versions, 1 error, giant page
      - no error
@@ -601,12 +632,12 @@ is not part of ``make ci``.
      - 1 set, 2 ways, 2 pages, 1 error, outcome queue of 2
      - no error
      - 159,121
-     - 92 s
+     - 65 s
    * - ``fence_queue``
      - as fence_base, with local fences queued and joined, and no broadcasts
      - no error
      - 1,314,167
-     - 24 s
+     - 22 s
    * - ``fence_bound``
      - 1 port, 1 way, 2 versions, no errors, slice page, walk bound
      - no error
@@ -616,12 +647,17 @@ is not part of ``make ci``.
      - as fence_bound, with broadcasts of another page and a page without a leaf
      - no error
      - 150,598
-     - 4 s
+     - 2 s
+   * - ``fence_iommu``
+     - 1 port, 1 way, 2 versions, no errors, slice page, walk bound, local fences queued and joined, an IOMMU queue of 2
+     - no error
+     - 1,826,571
+     - 24 s
    * - ``fence_no_mark_restart``
      - as fence_base, rule 3 cleared
      - fails as expected: "response older than the last covering fence before the request"
-     - 50,470
-     - 0 s
+     - 50,474
+     - 1 s
    * - ``fence_no_mark_nowc``
      - as fence_base, rule 1 (walk-cache fill) cleared
      - fails as expected: "no shared structure holds a translation older than the last fence"
@@ -636,27 +672,27 @@ is not part of ``make ci``.
      - as fence_base, rule 2 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
      - 46,789
-     - 1 s
+     - 0 s
    * - ``fence_no_fill_idle``
      - as fence_base, rule 6 cleared
      - fails as expected: "no fill in flight is older than the last fence"
      - 29,348
-     - 1 s
+     - 0 s
    * - ``fence_no_port_mark``
      - as fence_base, rule 8 (broadcast drop) cleared
      - fails as expected: "response older than the last covering fence before the request"
      - 53,172
-     - 0 s
+     - 1 s
    * - ``fence_no_port_nol1``
      - as fence_base, rule 8 (local no-L1 mark) cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
      - 27,531
-     - 1 s
+     - 0 s
    * - ``fence_no_remark``
      - as fence_base, rule 4 cleared
      - fails as expected: "deadlock"
      - 54,419
-     - 1 s
+     - 0 s
    * - ``fence_local_redo``
      - as fence_base, local fences restart and reissue
      - fails as expected: "a local fence restarts a walk"
@@ -676,7 +712,7 @@ is not part of ``make ci``.
      - as fence_base, rule 16 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
      - 69,364
-     - 1 s
+     - 0 s
    * - ``fence_merge_one_port``
      - as fence_queue, rule 17 cleared
      - fails as expected: "no L1 holds a translation older than its core's last fence"
@@ -691,22 +727,42 @@ is not part of ``make ci``.
      - as fence_bound, rule 18 with a two-bit wrapping count
      - fails as expected: "response older than the last covering fence before the request"
      - 107,426
-     - 1 s
+     - 0 s
    * - ``fence_stream_aged``
      - as fence_stream, rule 19 cleared
      - fails as expected: "a request walks more than once for each covering broadcast"
      - 96,764
-     - 2 s
+     - 0 s
+   * - ``fence_iommu_early``
+     - as fence_iommu, rule 20 (completion after phase 3) cleared
+     - fails as expected: "no shared structure holds a translation older than the last fence"
+     - 18,675
+     - 0 s
+   * - ``fence_iommu_uncounted``
+     - as fence_iommu, rule 20 (counted as a broadcast) cleared
+     - fails as expected: "response older than the last covering fence before the request"
+     - 103,782
+     - 1 s
+   * - ``fence_iommu_gentle``
+     - as fence_iommu, rule 20 (restart and reissue) cleared
+     - fails as expected: "response older than the last covering fence before the request"
+     - 57,990
+     - 0 s
+   * - ``fence_iommu_priority``
+     - as fence_iommu, rule 21 cleared (fixed priority)
+     - fails as expected: "an IOMMU command waits behind two operations of one other kind"
+     - 2,681
+     - 0 s
    * - ``slice_no_fence_nofill``
      - as slice_pipe, rule 10 (fence entry) cleared
      - fails as expected: "a covered word never survives the fence"
      - 1,550
-     - 1 s
+     - 0 s
    * - ``slice_no_one_fill``
      - as slice_pipe, rule 10 (one fill) cleared
      - fails as expected: "one key never has two usable words"
      - 35,808
-     - 7 s
+     - 4 s
    * - ``slice_no_cancel_write``
      - as slice_pipe, rule 11 (write cancel) cleared
      - fails as expected: "scrub rewrites a word changed after its read"
@@ -726,27 +782,27 @@ is not part of ``make ci``.
      - as slice_pipe, rule 14 cleared
      - fails as expected: "the fence write erases a fill written after its read"
      - 37,969
-     - 12 s
+     - 9 s
    * - ``slice_spare_any_write``
      - as slice_pipe, rule 15 cleared (every write spares its way)
      - fails as expected: "a covered word never survives the fence"
      - 39,931
-     - 14 s
+     - 9 s
    * - ``slots_base``
      - 2 ports, 1 slice, 1 way, 3 VMIDs over 2 slots
      - no error
      - 3,633,804
-     - 138 s
+     - 125 s
    * - ``slots_ways``
      - 1 port, 1 slice, 2 ways, 3 VMIDs over 2 slots
      - no error
      - 419,870
-     - 10 s
+     - 7 s
    * - ``slots_slices``
      - 2 ports, 2 slices, 1 way, 2 VMIDs over 1 slot
      - no error
      - 846,259
-     - 32 s
+     - 23 s
    * - ``slots_no_fill_check``
      - as slots_ways, rule S1 cleared
      - fails as expected: "a free slot is in no slice word and owes no sweep"
@@ -781,7 +837,7 @@ is not part of ``make ci``.
      - as slots_base, rules S7 and S8 cleared
      - fails as expected: "an answer carries the translation of another VMID"
      - 323,600
-     - 6 s
+     - 5 s
    * - ``slots_no_victim``
      - as slots_ways, rule S9 cleared and no fences
      - fails as expected: "deadlock"
@@ -884,11 +940,6 @@ the simulation testbench, under the name in the last column.
        only core 0's L1, and core 1's fence is acknowledged with the old entry still
        in place. Fixed by rule 17.
      - ``merge_random`` (shoot unit)
-   * - ``fence_stream_aged``
-     - as fence_stream, rule 19 cleared
-     - fails as expected: "a request walks more than once for each covering broadcast"
-     - 96,764
-     - 2 s
    * - ``slice_no_fence_nofill``
      - An old fill of A is in S3 when a blind fence enters S1 and writes both ways
        invalid. The fill writes its word in the next cycle and survives the done
@@ -951,6 +1002,31 @@ the simulation testbench, under the name in the last column.
        the page fault, and the reissued probe misses and walks again, which is more
        walks than the one covering broadcast allows. Fixed by rule 19.
      - none yet. Design review row L1 names the top-level stream test that covers it
+   * - ``fence_iommu_early``
+     - A walk reads the old leaf and presents its fill while an IOMMU command waits in
+       its queue. The command starts, the fill is written into the slice, and the
+       completion is given once the pool is done, before the slice has swept its set,
+       so the old word is still there after the completion. Fixed by rule 20.
+     - ``top:iommu_forms``, which asks every page again after each completion
+   * - ``fence_iommu_uncounted``
+     - A walk answers the old translation, and the result waits in the response
+       crossbar while an IOMMU command runs all three phases. The command is not
+       counted, so the port's mark takes the result for one read after the command and
+       keeps it, and the core gets the old translation after the completion. Fixed by
+       rule 20.
+     - none for IOMMU commands. ``fence_result_in_crossbar`` shows the case for an APB
+       command, whose fence operation an IOMMU command shares
+   * - ``fence_iommu_gentle``
+     - An IOMMU command marks a walk no-fill, as a local fence would, while its
+       non-leaf read of the moved PTE is outstanding. After the completion the walk
+       reads the old leaf and answers its requester with it. Fixed by rule 20.
+     - ``full:iommu_nested``, with the walk waiting on a G-stage read
+   * - ``fence_iommu_priority``
+     - An IOMMU command is accepted, and with local fences ahead of APB and IOMMU
+       commands by fixed priority, one local fence and then another start before it.
+       A core that keeps fencing holds the command back for as long as it goes on.
+       Fixed by rule 21.
+     - ``iommu_race``, and the formal proof of one followed IOMMU request
    * - ``slots_no_fill_check``
      - A walk of VMID 1 offers its fill, and the slice accepts it with slot 0. The
        table retires slot 0 as a victim for another VMID, the sweep reads the set, and

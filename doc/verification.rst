@@ -493,8 +493,9 @@ takes h = 0.5 because it checks on its own that L1 hits make up at least half it
 answers.
 
 Outside CI: ``make model`` runs the Murphi models with rumur (the fence, slice-pipeline and
-VMID slot models, 40 runs, which took 762 s and 906 s of wall time on a busy 8-CPU machine,
-over the ten minutes within which it would join CI), ``make campaign`` runs the injection campaign of 20,000 injections in each build,
+VMID slot models, 47 runs, which took 747 s of wall time on a busy 8-CPU machine with two
+threads per run and one removal run at a time, over the ten minutes within which it would
+join CI), ``make campaign`` runs the injection campaign of 20,000 injections in each build,
 ``make synth`` synthesizes each unit of the native build on ASAP7 and times it at the slow
 corner (it needs the OpenROAD flow's platform files in ``FLOW_HOME``, and
 ``SYN_BUILD=full make synth`` takes the full build's file list and configuration package
@@ -1510,6 +1511,17 @@ survivor fails ``make mutants`` unless its row is one of the two waived below.
   ``make model``. ``fence_queue`` runs without broadcasts, which with the counts took 750 s.
   No top-level test can hold a result inside the block long enough for its count to
   wrap, so ``fence_count_wraps`` is shown in the model only.
+- The rumur fence model checks IOMMU commands in ``fence_iommu`` (1,826,571 states,
+  24 s), where a command meets an APB command, a queued local fence and a walk on the
+  one page. It checks the command's own queue, the turn rule among local, APB and
+  IOMMU work, the broadcast phases and counts, and a completion given only after
+  phase 3, and four runs that each clear one of these rules find their fault (see
+  Protocol models, Results). The run has one port, one slice way, no errors, no giant
+  page and no broadcasts of other pages, and a queue of two where the design has four.
+  Two ports with queued local fences did not finish within 49 million states. The
+  model holds the IOMMU queue as a count and APB commands without a queue, so it does
+  not check the order of IOMMU completions, the IOMMU reset, the reserved FORM or that
+  commands of the two sources never merge.
 - The interface bound on answers adds one walk for each covering broadcast, so it cannot
   fail while covering broadcasts come faster than one walk, and it counts one wait for a
   walker where each reissue waits again. ``bcast_answer_spaced`` spaces the covering
@@ -1828,6 +1840,7 @@ survivor fails ``make mutants`` unless its row is one of the two waived below.
   fence every region.
 - The core's fence channel drives the request channel's ready low in the cycle a blocking
   fence is accepted, so a core model must not derive fence valid from request ready.
-- The rumur run ``fence_queue`` lets a local fence queue only behind another local fence,
-  so a queued local fence that joins a broadcast is not model-checked. With that case
-  the run took about 400 s on a loaded machine.
+- The rumur run ``fence_queue`` lets a local fence queue only behind another local fence.
+  A queued local fence that joins an APB or IOMMU command is model-checked with one port
+  only, in ``fence_iommu``. With that case ``fence_queue`` took about 400 s on a loaded
+  machine.
