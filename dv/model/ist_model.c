@@ -448,10 +448,12 @@ static int fence_covers(const fence_t *f, const cover_t *c) {
   return 1;
 }
 
-static uint64_t list_last_cover(const fence_list_t *l, uint64_t accept, const cover_t *c) {
+// A core's own fence orders a request accepted in the cycle of its done pulse, because the
+// request channel opens in that cycle
+static uint64_t list_last_cover(const fence_list_t *l, uint64_t accept, const cover_t *c, int own) {
   int i;
   for (i = l->count - 1; i >= 0; i--) {
-    if (l->fences[i].time >= accept) continue;
+    if (own ? l->fences[i].time > accept : l->fences[i].time >= accept) continue;
     if (fence_covers(&l->fences[i], c)) return l->fences[i].time;
   }
   return 0;
@@ -469,8 +471,8 @@ static uint64_t bcast_last_cover(uint64_t resp, const cover_t *c) {
 }
 
 static uint64_t last_cover(int core, uint64_t accept, uint64_t resp, const cover_t *c) {
-  uint64_t a = list_last_cover(&core_fences[core], accept, c);
-  uint64_t b = list_last_cover(&all_fences, accept, c);
+  uint64_t a = list_last_cover(&core_fences[core], accept, c, 1);
+  uint64_t b = list_last_cover(&all_fences, accept, c, 0);
   uint64_t d = bcast_last_cover(resp, c);
   if (b > a) a = b;
   return d > a ? d : a;

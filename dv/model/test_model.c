@@ -240,7 +240,9 @@ static void test_ordering(void) {
   ist_model_fence_done(0, FI_SFENCE_VMA, 1, va + 0x10, 1, 7, 300);
   expect_check("old after covering fence", 0, 0, va, satp, 350, 360, 0, 0, 0x100000ull, SZ_4K);
   expect_check("new after covering fence", 1, 0, va, satp, 350, 360, 0, 0, 0x200000ull, SZ_4K);
-  expect_check("old accepted with the done", 1, 0, va, satp, 300, 360, 0, 0, 0x100000ull, SZ_4K);
+  expect_check("old accepted with the done", 0, 0, va, satp, 300, 360, 0, 0, 0x100000ull, SZ_4K);
+  expect_check("new accepted with the done", 1, 0, va, satp, 300, 360, 0, 0, 0x200000ull, SZ_4K);
+  expect_check("old accepted before the done", 1, 0, va, satp, 299, 360, 0, 0, 0x100000ull, SZ_4K);
   expect_check("other core not covered", 1, 2, va, satp, 350, 360, 0, 0, 0x100000ull, SZ_4K);
 
   // A local fence never restarts a request that it finds in flight, so the old
