@@ -29,6 +29,18 @@ fail), ``scripts/test.sh`` still failed the run, because its failing check was t
 scoreboard. With the same line naming ``scoreboard`` instead, the run was excused, which
 shows that all 126 lines were counted, 86 of them past the limit on printed messages.
 
+Requests in a fence's done cycle
+--------------------------------
+
+A core's request channel opens again in the cycle of a blocking fence's done pulse, and
+the interface specification answers a request accepted in that cycle as one accepted
+after the fence. The reference model therefore takes a core's own fence as covering a
+request accepted in the cycle of its done, and allows only the new translation for it.
+Its unit test checks both sides of that cycle. The rule binds often: in a copy of the
+model that printed each such check, native ``fence_race`` seeds 1 to 4 made 895 to 1,315
+of them, ``fence_storm`` 2,330 and ``random`` seeds 1 and 2 made 265 and 207, all
+passing. Both top-level suites pass with the rule.
+
 Broadcast completions in the testbench
 --------------------------------------
 

@@ -396,9 +396,6 @@ Weaknesses of the checks:
   been shown failing on a deliberate test bug: on the one copy tried (a restarted walk
   keeps its old broadcast count) the walker's assertion `a_seen_window` stopped the run
   before the test's own check.
-- The interface specification says that a request accepted in the cycle of a blocking
-  fence's done pulse is answered as one accepted after the fence. The reference model
-  treats such a request as one before the fence, so no test checks the stricter rule.
 - `make equiv-slice` does not pass on this RTL. Its unsplit reference predates both the
   native guest-fence change and earlier slice changes, and a run stopped after 1,614
   proved partitions had six not equivalent (`fence_done_r`, `fence_hold_r`,
