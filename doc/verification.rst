@@ -39,7 +39,8 @@ request accepted in the cycle of its done, and allows only the new translation f
 Its unit test checks both sides of that cycle. The rule binds often: in a copy of the
 model that printed each such check, native ``fence_race`` seeds 1 to 4 made 895 to 1,315
 of them, ``fence_storm`` 2,330 and ``random`` seeds 1 and 2 made 265 and 207, all
-passing. Both top-level suites pass with the rule.
+passing. Both top-level suites pass with the rule, apart from the run listed as a
+known failure, which fails only its own check.
 
 Broadcast completions in the testbench
 --------------------------------------
