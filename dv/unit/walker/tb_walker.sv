@@ -217,6 +217,7 @@ module tb_walker #(
     bit implicit;
     bit path_glob;  // G bit of a table read, kept when the walk faults below it
     longint unsigned leaf_gpa;  // final GPA of a nested walk that reached its G stage
+    bit g_probe_used;  // a G-stage translation that the walk used holds the probe page
   } model_t;
 
   // Two-stage walk model, written from the hypervisor chapter (two-stage address
@@ -231,6 +232,7 @@ module tb_walker #(
     ist_gperm_t gperm;
     bit [1:0] pbmt;
     bit touches_stall;
+    ist_size_e span;  // page size at the level where the walk stopped, leaf or fault
   } gres_t;
 
   // Two-stage tables. VS tables live in guest pages that the G stage maps to fresh host
@@ -373,6 +375,46 @@ module tb_walker #(
   int suspects = 0;
   int hot0_answers = 0;
   bit walk_late[NW];
+
+  // Walk runs. Each walk-cache lookup starts a run at the table that the walk-cache model
+  // answered, and the run ends at its walk's next start or when the walk goes idle.
+  typedef struct {
+    int walk;
+    logic [VPN_W-1:0] vpn;
+    ist_stage_e stage;
+    bit s_mode;
+    logic [ASID_W-1:0] asid;
+    logic [VMID_W-1:0] vmid;
+    logic [CORE_W-1:0] core;
+    int start_level;  // level of the walk-cache table, -1 for the root
+    longint unsigned start_ppn;
+    longint t_start;
+    longint t_end;
+    bit may_stop;  // a broadcast may have covered it
+  } run_t;
+  run_t runs[$];  // ended runs, the latest 512
+  run_t walk_run[NW];
+  bit walk_run_open[NW];
+  longint walk_pulse_t[NW];
+
+  // G-stage translations that each walk has used since its start, as its G-stage lookups,
+  // the GPA-to-HPA hits and the reads of G-stage leaves show them
+  bit g_pending[NW];  // looked up and not yet arrived
+  longint unsigned g_pending_gpa[NW];
+  longint unsigned g_used_gpa[NW][$];
+  ist_size_e g_used_span[NW][$];
+  int walk_gctx[NW];
+  longint unsigned mem_rsp_addr;
+
+  // Runs that a FORM 2 command with an address passed over. Each must go on until its
+  // request is answered.
+  typedef struct {
+    run_t run;
+    int fence;
+  } kept_run_t;
+  kept_run_t kept_runs[$];
+  int g_passed = 0;
+  int g_passed_cached = 0;  // runs from a walk-cache table that a walk from the root would not have kept
 
   // Tasks and functions are static methods of a class, so that Verilator compiles each one
   // as its own C++ function instead of inlining all of them into the process that calls them
@@ -533,7 +575,7 @@ module tb_walker #(
     longint unsigned pa;
     longint unsigned idx;
     bit [43:0] ppn;
-    g = '{default: 0, size: SZ_4K, gperm: '0};
+    g = '{default: 0, size: SZ_4K, gperm: '0, span: SZ_512G};
     g.fault = 1;
     if (ctxs[c].hgatp[63:60] == 4'd0) begin
       g.fault = 0;
@@ -547,6 +589,7 @@ module tb_walker #(
     forever begin
       idx = (gpa >> (12 + 9 * i)) & (i == levels - 1 ? 64'h7ff : 64'h1ff);
       pa  = (a << 12) + idx * 8;
+      g.span = level_size(i);
       if (stall_page.exists(pa >> 12)) g.touches_stall = 1;
       if (denied_page.exists(pa >> 12) || slverr_addr.exists(pa)) begin
         g.access = 1;
@@ -575,11 +618,25 @@ module tb_walker #(
       if (i > 0) ppn = ppn & ~((44'd1 << (9 * i)) - 1);
     end
     g.ppn = ppn;
+    g.span = g.size;
     g.napot = pte[63];
     g.gperm = '{r: pte[1], w: pte[2], x: pte[3], d: pte[7]};
     g.pbmt = pte[62:61];
     g.hpa = (longint'(ppn) << 12) | (gpa & ((64'd1 << (12 + size_bits(g.size))) - 1));
     return g;
+  endfunction
+
+  static function automatic ist_size_e level_size(input int i);
+    return i == 0 ? SZ_4K : i == 1 ? SZ_2M : i == 2 ? SZ_1G : SZ_512G;
+  endfunction
+
+  // Does a G-stage translation, or the fault at the level where its walk stopped, hold the
+  // probe page
+  static function automatic bit g_holds(input gres_t g, input longint unsigned gpa, input longint probe);
+    int shift;
+    if (probe < 0) return 0;
+    shift = 12 + size_bits(g.span);
+    return (gpa >> shift) == (longint'(probe) >> shift);
   endfunction
 
   static function automatic int size_bits(input ist_size_e s);
@@ -598,7 +655,9 @@ module tb_walker #(
   endfunction
 
   static function automatic model_t model_walk2(input longint unsigned va, input int c, input ist_req_attr_t attr,
-                                         input bit check_perm, input longint t, input bit m_pbmte, input bit h_pbmte);
+                                         input bit check_perm, input longint t, input bit m_pbmte, input bit h_pbmte,
+                                         input int start_level, input longint unsigned start_ppn,
+                                         input longint probe);
     model_t m;
     gres_t g;
     ist_stage_e stage;
@@ -639,10 +698,24 @@ module tb_walker #(
       a = ctxs[c].satp[43:0];
       i = levels - 1;
       glob = 0;
+      // A walk from a walk-cache entry reads from that table on. It takes the G bits of the
+      // tables above from the host pages that they were built on, and uses no G-stage
+      // translation of those pages.
+      if (start_level >= 0 && start_level < levels - 1) begin
+        for (int j = levels - 1; j > start_level; j--) begin
+          pte = mem_at(vs_host(c, (a << 12) + ((va >> (12 + 9 * j)) & 64'h1ff) * 8), t);
+          glob |= pte[5];
+          a = pte[53:10];
+        end
+        m.path_glob = glob;
+        a = start_ppn;
+        i = start_level;
+      end
       forever begin
         longint unsigned pa;
         pa = (a << 12) + ((va >> (12 + 9 * i)) & 64'h1ff) * 8;
         g  = g_walk(pa, c, t, 1, attr.status.mxr, m_pbmte);
+        if (ctxs[c].hgatp[63:60] != 4'd0 && g_holds(g, pa, probe)) m.g_probe_used = 1;
         if (g.touches_stall) m.touches_stall = 1;
         if (g.access) begin
           m.cause = access_cause(attr.access);
@@ -725,6 +798,7 @@ module tb_walker #(
     m.gpa = gpa;
     m.leaf_gpa = gpa;
     g = g_walk(gpa, c, t, 0, 0, m_pbmte);
+    if (ctxs[c].hgatp[63:60] != 4'd0 && g_holds(g, gpa, probe)) m.g_probe_used = 1;
     if (g.touches_stall) m.touches_stall = 1;
     if (g.access) begin
       m.cause = access_cause(attr.access);
@@ -764,15 +838,18 @@ module tb_walker #(
     return m;
   endfunction
 
+  // A two-stage walk may start at a walk-cache table (start_level, start_ppn), and probe
+  // names a guest physical address whose G-stage use the model reports
   static function automatic model_t model_ctx(input longint unsigned va, input int c, input ist_req_attr_t attr,
-                                       input bit check_perm, input longint t);
+                                       input bit check_perm, input longint t, input int start_level = -1,
+                                       input longint unsigned start_ppn = 0, input longint probe = -1);
     bit m_pbmte;
     bit h_pbmte;
     // An answer follows the request's own enables. A fill or a fence may come from a walk
     // of any request of the context.
     m_pbmte = check_perm ? attr.status.m_pbmte : ctxs[c].pbmte || pbmte_mix;
     h_pbmte = check_perm ? attr.status.h_pbmte : ctxs[c].h_pbmte || pbmte_mix;
-    if (ctxs[c].virt) return model_walk2(va, c, attr, check_perm, t, m_pbmte, h_pbmte);
+    if (ctxs[c].virt) return model_walk2(va, c, attr, check_perm, t, m_pbmte, h_pbmte, start_level, start_ppn, probe);
     return model_walk(va, ctxs[c].satp, m_pbmte, attr, check_perm, t);
   endfunction
 
@@ -1200,17 +1277,26 @@ module tb_walker #(
     return r;
   endfunction
 
+  // A leaf read before a change of memory may still be filled until the fence that follows
+  // the change starts, so the G stage is taken as it stands and as it stood before each
+  // change since the latest fence start
   static function automatic void check_gpa_fill(input ist_gpa_fill_t f);
     bit ok;
+    longint times[$];
     ok = 0;
+    times.push_back(cycle);
+    foreach (changes[i])
+      if (fence_log.size() == 0 || changes[i].t > fence_log[$].t) times.push_back(changes[i].t - 1);
     for (int c = 0; c < NCTX; c++) begin
-      gres_t g;
       if (!ctxs[c].virt || ctxs[c].hgatp[63:60] == 0 || ctxs[c].hgatp[57:44] != f.vmid) continue;
       if ((ctxs[c].hgatp[63:60] == 4'd9) != f.g_mode || !ctx_used_by(c, int'(f.core))) continue;
-      g = g_walk({6'd0, f.gvpn, 12'd0}, c, cycle, 0, 0, ctxs[c].pbmte || pbmte_mix);
-      if (!g.fault && !g.access && g.ppn == f.ppn && g.size == f.size && g.napot == f.napot && g.gperm == f.gperm &&
-          g.pbmt == f.pbmt)
-        ok = 1;
+      foreach (times[i]) begin
+        gres_t g;
+        g = g_walk({6'd0, f.gvpn, 12'd0}, c, times[i], 0, 0, ctxs[c].pbmte || pbmte_mix);
+        if (!g.fault && !g.access && g.ppn == f.ppn && g.size == f.size && g.napot == f.napot &&
+            g.gperm == f.gperm && g.pbmt == f.pbmt)
+          ok = 1;
+      end
     end
     if (!ok) fail($sformatf("GPA cache fill gvpn %h ppn %h size %0d does not match the G stage", f.gvpn, f.ppn, f.size), "gpa_fill_mismatch");
     checks++;
@@ -1581,21 +1667,33 @@ module tb_walker #(
       end
       plan.push_back('{t: 64'h7fff_ffff, slot: SLOTS - 1, ctx: 0, va: g_target_va, access: ACC_LOAD});
     end else begin
-      // Misses of nested contexts 0 and 1 (VMIDs 3 and 4), one every 150 cycles
+      // Misses of nested contexts 0 and 1 (VMIDs 3 and 4), one every 150 cycles. Every other
+      // one is a load that translates in the tables as built, so that some answers carry
+      // entries even when most pages of a context fault.
       for (int c = 0; c < 2; c++) begin
         int want;
+        longint unsigned good[$];
+        longint unsigned other[$];
         want = c == 0 ? 24 : 8;
-        for (int k = 0; k < mapped_va.size() && want > 0; k++) begin
+        for (int k = 0; k < mapped_va.size(); k++) begin
           bit dup;
+          model_t m;
           if (mapped_ctx[k] != c) continue;
           dup = 0;
           foreach (used_page[i]) if (used_page[i] == (mapped_va[k] >> 12)) dup = 1;
           if (dup) continue;
           used_page.push_back(mapped_va[k] >> 12);
-          plan.push_back('{t: 100 + 150 * n, slot: next_slot % SLOTS, ctx: c, va: mapped_va[k], access: ACC_LOAD});
+          m = model_ctx(mapped_va[k], c, plan_attr(c, ACC_LOAD), 1, 0);
+          if (m.fault) other.push_back(mapped_va[k]);
+          else good.push_back(mapped_va[k]);
+        end
+        for (int j = 0; j < want && good.size() + other.size() > 0; j++) begin
+          longint unsigned va;
+          if (other.size() == 0 || (j % 2 == 0 && good.size() > 0)) va = good.pop_front();
+          else va = other.pop_front();
+          plan.push_back('{t: 100 + 150 * n, slot: next_slot % SLOTS, ctx: c, va: va, access: ACC_LOAD});
           next_slot += 3;
           n++;
-          want--;
         end
       end
     end
@@ -1668,7 +1766,10 @@ module tb_walker #(
     return pa;
   endfunction
 
-  static function automatic bit fence_covers(input fence_rec_t f, input longint unsigned va, input int c);
+  // Does a fence cover the translation of va by a walk from the root or from a walk-cache
+  // table (start_level, start_ppn)
+  static function automatic bit fence_covers(input fence_rec_t f, input longint unsigned va, input int c,
+                                      input int start_level = -1, input longint unsigned start_ppn = 0);
     model_t m;
     model_t mf;
     ist_req_attr_t attr;
@@ -1678,7 +1779,14 @@ module tb_walker #(
     st = ctx_stage(c);
     case (f.op.kind)
       FK_VVMA: if (!(st == STG_VS || st == STG_VSG) || (f.op.has_vmid && f.op.vmid != ctxs[c].hgatp[57:44])) return 0;
-      FK_GVMA: return (st == STG_G || st == STG_VSG) && !(f.op.has_vmid && f.op.vmid != ctxs[c].hgatp[57:44]);
+      FK_GVMA: begin
+        if (!(st == STG_G || st == STG_VSG) || (f.op.has_vmid && f.op.vmid != ctxs[c].hgatp[57:44])) return 0;
+        if (!f.op.has_addr) return 1;
+        // With an address, only through the G-stage translations that the walk uses from
+        // its start, as memory stood at the command
+        m = model_ctx(va, c, attr, 0, f.t, start_level, start_ppn, longint'(f.va));
+        return m.g_probe_used;
+      end
       default: if (st != STG_S) return 0;
     endcase
     m = model_ctx(va, c, attr, 0, cycle);
@@ -1713,13 +1821,23 @@ module tb_walker #(
     return 1;
   endfunction
 
+  // The ports hold no GPA, so a FORM 2 command marks every two-stage miss of its VMID
+  static function automatic bit port_marks(input fence_rec_t f, input longint unsigned va, input int c);
+    ist_stage_e st;
+    st = ctx_stage(c);
+    if (f.op.kind == FK_GVMA)
+      return (st == STG_G || st == STG_VSG) && !(f.op.has_vmid && f.op.vmid != ctxs[c].hgatp[57:44]);
+    return fence_covers(f, va, c);
+  endfunction
+
   // Candidate times: the last covering fence start before t_req, then every later change
   static function automatic void candidate_times(input longint unsigned va, input int c, input longint t_req,
-                                          input longint t_now, ref longint times[$]);
+                                          input longint t_now, ref longint times[$], input int start_level = -1,
+                                          input longint unsigned start_ppn = 0);
     longint lower;
     lower = 0;
     for (int i = fence_log.size() - 1; i >= 0; i--) begin
-      if (fence_log[i].t <= t_req && fence_covers(fence_log[i], va, c)) begin
+      if (fence_log[i].t <= t_req && fence_covers(fence_log[i], va, c, start_level, start_ppn)) begin
         lower = fence_log[i].t;
         break;
       end
@@ -1750,6 +1868,8 @@ module tb_walker #(
     int s;
     longint times[$];
     bit ok;
+    int start_levels[$];
+    longint unsigned start_ppns[$];
     s = int'(r.port) * MQ + int'(r.mq);
     checks++;
     if (!slot[s].busy || !slot[s].in_walker) begin
@@ -1757,6 +1877,9 @@ module tb_walker #(
       return;
     end
     slot[s].in_walker = 0;
+    for (int i = kept_runs.size() - 1; i >= 0; i--)
+      if (run_of_key(kept_runs[i].run, slot[s].ctx_id, slot[s].va[49:12], s / MQ)) kept_runs.delete(i);
+    run_starts(slot[s].ctx_id, slot[s].va[49:12], s / MQ, slot[s].t_accept, start_levels, start_ppns);
     if (r.kind == RES_RETRY) begin
       retries++;
       slot[s].retries++;
@@ -1805,12 +1928,14 @@ module tb_walker #(
       times.push_back(fence_log[slot[s].drop_fence].t);
       foreach (changes[i]) if (changes[i].t > fence_log[slot[s].drop_fence].t) times.push_back(changes[i].t);
       fresh = 0;
-      foreach (times[i]) begin
-        model_t m;
-        m = model_ctx(slot[s].va, slot[s].ctx_id, slot[s].attr, 1, times[i]);
-        if (m.touches_stall && r.kind == RES_FAULT && r.cause == access_cause(slot[s].attr.access)) fresh = 1;
-        if (m.fault && r.kind == RES_FAULT && r.cause == m.cause) fresh = 1;
-        if (!m.fault && r.kind == RES_ENTRY && entry_equal(r.entry, m.entry, s / MQ, !wc_on)) fresh = 1;
+      foreach (start_levels[k]) begin
+        foreach (times[i]) begin
+          model_t m;
+          m = model_ctx(slot[s].va, slot[s].ctx_id, slot[s].attr, 1, times[i], start_levels[k], start_ppns[k]);
+          if (m.touches_stall && r.kind == RES_FAULT && r.cause == access_cause(slot[s].attr.access)) fresh = 1;
+          if (m.fault && r.kind == RES_FAULT && r.cause == m.cause) fresh = 1;
+          if (!m.fault && r.kind == RES_ENTRY && entry_equal(r.entry, m.entry, s / MQ, !wc_on)) fresh = 1;
+        end
       end
       if (!fresh) begin
         stale_answers[slot[s].drop_fence]++;
@@ -1840,39 +1965,43 @@ module tb_walker #(
         fail($sformatf("va %h answered kind %0d cause %0d ppn %h after the command, model fault %0d cause %0d ppn %h",
                        slot[s].va, r.kind, r.cause, r.entry.ppn, m.fault, m.cause, m.entry.ppn), "g_table_answer");
     end
-    candidate_times(slot[s].va, slot[s].ctx_id, slot[s].t_req, cycle, times);
     ok = 0;
-    foreach (times[i]) begin
-      model_t m;
-      m = model_ctx(slot[s].va, slot[s].ctx_id, slot[s].attr, 1, times[i]);
-      if (m.touches_stall && r.kind == RES_FAULT && r.cause == access_cause(slot[s].attr.access)) ok = 1;
-      if (m.fault && r.kind == RES_FAULT && r.cause == m.cause && r.gpa == m.gpa[PA_W-1:0] &&
-          r.implicit_access == m.implicit)
-        ok = 1;
-      if (!m.fault && r.kind == RES_ENTRY && entry_equal(r.entry, m.entry, s / MQ, !wc_on)) ok = 1;
-      if (r.implicit_write) ok = 0;
-      if (!ok && i == times.size() - 1) begin
-        fail($sformatf(
-             "slot %0d va %h satp %h acc %0d priv %0d: got kind %0d cause %0d ppn %h size %0d perm %b glob %0d, model fault %0d cause %0d ppn %h size %0d perm %b glob %0d",
-             s,
-             slot[s].va,
-             ctxs[slot[s].ctx_id].satp,
-             slot[s].attr.access,
-             slot[s].attr.priv,
-             r.kind,
-             r.cause,
-             r.entry.ppn,
-             r.entry.size,
-             r.entry.perm,
-             r.entry.glob,
-             m.fault,
-             m.cause,
-             m.entry.ppn,
-             m.entry.size,
-             m.entry.perm,
-             m.entry.glob
-             ), "scoreboard");
+    foreach (start_levels[k]) begin
+      candidate_times(slot[s].va, slot[s].ctx_id, slot[s].t_req, cycle, times, start_levels[k], start_ppns[k]);
+      foreach (times[i]) begin
+        model_t m;
+        m = model_ctx(slot[s].va, slot[s].ctx_id, slot[s].attr, 1, times[i], start_levels[k], start_ppns[k]);
+        if (m.touches_stall && r.kind == RES_FAULT && r.cause == access_cause(slot[s].attr.access)) ok = 1;
+        if (m.fault && r.kind == RES_FAULT && r.cause == m.cause && r.gpa == m.gpa[PA_W-1:0] &&
+            r.implicit_access == m.implicit)
+          ok = 1;
+        if (!m.fault && r.kind == RES_ENTRY && entry_equal(r.entry, m.entry, s / MQ, !wc_on)) ok = 1;
       end
+    end
+    if (r.implicit_write) ok = 0;
+    if (!ok) begin
+      model_t m;
+      m = model_ctx(slot[s].va, slot[s].ctx_id, slot[s].attr, 1, cycle);
+      fail($sformatf(
+           "slot %0d va %h satp %h acc %0d priv %0d: got kind %0d cause %0d ppn %h size %0d perm %b glob %0d, model fault %0d cause %0d ppn %h size %0d perm %b glob %0d",
+           s,
+           slot[s].va,
+           ctxs[slot[s].ctx_id].satp,
+           slot[s].attr.access,
+           slot[s].attr.priv,
+           r.kind,
+           r.cause,
+           r.entry.ppn,
+           r.entry.size,
+           r.entry.perm,
+           r.entry.glob,
+           m.fault,
+           m.cause,
+           m.entry.ppn,
+           m.entry.size,
+           m.entry.perm,
+           m.entry.glob
+           ), "scoreboard");
     end
     if (r.kind == RES_FAULT && r.cause == guest_cause(slot[s].attr.access)) begin
       guest_faults++;
@@ -1900,7 +2029,10 @@ module tb_walker #(
       longint unsigned satp;
       longint unsigned va;
       longint times[$];
+      longint t_fill;
       ist_req_attr_t attr;
+      int start_levels[$];
+      longint unsigned start_ppns[$];
       satp = ctxs[c].satp;
       if (!ctx_fits_entry(c, e)) continue;
       if (!ctx_used_by(c, int'(e.core))) continue;
@@ -1909,16 +2041,19 @@ module tb_walker #(
       attr = '0;
       if (ctxs[c].virt) attr.status.mxr = ctxs[c].mxr;
       // A fill held across a fence start was produced when it was first shown
-      candidate_times(va, c, fill_shown_t >= 0 ? longint'(fill_shown_t) : cycle,
-                      fill_shown_t >= 0 ? longint'(fill_shown_t) : cycle, times);
-      foreach (times[i]) begin
-        model_t m;
-        m = model_ctx(va, c, attr, 0, times[i]);
-        if (!m.walk_fault && entry_equal(e, m.entry, -1, !wc_on)) ok = 1;
-        if (debug && !ok)
-          $display("fill model ctx %0d va %h fault %0d ppn %h size %0d leaf %0d napot %0d perm %b gperm %b pbmt %0d glob %0d; got leaf %0d napot %0d perm %b gperm %b pbmt %0d glob %0d",
-                   c, va, m.walk_fault, m.entry.ppn, m.entry.size, m.entry.leaf_size, m.entry.napot, m.entry.perm,
-                   m.entry.gperm, m.entry.pbmt, m.entry.glob, e.leaf_size, e.napot, e.perm, e.gperm, e.pbmt, e.glob);
+      t_fill = fill_shown_t >= 0 ? longint'(fill_shown_t) : cycle;
+      run_starts(c, e.vpn, global_mode ? -1 : int'(e.core), t_fill, start_levels, start_ppns);
+      foreach (start_levels[k]) begin
+        candidate_times(va, c, t_fill, t_fill, times, start_levels[k], start_ppns[k]);
+        foreach (times[i]) begin
+          model_t m;
+          m = model_ctx(va, c, attr, 0, times[i], start_levels[k], start_ppns[k]);
+          if (!m.walk_fault && entry_equal(e, m.entry, -1, !wc_on)) ok = 1;
+          if (debug && !ok)
+            $display("fill model ctx %0d va %h fault %0d ppn %h size %0d leaf %0d napot %0d perm %b gperm %b pbmt %0d glob %0d; got leaf %0d napot %0d perm %b gperm %b pbmt %0d glob %0d",
+                     c, va, m.walk_fault, m.entry.ppn, m.entry.size, m.entry.leaf_size, m.entry.napot, m.entry.perm,
+                     m.entry.gperm, m.entry.pbmt, m.entry.glob, e.leaf_size, e.napot, e.perm, e.gperm, e.pbmt, e.glob);
+        end
       end
     end
     if (!any_ctx || !ok)
@@ -1987,6 +2122,142 @@ module tb_walker #(
     checks++;
   endfunction
 
+  // Walk runs
+  static function automatic bit run_of_key(input run_t r, input int c, input logic [VPN_W-1:0] vpn, input int core);
+    longint unsigned satp;
+    satp = ctxs[c].satp;
+    if (r.vpn != vpn || r.stage != ctx_stage(c) || r.vmid != ctxs[c].hgatp[57:44]) return 0;
+    if (r.asid != satp[59:44] || r.s_mode != (satp[63:60] == 4'd9)) return 0;
+    return global_mode || core < 0 || int'(r.core) == core;
+  endfunction
+
+  static function automatic bit same_run_key(input run_t a, input run_t b);
+    return a.vpn == b.vpn && a.stage == b.stage && a.vmid == b.vmid && a.asid == b.asid && a.s_mode == b.s_mode &&
+        (global_mode || a.core == b.core);
+  endfunction
+
+  // Starts that the walk answering a request, or presenting a fill, may have taken: the root,
+  // and the walk-cache table of every two-stage run of its key since t_from
+  static function automatic void run_starts(input int c, input logic [VPN_W-1:0] vpn, input int core,
+                                     input longint t_from, ref int levels[$], ref longint unsigned ppns[$]);
+    run_t found[$];
+    levels.delete();
+    ppns.delete();
+    levels.push_back(-1);
+    ppns.push_back(0);
+    if (ctx_stage(c) != STG_VSG) return;
+    for (int w = 0; w < NW; w++) if (walk_run_open[w]) found.push_back(walk_run[w]);
+    foreach (runs[i]) if (runs[i].t_end >= t_from) found.push_back(runs[i]);
+    foreach (found[i]) begin
+      bit dup;
+      if (found[i].start_level < 0 || !run_of_key(found[i], c, vpn, core)) continue;
+      dup = 0;
+      foreach (levels[k]) if (levels[k] == found[i].start_level && ppns[k] == found[i].start_ppn) dup = 1;
+      if (dup) continue;
+      levels.push_back(found[i].start_level);
+      ppns.push_back(found[i].start_ppn);
+    end
+  endfunction
+
+  static function automatic void end_run(input int w);
+    if (!walk_run_open[w]) return;
+    walk_run[w].t_end = cycle;
+    runs.push_back(walk_run[w]);
+    if (runs.size() > 512) void'(runs.pop_front());
+    walk_run_open[w] = 0;
+  endfunction
+
+  static function automatic int ctx_of_vmid(input logic [VMID_W-1:0] vmid);
+    for (int c = 0; c < NCTX; c++) if (ctxs[c].virt && ctxs[c].hgatp[63:60] != 0 && ctxs[c].hgatp[57:44] == vmid) return c;
+    return -1;
+  endfunction
+
+  // A walk-cache lookup starts a run. A walk of the key of a run that a FORM 2 command passed
+  // over must not start while that run's request waits, because the command did not cover it.
+  // A second lookup of one walk without a start pulse goes on with the same run.
+  static function automatic void start_run(input ist_wc_lookup_t l, input ist_wc_result_t r);
+    run_t n;
+    int w;
+    w = int'(l.walk);
+    n.walk = w;
+    n.vpn = l.vpn;
+    n.stage = l.stage;
+    n.s_mode = l.s_mode;
+    n.asid = l.asid;
+    n.vmid = l.vmid;
+    n.core = l.core;
+    n.start_level = r.hit ? int'(r.level) : -1;
+    n.start_ppn = r.hit ? longint'(r.ppn) : 0;
+    n.t_start = cycle;
+    n.t_end = -1;
+    n.may_stop = 0;
+    for (int i = kept_runs.size() - 1; i >= 0; i--) begin
+      if (!same_run_key(kept_runs[i].run, n)) continue;
+      if (kept_runs[i].run.walk == w && walk_pulse_t[w] <= kept_runs[i].run.t_start) continue;
+      fail($sformatf("walk of vpn %h vmid %0d started again at %0d after FORM 2 command %0d for %h at %0d passed over walk %0d, started %0d",
+                     n.vpn, n.vmid, cycle, kept_runs[i].fence, fence_log[kept_runs[i].fence].va,
+                     fence_log[kept_runs[i].fence].t, kept_runs[i].run.walk, kept_runs[i].run.t_start),
+           "g_uncovered_restart");
+      kept_runs.delete(i);
+    end
+    end_run(w);
+    walk_run[w] = n;
+    walk_run_open[w] = 1;
+  endfunction
+
+  static function automatic void note_g_used(input int w, input longint unsigned gpa, input ist_size_e span);
+    g_used_gpa[w].push_back(gpa);
+    g_used_span[w].push_back(span);
+    g_pending[w] = 0;
+  endfunction
+
+  static function automatic ist_size_e g_span_now(input int c, input longint unsigned gpa);
+    gres_t g;
+    g = g_walk(gpa, c, cycle, 0, 0, 1'b1);
+    return g.span;
+  endfunction
+
+  // A FORM 2 command with an address covers a running two-stage walk of its VMID that has
+  // used a G-stage translation holding the page. One whose translation of such a page is
+  // looked up or read may go either way. Every other run is passed over and must go on,
+  // unless an earlier broadcast may have covered it.
+  static function automatic void form2_runs(input fence_rec_t f);
+    longint probe;
+    probe = longint'(f.va);
+    for (int w = 0; w < NW; w++) begin
+      bit used;
+      bit maybe;
+      int c;
+      if (!walk_active[w] || !walk_run_open[w]) continue;
+      if (walk_run[w].stage != STG_VSG && walk_run[w].stage != STG_G) continue;
+      if (f.op.has_vmid && walk_run[w].vmid != f.op.vmid) continue;
+      c = ctx_of_vmid(walk_run[w].vmid);
+      if (c < 0) continue;
+      used = 0;
+      foreach (g_used_gpa[w][i]) begin
+        gres_t g;
+        g.span = g_used_span[w][i];
+        if (g_holds(g, g_used_gpa[w][i], probe)) used = 1;
+      end
+      maybe = 0;
+      if (g_pending[w]) begin
+        gres_t g;
+        g.span = g_span_now(c, g_pending_gpa[w]);
+        maybe = g_holds(g, g_pending_gpa[w], probe);
+      end
+      if (used || maybe) begin
+        walk_run[w].may_stop = 1;
+        for (int i = kept_runs.size() - 1; i >= 0; i--)
+          if (kept_runs[i].run.walk == w && kept_runs[i].run.t_start == walk_run[w].t_start) kept_runs.delete(i);
+        continue;
+      end
+      if (walk_run[w].may_stop) continue;
+      kept_runs.push_back('{run: walk_run[w], fence: fence_log.size() - 1});
+      g_passed++;
+      if (walk_run[w].start_level >= 0 && fence_covers(f, ctx_va(c, walk_run[w].vpn), c)) g_passed_cached++;
+    end
+  endfunction
+
   // Per-cycle input drive
   static task automatic drive();
     // Answers, fills and reads take backpressure
@@ -2022,6 +2293,7 @@ module tb_walker #(
         mem_rsp.amo   <= 1'b0;
         mem_rsp.err   <= slverr_addr.exists(mem_pend[k].addr);
         mem_rsp.data  <= slverr_addr.exists(mem_pend[k].addr) ? 64'hdead : mem_now(mem_pend[k].addr);
+        mem_rsp_addr  <= mem_pend[k].addr;
         mem_pend.delete(k);
       end
     end
@@ -2278,7 +2550,7 @@ module tb_walker #(
     end
     if (port_mark_t >= 0 && cycle >= port_mark_t) begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (slot[s].busy && slot[s].in_walker && fence_covers(fence_log[$], slot[s].va, slot[s].ctx_id))
+        if (slot[s].busy && slot[s].in_walker && port_marks(fence_log[$], slot[s].va, slot[s].ctx_id))
         begin
           slot[s].dropped = 1;
           slot[s].ever_covered = 1;
@@ -2316,7 +2588,9 @@ module tb_walker #(
 
     // Walk cache
     if (fence_start) begin
-      wc_store.delete();
+      // The G-stage test keeps first-stage entries across its commands, as the walk cache
+      // does, so that walks start below the VS root table page that some commands name
+      if (!(directed == 3 && fence_op.kind == FK_GVMA)) wc_store.delete();
       wcg_store.delete();
       gpa_store.delete();
     end
@@ -2356,6 +2630,44 @@ module tb_walker #(
     wc_pipe_valid[1] = wc_pipe_valid[0];
     wc_pipe_valid[0] = wc_lookup_valid;
     if (wc_lookup_valid) wc_pipe[0] = wc_lookup_model(wc_lookup);
+
+    // Walk runs and the G-stage translations that they use. A translation that arrives in
+    // the cycle of a command start still counts as looked up.
+    for (int w = 0; w < NW; w++) begin
+      if (walk_restart[w]) begin
+        end_run(w);
+        walk_pulse_t[w] = cycle;
+        g_pending[w] = 0;
+        g_used_gpa[w].delete();
+        g_used_span[w].delete();
+        walk_gctx[w] = -1;
+      end else if (!walk_active[w]) begin
+        end_run(w);
+      end
+    end
+    if (wc_lookup_valid) start_run(wc_lookup, wc_pipe[0]);
+    if (wcg_lookup_valid) begin
+      int w;
+      w = int'(wcg_lookup.walk);
+      if (g_pending[w] && walk_gctx[w] >= 0) note_g_used(w, g_pending_gpa[w], g_span_now(walk_gctx[w], g_pending_gpa[w]));
+      walk_gctx[w] = ctx_of_vmid(wcg_lookup.vmid);
+      g_pending[w] = walk_gctx[w] >= 0;
+      g_pending_gpa[w] = {14'd0, wcg_lookup.gvpn, 12'd0};
+    end
+    if (fence_start && fence_op.broadcast) begin
+      if (fence_op.kind == FK_GVMA && fence_op.has_addr) begin
+        form2_runs(fence_log[$]);
+      end else begin
+        kept_runs.delete();
+        for (int w = 0; w < NW; w++) walk_run[w].may_stop = 1;
+      end
+    end
+    if (gpa_result_valid && gpa_result.hit && gpa_result.pbmt == 0 && g_pending[gpa_result.walk])
+      note_g_used(int'(gpa_result.walk), g_pending_gpa[gpa_result.walk], gpa_result.size);
+    if (mem_rsp_valid && g_pending[mem_rsp.walk] && walk_gctx[mem_rsp.walk] >= 0 &&
+        mem_rsp_addr == g_leaf_addr(walk_gctx[mem_rsp.walk], g_pending_gpa[mem_rsp.walk]))
+      note_g_used(int'(mem_rsp.walk), g_pending_gpa[mem_rsp.walk],
+                  g_span_now(walk_gctx[mem_rsp.walk], g_pending_gpa[mem_rsp.walk]));
 
     // PMP
     pmp_pipe[1] = pmp_pipe[0];
@@ -2660,7 +2972,9 @@ module tb_walker #(
       end
       // FORM 2 commands of VMID 3 with an address above 64 GiB every 20 to 30 cycles for
       // 8,000 cycles while nested walks of VMIDs 3 and 4 run. No walk uses those pages, so
-      // every request is answered within 4,000 cycles although the ports mark it.
+      // every request is answered within 4,000 cycles although the ports mark it. Every
+      // twentieth command names the VS root table page after a change of its G-stage leaf,
+      // and walks that start below that table must go on through it.
       "bcast_gvma_stream": begin
         directed = 3;
         nested = 1;
@@ -2730,6 +3044,10 @@ module tb_walker #(
       walk_fill_due[w] = 0;
       walk_t_start[w] = 0;
       walk_late[w] = 0;
+      walk_run_open[w] = 0;
+      walk_pulse_t[w] = 0;
+      g_pending[w] = 0;
+      walk_gctx[w] = -1;
     end
     for (int q = 0; q < SLOTS; q++) retry_fill_due[q] = 0;
     for (int i = 0; i < 3; i++) begin
@@ -2872,6 +3190,9 @@ module tb_walker #(
         "requests %0d answers %0d entries %0d page faults %0d access faults %0d retries %0d fills %0d walks %0d expiries %0d guest faults %0d implicit %0d G hits %0d %0d fences %0d broadcasts %0d drops %0d stale %0d stale picks %0d late kept %0d max outstanding %0d checks %0d",
         issued, answered, entries, page_faults, access_faults, retries, fills, starts, expiries, guest_faults, implicit_faults, gpa_hits, wcg_hits, fences,
         broadcasts, drops, stale_total, stale_picks, late_kept, max_outstanding, checks);
+    if (directed >= 3)
+      $display("FORM 2 commands passed over %0d walks, %0d of them from a walk-cache table below a covered page",
+               g_passed, g_passed_cached);
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
     $finish;
