@@ -1672,8 +1672,19 @@ survivor fails ``make mutants`` unless its row is one of the two waived below.
   of VMIDs 3 and 4 start one every 150 cycles, and every request must be answered within
   4,000 cycles although the ports mark it. Every twentieth command follows a change of U
   in the G-stage leaf of VMID 3's VS root table page and names that page, so the
-  scoreboard also sees whether a walk that used the old translation answers from it. The first two run in both
-  builds on seeds 1 and 2.
+  scoreboard also sees whether a walk that used the old translation answers from it.
+  The bench follows each walk from its walk-cache lookup through its G-stage lookups,
+  GPA-to-HPA hits and G-stage leaf reads. A walk that has used a translation holding the
+  command's page, or whose lookup or read of one is in flight at the command, may be
+  restarted. Every other walk of the VMID must go on, and a new walk of its page while
+  its request waits fails the run (``g_uncovered_restart``). The scoreboard and the fill
+  check take the model's walk from the root and from the walk-cache table of each walk
+  of the page, each bounded by the last command whose page that walk would use. The
+  first-stage walk-cache model keeps its entries across these commands, as the walk
+  cache does, so in 39 of seeds 1 to 40 commands for the root table page pass over
+  walks that start below it (up to ten a run). Seed 19 has none, because its root
+  table page is mapped execute-only and every walk of VMID 3 faults there. The first
+  two tests run in both builds on seeds 1 and 2.
 
   .. list-table::
      :header-rows: 1
@@ -1690,19 +1701,20 @@ survivor fails ``make mutants`` unless its row is one of the two waived below.
        - pass, 348 and 346 walks for 24 requests
      * - ``full_bcast_gvma_stream`` seeds 1, 2
        - fail: ``answer_limit`` for all 32 requests, 3,837 and 3,819 walks
-       - pass, 42 and 47 walks for 32 requests, 15 covering commands each
+       - pass, 40 and 44 walks for 32 requests, walks passed over 233 and 358 times
 
   The release RTL runs of ``bcast_gvma_stream`` were made with an earlier form of the
   test, in which all 32 requests were issued at once and no command covered them. The
   full-build runs of the first two tests were not made on the release RTL.
 
-  A deliberate test bug in a copy of the RTL drops the compare with the G-stage
-  translations that a walk used for its VS table pages, so a walk past its root table
-  is no longer marked by a command for that table page. ``bcast_gvma_stream`` seeds 1
-  and 2 failed on the copy with ``scoreboard`` (6 and 10), ``fill_mismatch`` (5 and 5) and
-  ``wc_fill_not_table`` (2 and 5), before that fill check was corrected to judge VS
-  table entries in guest physical terms. The copy has not been run against the
-  corrected bench, and ``bcast_gvma_table`` now covers this case directly. On this RTL the native top-level tests
+  Three deliberate test bugs in copies of the RTL were run on seeds 1 to 40 of
+  ``bcast_gvma_stream``. A walker that marks no walk that a FORM 2 command with an
+  address covers, and one that also makes no walk a G-stage suspect, fail 39 seeds
+  with ``scoreboard`` and ``fill_mismatch``, among them seeds 1 and 2. Seed 19 passes on
+  both, because its walks of VMID 3 fault at the root whatever U holds. A walker that
+  restarts every nested walk of the command's VMID fails all 40 seeds with
+  ``g_uncovered_restart`` and ``answer_limit``. ``bcast_gvma_table`` covers a walk past
+  its root table directly. On this RTL the native top-level tests
   ``bcast_random``, ``fence_stream_covering``, ``bcast_answer_stream``,
   ``bcast_latency_addr`` (18 cycles), ``bcast_latency_all`` (281 cycles) and ``random``
   pass on seed 1, and in the full build the same six with ``bcast_latency_nested`` and
