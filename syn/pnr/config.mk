@@ -39,6 +39,12 @@ ifeq ($(UNIT),ist_ras)
 export VERILOG_TOP_PARAMS = NUM_ERR_SRC 28
 endif
 
+# With the IOMMU statistics the register file has 1,403 ports, seven more than the pin
+# places along the edge of its die at 45% utilization
+ifeq ($(UNIT),ist_regs)
+export CORE_UTILIZATION = 35
+endif
+
 # Reduced sizes of the units past 40,000 cells, as in make elab
 ifeq ($(UNIT),ist_core_port)
 export VERILOG_TOP_PARAMS = NUM_SLICES 2 ITLB_ENTRIES 4 DTLB_ENTRIES 4 MISSQ_ENTRIES 4
