@@ -660,7 +660,8 @@ the specification documents of the block.
        OR tree, and the rejoin pick leaves out last cycle's winner by its registered
        grant bit. A rejoining slot is pushed at most 129 cycles after its walk gives up
        its context.
-     - ``make synth`` (full ist_walker), ``unit:walker`` (``a_rejoin_wait``),
+     - ``make synth`` (full ist_walker), ``make pnr`` (ist_walker, ist_router,
+       ist_shoot, ist_shoot_slots), ``unit:walker`` (``a_rejoin_wait``),
        ``make formal`` (``rr_arb``)
    * - C24
      - A G-only request (vsatp Bare) with VA 0xFF00_0000_0000_1000 under Sv39x4 is

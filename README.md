@@ -29,9 +29,9 @@ specification and design documents in `doc/`, the Murphi models of the fence pro
 the SymbiYosys proofs, the mutant table, and the synthesis, layout and netlist flows in
 `syn/`. Every unit and the top of both builds keep the 375 ps of slack that we require
 before placement on this RTL (`make synth`, full top 419.8 ps, full walker 601.1 ps).
-The units were laid out without a DRC or timing violation on earlier RTL, the large ones
-at reduced sizes and the slice at 64 sets (`make pnr`), and six units that this RTL
-changed have not been laid out again. The netlist tests pass in both builds on this RTL (`make netlist-test`).
+Every unit of the full build is laid out without a DRC violation, an unrouted net or
+negative slack at either corner, the large ones at reduced sizes and the slice at 64 sets
+(`make pnr`), and the netlist tests pass in both builds on this RTL (`make netlist-test`).
 Every random test draws the same traffic from its seed in every build. The open points
 are in the known issues.
 
@@ -175,7 +175,7 @@ Targets of the requirements, measured against a 40-cycle memory model:
 | IOMMU command of one address, 16 walks in flight, no APB command | at most 60 cycles | 17 native, 21 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
 | IOMMU command of every ASID, 16 walks in flight, no APB command | at most 400 cycles | 278 native, 282 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
 | Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.25 native, 0.18 full | `make test` (top test `campaign` of each build) |
-| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.18 full, on the release 1.0 RTL (not run on this RTL) | `make campaign` |
+| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.18 full | `make campaign` |
 
 The throughput figures count only answers that missed the L1, and the tests print the L1
 hits beside them. Each core cycles over 256 pages, so a 48-entry DTLB whose pseudo-LRU
@@ -245,34 +245,34 @@ corners, `syn/pnr_report.py`):
 
 | Unit | Sizes | Cells after layout | Area (µm²) | Utilization | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| ist_regs | default | 4,465 | 532 | 55% | 1,142.3 | 40.5 | 1,590.9 | 28.5 | 0 | 0 | pass |
+| ist_regs | default | 4,560 | 537 | 44% | 1,163.4 | 36.0 | 1,605.4 | 29.4 | 0 | 0 | pass |
 | ist_mem | default | 6,026 | 833 | 48% | 1,291.0 | 31.0 | 1,804.1 | 23.5 | 0 | 0 | pass |
 | ist_pmp | default | 42,066 | 6,290 | 47% | 585.9 | 31.4 | 1,409.3 | 21.1 | 0 | 0 | pass |
-| ist_shoot | default | 23,434 | 3,359 | 47% | 1,054.0 | 43.8 | 1,740.7 | 28.1 | 0 | 0 | pass |
+| ist_shoot | default | 26,415 | 3,831 | 47% | 1,026.8 | 42.1 | 1,735.0 | 28.0 | 0 | 0 | pass |
 | ist_ras | default, 28 error sources | 26,107 | 3,277 | 47% | 843.1 | 46.3 | 1,629.5 | 29.8 | 0 | 0 | pass |
-| ist_shoot_slots | default | 11,753 | 1,734 | 49% | 297.1 | 46.3 | 1,338.7 | 30.0 | 0 | 0 | pass |
-| ist_walker | 2 ports, 2 slices, 4-entry miss queues, 2 walkers | 25,084 | 3,327 | 47% | 831.2 | 35.8 | 1,715.2 | 23.3 | 0 | 0 | pass |
-| ist_router | 2 ports, 2 slices, 4 giant entries | 24,159 | 3,344 | 48% | 701.6 | 33.9 | 1,512.8 | 25.2 | 0 | 0 | pass |
+| ist_shoot_slots | default | 12,108 | 1,750 | 48% | 246.8 | 58.3 | 1,339.5 | 37.9 | 0 | 0 | pass |
+| ist_walker | 2 ports, 2 slices, 4-entry miss queues, 2 walkers | 28,191 | 3,750 | 47% | 773.7 | 48.0 | 1,601.6 | 26.2 | 0 | 0 | pass |
+| ist_router | 2 ports, 2 slices, 4 giant entries | 23,742 | 3,337 | 48% | 695.0 | 36.8 | 1,514.4 | 25.6 | 0 | 0 | pass |
 | ist_walk_cache | 4 entries in each cache | 24,225 | 3,598 | 45% | 625.0 | 48.2 | 1,576.2 | 32.8 | 0 | 0 | pass |
-| ist_slice | 64 sets on 8 macros of 64x256 | 42,145 | 18,169 | 36% | 252.7 | 37.0 | 1,288.7 | 20.7 | 0 | 0 | pass |
-| ist_core_port | 2 slices, 4-entry ITLB, DTLB and miss queue | 35,474 | 5,000 | 47% | 499.0 | 14.9 | 1,415.7 | 17.1 | 0 | 0 | pass |
+| ist_slice | 64 sets on 8 macros of 64x256 | 41,453 | 18,132 | 36% | 311.3 | 49.0 | 1,282.3 | 26.2 | 0 | 0 | pass |
+| ist_core_port | 2 slices, 4-entry ITLB, DTLB and miss queue | 36,212 | 5,101 | 47% | 406.0 | 22.6 | 1,399.5 | 23.0 | 0 | 0 | pass |
 
-ist_ras was laid out with the 28 error sources that the top gives it, and ist_shoot_slots
-at its default size, both at the start of this RTL's work (33 and 13 minutes). Since
-then the round-robin arbiter picks through prefix trees (the same grants in every
-cycle), which ist_shoot_slots, ist_shoot, ist_router and ist_walker use, and the entry
-format, the slice's guest fences, the port's direct answers and the walker's merge and
-answer rules have changed. So ist_core_port, ist_router, ist_slice, ist_walker,
-ist_shoot and ist_shoot_slots have not been laid out on this RTL, and ist_shoot has not
-been laid out since the IOMMU queue was added. ist_walk_cache, ist_mem, ist_pmp, ist_ras
-and ist_regs have not changed since their layouts.
+Seven units were laid out on this RTL, one at a time on the 8-CPU machine: ist_slice
+(52 minutes, with a peak of 22.9 GB in detailed routing at six threads), ist_shoot_slots
+(24 minutes), ist_walker (40 minutes, 11.3 GB), ist_router (31 minutes, 10.0 GB),
+ist_core_port (43 minutes, 13.8 GB), ist_shoot (24 minutes, 10.8 GB) and ist_regs (16 minutes at
+two threads, beside another layout). With the IOMMU statistics ist_regs has 1,403 ports,
+and at 45% utilization the edge of its die holds only 1,396 pins, so it is laid out at
+35%. ist_mem, ist_pmp, ist_ras and ist_walk_cache were laid out on earlier commits. For
+each of them Yosys elaborates the RTL of that commit and this RTL, at the layout's sizes,
+to the same flattened netlist (after `proc`, `flatten` and `opt`), so their rows stand.
 ist_pmp has 42,452 cells after the flow's own synthesis and was laid out whole at its
 default size, with 1 h 40 min of run time and a peak of 16 GB in detailed routing. The
 units past 40,000 cells are laid out at the reduced sizes of `syn/pnr/config.mk`. The
 slice at its default size, on eight 256x256 macros, did not route within the machine's
-memory in two attempts; at 64 sets it ended in congested global routing once with a
-2 µm macro halo at 45% utilization, and routed with the platform's 10 µm halo at 35%
-(55 minutes, a peak of 20 GB in detailed routing at six threads).
+memory in two attempts, so it is laid out at 64 sets on the platform's 64x256 macros,
+with the platform's 10 µm macro halo and 35% utilization for pin escape. No layout uses
+an ECO or a metal change, and the tree holds no such scripts.
 
 The netlists of ist_top at the reduced sizes of `make elab` pass `make netlist-test` in
 both builds on this RTL. Verilator runs `smoke` with the full scoreboard on a copy of
@@ -318,18 +318,16 @@ Failing runs listed in `dv/known_failures.txt` (each fails only the check named)
 
 Missed targets and work not done:
 
-- Layout: ist_core_port, ist_router, ist_slice, ist_walker, ist_shoot and ist_shoot_slots
-  changed after their last layouts and have not been laid out on this RTL, so the layout
-  sign-off of this RTL is not done. The slice at its default size (eight 256x256 macros)
-  was stopped twice by the memory limit in detailed routing (14 GB at eight threads, over
-  20 GB at four) after clock-tree synthesis had shown no setup or hold violation, so it
-  is laid out at 64 sets. ist_core_port, ist_router, ist_walker and ist_walk_cache are
-  laid out at reduced sizes only, as planned, and the top is not laid out.
+- Layout: the slice at its default size (eight 256x256 macros) was stopped twice by the
+  memory limit in detailed routing (14 GB at eight threads, over 20 GB at four) after
+  clock-tree synthesis had shown no setup or hold violation, so it is laid out at 64
+  sets, where detailed routing took 22.9 GB of the machine's 23 GB. ist_core_port,
+  ist_router, ist_walker and ist_walk_cache are laid out at reduced sizes only, as
+  planned, and the top is not laid out.
 - CI time: the clean-clone `.ci/run` of this RTL took 34 minutes beside other work, over
   the 30 that we keep. Its longest part is the full build's top-level suite in the
   instrumented build (2,030 s). A run on an otherwise idle machine has not been timed.
-- Release checks of this RTL not run: `make campaign` (20,000 injections), `make model`
-  and `make equiv-slice` (see the weaknesses below).
+- `make equiv-slice` does not pass on this RTL (see the weaknesses below).
 - Netlist tests: with the vendor's cell models in place of the Liberty functions, the
   Verilator run of `smoke` on the native netlist stops at cycle 52 on `a_req_stable`.
   The vendor flops write their outputs at the clock edge before the core model's clocked
@@ -337,14 +335,12 @@ Missed targets and work not done:
   port and the assertion use the ready from before the edge. The testbench's agents do
   not yet take the design's outputs as sampled before the edge, as the IOMMU monitor
   does. The Icarus start from X uses the vendor's models and passes.
-- Layout of ist_shoot with the IOMMU queue (`make pnr` with `PNR_UNITS=ist_shoot`, full
-  build, on the shoot logic before the arbiter change) placed 26,063 cells and reached 1,112.9 ps of WC setup
-  slack with no hold violation after clock-tree synthesis and 1,044.5 ps after global
-  routing, and was then stopped by the memory limit in detailed routing, beside a CI run
-  on the same machine, so it has no routed result.
-- The rumur fence model has no IOMMU command source: each earlier run with broadcasts
-  and queued local fences already passed twelve million states and five minutes. It
-  models the new count rule with a stream of broadcasts of other pages, but not suspects.
+- The rumur fence model checks IOMMU commands with one port and a queue of two
+  (`fence_iommu`, 1,826,571 states in 24 s of `make model`). With two ports and queued
+  local fences the run had not finished at 49 million states. It does not check the
+  order of IOMMU completions, the IOMMU reset or that APB and IOMMU commands never merge,
+  which the ist_shoot proofs cover. It models the new count rule with a stream of
+  broadcasts of other pages, but not suspects.
 
 Weaknesses of the checks:
 
@@ -401,11 +397,12 @@ Weaknesses of the checks:
   proved partitions had six not equivalent (`fence_done_r`, `fence_hold_r`,
   `seen_count_r`, `fill_alive`, `fill_write`, `inj_take`). The reference has not been
   brought forward.
-- The walker bench's `bcast_gvma_stream` fails on seeds 4, 7, 16, 18, 22 and 27 of 40 (the
-  suite runs seeds 1 and 2). Four of them were traced: a walk that starts from a VS
-  walk-cache entry below the root has not used the G-stage translation of the root page,
-  so a FORM 2 command for that page rightly leaves it running, but the bench's model
-  takes every HFENCE.GVMA of the VMID as covering and always walks from the root.
+- The walker bench's check that a FORM 2 command with an address leaves alone the walks
+  that it does not cover (`g_uncovered_restart`, `bcast_gvma_stream`, full build) follows
+  walks by their first-stage walk-cache lookups. It therefore judges nested walks only,
+  and sees a wrongful restart as a new walk of the same page while the request waits.
+  G-only walks under such commands are not checked. `bcast_gvma_stream` passes on seeds
+  1 to 40.
 - A merged load that walks again after a nested walk's failed A/D update can merge into
   the walk of another failing store of the same page, so it is sent back once for each
   such store.
