@@ -11,7 +11,9 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build/top}
 rtl=${RTL_DIR:-$root/rtl}
 logs=$build/logs
-jobs=${JOBS:-4}
+# Tests run one per CPU (JOBS sets another count), so that a suite that ends last in
+# make ci uses the whole machine; each run takes well under 100 MB
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$logs"
 
 default_tests=(
