@@ -176,6 +176,8 @@ module ist_core_port_missq
   logic          [MISSQ_ENTRIES-1:0] cand            [   NUM_SLICES];
   logic          [MISSQ_ENTRIES-1:0] oldest          [   NUM_SLICES];
   logic          [MISSQ_ENTRIES-1:0] accepted;
+  ist_probe_t                        offer           [MISSQ_ENTRIES];
+  ist_probe_t                        offer_or        [   NUM_SLICES];
 
   // VMID slots
   logic          [MISSQ_ENTRIES-1:0] mapped;
@@ -321,20 +323,30 @@ module ist_core_port_missq
     end
   end
 
+  // The oldest entry of a slice is one-hot (a_one_oldest: the age matrix orders every
+  // two valid entries), so each probe is an AND-OR of the entries' fields. A chain of
+  // priority muxes here sat on the path from a miss-queue valid bit into the router's
+  // giant lookup, which crosses the port boundary.
+  always_comb begin
+    for (int i = 0; i < MISSQ_ENTRIES; i++) begin
+      offer[i] = '0;
+      offer[i].mq = MQ_W'(i);
+      offer[i].key = key_r[i];
+      offer[i].force_walk = force_r[i];
+      offer[i].attr = attr_r[i];
+    end
+  end
+
   always_comb begin
     accepted = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
       o_probe_req[s] = cand[s] != '0;
-      o_probe[s] = '0;
-      o_probe[s].port = i_port_id;
+      offer_or[s] = '0;
       for (int i = 0; i < MISSQ_ENTRIES; i++) begin
-        if (oldest[s][i]) begin
-          o_probe[s].mq = MQ_W'(i);
-          o_probe[s].key = key_r[i];
-          o_probe[s].force_walk = force_r[i];
-          o_probe[s].attr = attr_r[i];
-        end
+        offer_or[s] = offer_or[s] | (offer[i] & {$bits(ist_probe_t){oldest[s][i]}});
       end
+      o_probe[s] = offer_or[s];
+      o_probe[s].port = i_port_id;
       if (i_probe_accept[s]) accepted = accepted | oldest[s];
     end
   end
