@@ -705,3 +705,15 @@ the specification documents of the block.
        single-stage walk, or walks again after a nested or G-only walk.
      - ``unit:walker`` (``merge_fail_*``, ``nested_merge_*``),
        ``full:merged_load_failed_update``
+   * - C28
+     - ``make synth`` of the full top gives 348.7 ps where we keep 375 ps, on 80
+       endpoints from a port's miss-queue valid bits through the oldest-entry pick and
+       the probe's field select into the router's giant lookup and probe register. The
+       select was a chain of sixteen priority muxes. The top had kept 419.8 ps before
+       the fence compare lost an argument that every caller set to 0, a change that
+       left the logic equal.
+     - missed timing margin
+     - The oldest entry of a slice is one-hot (assertion ``a_one_oldest``), so each
+       probe is an AND-OR of the entries' fields under that pick.
+     - ``make synth`` (full ist_core_port and ist_top), ``unit:core_port``,
+       ``make formal`` (``core_port_missq``), ``make pnr`` (ist_core_port)
