@@ -28,7 +28,7 @@ top-level and unit testbenches with the C reference model, the register header, 
 specification and design documents in `doc/`, the Murphi models of the fence protocol,
 the SymbiYosys proofs, the mutant table, and the synthesis, layout and netlist flows in
 `syn/`. Every unit and the top of both builds keep the 375 ps of slack that we require
-before placement on this RTL (`make synth`, full top 419.8 ps, full walker 601.1 ps).
+before placement on this RTL (`make synth`, full top 481.8 ps, full walker 548.9 ps).
 Every unit of the full build is laid out without a DRC violation, an unrouted net or
 negative slack at either corner, the large ones at reduced sizes and the slice at 64 sets
 (`make pnr`), and the netlist tests pass in both builds on this RTL (`make netlist-test`).
@@ -218,10 +218,10 @@ picks into chains as long as the cache.
 
 | Unit | Native cells | Native flops | Native area (µm²) | Native slack (ps) | Full cells | Full flops | Full area (µm²) | Full slack (ps) |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
-| ist_core_port | 123,717 | 17,285 | 17,388.1 | 848.5 | 149,298 | 18,279 | 20,294.3 | 824.5 |
-| ist_router | 155,008 | 10,263 | 18,617.6 | 684.7 | 155,008 | 10,263 | 18,617.6 | 684.7 |
-| ist_slice (plus 8 macros of 256x256) | 44,835 | 5,293 | 6,021.4 | 672.6 | 48,257 | 5,339 | 6,404.8 | 648.6 |
-| ist_walker | 169,457 | 14,897 | 20,402.9 | 877.7 | 302,413 | 20,056 | 34,756.5 | 601.1 |
+| ist_core_port | 118,100 | 17,285 | 16,952.8 | 749.1 | 141,919 | 18,279 | 19,735.2 | 796.3 |
+| ist_router | 156,707 | 10,263 | 18,646.4 | 686.2 | 156,707 | 10,263 | 18,646.4 | 686.2 |
+| ist_slice (plus 8 macros of 256x256) | 44,874 | 5,293 | 6,040.5 | 641.4 | 48,403 | 5,339 | 6,401.9 | 634.5 |
+| ist_walker | 168,445 | 14,897 | 20,340.4 | 910.5 | 303,264 | 20,056 | 34,817.6 | 548.9 |
 | ist_walk_cache | 39,295 | 4,341 | 5,659.0 | 625.6 | 136,905 | 16,264 | 20,009.0 | 387.6 |
 | ist_mem | 3,479 | 635 | 488.4 | 1,617.6 | 5,222 | 1,016 | 753.5 | 1,583.4 |
 | ist_pmp | 33,523 | 7,524 | 5,418.5 | 525.5 | 33,523 | 7,524 | 5,418.5 | 525.5 |
@@ -229,16 +229,19 @@ picks into chains as long as the cache.
 | ist_shoot_slots | none |  |  |  | 11,073 | 1,768 | 1,553.2 | 711.6 |
 | ist_ras | 19,382 | 2,309 | 2,589.7 | 524.1 | 19,382 | 2,309 | 2,589.7 | 524.1 |
 | ist_regs | 2,736 | 396 | 388.2 | 1,491.5 | 2,490 | 396 | 366.6 | 1,465.7 |
-| ist_top (plus 64 macros of 256x256) | 1,796,464 | 224,692 | 244,434.7 | 470.7 | 2,271,748 | 252,243 | 301,304.7 | 419.8 |
+| ist_top (plus 64 macros of 256x256) | 1,752,527 | 224,692 | 241,071.4 | 503.2 | 2,216,434 | 252,243 | 296,899.3 | 481.8 |
 
-Both builds were run on this RTL, every unit and then the top (65 minutes for the full
-build and 40 for the native one, one unit at a time beside other work), before the fence
-function lost its slot argument, which every caller set to 0. Every unit of both builds
-and both tops keep the 375 ps of slack that we require before placement. The tops' worst
-paths run from a port's miss queue into the router's probe register (full 419.8 ps,
-native 470.7 ps), and timing the full top took 6.7 GB. The rejoin pick of the walker,
-which had cost -766 ps, now picks through prefix trees (design review row C23), and the
-full walker's worst path is the merge key's compare into the requester table (601.1 ps).
+Both builds were run on this RTL, every unit and then the top (17 minutes for the full
+build and 12 for the native one, beside a layout), and every unit of both builds and both
+tops keep the 375 ps of slack that we require before placement. The tops' worst paths run
+from a slice's fence queue count into the router's probe register (full 481.8 ps, native
+503.2 ps), and timing the full top took 6.6 GB. A port's probe is an AND-OR of its
+miss-queue entries under the one-hot oldest pick; written as a chain of priority muxes
+it had left the full top 348.7 ps on the path from the miss queue into the router's
+giant lookup (design review row C28). The rejoin pick of the walker, which had cost
+-766 ps, picks through prefix trees (design review row C23), and the full walker's worst
+path runs into its requester table (548.9 ps). The tightest unit is the full walk cache
+(387.6 ps).
 
 Layout with the stock OpenROAD flow on ASAP7 (`make pnr`, full build, 2.5 ns, WC and BC
 corners, `syn/pnr_report.py`):
@@ -255,13 +258,14 @@ corners, `syn/pnr_report.py`):
 | ist_router | 2 ports, 2 slices, 4 giant entries | 23,742 | 3,337 | 48% | 695.0 | 36.8 | 1,514.4 | 25.6 | 0 | 0 | pass |
 | ist_walk_cache | 4 entries in each cache | 24,225 | 3,598 | 45% | 625.0 | 48.2 | 1,576.2 | 32.8 | 0 | 0 | pass |
 | ist_slice | 64 sets on 8 macros of 64x256 | 41,453 | 18,132 | 36% | 311.3 | 49.0 | 1,282.3 | 26.2 | 0 | 0 | pass |
-| ist_core_port | 2 slices, 4-entry ITLB, DTLB and miss queue | 36,212 | 5,101 | 47% | 406.0 | 22.6 | 1,399.5 | 23.0 | 0 | 0 | pass |
+| ist_core_port | 2 slices, 4-entry ITLB, DTLB and miss queue | 36,057 | 5,061 | 47% | 494.2 | 14.1 | 1,432.4 | 16.2 | 0 | 0 | pass |
 
-Seven units were laid out on this RTL, one at a time on the 8-CPU machine: ist_slice
-(52 minutes, with a peak of 22.9 GB in detailed routing at six threads), ist_shoot_slots
-(24 minutes), ist_walker (40 minutes, 11.3 GB), ist_router (31 minutes, 10.0 GB),
-ist_core_port (43 minutes, 13.8 GB), ist_shoot (24 minutes, 10.8 GB) and ist_regs (16 minutes at
-two threads, beside another layout). With the IOMMU statistics ist_regs has 1,403 ports,
+Seven units were laid out on this RTL, one at a time on the 8-CPU machine: ist_core_port
+(34 minutes at six threads, 12.8 GB, beside `make synth`) after its probe pick became an
+AND-OR, and before that change, which touches no other unit's sources, ist_slice (52
+minutes, with a peak of 22.9 GB in detailed routing at six threads), ist_shoot_slots (24
+minutes), ist_walker (40 minutes, 11.3 GB), ist_router (31 minutes, 10.0 GB), ist_shoot
+(24 minutes, 10.8 GB) and ist_regs (16 minutes at two threads, beside another layout). With the IOMMU statistics ist_regs has 1,403 ports,
 and at 45% utilization the edge of its die holds only 1,396 pins, so it is laid out at
 35%. ist_mem, ist_pmp, ist_ras and ist_walk_cache were laid out on earlier commits. For
 each of them Yosys elaborates the RTL of that commit and this RTL, at the layout's sizes,
@@ -282,11 +286,11 @@ with an address) during its traffic, and the IOMMU agent checks its completion.
 
 | Build | Cells | Synthesis | `smoke` on the netlist | Start from X |
 |---|---:|---:|---|---|
-| Native | 170,061 | 345 s | pass, 654 answers, 679 checks | pass, 2,000 cycles |
-| Full | 253,971 | 555 s | pass, 654 answers, 679 checks | pass, 2,000 cycles |
+| Native | 170,196 | 263 s | pass, 654 answers, 679 checks | pass, 2,000 cycles |
+| Full | 252,440 | 443 s | pass, 654 answers, 679 checks | pass, 2,000 cycles |
 
-The whole target took 37 minutes beside other builds, with a peak of 4.1 GB in the full
-build's Verilator run. On a copy of the netlist wrapper with a deliberate test bug (bit
+The whole target took 30 minutes with nothing beside it, with a peak of 4.1 GB in the
+full build's Verilator run. On a copy of the netlist wrapper with a deliberate test bug (bit
 12 of core 0's physical addresses inverted) `smoke` failed with 614 scoreboard errors, on
 the RTL before the release 1.0 timing changes.
 
