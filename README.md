@@ -175,7 +175,7 @@ Targets of the requirements, measured against a 40-cycle memory model:
 | IOMMU command of one address, 16 walks in flight, no APB command | at most 60 cycles | 17 native, 21 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
 | IOMMU command of every ASID, 16 walks in flight, no APB command | at most 400 cycles | 278 native, 282 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
 | Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.25 native, 0.18 full | `make test` (top test `campaign` of each build) |
-| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.18 full | `make campaign` |
+| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.18 full, on the RTL before the port's probe pick became an AND-OR | `make campaign` |
 
 The throughput figures count only answers that missed the L1, and the tests print the L1
 hits beside them. Each core cycles over 256 pages, so a 48-entry DTLB whose pseudo-LRU
@@ -199,8 +199,8 @@ Coverage of this RTL (`make coverage`, in a clean-clone `.ci/run` of this RTL an
 
 | Build | Lines | Branches | Before exclusions | Cover points |
 |---|---:|---:|---|---|
-| Native | 98.9% (2,719 of 2,750) | 98.2% (1,065 of 1,085) | 91.8% and 89.7% | all 114 points of the native build reached |
-| Full | 99.6% (3,448 of 3,463) | 98.8% (1,349 of 1,366) | 98.8% and 97.7% | all 168 points of the full build reached |
+| Native | 98.9% (2,723 of 2,754) | 98.2% (1,063 of 1,083) | 91.8% and 89.6% | all 114 points of the native build reached |
+| Full | 99.6% (3,452 of 3,467) | 98.8% (1,347 of 1,364) | 98.8% and 97.7% | all 168 points of the full build reached |
 
 Both builds meet the 90% of the requirements after the exclusions of
 `dv/coverage_exclusions.tsv`, each with its reason. In the native build the full-build
@@ -294,19 +294,16 @@ full build's Verilator run. On a copy of the netlist wrapper with a deliberate t
 12 of core 0's physical addresses inverted) `smoke` failed with 614 scoreboard errors, on
 the RTL before the release 1.0 timing changes.
 
-CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 34
-minutes (2,040 s of wall time) on the 8-CPU machine, with its packages already installed
-and one synthesis job and a unit-bench build beside it. `make test` inside `make
-coverage` took 2,031 s (7,308 s of CPU), the native top-level suite 1,534 s and the full
-one 2,030 s, beside `make mutants` (1,503 s, 5,463 s of CPU) and `make formal` (30 tasks
-and runs, all passing) and the lint and elaboration jobs. The suites gave 900 passed and
-0 failed, with the one listed known failure, and the coverage judge passed. `make
-mutants` gave `72 killed, 3 proven, 2 waived, 1 failures`: row 78 survived, because the
-walker bench's walk-cache fill check that had killed it flagged fills that the
-specification allows and was corrected. The walker test `bcast_gvma_table` (full build) was then
-written for it and kills it (`make mutants MUTANT_ROWS=78`). The whole of `.ci/run` has
-not been run again after that test. A machine that must first install the packages adds
-the download and installation time.
+CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 26.5
+minutes (1,589 s of wall time) on the 8-CPU machine with nothing beside it, its packages
+already installed and the compiler cache empty. `make test` inside `make coverage` took
+1,582 s (6,860 s of CPU), the native top-level suite 1,372 s and the full one 1,533 s,
+beside `make mutants` (1,501 s, 4,982 s of CPU), `make formal` (30 tasks and runs, all
+passing) and the lint and elaboration jobs. The suites gave 902 passed and 0 failed, with
+the one listed known failure, the coverage judge passed, and `make mutants` gave `73
+killed, 3 proven, 2 waived, 0 failures`. The top-level suites run one test per CPU, so
+the suite that ends last uses the whole machine. A machine that must first install the
+packages adds the download and installation time.
 
 ## Known issues
 
@@ -328,9 +325,6 @@ Missed targets and work not done:
   sets, where detailed routing took 22.9 GB of the machine's 23 GB. ist_core_port,
   ist_router, ist_walker and ist_walk_cache are laid out at reduced sizes only, as
   planned, and the top is not laid out.
-- CI time: the clean-clone `.ci/run` of this RTL took 34 minutes beside other work, over
-  the 30 that we keep. Its longest part is the full build's top-level suite in the
-  instrumented build (2,030 s). A run on an otherwise idle machine has not been timed.
 - `make equiv-slice` does not pass on this RTL (see the weaknesses below).
 - Netlist tests: with the vendor's cell models in place of the Liberty functions, the
   Verilator run of `smoke` on the native netlist stops at cycle 52 on `a_req_stable`.
