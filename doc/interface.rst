@@ -450,8 +450,9 @@ Core fence channel
 
 A fence (``ist_core_fence_t``) names the instruction, an optional address (the VA, or
 for the G forms the guest physical address itself, not shifted), an optional ASID and
-an optional VMID. SFENCE.VMA, and in the full build HFENCE.VVMA and HFENCE.GVMA, are
-blocking. From the cycle the fence is accepted until the cycle before its done pulse, the
+an optional VMID. For HFENCE.VVMA and HINVAL.VVMA the core gives hgatp.VMID in
+``vmid``, and ``has_vmid`` is ignored. SFENCE.VMA, and in the full build HFENCE.VVMA and
+HFENCE.GVMA, are blocking. From the cycle the fence is accepted until the cycle before its done pulse, the
 core's request channel is not ready. The channel is ready again in the cycle of the done
 pulse, and a request accepted in that cycle or later is answered as one accepted after
 the fence (see Which answer is correct). SINVAL.VMA, HINVAL.VVMA, HINVAL.GVMA and
