@@ -383,7 +383,9 @@ until a walk ends. A new miss merges into a walk of the same page, V, ASID, VMID
 stage kind and modes (and core, in hart-local mode) until that walk has read its
 leaf, and is parked after that. When the walk ends it answers its merged requesters
 one per cycle and tells each parked one to probe again (``RES_RETRY``), which then
-finds the new slice entry.
+finds the new slice entry. In the full build a merged or parked requester that needs
+no bit of a failed A/D update of a two-stage walk is not answered from it: it waits
+for a walker again and walks alone, neither merging nor parking.
 
 The answer is chosen a cycle before it is taken. A round robin over the sixteen slots
 of each port and one over the ports pick a slot that can be answered, and in the next

@@ -717,3 +717,21 @@ the specification documents of the block.
        probe is an AND-OR of the entries' fields under that pick.
      - ``make synth`` (full ist_core_port and ist_top), ``unit:core_port``,
        ``make formal`` (``core_port_missq``), ``make pnr`` (ist_core_port)
+   * - C29
+     - After row C27, a load that needs no bit of a nested or G-only walk's failed
+       update was told to probe again (``RES_RETRY``). Its next miss could merge into,
+       or park behind, the walk of the next store of its page, which failed the same
+       way. With stores of the page failing one every two or five cycles in global
+       mode, a load was answered only after the stores stopped, 12,816 cycles after
+       acceptance, where the answer bound gives two walks of about 500 cycles and the
+       wait for a walker.
+     - hang (unbounded wait)
+     - Such a requester stays in the pool: it goes back to the waiting queue and walks
+       alone, without merging or parking. A load or fetch parked behind a walk whose
+       failed update set D alone does the same when that walk ends. A walk sets A and D
+       only for its own request, so a slot is sent back at most once (assertion
+       ``a_alone_once``).
+     - ``full:load_in_store_stream`` (global mode with a refused VS leaf update and
+       with a failing final G-stage leaf update, hart-local mode with the load's own
+       core storing), ``unit:walker`` (``nested_park_wp``, ``nested_merge_*``, which
+       count the walks and allow no port retry)

@@ -1261,7 +1261,13 @@ request whose walk a broadcast covers waits again behind the requests waiting at
 time. A store that finds D clear in a cached entry (see hardware A/D
 updating) adds one walk, at most once, because it never merges into a walk that does
 not set D for it. Loads that keep missing on the page, for example because fences of
-the page fall between them, therefore cannot hold a store off. Each failed
+the page fall between them, therefore cannot hold a store off. A request merged into a
+walk, or parked behind it, whose A/D update fails without needing any bit of that
+update, and which the walk's leaf cannot answer (a two-stage or G-only walk), waits for
+a walker once more and then walks alone. It neither merges nor parks on that walk, and
+a walk updates A and D only for its own request, so stores of the page that keep
+failing cannot send it back again: the failing walk and its own walk are the two walks
+above. Each failed
 AtomicCompare adds one walk, at most two for each PTE that the walk updates through the
 block's own updates, and one for each write to such a PTE by another agent. Local
 fences never restart a walk or reissue a request. A walk makes at most 4 reads in

@@ -133,8 +133,17 @@ covers step 2 of a nested walk and the second read of its VS leaf) or of the fin
 G-stage leaf (``g``), and whether that update set A (``a``, from the leaf's A bit as the
 walk last read it). The requester table checks each merged slot against it. A slot whose
 access needs no bit of the update gets ``RES_ENTRY`` with the leaf when the walk has a
-single stage, and ``RES_RETRY`` otherwise, so its port probes again and the miss takes a
-walk of its own.
+single stage. Otherwise it is not answered: the cycle after its answer is selected
+(``sel_back``) it enters ``SLOT_REJOIN`` with its ``slot_alone_r`` bit set, goes to the
+tail of the waiting queue as a slot of a broadcast-marked walk does, and at the head
+starts a walk of its own without merging or parking. A load or fetch parked behind a
+walk whose failed update set D alone (``walk_d_fail``: the walk's fault came from an
+update with A already set) does the same when the walk ends, and a parked store probes
+again. A walk sets A and D only for its own request, so the failure of a walk that a
+slot walks alone is a failure of an update that the slot needs, and the slot takes that
+fault. The assertion ``a_alone_once`` checks that no slot is sent back a second time.
+Loads that keep meeting failing stores of their page therefore walk at most once more,
+and a slot's alone bit is cleared only when a new miss takes the slot.
 
 A walk checks every PTE with the PBMT enables of its own request, so a miss also merges
 or parks only where ``ist_same_pbmte`` finds the enables of the walk's stages equal to
@@ -329,7 +338,8 @@ from the first start pulse until the last done.
    slots, so at most 127 other returning requesters (one fewer than the slots) go
    ahead of any one of them, and each is pushed onto the queue at most 129 cycles
    after its walk gives up the context (assertion ``a_rejoin_wait``). When they
-   reach the head they merge, park or start a walk as any new miss does, so a
+   reach the head they merge, park or start a walk as any new miss does (a slot that
+   walks alone starts one), so a
    requester pays one more wait for a walker and one more walk for each covering
    fence. A marked walk takes no new merges. The pool counts a
    broadcast in the cycle of its start pulse. The pool holds back every fill from the start pulse until its done pulse, and it

@@ -230,6 +230,13 @@ Corner cases of the requirements
        AtomicCompare or by a G-stage leaf without W over the VS leaf's table page
      - ``c_corner_atomic_slverr``
      - ``full:merged_load_failed_update``, ``unit:walker:nested_merge_wp``
+   * - A load that needs no bit of a failed update of a nested walk, merged into it or
+       parked behind it, while stores of its page keep failing the same update in
+       global mode and in hart-local mode: answered within two walks and the wait for a
+       walker
+     - no cover point: the test itself requires 20 or more failing stores of the page
+       while the load waits
+     - ``full:load_in_store_stream``, ``unit:walker:nested_park_wp``
 
 Invariants
 ----------

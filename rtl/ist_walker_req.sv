@@ -2,7 +2,9 @@
 // Every port miss-queue entry owns one slot, so a slice miss is always taken. A new miss
 // merges into a walk for the same page, parks behind one that has already decided its
 // leaf, or waits in arrival order for a free walk context. We answer one slot per cycle,
-// checking the walk's leaf against that slot's own access type and privilege.
+// checking the walk's leaf against that slot's own access type and privilege. A slot that
+// another request's failed A/D update leaves without an answer waits for a walker once
+// more and then walks alone, so no further failure of its page can send it back.
 module ist_walker_req
   import ist_pkg::*;
   import ist_walker_pkg::*;
@@ -94,6 +96,8 @@ module ist_walker_req
   logic            [      WALK_W-1:0] slot_walk_r      [     SLOTS];
   logic            [      WALK_W-1:0] slot_walk_nxt    [     SLOTS];
   ist_req_attr_t                      slot_attr_r      [     SLOTS];
+  logic            [       SLOTS-1:0] slot_alone_r;
+  logic            [       SLOTS-1:0] slot_alone_nxt;
 
   // Arrival stage
   logic                               ready_r;
@@ -124,6 +128,7 @@ module ist_walker_req
   logic            [  SLOT_IDX_W-1:0] fetch_slot_r;
   logic                               start_valid_r;
   logic            [  SLOT_IDX_W-1:0] start_slot_r;
+  logic                               start_alone_r;
   logic            [       XLEN-1:12] start_va_r;
   logic            [        XLEN-1:0] start_satp_r;
   logic            [        XLEN-1:0] start_vsatp_r;
@@ -165,6 +170,10 @@ module ist_walker_req
   ist_slot_state_e                    sel_state_r;
   logic            [      WALK_W-1:0] sel_walk_r;
   ist_result_t                        sel_res;
+  logic                               sel_back;
+  logic                               back_valid_r;
+  logic            [  SLOT_IDX_W-1:0] back_slot_r;
+  logic            [ NUM_WALKERS-1:0] walk_d_fail;
   logic                               out_push_ready;
   logic            [ANSWER_CNT_W-1:0] out_count;
   logic            [       RES_W-1:0] out_data;
@@ -260,6 +269,7 @@ module ist_walker_req
     if (fetch_take) fetch_slot_r <= queue_r[head_r];
     if (start_take) begin
       start_slot_r <= fetch_slot_r;
+      start_alone_r <= slot_alone_r[fetch_slot_r];
       start_va_r   <= i_ctx[slot_port(fetch_slot_r)].va[XLEN-1:12];
       start_satp_r <= i_ctx[slot_port(fetch_slot_r)].satp;
       start_vsatp_r <= i_ctx[slot_port(fetch_slot_r)].vsatp;
@@ -269,7 +279,7 @@ module ist_walker_req
   end
 
   // Merge, park or start a walk for the head slot. A store that may not join a walk of
-  // its page starts one of its own beside it. A non-canonical address or an
+  // its page starts one of its own beside it, and so does a slot that walks alone. A non-canonical address or an
   // unknown mode faults here without a walk, because its page number alone would let it
   // merge with a good walk of the same VPN. A G-only request whose address does not fit
   // the guest physical space takes a guest-page fault here for the same reason.
@@ -320,7 +330,8 @@ module ist_walker_req
     start_free_any = 1'b0;
     start_free_walk = '0;
     for (int w = NUM_WALKERS - 1; w >= 0; w--) begin
-      start_match[w] = i_walk_live[w] && i_walk_open[w] && ist_walk_key_match(i_walk_key[w], key, i_global_mode) &&
+      start_match[w] = !start_alone_r && i_walk_live[w] && i_walk_open[w] &&
+          ist_walk_key_match(i_walk_key[w], key, i_global_mode) &&
           ist_may_join(i_walk_own[w], slot_attr_r[start_slot_r]) &&
           ist_same_pbmte(i_walk_key[w].stage, i_walk_own[w], slot_attr_r[start_slot_r]);
       if (start_match[w] && !i_walk_decided[w]) begin
@@ -467,7 +478,9 @@ module ist_walker_req
 
   // Answer of the selected slot. A guest-page fault on the final GPA reports it with this
   // requester's own page offset. A store that needs a D bit the walk did not set gets the
-  // entry back, and its port sends it to a walk of its own.
+  // entry back, and its port sends it to a walk of its own. A slot that needs no bit of
+  // the walk's failed A/D update is not answered when the walk has two stages: it goes
+  // back to the waiting queue to walk alone (sel_back).
   always_comb begin
     ist_req_attr_t attr;
     ist_walk_answer_t walk;
@@ -491,12 +504,14 @@ module ist_walker_req
     final_gpa = {walk.gpa[PA_W-1:12], slot_offset_r[sel_slot_r]};
 
     // A requester that needs no bit of a failed A/D update gets what its own walk would
-    // give. A single-stage walk holds the whole leaf, and any other walk is run again.
+    // give. A single-stage walk holds the whole leaf, and for any other walk it walks alone.
     ad_need = walk.ad_fault.a || (walk.ad_fault.g ? g_dirty : (vs_check.verdict == PC_WALK));
     ad_pass = ((walk.outcome == OUT_ACCESS) || (walk.outcome == OUT_GUEST)) &&
         (walk.ad_fault.first || walk.ad_fault.g) && !ad_need && !(walk.vs_leaf && (vs_check.verdict == PC_FAULT));
     ad_leaf = walk.ad_fault.first && ((walk.entry.stage == STG_S) || (walk.entry.stage == STG_VS));
     outcome = ad_pass ? OUT_LEAF : walk.outcome;
+
+    sel_back = sel_valid_r && (sel_state_r == SLOT_MERGED) && ad_pass && !ad_leaf;
 
     sel_res = '0;
     sel_res.port = slot_port(sel_slot_r);
@@ -519,9 +534,6 @@ module ist_walker_req
       SLOT_BADVA: sel_res.cause = ist_page_cause(attr.access);
       SLOT_BADGPA: sel_res.cause = ist_guest_cause(attr.access);
       SLOT_MERGED: begin
-        if (ad_pass && !ad_leaf) begin
-          sel_res.kind = RES_RETRY;
-        end else begin
           case (outcome)
             OUT_LEAF: begin
               if ((check.verdict == PC_OK) || ((check.verdict == PC_WALK) &&
@@ -549,7 +561,6 @@ module ist_walker_req
             sel_res.cause = (walk.vs_leaf && (vs_check.verdict == PC_FAULT)) ? vs_check.cause :
                 ist_access_cause(attr.access);
           endcase
-        end
       end
       default: sel_res.cause = ist_access_cause(attr.access);
     endcase
@@ -561,7 +572,7 @@ module ist_walker_req
   ) u_answer_fifo (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_push_valid(sel_valid_r),
+      .i_push_valid(sel_valid_r && !sel_back),
       .o_push_ready(out_push_ready),
       .i_push_data(sel_res),
       .o_pop_valid(o_res_valid),
@@ -572,16 +583,46 @@ module ist_walker_req
 
   assign o_res = ist_result_t'(out_data);
 
+  // A slot sent back to walk alone enters REJOIN a cycle after its selection
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) back_valid_r <= 1'b0;
+    else back_valid_r <= sel_back;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sel_back) back_slot_r <= sel_slot_r;
+  end
+
+  // Walks whose failed update set D alone, which loads and fetches do not need. Their
+  // parked loads and fetches walk alone, and parked stores probe again.
+  always_comb begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      walk_d_fail[w] = ((i_walk_answer[w].outcome == OUT_ACCESS) || (i_walk_answer[w].outcome == OUT_GUEST)) &&
+          (i_walk_answer[w].ad_fault.first || i_walk_answer[w].ad_fault.g) && !i_walk_answer[w].ad_fault.a;
+    end
+  end
+
   // Slot updates. Walk events are applied after the writes of this cycle, so a slot that
   // merges or parks on a walk that ends in the same cycle is not left behind.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       ist_slot_state_e state;
       logic [WALK_W-1:0] walk;
+      logic alone;
+      logic slot_store;
       state = slot_state_r[s];
       walk  = slot_walk_r[s];
+      alone = slot_alone_r[s];
+      slot_store = (slot_attr_r[s].access == ACC_STORE) || (slot_attr_r[s].access == ACC_AMO);
       for (int k = 0; k < NUM_SLICES; k++) begin
-        if (arrive_valid_r[k] && (32'(arrive_slot[k]) == s)) state = SLOT_WAIT;
+        if (arrive_valid_r[k] && (32'(arrive_slot[k]) == s)) begin
+          state = SLOT_WAIT;
+          alone = 1'b0;
+        end
+      end
+      if (back_valid_r && (32'(back_slot_r) == s)) begin
+        state = SLOT_REJOIN;
+        alone = 1'b1;
       end
       if (rejoin_valid_r && (32'(rejoin_slot_r) == s)) state = SLOT_WAIT;
       if (start_done && (32'(start_slot_r) == s)) begin
@@ -591,9 +632,15 @@ module ist_walker_req
       if (answer_take && (32'(pick_slot_r) == s)) state = SLOT_FREE;
       if ((state == SLOT_MERGED) && i_walk_kill[walk]) state = SLOT_ABORT;
       if ((state == SLOT_MERGED) && i_walk_release[walk]) state = SLOT_REJOIN;
+      if ((state == SLOT_PARKED) && i_walk_end[walk] && !i_walk_kill[walk] && !i_walk_release[walk] &&
+          walk_d_fail[walk] && !slot_store) begin
+        state = SLOT_REJOIN;
+        alone = 1'b1;
+      end
       if ((state == SLOT_PARKED) && (i_walk_kill[walk] || i_walk_end[walk] || i_walk_release[walk])) state = SLOT_RETRY;
       slot_state_nxt[s] = state;
       slot_walk_nxt[s]  = walk;
+      slot_alone_nxt[s] = alone;
     end
   end
 
@@ -603,6 +650,7 @@ module ist_walker_req
       else slot_state_r[s] <= slot_state_nxt[s];
       slot_walk_r[s] <= slot_walk_nxt[s];
     end
+    slot_alone_r <= slot_alone_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -664,6 +712,14 @@ module ist_walker_req
     a_slot_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_state_r[s] != SLOT_FREE) |-> outstanding_r[s]);
   end
+
+  // A slot walks alone at most once for a failed update: its own walk sets only bits
+  // that it needs, so that walk's failure is its own
+  a_alone_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_back |-> !slot_alone_r[sel_slot_r]);
+  a_back_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      back_valid_r |-> (slot_state_r[back_slot_r] == SLOT_FREE) && outstanding_r[back_slot_r]);
 
   a_answer_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid && i_res_ready |-> outstanding_r[res_slot]);

@@ -817,6 +817,7 @@ end
 `IST_TEST("native_guest_form_latency", test_native_guest_form_latency())
 `IST_TEST("global_pbmte", test_global_pbmte())
 `IST_TEST("merged_load_failed_update", test_merged_load_failed_update())
+`IST_TEST("load_in_store_stream", test_load_in_store_stream())
 
 `undef IST_TEST
 

@@ -420,4 +420,187 @@ task automatic test_merged_load_failed_update();
   end
 endtask
 
+// A load sent to walk alone by another request's failed A/D update, while stores of its
+// page keep failing the same update. The Bounds of the interface specification give it
+// two walks and the wait for a walker, whatever the stores do.
+
+// Acceptance to answer of one request with nothing else in flight
+task automatic alone_latency(string what, int c, ist_core_req_t r, full_result_t want, output longint unsigned latency);
+  rsp_log[c].delete();
+  directed_req[c].push_back(r);
+  settle();
+  checked++;
+  latency = 0;
+  if (rsp_log[c].size() != 1) begin
+    tb_error($sformatf("%s: %0d answers to one request", what, rsp_log[c].size()), "store_stream_alone");
+    return;
+  end
+  latency = rsp_log[c][0].answer - rsp_log[c][0].accept;
+  expect_answer(what, rsp_log[c][0].rsp, want, "store_stream_alone");
+endtask
+
+// Stores of the page are offered one every two cycles, in turn by cores 1 to 7 (global
+// mode) or by core 0 itself (hart-local mode), each while its core has no request
+// waiting to be offered. After 500 cycles core 0 offers the load, and the stores go on
+// until it is answered or for 4 bounds.
+task automatic load_in_store_stream(string what, bit own_core, int gi, nested_page_t n, full_result_t want_store,
+                                    full_result_t want_load, longint unsigned bound);
+  ist_core_req_t   load;
+  longint unsigned start;
+  longint unsigned pushed_at;
+  bit              pushed;
+  bit              done;
+  rsp_log_t        la;
+  int unsigned     k;
+  int unsigned     stores;
+  int unsigned     stores_during;
+  int unsigned     wrong;
+  for (int c = 0; c < NUM_CORES; c++) rsp_log[c].delete();
+  load = make_vreq(0, gi, n.va + 64'h28, ACC_LOAD, PRIV_U, ST_GUEST | ST_ADUE);
+  expect_model({what, ", load"}, model_now(0, load), want_load, "store_stream_model");
+  expect_model({what, ", store"}, model_now(own_core ? 0 : 1, make_vreq(own_core ? 0 : 1, gi, n.va + 64'h100, ACC_STORE,
+               PRIV_U, ST_GUEST | ST_ADUE)), want_store, "store_stream_model");
+  start = cycle;
+  pushed = 0;
+  pushed_at = 0;
+  done = 0;
+  k = 0;
+  while (!done && !(pushed && cycle - pushed_at > 4 * bound)) begin
+    if (cycle % 2 == 0) begin
+      int c;
+      c = own_core ? 0 : 1 + int'(k % 7);
+      if (directed_req[c].size() == 0) directed_req[c].push_back(
+          make_vreq(c, gi, n.va + 64'h100 + 64'(k % 32) * 8, ACC_STORE, PRIV_U, ST_GUEST | ST_ADUE));
+      k++;
+    end
+    if (!pushed && cycle - start >= 500) begin
+      directed_req[0].push_back(load);
+      pushed = 1;
+      pushed_at = cycle;
+    end
+    foreach (rsp_log[0][i]) begin
+      if (rsp_log[0][i].req.access == ACC_LOAD) begin
+        done = 1;
+        la = rsp_log[0][i];
+      end
+    end
+    tick(1);
+  end
+  checked++;
+  if (!done) begin
+    tb_error($sformatf("%s: the load was not answered in %0d cycles while the stores went on (bound %0d)", what,
+                       cycle - pushed_at, bound), "store_stream_bound");
+    settle();
+    foreach (rsp_log[0][i]) if (rsp_log[0][i].req.access == ACC_LOAD) begin
+      done = 1;
+      la = rsp_log[0][i];
+    end
+    if (!done) return;
+    $display("%s: the load was answered %0d cycles after acceptance, once the stores had stopped", what,
+             la.answer - la.accept);
+  end else begin
+    settle();
+  end
+  expect_answer({what, ", load"}, la.rsp, want_load, "store_stream_load");
+
+  // Every store is answered with the update's fault, and they kept failing while the load
+  // was outstanding
+  stores = 0;
+  stores_during = 0;
+  wrong = 0;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    foreach (rsp_log[c][i]) begin
+      if (rsp_log[c][i].req.access != ACC_STORE) continue;
+      stores++;
+      if (rsp_log[c][i].answer > la.accept && rsp_log[c][i].answer < la.answer) stores_during++;
+      if (!same_result(result_of(rsp_log[c][i].rsp), want_store)) begin
+        if (wrong == 0) expect_answer($sformatf("%s, store of core %0d accepted %0d", what, c, rsp_log[c][i].accept),
+                                      rsp_log[c][i].rsp, want_store, "store_stream_store");
+        wrong++;
+      end
+    end
+  end
+  $display("%s: load accepted %0d, answered after %0d cycles (bound %0d); %0d stores answered, %0d while it waited",
+           what, la.accept, la.answer - la.accept, bound, stores, stores_during);
+  checked++;
+  if (wrong > 1) tb_error($sformatf("%s: %0d stores answered wrongly", what, wrong), "store_stream_store");
+  require(stores_during >= 20, $sformatf("%s: stores kept failing while the load waited", what),
+          "store_stream_traffic");
+  require(la.answer - la.accept <= bound, $sformatf("%s: load answered within %0d cycles (took %0d)", what, bound,
+          la.answer - la.accept), "store_stream_bound");
+endtask
+
+task automatic test_load_in_store_stream();
+  localparam int VMID = 21;
+  localparam int ASID = 1;
+  // The wait for a walker: at most every other slot of the requester table ahead of it
+  // in the waiting queue, each at the head for at most two cycles while walkers are free
+  localparam longint unsigned WALKER_WAIT = 256;
+  int              gi;
+  nested_page_t    na;
+  nested_page_t    nb;
+  full_result_t    store_a;
+  full_result_t    store_b;
+  full_result_t    load_a;
+  full_result_t    load_b;
+  longint unsigned t_store;
+  longint unsigned t_load;
+  svadu_setup();
+  gi = new_guest(3, 3, VMID, ASID);
+  // Nested walk whose VS leaf update fails at step 2: the G leaf of the page that holds
+  // the VS leaf has no W
+  na = nested_page(gi, PTE_V | PTE_R | PTE_W | PTE_X | PTE_U | PTE_A, G_LEAF, 64'h4000_0000);
+  clear_bits(na.table_g_slot, PTE_W);
+  store_a = fault_result(23, na.pte_gpa, 1, 1);
+  load_a = ok_result(na.hpa | 64'h28, SZ_4K, 0);
+  // Nested walk whose final G-stage leaf update fails: its AtomicCompare gets SLVERR
+  nb = nested_page(gi, PTE_V | PTE_R | PTE_W | PTE_X | PTE_U | PTE_A | PTE_D, G_LEAF & ~PTE_D, 64'h4040_0000);
+  u_axi.set_atomic_error(nb.g_slot, int'(RESP_SLVERR), 1);
+  store_b = fault_result(7);
+  load_b = ok_result(nb.hpa | 64'h28, SZ_4K, 0);
+  u_axi.extra_delay_max = 0;
+  start_block();
+
+  reg_write(REG_CTRL, 32'h1);
+`ifdef IST_NETLIST
+  tb_error("this test waits on the global mode flop, which a netlist does not show", "needs_rtl");
+`else
+  for (int n = 0; n < 4000 && !u_dut.global_mode; n++) tick(1);
+  require(u_dut.global_mode, "global mode in effect", "store_stream_global");
+`endif
+
+  for (int phase = 0; phase < 3; phase++) begin
+    nested_page_t    n;
+    full_result_t    ws;
+    full_result_t    wl;
+    string           what;
+    bit              own;
+    own = phase == 2;
+    n = phase == 1 ? nb : na;
+    ws = phase == 1 ? store_b : store_a;
+    wl = phase == 1 ? load_b : load_a;
+    what = phase == 0 ? "global mode, VS leaf update refused" : phase == 1 ?
+        "global mode, final G leaf update with SLVERR" : "hart-local mode, VS leaf update refused, stores of core 0";
+    if (own) begin
+      reg_write(REG_CTRL, 32'h0);
+`ifndef IST_NETLIST
+      for (int i = 0; i < 4000 && u_dut.global_mode; i++) tick(1);
+      require(!u_dut.global_mode, "hart-local mode in effect", "store_stream_local");
+`endif
+    end
+    // A translation of the load cached by an earlier phase leaves the caches first
+    directed_fence[0].push_back(make_hfence(FI_HFENCE_VVMA, 1, n.va, 0, 0, 1, VMID));
+    settle();
+    alone_latency({what, ", store alone"}, own ? 0 : 1, make_vreq(own ? 0 : 1, gi, n.va + 64'h40, ACC_STORE, PRIV_U,
+                  ST_GUEST | ST_ADUE), ws, t_store);
+    alone_latency({what, ", load alone"}, 0, make_vreq(0, gi, n.va + 64'h28, ACC_LOAD, PRIV_U, ST_GUEST | ST_ADUE), wl,
+                  t_load);
+    // The load's translation leaves the caches again
+    directed_fence[0].push_back(make_hfence(FI_HFENCE_VVMA, 1, n.va, 0, 0, 1, VMID));
+    settle();
+    $display("%s: store alone %0d cycles, load alone %0d cycles", what, t_store, t_load);
+    load_in_store_stream(what, own, gi, n, ws, wl, t_store + t_load + WALKER_WAIT);
+  end
+endtask
+
 endclass

@@ -24,7 +24,7 @@ full_tests="nested nested_nocache nested_global nested_errors nested_fence rando
 ports6_tests="random_sv39 merge fence_bcast full"
 ad_tests="s_load_a s_store_ad s_store_d s_store_denied svade compare_fail amo_error no_atomics merge_load_store
   merge_store_load store_among_loads nested_store nested_load nested_write_protected nested_vs_svade g_only
-  merge_fail_r merge_fail_b merge_fail_both merge_fail_pmp merge_fail_needed nested_merge_wp nested_merge_vs_error
+  merge_fail_r merge_fail_b merge_fail_both merge_fail_pmp merge_fail_needed nested_merge_wp nested_park_wp nested_merge_vs_error
   nested_merge_g_error nested_merge_needed"
 
 # TESTS names runs as they are reported (native_fence_seed2, full_ad_g_only_seed1), and

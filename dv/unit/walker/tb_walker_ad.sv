@@ -33,6 +33,7 @@ module tb_walker_ad;
   logic [MQ_W-1:0] ctx_mq;
   ist_ctx_t ctx[NP];
   logic res_valid;
+  logic res_ready = 1'b1;
   ist_result_t res;
   logic fill_valid;
   ist_entry_t fill;
@@ -84,7 +85,7 @@ module tb_walker_ad;
       .i_ctx(ctx),
       .o_res_valid(res_valid),
       .o_res(res),
-      .i_res_ready(1'b1),
+      .i_res_ready(res_ready),
       .o_fill_valid(fill_valid),
       .o_fill(fill),
       .i_fill_ready(1'b1),
@@ -190,6 +191,7 @@ module tb_walker_ad;
   longint unsigned meddle[longint unsigned];  // value written by another agent just before the compare
   bit amo_open[NW];
   int pmp_writes;
+  int walk_starts;  // walks started since the image was set up
 
   // GPA-to-HPA cache stand-in: hits only where a test puts an entry
   ist_gpa_result_t gpa_hit[longint unsigned];
@@ -348,7 +350,8 @@ module tb_walker_ad;
   // Sampled mid-cycle, so every valid and ready pair shows the transfer of the coming edge
   static task automatic sample();
     foreach (miss_taken[k]) miss_taken[k] = miss_valid[k] && miss_ready[k];
-    if (res_valid) begin
+    walk_starts += $countones(walk_restart);
+    if (res_valid && res_ready) begin
       int s;
       s = int'(res.port) * MQ + int'(res.mq);
       if (!slot[s].busy || slot[s].answered) fail($sformatf("answer for slot %0d that is not waiting", s), "answer_not_waiting");
@@ -437,7 +440,9 @@ module tb_walker_ad;
       all = 1;
       foreach (slot[s]) if (slot[s].busy && !slot[s].answered) all = 0;
     end while (!all && cycle - t0 < limit);
-    if (!all) fail("request not answered", "request_unanswered");
+    foreach (slot[s])
+      if (slot[s].busy && !slot[s].answered)
+        fail($sformatf("slot %0d not answered, in state %s", s, dut.u_req.slot_state_r[s].name()), "request_unanswered");
     repeat (20) @(posedge clk);
   endtask
 
@@ -449,6 +454,7 @@ module tb_walker_ad;
     meddle.delete();
     gpa_hit.delete();
     pmp_writes = 0;
+    walk_starts = 0;
     next_page = 64'h10_0000;
     foreach (slot[s]) begin
       slot[s].busy = 0;
@@ -799,8 +805,14 @@ module tb_walker_ad;
               implicit_write);
   endfunction
 
+  // A requester that needs no bit of a failed update of a two-stage walk walks alone
+  // inside the pool, without a retry to its port
   static function automatic void expect_retried(input int s, input bit retried);
-    expect_eq($sformatf("slot %0d sent to walk again", s), "walked_again", slot[s].retries != 0, retried);
+    expect_eq($sformatf("slot %0d retries", s), "no_port_retry", slot[s].retries, 0);
+  endfunction
+
+  static function automatic void expect_walks(input int n);
+    expect_eq("walks started", "walk_count", walk_starts, n);
   endfunction
 
   // Each request one cycle after the one before, so that each merges into the first walk
@@ -830,6 +842,7 @@ module tb_walker_ad;
     expect_entry(2, PAGE | 64'h20, 0);
     expect_retried(1, 0);
     expect_retried(2, 0);
+    expect_walks(1);
     expect_eq("reads of one walk", "one_walk_reads", read_log.size(), 3);
     expect_eq("leaf", "leaf_after_error", rd(leaf), pte_of(PAGE, PV | PR | PW | PX | PA | ((kind != ERR_R) ? PD : 0)));
   endtask
@@ -847,6 +860,7 @@ module tb_walker_ad;
     expect_fault(0, CAUSE_STORE_ACCESS);
     expect_entry(1, PAGE | 64'h30, 0);
     expect_retried(1, 0);
+    expect_walks(1);
     expect_eq("leaf", "leaf_unchanged_pmp", rd(leaf), pte_of(PAGE, PV | PR | PW | PA));
   endtask
 
@@ -879,6 +893,7 @@ module tb_walker_ad;
     expect_fault(0, CAUSE_STORE_ACCESS);
     expect_fault(1, CAUSE_STORE_ACCESS);
     expect_retried(1, 0);
+    expect_walks(1);
   endtask
 
   static function automatic longint unsigned vs_leaf_gpa();
@@ -899,7 +914,35 @@ module tb_walker_ad;
     expect_guest(0, CAUSE_STORE_GUEST, vs_leaf_gpa(), 1);
     expect_entry(1, final_host | 64'h28, 0);
     expect_retried(1, 1);
+    expect_walks(2);
     expect_eq("VS leaf", "vs_leaf_unchanged_merged", rd(vs_leaf_addr), pte_of(FINAL_GPA, PV | PR | PW | PX | PU | PA));
+  endtask
+
+  // The same with the load parked behind the store's decided walk: answers are held so
+  // that the walk cannot end, four bad addresses filling the answer queue first
+  static task automatic t_nested_park_wp();
+    longint t0;
+    nested_setup(PV | PR | PW | PX | PU | PA, G_RW, PV | PR | PU | PA | PD, G_RW | PA);
+    @(posedge clk);
+    #1 res_ready = 1'b0;
+    for (int i = 0; i < 4; i++) post(4 + i, 64'h8000_0000_0000_0000 | 64'(i) << 12, 0, vsatp, hgatp,
+                                     attr_of(ACC_LOAD, PRIV_U, 1, 1, 1), 0);
+    post(0, GVA | 64'h20, 0, vsatp, hgatp, attr_of(ACC_STORE, PRIV_U, 1, 1, 1), 0);
+    t0 = cycle;
+    while (dut.u_req.i_walk_decided == '0 && cycle - t0 < 4000) @(posedge clk);
+    expect_eq("store's walk decided", "park_decided", dut.u_req.i_walk_decided != '0, 1);
+    post(1, GVA | 64'h28, 0, vsatp, hgatp, attr_of(ACC_LOAD, PRIV_U, 1, 1, 1), 0);
+    t0 = cycle;
+    while (dut.u_req.slot_state_r[1] != ist_walker_pkg::SLOT_PARKED && cycle - t0 < 100) @(posedge clk);
+    expect_eq("load parked", "park_parked", dut.u_req.slot_state_r[1] == ist_walker_pkg::SLOT_PARKED, 1);
+    @(posedge clk);
+    #1 res_ready = 1'b1;
+    wait_answers(4000);
+    for (int i = 0; i < 4; i++) expect_fault(4 + i, CAUSE_LOAD_PAGE);
+    expect_guest(0, CAUSE_STORE_GUEST, vs_leaf_gpa(), 1);
+    expect_entry(1, final_host | 64'h28, 0);
+    expect_retried(1, 1);
+    expect_walks(2);
   endtask
 
   // The VS leaf's own AtomicCompare gets SLVERR after the implicit store passed
@@ -914,6 +957,7 @@ module tb_walker_ad;
     expect_fault(0, CAUSE_STORE_ACCESS);
     expect_entry(1, final_host | 64'h28, 0);
     expect_retried(1, 1);
+    expect_walks(2);
   endtask
 
   // The final G-stage leaf's D update fails, in a nested and in a G-only walk
@@ -928,6 +972,7 @@ module tb_walker_ad;
     expect_fault(0, CAUSE_STORE_ACCESS);
     expect_entry(1, final_host | 64'h28, 1);
     expect_retried(1, 1);
+    expect_walks(2);
 
     reset_image();
     nested_setup(PV | PR | PW | PU | PA | PD, G_RW | PA | PD, G_RW | PA | PD, G_RW | PA);
@@ -941,7 +986,10 @@ module tb_walker_ad;
     expect_fault(0, CAUSE_STORE_ACCESS);
     expect_fault(1, CAUSE_FETCH_GUEST);
     expect_entry(2, final_host | 64'h50, 0);
+    expect_retried(1, 1);
     expect_retried(2, 1);
+    // The fetch needs no D either: it walks alone for its own fault, beside the load
+    expect_walks(3);
   endtask
 
   // The VS leaf has A clear, so the load needs the implicit store as well and keeps the
@@ -955,6 +1003,7 @@ module tb_walker_ad;
     expect_guest(0, CAUSE_STORE_GUEST, vs_leaf_gpa(), 1);
     expect_guest(1, CAUSE_LOAD_GUEST, vs_leaf_gpa(), 1);
     expect_retried(1, 0);
+    expect_walks(1);
   endtask
   endclass
   always_comb begin
@@ -1038,6 +1087,7 @@ module tb_walker_ad;
         "merge_fail_pmp": bench::t_merge_fail_pmp();
         "merge_fail_needed": bench::t_merge_fail_needed();
         "nested_merge_wp": bench::t_nested_merge_wp();
+        "nested_park_wp": bench::t_nested_park_wp();
         "nested_merge_vs_error": bench::t_nested_merge_vs_error();
         "nested_merge_g_error": bench::t_nested_merge_g_error();
         "nested_merge_needed": bench::t_nested_merge_needed();

@@ -64,8 +64,9 @@ are in the known issues.
   or AMO merges only into a walk that will set D, so a store is sent back for D at most
   once. A failed compare restarts the walk. When an update fails, a merged requester
   takes the walk's fault only if its own access needed that update. The others are
-  answered from the leaf of a single-stage walk or walk again. The native build issues
-  no AW or W transfer.
+  answered from the leaf of a single-stage walk, or else wait for a walker once more and
+  walk alone, so stores of the page that keep failing cannot hold them off. The native
+  build issues no AW or W transfer.
 - Local SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA in every form, the Svinval forms, and the
   three-phase fence order (walks, then shared arrays, then ports). A local fence marks the
   walks it covers no-fill and the covered misses in flight no-L1-fill, and never restarts
@@ -401,9 +402,6 @@ Weaknesses of the checks:
   and sees a wrongful restart as a new walk of the same page while the request waits.
   G-only walks under such commands are not checked. `bcast_gvma_stream` passes on seeds
   1 to 40.
-- A merged load that walks again after a nested walk's failed A/D update can merge into
-  the walk of another failing store of the same page, so it is sent back once for each
-  such store.
 - The broadcast-stream tests were not shown failing on the release RTL at the top level:
   the walker unit tests `bcast_stream_count` and `bcast_rotate` failed there (native) and
   `bcast_gvma_stream` (full), the slot tests `retire_all`, `retire_all_busy` and
