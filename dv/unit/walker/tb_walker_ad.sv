@@ -918,11 +918,14 @@ module tb_walker_ad;
     expect_eq("VS leaf", "vs_leaf_unchanged_merged", rd(vs_leaf_addr), pte_of(FINAL_GPA, PV | PR | PW | PX | PU | PA));
   endtask
 
-  // The same with the load parked behind the store's decided walk: answers are held so
-  // that the walk cannot end, four bad addresses filling the answer queue first
-  static task automatic t_nested_park_wp();
+  // A load parked behind the store's decided walk: answers are held so that the walk
+  // cannot end, four bad addresses filling the answer queue first. Behind the failing
+  // walk of t_nested_merge_wp the load walks alone; behind a walk that sets D it is told
+  // to probe again, as after any walk that answers.
+  static task automatic park_behind_store(input bit fails);
     longint t0;
-    nested_setup(PV | PR | PW | PX | PU | PA, G_RW, PV | PR | PU | PA | PD, G_RW | PA);
+    if (fails) nested_setup(PV | PR | PW | PX | PU | PA, G_RW, PV | PR | PU | PA | PD, G_RW | PA);
+    else nested_setup(PV | PR | PW | PU | PA, G_RW | PA | PD, G_RW | PA | PD, G_RW | PA | PD);
     @(posedge clk);
     #1 res_ready = 1'b0;
     for (int i = 0; i < 4; i++) post(4 + i, 64'h8000_0000_0000_0000 | 64'(i) << 12, 0, vsatp, hgatp,
@@ -939,10 +942,23 @@ module tb_walker_ad;
     #1 res_ready = 1'b1;
     wait_answers(4000);
     for (int i = 0; i < 4; i++) expect_fault(4 + i, CAUSE_LOAD_PAGE);
-    expect_guest(0, CAUSE_STORE_GUEST, vs_leaf_gpa(), 1);
-    expect_entry(1, final_host | 64'h28, 0);
-    expect_retried(1, 1);
+    if (fails) begin
+      expect_guest(0, CAUSE_STORE_GUEST, vs_leaf_gpa(), 1);
+      expect_entry(1, final_host | 64'h28, 0);
+      expect_retried(1, 1);
+    end else begin
+      expect_entry(0, final_host | 64'h20, 1);
+      expect_entry(1, final_host | 64'h28, 1);
+      expect_eq("slot 1 retries", "park_probe_again", slot[1].retries, 1);
+    end
+    // The bench answers a retry with a new miss, which walks again here
     expect_walks(2);
+  endtask
+
+  static task automatic t_nested_park_wp();
+    park_behind_store(1);
+    reset_image();
+    park_behind_store(0);
   endtask
 
   // The VS leaf's own AtomicCompare gets SLVERR after the implicit store passed
