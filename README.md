@@ -28,7 +28,7 @@ top-level and unit testbenches with the C reference model, the register header, 
 specification and design documents in `doc/`, the Murphi models of the fence protocol,
 the SymbiYosys proofs, the mutant table, and the synthesis, layout and netlist flows in
 `syn/`. Every unit and the top of both builds keep the 375 ps of slack that we require
-before placement on this RTL (`make synth`, full top 481.8 ps, full walker 548.9 ps).
+before placement on this RTL (`make synth`, full top 481.8 ps, full walker 540.3 ps).
 Every unit of the full build is laid out without a DRC violation, an unrouted net or
 negative slack at either corner, the large ones at reduced sizes and the slice at 64 sets
 (`make pnr`), and the netlist tests pass in both builds on this RTL (`make netlist-test`).
@@ -222,7 +222,7 @@ picks into chains as long as the cache.
 | ist_core_port | 118,100 | 17,285 | 16,952.8 | 749.1 | 141,919 | 18,279 | 19,735.2 | 796.3 |
 | ist_router | 156,707 | 10,263 | 18,646.4 | 686.2 | 156,707 | 10,263 | 18,646.4 | 686.2 |
 | ist_slice (plus 8 macros of 256x256) | 44,874 | 5,293 | 6,040.5 | 641.4 | 48,403 | 5,339 | 6,401.9 | 634.5 |
-| ist_walker | 168,445 | 14,897 | 20,340.4 | 910.5 | 303,264 | 20,056 | 34,817.6 | 548.9 |
+| ist_walker | 173,453 | 15,034 | 20,787.7 | 857.1 | 307,456 | 20,193 | 35,206.2 | 540.3 |
 | ist_walk_cache | 39,295 | 4,341 | 5,659.0 | 625.6 | 136,905 | 16,264 | 20,009.0 | 387.6 |
 | ist_mem | 3,479 | 635 | 488.4 | 1,617.6 | 5,222 | 1,016 | 753.5 | 1,583.4 |
 | ist_pmp | 33,523 | 7,524 | 5,418.5 | 525.5 | 33,523 | 7,524 | 5,418.5 | 525.5 |
@@ -230,10 +230,10 @@ picks into chains as long as the cache.
 | ist_shoot_slots | none |  |  |  | 11,073 | 1,768 | 1,553.2 | 711.6 |
 | ist_ras | 19,382 | 2,309 | 2,589.7 | 524.1 | 19,382 | 2,309 | 2,589.7 | 524.1 |
 | ist_regs | 2,736 | 396 | 388.2 | 1,491.5 | 2,490 | 396 | 366.6 | 1,465.7 |
-| ist_top (plus 64 macros of 256x256) | 1,752,527 | 224,692 | 241,071.4 | 503.2 | 2,216,434 | 252,243 | 296,899.3 | 481.8 |
+| ist_top (plus 64 macros of 256x256) | 1,757,535 | 224,829 | 241,518.7 | 503.2 | 2,220,626 | 252,380 | 297,288.0 | 481.8 |
 
-Both builds were run on this RTL, every unit and then the top (17 minutes for the full
-build and 12 for the native one, beside a layout), and every unit of both builds and both
+Both builds were run on this RTL, every unit and then the top (28 minutes for the full
+build and 18 for the native one, beside the walker's layout and the top-level suites), and every unit of both builds and both
 tops keep the 375 ps of slack that we require before placement. The tops' worst paths run
 from a slice's fence queue count into the router's probe register (full 481.8 ps, native
 503.2 ps), and timing the full top took 6.6 GB. A port's probe is an AND-OR of its
@@ -241,7 +241,7 @@ miss-queue entries under the one-hot oldest pick; written as a chain of priority
 it had left the full top 348.7 ps on the path from the miss queue into the router's
 giant lookup (design review row C28). The rejoin pick of the walker, which had cost
 -766 ps, picks through prefix trees (design review row C23), and the full walker's worst
-path runs into its requester table (548.9 ps). The tightest unit is the full walk cache
+path runs into its requester table (540.3 ps). The tightest unit is the full walk cache
 (387.6 ps).
 
 Layout with the stock OpenROAD flow on ASAP7 (`make pnr`, full build, 2.5 ns, WC and BC
@@ -345,6 +345,17 @@ Weaknesses of the checks:
 
 - `svadu_store_under_loads` did not fail on the RTL before the store rule; the hang is
   shown by the walker test `store_among_loads`, which failed there after six tries.
+- `load_in_store_stream` (full build) holds the load to the two walks that it measures
+  alone (the store's and the load's) plus 256 cycles for the wait for a walker, an
+  allowance of two cycles for each requester slot, not a measured wait. Its scenario has
+  no cover point: the test itself requires 20 or more failing stores of the page while
+  the load waits. It failed on the RTL before the walk-alone rule in all three of its
+  phases.
+- By reasoning, not by a test: a load parked behind a walk that answers but does not fill
+  (a local fence marked it) probes again, misses, and may then merge into a store's walk
+  whose update fails and walk alone after it. It is then answered within the rest of the
+  first walk plus two walks and the wait for a walker, which is more than the interface's
+  bound by that rest.
 - `r6_vmid_flip` and `r6_asid_flip` failed on seven of eight deliberate test bugs in the
   walk caches, the giant array, the slice's check of giant words and the DTLB, and
   missed a first-stage walk-cache lookup that skips the check against the corrected
