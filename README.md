@@ -255,17 +255,20 @@ corners, `syn/pnr_report.py`):
 | ist_shoot | default | 26,415 | 3,831 | 47% | 1,026.8 | 42.1 | 1,735.0 | 28.0 | 0 | 0 | pass |
 | ist_ras | default, 28 error sources | 26,107 | 3,277 | 47% | 843.1 | 46.3 | 1,629.5 | 29.8 | 0 | 0 | pass |
 | ist_shoot_slots | default | 12,108 | 1,750 | 48% | 246.8 | 58.3 | 1,339.5 | 37.9 | 0 | 0 | pass |
-| ist_walker | 2 ports, 2 slices, 4-entry miss queues, 2 walkers | 28,191 | 3,750 | 47% | 773.7 | 48.0 | 1,601.6 | 26.2 | 0 | 0 | pass |
+| ist_walker | 2 ports, 2 slices, 4-entry miss queues, 2 walkers | 28,691 | 3,791 | 47% | 713.6 | 51.1 | 1,566.0 | 30.1 | 0 | 0 | pass |
 | ist_router | 2 ports, 2 slices, 4 giant entries | 23,742 | 3,337 | 48% | 695.0 | 36.8 | 1,514.4 | 25.6 | 0 | 0 | pass |
 | ist_walk_cache | 4 entries in each cache | 24,225 | 3,598 | 45% | 625.0 | 48.2 | 1,576.2 | 32.8 | 0 | 0 | pass |
 | ist_slice | 64 sets on 8 macros of 64x256 | 41,453 | 18,132 | 36% | 311.3 | 49.0 | 1,282.3 | 26.2 | 0 | 0 | pass |
 | ist_core_port | 2 slices, 4-entry ITLB, DTLB and miss queue | 36,057 | 5,061 | 47% | 494.2 | 14.1 | 1,432.4 | 16.2 | 0 | 0 | pass |
 
-Seven units were laid out on this RTL, one at a time on the 8-CPU machine: ist_core_port
-(34 minutes at six threads, 12.8 GB, beside `make synth`) after its probe pick became an
-AND-OR, and before that change, which touches no other unit's sources, ist_slice (52
-minutes, with a peak of 22.9 GB in detailed routing at six threads), ist_shoot_slots (24
-minutes), ist_walker (40 minutes, 11.3 GB), ist_router (31 minutes, 10.0 GB), ist_shoot
+Seven units were laid out on this RTL, one at a time on the 8-CPU machine: ist_walker
+(60 minutes at four threads, with a peak of 10.6 GB in detailed routing, beside `make
+synth` and the top-level suites) after its requester table's walk-alone rule, which
+touches no other unit's sources; before that ist_core_port (34 minutes at six threads,
+12.8 GB, beside `make synth`) after its probe pick became an AND-OR; and before that
+change, which touches no other unit's sources either, ist_slice (52 minutes, with a peak
+of 22.9 GB in detailed routing at six threads), ist_shoot_slots (24 minutes), ist_router
+(31 minutes, 10.0 GB), ist_shoot
 (24 minutes, 10.8 GB) and ist_regs (16 minutes at two threads, beside another layout). With the IOMMU statistics ist_regs has 1,403 ports,
 and at 45% utilization the edge of its die holds only 1,396 pins, so it is laid out at
 35%. ist_mem, ist_pmp, ist_ras and ist_walk_cache were laid out on earlier commits. For
