@@ -290,11 +290,11 @@ with an address) during its traffic, and the IOMMU agent checks its completion.
 
 | Build | Cells | Synthesis | `smoke` on the netlist | Start from X |
 |---|---:|---:|---|---|
-| Native | 170,196 | 263 s | pass, 654 answers, 679 checks | pass, 2,000 cycles |
-| Full | 252,440 | 443 s | pass, 654 answers, 679 checks | pass, 2,000 cycles |
+| Native | 169,845 | 389 s | pass, 654 answers, 679 checks | pass, 2,000 cycles |
+| Full | 253,287 | 626 s | pass, 654 answers, 679 checks | pass, 2,000 cycles |
 
-The whole target took 30 minutes with nothing beside it, with a peak of 4.1 GB in the
-full build's Verilator run. On a copy of the netlist wrapper with a deliberate test bug (bit
+The netlist tests took 41 minutes, run by `make pnr` after the walker's layout with
+nothing beside them, with a peak of 4.1 GB in the full build's Verilator run. On a copy of the netlist wrapper with a deliberate test bug (bit
 12 of core 0's physical addresses inverted) `smoke` failed with 614 scoreboard errors, on
 the RTL before the release 1.0 timing changes.
 
