@@ -334,14 +334,20 @@ def run_proof(row, build):
     (work / "gold").symlink_to(ROOT / "rtl")
     (work / "gate").symlink_to(rtl_copy)
     env = dict(os.environ, TMPDIR="/tmp")
-    command = ["eqy", "-f", "-j", "2", "-d", "eqy", str(script)]
+    # A proof runs beside the simulations of make ci, which would leave its one solver a
+    # fraction of a CPU. It asks for a higher priority; where that is refused, nice warns
+    # and runs it at the usual one.
+    command = ["nice", "-n", "-5", "eqy", "-f", "-j", "2", "-d", "eqy", str(script)]
     try:
         proc = subprocess.run(command, env=env, cwd=work, stdout=subprocess.PIPE,
                               stderr=subprocess.STDOUT, text=True, timeout=1800)
     except FileNotFoundError:
         return row["id"], "no-tool", "eqy is not installed\n", ""
     except subprocess.TimeoutExpired as expired:
-        (work / "run.log").write_text(expired.stdout or "")
+        output = expired.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        (work / "run.log").write_text(output)
         return row["id"], "timeout", "", ""
     (work / "run.log").write_text(proc.stdout)
     if proc.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", proc.stdout):
