@@ -1133,7 +1133,22 @@ in about 8 minutes with two jobs (502 s of wall time on this RTL). Proved
 one by one, its 2,268 partitions took 20 minutes, most of it in starting SymbiYosys. The
 merged script fails, as it should, on a copy that also leaves out the pick of the default
 arm (17 s, at the first step of the base case). A copy whose only change sets the BCAST
-pick to 1 before the case passes, because every arm assigns that pick as well.
+pick to 1 before the case passes, because every arm assigns that pick as well. In
+``make ci`` the proof runs beside the simulations of ``make coverage``; at the usual
+priority its solver got a fraction of a CPU and a clean-clone run stopped it at its 30
+minutes, so the runner starts every proof with ``nice -n -5``, and the next clean-clone
+run proved the row in 11 minutes. Where that priority is refused the proof runs at the
+usual one.
+
+Rows 82 and 83 were drawn with seed 51 from the requester table's walk-alone lines only
+(the merge gate of a slot that walks alone, the walk's D-only failure, and the slot
+updates that send a slot to walk alone). Row 82 inverts the merge gate, so that no
+ordinary miss merges: ``walker:full_ad_merge_fail_r_seed1`` kills it by counting three
+walks where one is allowed. Row 83 makes every walk whose leaf had A set count as a D-only
+failure, so a load parked behind a walk that answers walks alone instead of probing
+again; ``walker:native_merge_seed1`` passed on it (answers stay right), and
+``walker:full_ad_nested_park_wp_seed1``, which requires the parked load to probe again
+after a walk that sets D, kills it.
 
 Equivalence of the split slice
 ------------------------------

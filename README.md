@@ -176,7 +176,7 @@ Targets of the requirements, measured against a 40-cycle memory model:
 | IOMMU command of one address, 16 walks in flight, no APB command | at most 60 cycles | 17 native, 21 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
 | IOMMU command of every ASID, 16 walks in flight, no APB command | at most 400 cycles | 278 native, 282 full, worst over every form (met) | `make test` (top test `iommu_latency` of each build) |
 | Walks per recovery, 2,000 injections over every array with traffic | at most 1 | 1 (met), mean 0.25 native, 0.18 full | `make test` (top test `campaign` of each build) |
-| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.18 full, on the RTL before the port's probe pick became an AND-OR | `make campaign` |
+| Walks per recovery, 20,000 injections | at most 1 | 1 (met), mean 0.25 native, 0.18 full, on the RTL before the port's probe pick became an AND-OR and before the walker's walk-alone rule (not run again) | `make campaign` |
 
 The throughput figures count only answers that missed the L1, and the tests print the L1
 hits beside them. Each core cycles over 256 pages, so a 48-entry DTLB whose pseudo-LRU
@@ -200,8 +200,8 @@ Coverage of this RTL (`make coverage`, in a clean-clone `.ci/run` of this RTL an
 
 | Build | Lines | Branches | Before exclusions | Cover points |
 |---|---:|---:|---|---|
-| Native | 98.9% (2,723 of 2,754) | 98.2% (1,063 of 1,083) | 91.8% and 89.6% | all 114 points of the native build reached |
-| Full | 99.6% (3,452 of 3,467) | 98.8% (1,347 of 1,364) | 98.8% and 97.7% | all 168 points of the full build reached |
+| Native | 98.8% (2,743 of 2,777) | 98.1% (1,068 of 1,089) | 91.7% and 89.6% | all 114 points of the native build reached |
+| Full | 99.6% (3,475 of 3,490) | 98.8% (1,353 of 1,370) | 98.8% and 97.7% | all 168 points of the full build reached |
 
 Both builds meet the 90% of the requirements after the exclusions of
 `dv/coverage_exclusions.tsv`, each with its reason. In the native build the full-build
@@ -298,14 +298,18 @@ nothing beside them, with a peak of 4.1 GB in the full build's Verilator run. On
 12 of core 0's physical addresses inverted) `smoke` failed with 614 scoreboard errors, on
 the RTL before the release 1.0 timing changes.
 
-CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 26.5
-minutes (1,589 s of wall time) on the 8-CPU machine with nothing beside it, its packages
-already installed and the compiler cache empty. `make test` inside `make coverage` took
-1,582 s (6,860 s of CPU), the native top-level suite 1,372 s and the full one 1,533 s,
-beside `make mutants` (1,501 s, 4,982 s of CPU), `make formal` (30 tasks and runs, all
-passing) and the lint and elaboration jobs. The suites gave 902 passed and 0 failed, with
-the one listed known failure, the coverage judge passed, and `make mutants` gave `73
-killed, 3 proven, 2 waived, 0 failures`. The top-level suites run one test per CPU, so
+CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 29.2
+minutes (1,749 s of wall time) on the 8-CPU machine with nothing beside it, its packages
+already installed and the compiler cache empty. That machine synthesized the netlists of
+`make netlist-test` about 1.45 times slower than the machine of the earlier 26.5-minute run.
+`make test` inside `make coverage` took 1,742 s (7,452 s of CPU), the native top-level
+suite 1,531 s and the full one 1,741 s, beside `make mutants` (1,417 s, 5,664 s of CPU),
+`make formal` (30 tasks and runs, all passing) and the lint and elaboration jobs. The
+suites gave 907 passed and 0 failed, with the one listed known failure, the coverage
+judge passed, and `make mutants` gave `75 killed, 3 proven, 2 waived, 0 failures`. The
+proof of mutant row 76 took 11 minutes there; the run before it, whose proofs ran at the
+usual priority, stopped that proof at its 30-minute limit, on the same machine, and took
+33 minutes in all. The top-level suites run one test per CPU, so
 the suite that ends last uses the whole machine. A machine that must first install the
 packages adds the download and installation time.
 
