@@ -383,9 +383,10 @@ until a walk ends. A new miss merges into a walk of the same page, V, ASID, VMID
 stage kind and modes (and core, in hart-local mode) until that walk has read its
 leaf, and is parked after that. When the walk ends it answers its merged requesters
 one per cycle and tells each parked one to probe again (``RES_RETRY``), which then
-finds the new slice entry. In the full build a merged or parked requester that needs
-no bit of a failed A/D update of a two-stage walk is not answered from it: it waits
-for a walker again and walks alone, neither merging nor parking.
+finds the new slice entry unless a local fence marked the walk no-fill. In the full
+build a merged or parked requester that needs no bit of a failed A/D update of a
+two-stage or G-only walk is not answered from it: it waits for a walker again and
+walks alone, neither merging nor parking.
 
 The answer is chosen a cycle before it is taken. A round robin over the sixteen slots
 of each port and one over the ports pick a slot that can be answered, and in the next
@@ -839,7 +840,8 @@ Budgets
      - 24 reads and up to 7 AtomicCompares with no walk-cache hits, plus 5 reads when the VS leaf is updated
    * - Answer bound without memory stalls
      - two walks plus the wait for a walker, plus one wait and one walk per covering
-       broadcast
+       broadcast, and the rest of a walk and one wait per local fence that marks the walk
+       a request is parked behind
      - local fences never restart a walk or reissue a miss, a broadcast costs a
        request at most one walk, and broadcasts that do not cover a walk leave its
        count and its walker alone

@@ -1202,8 +1202,9 @@ Where requests meet
        issuing core, and that core's covered misses fill no L1.
    * - A local fence against a walk in flight that it covers
      - The walk still answers the requests it holds, which were all accepted before
-       the fence, but fills nothing and takes no new merges. A later miss to the page
-       starts its own walk. A covered miss in flight at the issuing port is answered
+       the fence, but fills nothing and takes no new merges. A request parked behind it
+       probes again when it ends, as after any walk, and may miss. A later miss to the
+       page starts its own walk. A covered miss in flight at the issuing port is answered
        and does not fill the L1.
    * - A broadcast against a walk in flight that it covers
      - See broadcast invalidation: the walk is abandoned and its requests walk again,
@@ -1251,31 +1252,34 @@ Bounds
 Absent memory stalls, every accepted request is answered within the time of two walks
 plus the wait for a free walker, plus one more wait for a walker and one more walk for
 each covering broadcast that arrives while it is outstanding. A broadcast covers a
-request here when it covers the request's translation, or when the request's answer
-was read before the broadcast and has not yet reached the port. A FORM 2 command with
-ADDR covers the walk of a two-stage request only when that walk has used a G-stage
+request here when it covers the request's translation, or when the request's answer was
+read before the broadcast and has not yet reached the port. A FORM 2 command with ADDR
+covers the walk of a two-stage request only when that walk has used a G-stage
 translation of the named page. Broadcasts that do not cover a request add nothing to
 its bound, however fast they come and however long its walk lasts. The wait for a
 walker ends once every request that was waiting before it has been given one, and a
 request whose walk a broadcast covers waits again behind the requests waiting at that
-time. A store that finds D clear in a cached entry (see hardware A/D
-updating) adds one walk, at most once, because it never merges into a walk that does
-not set D for it. Loads that keep missing on the page, for example because fences of
-the page fall between them, therefore cannot hold a store off. A request merged into a
-walk, or parked behind it, whose A/D update fails without needing any bit of that
-update, and which the walk's leaf cannot answer (a two-stage or G-only walk), waits for
-a walker once more and then walks alone. It neither merges nor parks on that walk, and
-a walk updates A and D only for its own request, so stores of the page that keep
-failing cannot send it back again: the failing walk and its own walk are the two walks
-above. Each failed
-AtomicCompare adds one walk, at most two for each PTE that the walk updates through the
-block's own updates, and one for each write to such a PTE by another agent. Local
-fences never restart a walk or reissue a request. A walk makes at most 4 reads in
-Sv48. In the full build a nested Sv48 walk over Sv48x4 makes at most 24 reads, plus at
-most five for the second G-stage translation and read of the VS leaf when the VS leaf
-is updated, and at most seven AtomicCompares. The testbench treats a request that is
-still unanswered 20,000 cycles after acceptance, with memory answering every read
-within 200 cycles, as a hang.
+time. A store that finds D clear in a cached entry (see hardware A/D updating) adds one
+walk, at most once, because it never merges into a walk that does not set D for it.
+Loads that keep missing on the page, for example because fences of the page fall
+between them, therefore cannot hold a store off. A request merged into a walk, or
+parked behind it, whose A/D update fails without needing any bit of that update, and
+which the walk's leaf cannot answer (a two-stage or G-only walk), waits for a walker
+once more and then walks alone. It neither merges nor parks on that walk, and a walk
+updates A and D only for its own request, so stores of the page that keep failing
+cannot send it back again: the failing walk and its own walk are the two walks above.
+Each failed AtomicCompare adds one walk, at most two for each PTE that the walk updates
+through the block's own updates, and one for each write to such a PTE by another agent.
+Local fences never restart a walk. A request parked behind a walk that a local fence
+marks probes again when that walk ends and, if it misses, waits for a walker again as a
+new miss, so each local fence that marks the walk a request is parked behind adds the
+rest of that walk and one more wait for a walker to its bound. A request can park again
+behind a later walk, and each fence that marks that walk adds the same again. A walk
+makes at most 4 reads in Sv48. In the full build a nested Sv48 walk over Sv48x4 makes
+at most 24 reads, plus at most five for the second G-stage translation and read of the
+VS leaf when the VS leaf is updated, and at most seven AtomicCompares. The testbench
+treats a request that is still unanswered 20,000 cycles after acceptance, with memory
+answering every read within 200 cycles, as a hang.
 
 Performance targets
 -------------------

@@ -358,11 +358,8 @@ Weaknesses of the checks:
   no cover point: the test itself requires 20 or more failing stores of the page while
   the load waits. It failed on the RTL before the walk-alone rule in all three of its
   phases.
-- By reasoning, not by a test: a load parked behind a walk that answers but does not fill
-  (a local fence marked it) probes again, misses, and may then merge into a store's walk
-  whose update fails and walk alone after it. It is then answered within the rest of the
-  first walk plus two walks and the wait for a walker, which is more than the interface's
-  bound by that rest.
+- No test covers the answer bound's term for a request parked behind a walk that a local
+  fence marks (the interface specification, Bounds).
 - `r6_vmid_flip` and `r6_asid_flip` failed on seven of eight deliberate test bugs in the
   walk caches, the giant array, the slice's check of giant words and the DTLB, and
   missed a first-stage walk-cache lookup that skips the check against the corrected
