@@ -237,6 +237,15 @@ Corner cases of the requirements
      - no cover point: the test itself requires 20 or more failing stores of the page
        while the load waits
      - ``full:load_in_store_stream``, ``unit:walker:nested_park_wp``
+   * - A load parked behind a walk of its page that a local fence of another core, or of
+       its own core, marks no-fill in global mode: the walk answers its merged requests,
+       the load probes again, misses and walks, within the rest of the marked walk, the
+       wait for a walker and its own walk; without a fence it finds the walk's slice
+       entry and reads no PTE
+     - no cover point: the test itself requires, for each fence and without one, a
+       round in which the load parked, the walk was marked while it was parked and the
+       load walked again
+     - ``top:park_local_fence``, ``full:park_local_fence``
 
 Invariants
 ----------

@@ -46,7 +46,7 @@ default_tests=(
   bcast_latency_forms:1 bcast_latency_forms:2 bcast_latency_forms:3
   iommu_forms:1 iommu_queue:1 iommu_reset:1 iommu_latency:1 iommu_nested:1
   iommu_stream:1 iommu_stream:2 iommu_stream:3 iommu_race:1 iommu_race:2 iommu_race:3
-  g_only_wide_va:1 global_pbmte:1 merged_load_failed_update:1 load_in_store_stream:1
+  g_only_wide_va:1 global_pbmte:1 merged_load_failed_update:1 load_in_store_stream:1 park_local_fence:1
 )
 if [ $# -gt 0 ]; then tests=("$@"); else tests=("${default_tests[@]}"); fi
 

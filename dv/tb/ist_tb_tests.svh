@@ -818,6 +818,7 @@ end
 `IST_TEST("global_pbmte", test_global_pbmte())
 `IST_TEST("merged_load_failed_update", test_merged_load_failed_update())
 `IST_TEST("load_in_store_stream", test_load_in_store_stream())
+`IST_TEST("park_local_fence", test_park_local_fence())
 
 `undef IST_TEST
 

@@ -603,4 +603,185 @@ task automatic test_load_in_store_stream();
   end
 endtask
 
+// A load parked behind a walk of its page that a local fence then marks no-fill, in
+// global mode. The walk still answers the requests merged into it, and the parked load
+// probes again when the walk ends. The Bounds of the interface specification give it the
+// rest of the marked walk, one more wait for a walker and its own walk. Without the fence
+// the parked load finds the walk's slice entry and reads no PTE.
+
+// Allowance for the probe again through the port and the slice and the wait for a walker
+// with no request waiting ahead of it
+localparam longint unsigned PARK_SLACK = 32;
+
+// Requester-table slot that holds a parked miss of core c, or -1
+function automatic int parked_slot(int c);
+`ifndef IST_NETLIST
+  for (int i = 0; i < ist_cfg_pkg::MISSQ_ENTRIES; i++) begin
+    int k;
+    k = c * ist_cfg_pkg::MISSQ_ENTRIES + i;
+    if (u_dut.u_walker.u_req.slot_state_r[k] == ist_walker_pkg::SLOT_PARKED) return k;
+  end
+`endif
+  return -1;
+endfunction
+
+// One round. Cores 1 to 3 send twelve loads each of a fresh page, which merge into one
+// walk whose leaf read is held. Once the read returns, core 0 offers a load of the page
+// after delay cycles. If it parks, the leaf gets a new page and a fence (phase 1: of
+// core 1, phase 2: of core 0 itself) names the page. The round counts (reached) when the
+// load parked and, with a fence, the walk was marked no-fill while the load was parked
+// and the load walked again. Its own walk reads the new leaf, and the fencing core's
+// next load must see it too.
+task automatic park_fence_round(int phase, int delay, longint unsigned t_alone, output bit reached);
+  page_t           p;
+  int unsigned     reads_before;
+  int unsigned     reads;
+  bit              seen;
+  bit              marked;
+  int              k;
+  int              w;
+  longint unsigned t_park;
+  longint unsigned t_end;
+  longint unsigned bound;
+  longint unsigned old_pte;
+  int              fc;
+  rsp_log_t        a;
+  string           what;
+  reached = 1'b0;
+`ifndef IST_NETLIST
+  p = map_page(root39, 3, SZ_4K, LEAF_RWX, 0);
+  if (phase == 0) what = "no fence";
+  else if (phase == 1) what = "fence of a merged core";
+  else what = "fence of the parked load's core";
+  what = $sformatf("%s, load offered %0d cycles after the leaf read returned", what, delay);
+  for (int c = 0; c < 4; c++) begin
+    core_cfg[c].log_responses = 1'b1;
+    rsp_log[c].delete();
+  end
+  reads_before = u_axi.reads_at(p.slot);
+  u_axi.hold_addr[p.slot] = 1'b1;
+  for (int c = 1; c < 4; c++) for (int i = 0; i < 12; i++) push_req(c, p.va + 64'((c * 16 + i) * 8), ACC_LOAD);
+  wait_leaf_read(p.slot, reads_before, 2000, seen);
+  require(seen, {what, ": leaf read issued"}, "park_leaf_read");
+  // Every merged miss reaches the walk while the read is held
+  tick(80);
+  u_axi.hold_addr.delete(p.slot);
+  tick(delay);
+  push_req(0, p.va + 64'h800, ACC_LOAD);
+  k = -1;
+  for (int n = 0; n < 100 && k < 0 && rsp_log[0].size() == 0; n++) begin
+    tick(1);
+    k = parked_slot(0);
+  end
+  if (k < 0) begin
+    drain();
+    return;
+  end
+  t_park = cycle;
+  w = int'(u_dut.u_walker.u_req.slot_walk_r[k]);
+  old_pte = p.pte;
+  fc = phase == 1 ? 1 : 0;
+  if (phase != 0) begin
+    p.pte = pte_of(random_ppn(SZ_4K), LEAF_RWX);
+    rewrite_leaf(p, p.pte);
+    directed_fence[fc].push_back(make_fence(FI_SFENCE_VMA, 1, p.va, 0, 0));
+  end
+  marked = 1'b0;
+  while (u_dut.u_walker.u_req.slot_state_r[k] == ist_walker_pkg::SLOT_PARKED && cycle - t_park < 4000) begin
+    if (u_dut.u_walker.u_step.walk_r[w].no_fill) marked = 1'b1;
+    tick(1);
+  end
+  t_end = cycle;
+  drain();
+  reads = u_axi.reads_at(p.slot) - reads_before;
+  checked++;
+  if (rsp_log[0].size() != 1) begin
+    tb_error($sformatf("%s: %0d answers to the parked load", what, rsp_log[0].size()), "park_answer_count");
+    return;
+  end
+  a = rsp_log[0][0];
+  for (int c = 1; c < 4; c++) begin
+    checked++;
+    if (rsp_log[c].size() != 12)
+      tb_error($sformatf("%s: core %0d got %0d answers to 12 merged loads", what, c, rsp_log[c].size()),
+               "park_merged_answers");
+  end
+  checked++;
+  if (a.rsp.fault || !(same_page(a.rsp.pa, p.pte, SZ_4K) || same_page(a.rsp.pa, old_pte, SZ_4K)))
+    tb_error($sformatf("%s: parked load answered fault %0d pa %h, leaf %h", what, a.rsp.fault, a.rsp.pa, p.pte),
+             "park_answer");
+  // The bound: the rest of the walk it was parked behind, then the wait and its own walk
+  bound = (t_end - a.accept) + t_alone + PARK_SLACK;
+  $display("%s: parked %0d cycles after acceptance, walk ended %0d cycles later, marked %0d, answered %0d cycles after acceptance (bound %0d), %0d leaf reads",
+           what, t_park - a.accept, t_end - t_park, marked, a.answer - a.accept, bound, reads);
+  require(a.answer - a.accept <= bound, $sformatf("%s: parked load answered within %0d cycles (took %0d)", what, bound,
+          a.answer - a.accept), "park_bound");
+  if (phase == 0) begin
+    // The walk filled its slice entry before it ended, and the load probing again finds it
+    checked++;
+    if (reads != 1) tb_error($sformatf("%s: %0d leaf reads, the parked load should find the slice entry", what, reads),
+                             "park_probe_hit");
+    reached = 1'b1;
+    return;
+  end
+  if (!marked || reads != 2) return;
+  reached = 1'b1;
+  // The load's own walk started after the fence and read the new leaf
+  checked++;
+  if (!same_page(a.rsp.pa, p.pte, SZ_4K))
+    tb_error($sformatf("%s: the load walked again but answered pa %h, new leaf %h, old leaf %h", what, a.rsp.pa,
+                       p.pte, old_pte), "park_new_leaf");
+  // The fencing core's next load of the page is accepted after the fence's done
+  rsp_log[fc].delete();
+  push_req(fc, p.va + 64'h900, ACC_LOAD);
+  drain();
+  checked++;
+  if (rsp_log[fc].size() != 1 || rsp_log[fc][0].rsp.fault || !same_page(rsp_log[fc][0].rsp.pa, p.pte, SZ_4K))
+    tb_error($sformatf("%s: next load of core %0d: %0d answers, pa %h, new leaf %h", what, fc, rsp_log[fc].size(),
+                       rsp_log[fc].size() ? rsp_log[fc][0].rsp.pa : 0, p.pte), "park_next_load");
+`endif
+endtask
+
+task automatic test_park_local_fence();
+  page_t           p;
+  longint unsigned t_alone;
+  int              rounds;
+  setup_tables();
+  start_block();
+`ifdef IST_NETLIST
+  tb_error("this test waits on the global mode flop and the requester table, which a netlist does not show",
+           "needs_rtl");
+`else
+  reg_write(REG_CTRL, 32'h1);
+  for (int n = 0; n < 4000 && !u_dut.global_mode; n++) tick(1);
+  require(u_dut.global_mode, "global mode in effect", "park_global");
+  // A load of a fresh page with nothing else in flight
+  p = map_page(root39, 3, SZ_4K, LEAF_RWX, 0);
+  core_cfg[0].log_responses = 1'b1;
+  rsp_log[0].delete();
+  push_req(0, p.va, ACC_LOAD);
+  drain();
+  checked++;
+  if (rsp_log[0].size() != 1) begin
+    tb_error($sformatf("%0d answers to one load", rsp_log[0].size()), "park_alone");
+    return;
+  end
+  t_alone = rsp_log[0][0].answer - rsp_log[0][0].accept;
+  $display("load of a fresh page alone: %0d cycles", t_alone);
+  for (int phase = 0; phase < 3; phase++) begin
+    bit reached;
+    reached = 1'b0;
+    rounds = 0;
+    for (int delay = 0; delay < 40 && !reached; delay++) begin
+      park_fence_round(phase, delay, t_alone, reached);
+      rounds++;
+    end
+    require(reached, $sformatf("phase %0d: a load parked%s within 40 rounds", phase,
+                               phase == 0 ? "" : ", its walk marked no-fill and the load walked again"),
+            "park_scenario");
+    $display("phase %0d: scenario reached in round %0d", phase, rounds);
+  end
+`endif
+endtask
+
 endclass

@@ -358,8 +358,12 @@ Weaknesses of the checks:
   no cover point: the test itself requires 20 or more failing stores of the page while
   the load waits. It failed on the RTL before the walk-alone rule in all three of its
   phases.
-- No test covers the answer bound's term for a request parked behind a walk that a local
-  fence marks (the interface specification, Bounds).
+- `park_local_fence` holds a load parked behind a walk that a local fence marks to the
+  rest of that walk plus a load measured alone and 32 cycles for the probe again and the
+  wait for a walker, an allowance, not a measured wait. It reaches the case by trying
+  delays (the first delay reached it in both builds) and has no cover point. It does not
+  check a request that parks again behind a second marked walk, and it was not run
+  against a copy of the design with a deliberate test bug.
 - `r6_vmid_flip` and `r6_asid_flip` failed on seven of eight deliberate test bugs in the
   walk caches, the giant array, the slice's check of giant words and the DTLB, and
   missed a first-stage walk-cache lookup that skips the check against the corrected
