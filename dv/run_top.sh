@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Build the top-level testbench once and run the top-level tests on fixed seeds.
 # Usage: dv/run_top.sh [TEST:SEED ...]   (default: the full list below)
-# PLUSARGS adds simulator arguments to every test, TIMEOUT limits each run in seconds,
+# PLUSARGS adds simulator arguments to every test, TIMEOUT limits each run in seconds
+# (3600: the testbench's cycle watchdog finds hangs, and this only stops a stuck process),
 # BUILD_JOBS bounds the build's compile jobs (8),
 # RTL_DIR and BUILD_DIR build another copy of the RTL in another folder, and BUILD_ONLY=1
 # stops after the build.
@@ -115,7 +116,7 @@ run_one() {
   local dat=()
   [ "${COVERAGE:-0}" = 1 ] && dat=(+verilator+coverage+file+"$logs/${name}_$seed.native.dat")
   # shellcheck disable=SC2086
-  timeout "${TIMEOUT:-1800}" "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+  timeout "${TIMEOUT:-3600}" "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
     +verilator+rand+reset+2 "${dat[@]}" ${PLUSARGS:-} >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^RESULT $name seed $seed PASS" "$log"; then

@@ -2,7 +2,8 @@
 # Build the full-build testbench once and run the two-stage tests on fixed seeds.
 # Usage: dv/run_top_full.sh [TEST:SEED ...]   (default: the full list below)
 # BUILD_ONLY=1 stops after the build, so that a build slot is not held while tests run.
-# PLUSARGS adds simulator arguments to every test, TIMEOUT limits each run in seconds,
+# PLUSARGS adds simulator arguments to every test, TIMEOUT limits each run in seconds
+# (3600: the testbench's cycle watchdog finds hangs, and this only stops a stuck process),
 # RTL_DIR and BUILD_DIR build another copy of the RTL in another folder.
 set -u
 
@@ -109,7 +110,7 @@ run_one() {
   local dat=()
   [ "${COVERAGE:-0}" = 1 ] && dat=(+verilator+coverage+file+"$logs/${name}_$seed.full.dat")
   # shellcheck disable=SC2086
-  timeout "${TIMEOUT:-1800}" "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+  timeout "${TIMEOUT:-3600}" "$build/Vist_tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
     +verilator+rand+reset+2 "${dat[@]}" ${PLUSARGS:-} >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^RESULT $name seed $seed PASS" "$log"; then
