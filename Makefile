@@ -36,13 +36,9 @@ CI_JOBS ?= 6
 MUTANT_JOBS ?= 3
 # Comma-separated rows of the mutant table to run alone (every row when empty)
 MUTANT_ROWS ?=
-# make mutants first runs each row's test on the unmutated RTL. make ci leaves that out,
-# because its make coverage runs every one of those tests on the unmutated RTL and fails
-# CI when one fails.
-MUTANT_BASE ?= 1
 
 ci:
-	$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target MUTANT_BASE=0 coverage mutants formal lint elab
+	$(MAKE) --no-print-directory -k -j$(CI_JOBS) --output-sync=target coverage mutants formal lint elab
 
 lint: lint-verilator lint-slang
 
@@ -154,7 +150,7 @@ netlist-test:
 	exit $$status
 
 mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) $(if $(MUTANT_ROWS),--rows $(MUTANT_ROWS)) $(if $(filter 0,$(MUTANT_BASE)),--no-base)
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) $(if $(MUTANT_ROWS),--rows $(MUTANT_ROWS))
 
 # SymbiYosys proofs at reduced sizes, one task at a time, and the Verilator run of the
 # same properties

@@ -862,12 +862,6 @@ per test with its result and one per suite with its time. A suite's rows start a
 its unmutated run ends, and the equivalence proofs start first, so no row waits for the
 slowest suite.
 
-``make ci`` leaves these unmutated runs out (``MUTANT_BASE=0``, the script's
-``--no-base``): its ``make coverage`` runs every test that a row names on the unmodified
-RTL, in the instrumented builds, and a failure there fails CI. In that run a row whose
-test fails on the unmodified RTL is therefore counted as killed, but CI fails all the
-same. ``make mutants`` on its own runs them as above.
-
 Every other outcome is a failure and fails the run: a row that survives and is not
 waived, a copy that does not build, a proof that fails or stays undecided, a missing tool,
 a time-out, or a test name that the suite does not have. A failing test that the unmutated suite also

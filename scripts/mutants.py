@@ -467,20 +467,8 @@ def run(args):
         for row in selected:
             if row["test"].startswith("equiv:"):
                 row_futures[row["id"]] = pool.submit(timed, row)
-        if args.no_base:
-            # make ci runs every one of these tests on the unmutated RTL in make coverage,
-            # whose failure fails CI, so they are not run a second time here
-            print(f"unmutated runs of {len(base_tests)} tests: not run here (--no-base); "
-                  "make coverage runs them in the same make ci", flush=True)
-            with lock:
-                for test in base_tests:
-                    base[test] = ("survived", "")
-                for suite in sorted(by_suite, key=lambda name: (-len(by_suite[name]), name)):
-                    queue_rows(suite)
-            suite_futures = []
-        else:
-            suite_futures = [pool.submit(base_and_queue, suite)
-                             for suite in sorted(by_suite, key=lambda name: (-len(by_suite[name]), name))]
+        suite_futures = [pool.submit(base_and_queue, suite)
+                         for suite in sorted(by_suite, key=lambda name: (-len(by_suite[name]), name))]
         for future in suite_futures:
             future.result()
         with lock:
@@ -561,8 +549,6 @@ def main():
     p_run.add_argument("--build", default="build/mutants")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run.add_argument("--rows", default="", help="comma-separated row ids to run (default: every row)")
-    p_run.add_argument("--no-base", action="store_true",
-                       help="do not run the rows' tests on the unmutated RTL (make ci runs them in make coverage)")
     p_run.add_argument("--record", action="store_true",
                        help="write the test that killed each row into a row that names a whole suite")
     sub.add_parser("relocate")
