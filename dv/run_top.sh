@@ -136,10 +136,15 @@ if [ "${BUILD_ONLY:-0}" = 1 ]; then
 fi
 tests_start=$SECONDS
 
-# The campaign runs take several times longer than any other test, so they start first
+# The longest runs start first, so that the suite does not end on one of them alone: the
+# campaign runs, then the tests that took 250 s or more in an instrumented run of make ci
+long_tests=(campaign r6_vmid_flip r6_asid_flip bcast_answer_spaced bcast_answer_kept vmid_late_fill split_superpage
+  fence_storm bcast_random)
 order=()
-for t in "${tests[@]}"; do [[ $t == campaign:* ]] && order+=("$t"); done
-for t in "${tests[@]}"; do [[ $t == campaign:* ]] || order+=("$t"); done
+for l in "${long_tests[@]}"; do
+  for t in "${tests[@]}"; do [[ ${t%%:*} == "$l" ]] && order+=("$t"); done
+done
+for t in "${tests[@]}"; do [[ " ${long_tests[*]} " == *" ${t%%:*} "* ]] || order+=("$t"); done
 
 running=0
 for t in "${order[@]}"; do
