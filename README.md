@@ -298,20 +298,21 @@ nothing beside them, with a peak of 4.1 GB in the full build's Verilator run. On
 12 of core 0's physical addresses inverted) `smoke` failed with 614 scoreboard errors, on
 the RTL before the release 1.0 timing changes.
 
-CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 29.2
-minutes (1,749 s of wall time) on the 8-CPU machine with nothing beside it, its packages
-already installed and the compiler cache empty. That machine synthesized the netlists of
-`make netlist-test` about 1.45 times slower than the machine of the earlier 26.5-minute run.
-`make test` inside `make coverage` took 1,742 s (7,452 s of CPU), the native top-level
-suite 1,531 s and the full one 1,741 s, beside `make mutants` (1,417 s, 5,664 s of CPU),
-`make formal` (30 tasks and runs, all passing) and the lint and elaboration jobs. The
-suites gave 907 passed and 0 failed, with the one listed known failure, the coverage
-judge passed, and `make mutants` gave `75 killed, 3 proven, 2 waived, 0 failures`. The
-proof of mutant row 76 took 11 minutes there; the run before it, whose proofs ran at the
-usual priority, stopped that proof at its 30-minute limit, on the same machine, and took
-33 minutes in all. The top-level suites run one test per CPU, so
-the suite that ends last uses the whole machine. A machine that must first install the
-packages adds the download and installation time.
+CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 52.9
+minutes (3,171 s of wall time) on this session's 8-CPU machine with nothing beside it,
+its packages already installed and the compiler cache empty. That machine ran the same
+work about 1.8 times slower than the machine of the earlier 29.2-minute run (1,749 s), and
+the CI of the previous landing, with the same tests less two, took 1,977 s (33 min).
+`make mutants` took 2,196 s (8,796 s of CPU), the native top-level suite 2,925 s (4,842 s
+of CPU) and the full one 3,131 s (6,169 s of CPU), beside the unit suites, `make formal`
+(30 tasks and runs, all passing) and the lint and elaboration jobs. The suites gave 909
+passed and 0 failed, with the one listed known failure, the coverage judge passed with
+the figures above, and `make mutants` gave `75 killed, 3 proven, 2 waived, 0 failures`.
+The work is bound by CPU time: the instrumented top-level runs take about 1.75 times as
+long as plain ones, and a mutant of the walker's step or next-state logic changes every
+walker instance's generated code, so its build takes little from the compiler cache.
+The top-level suites start their longest runs first and run one test per CPU. A machine
+that must first install the packages adds the download and installation time.
 
 ## Known issues
 
@@ -334,6 +335,10 @@ Missed targets and work not done:
   ist_router, ist_walker and ist_walk_cache are laid out at reduced sizes only, as
   planned, and the top is not laid out.
 - `make equiv-slice` does not pass on this RTL (see the weaknesses below).
+- CI time: the requirements aim at half an hour. The CI of the previous landing took 33
+  minutes, and a clean-clone run of this tree took 52.9 minutes on a slower machine (see
+  CI time above). Starting the longest top-level runs first saved 107 s there; leaving
+  out the mutants' unmutated runs saved no CPU time and was taken back.
 - Netlist tests: with the vendor's cell models in place of the Liberty functions, the
   Verilator run of `smoke` on the native netlist stops at cycle 52 on `a_req_stable`.
   The vendor flops write their outputs at the clock edge before the core model's clocked
