@@ -299,10 +299,10 @@ nothing beside them, with a peak of 4.1 GB in the full build's Verilator run. On
 the RTL before the release 1.0 timing changes.
 
 CI time: a clean clone of this RTL and testbench ran `.ci/run` with an empty HOME in 52.9
-minutes (3,171 s of wall time) on this session's 8-CPU machine with nothing beside it,
+minutes (3,171 s of wall time) on an 8-CPU machine with nothing beside it,
 its packages already installed and the compiler cache empty. That machine ran the same
 work about 1.8 times slower than the machine of the earlier 29.2-minute run (1,749 s), and
-the CI of the previous landing, with the same tests less two, took 1,977 s (33 min).
+the CI run of the previous version, with the same tests less two, took 1,977 s (33 min).
 `make mutants` took 2,196 s (8,796 s of CPU), the native top-level suite 2,925 s (4,842 s
 of CPU) and the full one 3,131 s (6,169 s of CPU), beside the unit suites, `make formal`
 (30 tasks and runs, all passing) and the lint and elaboration jobs. The suites gave 909
@@ -335,7 +335,7 @@ Missed targets and work not done:
   ist_router, ist_walker and ist_walk_cache are laid out at reduced sizes only, as
   planned, and the top is not laid out.
 - `make equiv-slice` does not pass on this RTL (see the weaknesses below).
-- CI time: the requirements aim at half an hour. The CI of the previous landing took 33
+- CI time: the requirements aim at half an hour. The CI run of the previous version took 33
   minutes, and a clean-clone run of this tree took 52.9 minutes on a slower machine (see
   CI time above). Starting the longest top-level runs first saved 107 s there; leaving
   out the mutants' unmutated runs saved no CPU time and was taken back.
